@@ -1,0 +1,208 @@
+// Shared widths, field positions and encodings of kieserite-PSD
+`ifndef KP_DEFS_VH
+`define KP_DEFS_VH
+
+// Sizes
+`define KP_NUM_CH            16
+`define KP_CH_IDX_W          4
+`define KP_SAMPLE_W          14
+`define KP_FRAC_W            6
+`define KP_BASELINE_W        20
+`define KP_Y_W               21
+`define KP_SLOTS_PER_CH      2
+`define KP_NUM_SLOTS         32
+`define KP_SLOT_IDX_W        5
+`define KP_TIME_W            48
+`define KP_FINE_W            6
+
+// Features, in slot feature-bus order
+`define KP_FEAT_W            32
+`define KP_NUM_FEAT          8
+`define KP_FEAT_IDX_W        3
+`define KP_SLOT_FEAT_W       256
+`define KP_FEAT_TOTAL        3'd0
+`define KP_FEAT_SHORT        3'd1
+`define KP_FEAT_TAIL1        3'd2
+`define KP_FEAT_TAIL2        3'd3
+`define KP_FEAT_TAIL3        3'd4
+`define KP_FEAT_PEAK         3'd5
+`define KP_FEAT_RISE         3'd6
+`define KP_FEAT_TOT          3'd7
+
+// Gate offsets from the trigger sample
+`define KP_OFFSET_W          12
+`define KP_PRE_TRIGGER       64
+`define KP_MAX_GATE_END      1023
+`define KP_PEAK_WINDOW_MAX   32
+`define KP_GUARD_SAMPLES     16
+`define KP_TIME_LAG          8
+
+// Event classes
+`define KP_CLASS_W           2
+`define KP_CLASS_GAMMA       2'd0
+`define KP_CLASS_NEUTRON     2'd1
+`define KP_CLASS_AMBIGUOUS   2'd2
+`define KP_CLASS_REJECT      2'd3
+
+// Reject reasons
+`define KP_REASON_W          12
+`define KP_REASON_STUCK      0
+`define KP_REASON_GAP        1
+`define KP_REASON_OVERRANGE  2
+`define KP_REASON_DRIFT      3
+`define KP_REASON_NONPOS     4
+`define KP_REASON_NEG_TAIL   5
+`define KP_REASON_PU_PRE     6
+`define KP_REASON_PU_IN      7
+`define KP_REASON_SHIFT      8
+`define KP_REASON_FOREST     9
+`define KP_REASON_TABLE      10
+`define KP_REASON_PADDLE     11
+
+// Slot metadata bus, per slot
+`define KP_META_TIME_LSB     0
+`define KP_META_FINE_LSB     48
+`define KP_META_REASON_LSB   54
+`define KP_META_TAIL_SEL_LSB 66
+`define KP_META_W            68
+
+// Late fields, per slot
+`define KP_LATE_PU_POST      0
+`define KP_LATE_VETO         1
+`define KP_LATE_CAPTURED     2
+`define KP_LATE_MULT_LSB     3
+`define KP_LATE_MULT_W       5
+`define KP_LATE_SHIFT_LSB    8
+`define KP_LATE_SHIFT_W      16
+`define KP_LATE_W            24
+
+// List-mode record, 32 bytes
+`define KP_REC_W             256
+`define KP_REC_TIME_LSB      0
+`define KP_REC_FINE_LSB      48
+`define KP_REC_CH_LSB        54
+`define KP_REC_CLASS_LSB     58
+`define KP_REC_BANK          60
+`define KP_REC_CAPTURED      61
+`define KP_REC_VETO          62
+`define KP_REC_PU_POST       63
+`define KP_REC_TOTAL_LSB     64
+`define KP_REC_SHORT_LSB     96
+`define KP_REC_TAIL_LSB      128
+`define KP_REC_PEAK_LSB      160
+`define KP_REC_PEAK_W        21
+`define KP_REC_RISE_LSB      181
+`define KP_REC_RISE_W        11
+`define KP_REC_TOT_LSB       192
+`define KP_REC_TOT_W         11
+`define KP_REC_MULT_LSB      203
+`define KP_REC_REASON_LSB    208
+`define KP_REC_SHIFT_LSB     220
+`define KP_REC_SEQ_LSB       240
+`define KP_REC_SEQ_W         16
+
+// Tree node word
+`define KP_NODE_W            64
+`define KP_NODE_TYPE_LSB     62
+`define KP_NODE_X_LSB        59
+`define KP_NODE_Y_LSB        56
+`define KP_NODE_TRUE_LSB     42
+`define KP_NODE_FALSE_LSB    32
+`define KP_NODE_CHILD_W      10
+`define KP_NODE_T_LSB        0
+`define KP_NODE_B_LSB        0
+`define KP_NODE_A_LSB        16
+`define KP_NODE_THRESHOLD    2'd0
+`define KP_NODE_RATIO        2'd1
+`define KP_NODE_LEAF         2'd2
+`define KP_CHILD_NODE        2'd0
+`define KP_CHILD_LEAF        2'd1
+`define KP_CHILD_REJECT      2'd2
+`define KP_TREE_NODES        31
+`define KP_TREE_NODE_IDX_W   5
+`define KP_NUM_TREES         8
+`define KP_MAX_TESTS         5
+`define KP_SCORE_W           8
+`define KP_SCORE_SUM_W       11
+
+// Channel configuration, sixteen 32-bit words per channel
+`define KP_CH_CFG_WORDS      16
+`define KP_CH_CFG_W          512
+`define KP_CFG_ENABLE        0
+`define KP_CFG_PADDLE        1
+`define KP_CFG_CAPTURE       2
+`define KP_CFG_BL_LOG2_LSB   4
+`define KP_CFG_TAIL_SEL_LSB  8
+`define KP_CFG_ARM_THR_LSB   32
+`define KP_CFG_FREEZE_LSB    48
+`define KP_CFG_CFD_FRAC_LSB  64
+`define KP_CFG_CFD_DELAY_LSB 72
+`define KP_CFG_ARM_TMO_LSB   96
+`define KP_CFG_HOLDOFF_LSB   112
+`define KP_CFG_GATE_TOTAL    128
+`define KP_CFG_GATE_SHORT    160
+`define KP_CFG_GATE_TAIL1    192
+`define KP_CFG_GATE_TAIL2    224
+`define KP_CFG_GATE_TAIL3    256
+`define KP_CFG_PEAK_WINDOW   288
+`define KP_CFG_GATE_END_OFS  16
+`define KP_CFG_TOT_THR_LSB   320
+`define KP_CFG_PU_PRE_LSB    352
+`define KP_CFG_PU_POST_LSB   360
+`define KP_CFG_PU_THR_LSB    368
+`define KP_CFG_DRIFT_DIST_LSB  384
+`define KP_CFG_DRIFT_SLOPE_LSB 400
+`define KP_CFG_BL_REF_LSB    416
+`define KP_CFG_BL_REF_CAPTURE 447
+`define KP_CFG_SHIFT_LIM_LSB 448
+`define KP_CFG_OVR_RUN_LSB   480
+`define KP_CFG_STUCK_WIN_LSB 488
+
+// Channel status, per channel
+`define KP_CH_STATUS_W       32
+`define KP_STATUS_STUCK_LSB  0
+`define KP_STATUS_OVR_FAULT  16
+`define KP_STATUS_GAP_SEEN   17
+
+// Unit register ports
+`define KP_REG_ADDR_W        20
+`define KP_APB_ADDR_W        20
+
+// APB address map
+`define KP_ADDR_GLOBAL       20'h00000
+`define KP_ADDR_CHANNEL      20'h01000
+`define KP_ADDR_DMA          20'h02000
+`define KP_ADDR_WAVE         20'h03000
+`define KP_ADDR_RATE         20'h04000
+`define KP_ADDR_COINC        20'h05000
+`define KP_ADDR_HIST_CTRL    20'h08000
+`define KP_ADDR_BOUNDARY     20'h0C000
+`define KP_ADDR_TREE         20'h10000
+`define KP_ADDR_HIST_WINDOW  20'h80000
+`define KP_CH_PAGE_BYTES     12'h080
+
+// AXI
+`define KP_AXI_ADDR_W        40
+`define KP_AXI_DATA_W        128
+`define KP_AXI_STRB_W        16
+`define KP_AXI_ID_W          4
+`define KP_AXI_ID_RECORD     4'd0
+`define KP_AXI_ID_TRACE      4'd1
+`define KP_MAX_OUTSTANDING   8
+
+// Interrupt status bits
+`define KP_IRQ_W             12
+`define KP_IRQ_REC_THRESHOLD 0
+`define KP_IRQ_REC_ERROR     1
+`define KP_IRQ_TRC_THRESHOLD 2
+`define KP_IRQ_TRC_ERROR     3
+`define KP_IRQ_ALARM         4
+`define KP_IRQ_PPS           5
+`define KP_IRQ_LANE_FAULT    6
+`define KP_IRQ_ROB_DROP      7
+`define KP_IRQ_RING_DROP     8
+`define KP_IRQ_TABLE_FAULT   9
+`define KP_IRQ_HIST_CLEARED  10
+`define KP_IRQ_TIME_LOADED   11
+
+`endif
