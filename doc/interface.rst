@@ -1,0 +1,1211 @@
+kieserite-PSD interface specification
+=====================================
+
+kieserite-PSD takes sixteen converter lanes of 14-bit samples at one sample per
+clock, finds pulses, integrates them, classifies each event as neutron, gamma,
+ambiguous or reject with a decision forest, and writes one 32-byte list-mode
+record per event into a host ring over AXI4. Software controls it through an
+APB4 slave. This document gives everything that is visible at the ports and in
+the registers, with enough precision to build a reference model from it alone.
+
+All numbers are decimal unless written with ``0x``. Bit ranges are written
+``[msb:lsb]``. A sample index ``n`` is the clock edge at which the sample is
+taken at the port, counted from the first edge after reset.
+
+Ports
+-----
+
+The top module is ``kp_top``. Every port is synchronous to ``clk`` except
+``pps``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 6 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Converter sample clock, 500 MHz. APB and AXI run on it too.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, already synchronized to ``clk``.
+   * - ``s_adc_data``
+     - in
+     - 224
+     - Channel ``c`` in bits ``[14c+13:14c]``, two's complement.
+   * - ``s_adc_valid``
+     - in
+     - 16
+     - Sample valid, one bit per channel.
+   * - ``s_adc_overrange``
+     - in
+     - 16
+     - Converter over-range, one bit per channel. Ignored when not valid.
+   * - ``s_apb_paddr``
+     - in
+     - 20
+     - APB4 address (byte address, word aligned).
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB4 write strobes. A write with any strobe low is refused.
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB4 ready. Low while ``rst_n`` is low.
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB4 read data, valid with ``pready``.
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB4 error, valid with ``pready``.
+   * - ``m_axi_aw*``
+     - out
+     - AXI4
+     - Write address: ``awid[3:0]``, ``awaddr[39:0]``, ``awlen[7:0]``,
+       ``awsize[2:0]`` (always 4), ``awburst[1:0]`` (always INCR),
+       ``awlock`` (0), ``awcache[3:0]`` (``0b0011``), ``awprot[2:0]`` (0),
+       ``awqos[3:0]`` (0), ``awvalid``; ``awready`` is an input.
+   * - ``m_axi_w*``
+     - out
+     - AXI4
+     - Write data: ``wdata[127:0]``, ``wstrb[15:0]`` (all ones), ``wlast``,
+       ``wvalid``; ``wready`` is an input.
+   * - ``m_axi_b*``
+     - in
+     - AXI4
+     - Write response: ``bid[3:0]``, ``bresp[1:0]``, ``bvalid``; ``bready``
+       is an output.
+   * - ``pps``
+     - in
+     - 1
+     - Pulse per second, asynchronous, high for at least two clock periods.
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, level, active high.
+
+The build parameters of ``kp_top`` are ``ENABLE_WAVE``, ``ENABLE_PSD_MAP`` and
+``ENABLE_COINC``, each 1 in the full build and 0 in the minimal build. The
+register ``BUILD`` reports them.
+
+Reset
+-----
+
+There is one reset. While ``rst_n`` is low every control register, counter,
+queue and pointer is cleared, and at the ports:
+
+* ``s_apb_pready`` is low, so no APB transfer completes;
+* ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low;
+* samples are not taken and no channel is live.
+
+Memory contents (tree tables, histogram banks, trace buffers) are not cleared.
+After reset both tree banks are empty and invalid, both rings are disabled, the
+run bit is clear and the time counter starts at zero. An APB access may start in
+the first cycle after ``rst_n`` rises and completes normally.
+
+AXI requires master and slave to leave reset together, so ``rst_n`` must also
+reset the interconnect port the block is attached to. To reset the block alone
+while the interconnect keeps running, software first clears ``ENABLE`` of both
+rings and waits until ``RING_STATUS.IDLE`` is set on both. A write response that
+arrives for no outstanding burst (for example one left over from before a reset)
+is accepted, ignored and counted in ``DMA_PROTOCOL_ERRORS``.
+
+Time base
+---------
+
+The time counter ``C`` is 48 bits. The first clock edge at which ``rst_n`` is
+high has ``C = 0`` and every later edge adds one. The timestamp of a sample is
+the value of ``C`` at the edge at which the sample was taken at the port.
+
+Software loads the counter at a second boundary: it writes ``TIME_LOAD_LO`` and
+``TIME_LOAD_HI``, then writes 1 to ``TIME_CTRL.ARM``. If ``pps`` is low at edge
+``k-1`` and high at edges ``k`` and ``k+1``, that is a PPS edge at ``k``. When
+the arm bit is set before edge ``k+2``, edge ``k+2`` has ``C = TIME_LOAD`` and
+the arm bit clears. An arm write that completes at edge ``k+2`` itself waits for
+the next PPS edge. Every PPS edge, armed or not, sets ``IRQ_STATUS.PPS``, and a
+load also sets ``IRQ_STATUS.TIME_LOADED``.
+
+Reading ``TIME_LO`` returns ``C[31:0]`` at the edge that completes the read and
+holds ``C[47:32]`` for the next read of ``TIME_HI``.
+
+Channel processing
+------------------
+
+Each channel is processed on its own with its own active configuration
+(section Configuration and commit). In this section ``x[n]`` is the sample of
+the channel at index ``n``, ``v[n]`` its valid bit and ``o[n]`` its over-range
+bit. Fixed point ``14.6`` means a two's-complement value in units of 1/64 LSB.
+
+Baseline restorer
+~~~~~~~~~~~~~~~~~
+
+The baseline ``B`` is a signed 20-bit value in 14.6. It is the average of
+``2^k`` quiet samples, where ``k`` is ``BL_LOG2`` clamped to 4..10. The
+restorer keeps a sum ``S`` and a count ``N``. At index ``n`` the candidate is
+sample ``m = n - 16`` (the guard of 16 samples keeps a pulse's leading edge out
+of the average). It is added to ``S`` and ``N`` is incremented when no index in
+``[m, n]`` is busy. When ``N`` reaches ``2^k`` the baseline becomes
+``B = floor(S * 64 / 2^k)``, and ``S`` and ``N`` restart from zero. The new
+baseline applies from sample ``n + 1``.
+
+An index ``j`` is busy when any of these holds:
+
+* the sample is not valid (``v[j] = 0``);
+* the channel is inside an event (from its arm through the end of the event,
+  section Events and live time);
+* the level freeze is on (below).
+
+The level freeze keeps pulses that cannot arm out of the average. Sample ``j``
+is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``. The
+freeze condition holds at ``j`` when some index in ``[j - HOLDOFF, j]`` is over
+threshold. The freeze is on at ``j`` when the condition holds and it has held
+for at most ``FREEZE_TIMEOUT`` consecutive indices ending at ``j``. With
+``FREEZE_TIMEOUT = 0`` there is no level freeze. The timeout lets a real step of
+the baseline through.
+
+After reset ``B = 0``, ``S = 0`` and ``N = 0``. When a channel takes a new
+configuration (a commit) ``S`` and ``N`` restart and ``B`` keeps its value.
+``CH_BASELINE`` reads the current ``B``.
+
+Conditioned signal
+~~~~~~~~~~~~~~~~~~
+
+The conditioned sample is ``y[n] = 64*x[n] - B`` when ``v[n] = 1`` and
+``y[n] = 0`` when ``v[n] = 0`` (the sample is replaced by the baseline and
+marked as a gap). ``B`` is the baseline in effect for sample ``n``. ``y`` is a
+signed 21-bit value in 14.6. Pulses are positive going.
+
+Arm
+~~~
+
+The channel is available at ``n`` when ``ENABLE``, ``CTRL.RUN`` and ``v[n]``
+are set, it is not inside an event, no arm is pending and one of its two slots
+is free. It arms at ``n`` when it is available and
+``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
+
+Constant-fraction trigger
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With fraction ``F = CFD_FRACTION`` (0..63) and delay ``D = CFD_DELAY + 1``
+(1..32), the CFD signal is ``s[n] = 64*y[n-D] - F*y[n]``. After an arm at
+``a``, the trigger is the first ``n >= a`` with ``s[n-1] < 0 <= s[n]``. The
+trigger sample is ``t = n - 1``, and its timestamp is the time counter of sample
+``t``.
+
+The fine time is the largest ``f`` in 0..63 with
+``64*s[t] + f*(s[t+1] - s[t]) < 0``. It places the crossing between
+``t + f/64`` and ``t + (f+1)/64`` on the straight line through the two samples.
+The hardware finds it by six bisection steps without a divide, and this
+definition is what the bisection returns.
+
+If no trigger is found with ``n <= a + ARM_TIMEOUT`` (0 taken as 1), the arm
+times out. The channel is then inside the aborted event through index
+``a + ARM_TIMEOUT`` and uses no slot.
+
+Events and live time
+~~~~~~~~~~~~~~~~~~~~
+
+An event starts at its arm ``a``. Its end ``e`` is
+``max(t + HOLDOFF, t + Emax + 65)``, where ``Emax`` is the largest end offset of
+the enabled gates and the enabled peak window. After ``e`` a new gate, which may
+open 64 samples before its trigger, cannot overlap this event's gates. The
+channel is inside the event for every index in ``[a, e]``.
+
+The channel is live at ``n`` when it is available and does not arm at ``n``.
+Every other index is dead: disabled, stopped, invalid lane, inside an event
+(including the arm itself and arm timeouts) or both slots held. Live and dead
+cycles are counted per channel.
+
+Gates and features
+~~~~~~~~~~~~~~~~~~
+
+A gate is a pair of offsets ``[start, end]`` from the trigger sample, each in
+-64..1023, held as 12-bit two's complement in the gate registers. It covers
+samples ``t + start`` through ``t + end``. A gate with ``end < start`` is
+disabled and its feature is 0. The features, in feature-index order, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Index
+     - Feature
+     - Value (signed 32 bits)
+   * - 0
+     - total
+     - Sum of ``y`` over ``GATE_TOTAL``, in 14.6.
+   * - 1
+     - short
+     - Sum of ``y`` over ``GATE_SHORT``.
+   * - 2
+     - tail1
+     - Sum of ``y`` over ``GATE_TAIL1``.
+   * - 3
+     - tail2
+     - Sum of ``y`` over ``GATE_TAIL2``.
+   * - 4
+     - tail3
+     - Sum of ``y`` over ``GATE_TAIL3``.
+   * - 5
+     - peak
+     - ``P``, the largest ``y`` in the peak window, in 14.6.
+   * - 6
+     - rise
+     - 10-90% rise time in samples (below).
+   * - 7
+     - tot
+     - Time over threshold: number of samples in ``GATE_TOTAL`` with
+       ``y >= 64*TOT_THR``.
+
+The sums are exact. They cannot overflow, because ``|y| < 2^20`` and a gate
+holds at most 1,088 samples.
+
+The peak window is ``PEAK_WINDOW`` ``[ps, pe]``. Only its last 32 samples are
+searched, from ``max(ps, pe - 31)`` to ``pe``. ``p`` is the first index of the
+window at which ``y = P``. With ``lo = floor(P*26/256)`` and
+``hi = floor(P*230/256)``, ``t10`` and ``t90`` are the first indices in the
+window, at or before ``p``, with ``y >= lo`` and ``y >= hi``. The rise time is
+``t90 - t10``. When ``P <= 0`` or the window is disabled, peak and rise are 0.
+
+Each feature is final a fixed number of cycles after its last sample, the same
+number for all features. The event closes when all its features are final,
+which is that number of cycles after the event's last sample
+``t + Eclose``, where ``Eclose`` is the largest end offset of the enabled gates
+and the enabled peak window.
+
+Close-time flags
+~~~~~~~~~~~~~~~~
+
+These reasons are known when the event closes. The span of an event is
+``t + min(start)`` through ``t + max(end)`` over its enabled gates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Bit
+     - Reason
+     - Set when
+   * - 0
+     - STUCK
+     - A converter bit is judged stuck within the event or its lane window
+       (section Input faults).
+   * - 1
+     - GAP
+     - Some sample in the span is not valid.
+   * - 2
+     - OVERRANGE
+     - Some valid sample in the span has its over-range bit set.
+   * - 3
+     - DRIFT
+     - The baseline at the trigger is too far from its reference or moving too
+       fast (section Input faults).
+   * - 4
+     - NONPOS
+     - The total is zero or negative.
+   * - 5
+     - NEG_TAIL
+     - An enabled tail integral is negative.
+   * - 6
+     - PU_PRE
+     - A second pulse was seen in the pre-gate quiet window.
+   * - 7
+     - PU_IN
+     - A second rising edge was seen in the gate after the first peak.
+   * - 8
+     - SHIFT
+     - The mean of the first 16 samples after the event's last gate differs
+       from the frozen baseline by more than ``SHIFT_LIMIT``. Known 16 samples
+       after close plus a fixed latency, within the class latency budget.
+   * - 9
+     - FOREST
+     - A tree ended in a reject leaf.
+   * - 10
+     - TABLE
+     - A tree reached a sixth test (also counts a table fault).
+   * - 11
+     - PADDLE
+     - The channel is a muon paddle (``CH_CTRL.PADDLE``).
+
+An event with any reason set is REJECT. Bits 0 to 8 and 11 cancel the event's
+forest work, so an event rejected before its forest finishes has bits 9 and 10
+clear.
+
+Input faults
+~~~~~~~~~~~~
+
+These detectors belong to the input conditioning and are specified here so
+that the reason bits and status registers are fixed. The conditioning datapath
+already carries their flags.
+
+* Stuck bit. Within an event, or within a lane window of ``STUCK_WINDOW``
+  valid samples, bit ``i`` is stuck when it keeps one value over every valid
+  sample while the range of ``x`` spans more than twice its weight, or while any
+  higher-order bit changes. A stuck bit flags the event and sets its bit in
+  ``CH_LANE_STATUS.STUCK``.
+* Over-range run. A run of more than ``OVR_RUN_LIMIT`` consecutive valid
+  over-range samples is a lane fault and sets ``CH_LANE_STATUS.OVR_FAULT``.
+* Drift. At the trigger, the event is flagged when ``|B - BL_REF|`` exceeds
+  ``DRIFT_DIST`` or when the baseline's change over its last eight updates,
+  scaled to the event's length, exceeds ``DRIFT_SLOPE``.
+* Shift. See reason SHIFT. The shift measured between the pre-gate and the
+  post-gate quiet levels is also written into the record as a late field.
+
+Late fields
+~~~~~~~~~~~
+
+After close, a slot still waits for its late fields: the post-gate pile-up
+verdict, the measured baseline shift, the coincidence multiplicity and veto, and
+the waveform-capture bit. They are written into the record and never change the
+class. A unit that is left out of the build reports its late fields as ready
+with no flag, so multiplicity reads 0 without coincidence.
+
+Configuration and commit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every channel register of section Channel registers is a shadow. Writing it
+changes nothing until software writes ``COMMIT``. Each channel then takes the
+whole shadow set at its next index that is outside any event and has no arm
+pending. That is the end of the current event at the latest, before the channel
+can arm again, even while its slots are still held. Open slots keep what they
+latched at their trigger. ``COMMIT`` reads back the channels that have not yet
+taken the set. A shadow written after ``COMMIT`` and before the channel takes the
+set is taken with it. A ``COMMIT`` in the cycle a channel takes a set leaves the
+channel pending, so it takes the set again at its next idle index.
+
+Classification
+--------------
+
+Tables
+~~~~~~
+
+The forest has two table banks. A bank holds a tree count (1 to 8), a NEUTRON
+threshold and a GAMMA threshold, and for each tree 31 node words (index 0 is the
+root). A node word is 64 bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[63:62]``
+     - TYPE
+     - 0 THRESHOLD (``X >= T``), 1 RATIO (``a*X >= b*Y``), 2 LEAF (the tree is
+       a single leaf, given by TRUE), 3 refused.
+   * - ``[61:59]``
+     - X
+     - Feature index of X.
+   * - ``[58:56]``
+     - Y
+     - Feature index of Y (RATIO only).
+   * - ``[55:52]``
+     - reserved
+     - Written as 0, ignored.
+   * - ``[51:42]``
+     - TRUE
+     - Child taken when the test holds.
+   * - ``[41:32]``
+     - FALSE
+     - Child taken when the test fails.
+   * - ``[31:0]``
+     - T, or a and b
+     - THRESHOLD: ``T``, signed 32 bits. RATIO: ``a`` in ``[31:16]`` and ``b``
+       in ``[15:0]``, both unsigned.
+
+A child field is ``{kind[9:8], payload[7:0]}``. Kind 0 is a node whose index is
+``payload[4:0]``; kind 1 is a leaf whose score is ``payload`` as a signed 8-bit
+value; kind 2 is a reject leaf; kind 3 is refused.
+
+Load rules
+~~~~~~~~~~
+
+A bank is either valid or loading. A valid bank can be made active by a swap;
+a loading bank cannot. Each bank keeps a written mask and a referenced mask of
+its nodes, and a failed flag. Both masks and the flag clear at reset and on a
+CLEAR command. After reset both banks are loading with empty masks, so neither
+can be made active until it is loaded and validated.
+
+A node is written by a write to its low word and then to its high word; the
+high-word write stores the 64-bit node and returns the outcome. Writes to a
+tree count or threshold store at once. A table write (node, count or
+threshold) is refused with PSLVERR and changes nothing when:
+
+* the bank is the active bank;
+* any slot holds the bank (section Bank use);
+* the node index is 31;
+* TYPE is 3, or a child kind is 3;
+* a node child has an index not greater than the node's own, or above 30;
+* a tree count is 0 or above 8.
+
+A refused write to a bank that is not active and not held sets the bank's failed
+flag. An accepted write to a valid bank makes it loading. An accepted node write
+sets the node in the written mask and its node children in the referenced mask
+(the referenced mask only grows until CLEAR).
+
+VALIDATE makes a loading bank valid when its failed flag is clear and, for every
+tree below the tree count, the root is written and every referenced node is
+written. Otherwise VALIDATE is refused with PSLVERR and the bank stays loading.
+A CLEAR or VALIDATE of the active bank or a held bank is refused.
+
+Bank use
+~~~~~~~~
+
+SWAP makes the other bank active. It is refused with PSLVERR when that bank is
+not valid. A slot latches the active bank at its trigger and holds it until the
+slot is freed. A swap whose write completes at edge ``w`` applies to triggers
+from edge ``w + 1``; a trigger at edge ``w`` latches the old bank. The old bank
+stays held while any slot holds it and can be written once none does.
+
+Evaluation
+~~~~~~~~~~
+
+Each tree of the slot's bank, from 0 to count - 1, is traversed from node 0.
+A THRESHOLD node tests ``X >= T`` on signed 32-bit values. A RATIO node ends its
+tree in a reject leaf when ``Y <= 0``, and otherwise tests ``a*X >= b*Y``
+exactly (signed 49-bit products). The chosen child is followed. A tree ends at a
+leaf or a reject leaf. A tree that would take a sixth test ends in a reject leaf
+and counts a table fault (reason TABLE and ``TREE_FAULTS``). A LEAF root ends the
+tree with its score without a test.
+
+Any reject leaf makes the event REJECT with reason FOREST. Otherwise the sum
+``S`` of the leaf scores of all trees decides: ``S >= NEUTRON_THR`` is NEUTRON,
+else ``S <= GAMMA_THR`` is GAMMA, else AMBIGUOUS. The thresholds are signed
+16-bit values.
+
+Nodes fire as soon as their features are final, so the class is usually known a
+few passes after close. With ``k`` tests after close on the longest path, an
+event alone is classed ``7 + 5k`` cycles after its last gate ends: 12, 17, 22,
+27 and 32 cycles for ``k`` = 1 to 5. Events that close together share the four
+evaluators, and each eight-tree event puts two contexts on every evaluator. The
+bound for a burst of events closing in the same cycle is the table of the forest
+unit test. The use-case forest keeps ``k <= 2``, which holds 40 cycles for a
+burst of up to seven closes.
+
+``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
+the last gate's final sample is integrated to the cycle the class is known.
+
+Class
+~~~~~
+
+The class is 0 GAMMA, 1 NEUTRON, 2 AMBIGUOUS or 3 REJECT. An event with any
+reason bit set is REJECT. Otherwise the forest's class stands. The class is
+fixed within 40 cycles of the last gate end for the use-case forest and never
+changes afterwards.
+
+Event order and drops
+---------------------
+
+Records leave in close order. Events that close at the same edge leave in
+channel order, lowest first. Two slots of one channel never close together.
+
+The reorder buffer holds 64 events. An event that closes while it is full is
+dropped, counted in ``ROB_DROP`` of its channel and ``IRQ_STATUS.ROB_DROP`` is
+set. The converters are never stalled. Every trigger yields exactly one record
+on the record stream or one counted drop (ROB, or a ring drop below).
+
+List-mode record
+----------------
+
+A record is 32 bytes, written as two 16-byte beats, bits ``[127:0]`` at the
+lower address. Bytes are little endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[47:0]``
+     - TIMESTAMP
+     - Time counter of the trigger sample ``t``.
+   * - ``[53:48]``
+     - FINE
+     - Fine time, 1/64 sample.
+   * - ``[57:54]``
+     - CHANNEL
+     - Channel number.
+   * - ``[59:58]``
+     - CLASS
+     - Class.
+   * - ``[60]``
+     - BANK
+     - Tree bank latched at the trigger.
+   * - ``[61]``
+     - CAPTURED
+     - A trace of this event was captured.
+   * - ``[62]``
+     - VETO
+     - A paddle triggered within the coincidence window.
+   * - ``[63]``
+     - PU_POST
+     - Pile-up in the post-gate quiet window.
+   * - ``[95:64]``
+     - TOTAL
+     - Feature total.
+   * - ``[127:96]``
+     - SHORT
+     - Feature short.
+   * - ``[159:128]``
+     - TAIL
+     - Tail feature chosen by ``CH_CTRL.TAIL_SEL`` (0 tail1, 1 tail2, 2 and
+       3 tail3).
+   * - ``[180:160]``
+     - PEAK
+     - Feature peak, signed 14.6.
+   * - ``[191:181]``
+     - RISE
+     - Feature rise.
+   * - ``[202:192]``
+     - TOT
+     - Feature tot.
+   * - ``[207:203]``
+     - MULT
+     - Coincidence multiplicity, 0 without coincidence.
+   * - ``[219:208]``
+     - REASONS
+     - Reject reasons, section Close-time flags.
+   * - ``[235:220]``
+     - SHIFT
+     - Baseline shift across the event, signed 10.6 LSB, saturated; 0 until
+       measured.
+   * - ``[239:236]``
+     - reserved
+     - 0.
+   * - ``[255:240]``
+     - SEQUENCE
+     - Number of records retired before this one, modulo 2^16. A record
+       dropped at the ring still takes a number, so a gap in the host's
+       sequence is a ring drop.
+
+Trace format
+------------
+
+A trace is a 32-byte header followed by its samples, each 16 bits
+``{valid, over-range, sample[13:0]}``, eight to a beat in time order from the
+low bits, padded with zero to a multiple of 32 bytes. The header holds the
+trigger timestamp in ``[47:0]``, the channel in ``[51:48]``, the sample count in
+``[75:64]``, the pre-trigger count in ``[86:80]`` and the trace sequence number
+in ``[111:96]``; other bits are 0.
+
+Host rings
+----------
+
+There are two rings, the record ring (AXI ID 0) and the trace ring (AXI ID 1).
+A ring has a base address (256-byte aligned, 40 bits), a size (a multiple of 256
+bytes, 256 bytes to 16 MiB), a head offset owned by the block and a tail offset
+owned by the host, both byte offsets from the base. The bytes from tail up to
+head hold data for the host. The host consumes them and then writes the new
+tail.
+
+The block writes each record at its write offset and advances the write offset
+by 32 bytes, wrapping at the size. A ring is full for a record when it holds
+``size - 32`` bytes of written or pending data counted from the tail, so one
+record slot always stays empty and head equal to tail means empty. A record
+offered to a full ring is dropped and counted in ``DROP_FULL``. A trace is
+dropped whole when it does not fit.
+
+Records are collected into bursts. A burst covers consecutive records from the
+write offset up to the next 256-byte boundary, so it never crosses one, and it
+is issued when it reaches that boundary or when ``FLUSH_TIMEOUT`` cycles have
+passed since its first record was staged. Bursts are INCR with 16-byte beats and
+at most 16 beats. At most eight bursts are in flight over both rings, and the two
+rings share the address channel with a round-robin arbiter. The staging buffer
+holds at least two full bursts (16 records); when it is full, the record stream
+waits, which stalls retire.
+
+The head advances by a burst when that burst's write response is OKAY, in issue
+order per ring. ``RING_STATUS.IDLE`` is set when the ring has no staged record
+and no burst in flight.
+
+When ``ENABLE`` is clear the ring takes no new burst. Records offered to a
+disabled ring are accepted, discarded and counted in ``DROP_DISABLED``, so
+histograms and rates keep running without a record ring. Clearing ``ENABLE``
+counts the staged records that are not yet in a burst as ``DROP_DISABLED`` and
+lets the bursts in flight finish. Setting ``ENABLE`` starts writing at the head.
+``BASE`` and ``SIZE`` can be written only while the ring is disabled and idle,
+and writing either sets head, write offset and tail to 0.
+
+An SLVERR or DECERR response stops the ring: ``ENABLE`` clears,
+``RING_STATUS.STOPPED`` sets, ``ERR_ADDR`` latches the burst's address, the
+error interrupt sets and the head stays at that burst. Every record of the failed
+burst, of the ring's later bursts in flight, of its staged records and every
+record offered while stopped is counted in ``DROP_ERROR``. Setting ``ENABLE``
+again is refused with PSLVERR while the ring has a burst in flight. Once
+accepted it clears ``STOPPED`` and writing restarts at the head.
+
+The threshold interrupt of a ring is set while ``head - tail`` (modulo size) is
+at least ``IRQ_THRESHOLD``, when that register is not 0.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bits set on their event and clear by writing 1. ``irq`` is high
+while any bit is set in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. A status bit
+whose condition is a level is set again in the next cycle while the condition
+holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - REC_THRESHOLD
+     - Record ring at or above its threshold (level).
+   * - 1
+     - REC_ERROR
+     - Record ring stopped by an error response.
+   * - 2
+     - TRC_THRESHOLD
+     - Trace ring at or above its threshold (level).
+   * - 3
+     - TRC_ERROR
+     - Trace ring stopped by an error response.
+   * - 4
+     - ALARM
+     - Neutron rate alarm.
+   * - 5
+     - PPS
+     - A PPS edge.
+   * - 6
+     - LANE_FAULT
+     - A stuck bit or over-range fault on any lane.
+   * - 7
+     - ROB_DROP
+     - An event dropped at the reorder buffer.
+   * - 8
+     - RING_DROP
+     - A record or trace dropped at a ring, for any reason.
+   * - 9
+     - TABLE_FAULT
+     - A tree reached a sixth test.
+   * - 10
+     - HIST_CLEARED
+     - A histogram clear finished.
+   * - 11
+     - TIME_LOADED
+     - The time counter took ``TIME_LOAD``.
+
+Register map
+------------
+
+Every register is 32 bits and word aligned. APB writes must have all four
+strobes set. Unless a row says otherwise, an address inside a page that names no
+register reads 0 and ignores writes. Access types: RW read-write, RO read-only,
+W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
+
+.. list-table:: Address regions
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Base
+     - Region
+     - Notes
+   * - ``0x00000``
+     - Global
+     - Control, commit, time, interrupts, statistics.
+   * - ``0x01000``
+     - Channels
+     - ``0x80`` bytes per channel, channel ``c`` at ``0x01000 + 0x80*c``.
+   * - ``0x02000``
+     - DMA
+     - Rings at ``0x02000`` (record) and ``0x02040`` (trace).
+   * - ``0x03000``
+     - Waveform capture
+     - PSLVERR when ``ENABLE_WAVE = 0``.
+   * - ``0x04000``
+     - Counters
+     - ``0x40`` bytes per channel.
+   * - ``0x05000``
+     - Coincidence
+     - PSLVERR when ``ENABLE_COINC = 0``.
+   * - ``0x08000``
+     - Histogram control
+     -
+   * - ``0x0C000``
+     - PSD boundaries
+     - PSLVERR when ``ENABLE_PSD_MAP = 0``.
+   * - ``0x10000``
+     - Tree tables
+     - Bank ``b`` at ``0x10000 + 0x1000*b``, control at ``0x12000``.
+   * - ``0x80000``
+     - Histogram window
+     - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
+
+Any other address, and the whole space of a unit that is not built, answers
+with PSLVERR.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x000``
+     - ID
+     - RO
+     - ``0x4B505344``
+     - ASCII ``KPSD``.
+   * - ``0x004``
+     - BUILD
+     - RO
+     - build
+     - ``[0]`` ENABLE_WAVE, ``[1]`` ENABLE_PSD_MAP, ``[2]`` ENABLE_COINC,
+       ``[15:8]`` channels (16), ``[31:16]`` version (1).
+   * - ``0x008``
+     - CTRL
+     - RW
+     - 0
+     - ``[0]`` RUN. Channels arm only while RUN is set. Events already armed
+       complete.
+   * - ``0x00C``
+     - COMMIT
+     - CMD/RO
+     - 0
+     - Write ``[0] = 1`` to commit the channel shadows. Read ``[15:0]``:
+       channels that have not taken the set yet.
+   * - ``0x014``
+     - CLASS_LATENCY_MAX
+     - RO
+     - 0
+     - ``[7:0]`` largest class latency in cycles, saturating at 255. A write
+       clears it.
+   * - ``0x018``
+     - ROB_STATUS
+     - RO
+     - 0
+     - ``[6:0]`` events held in the reorder buffer.
+   * - ``0x020``
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Section Interrupts.
+   * - ``0x024``
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - One bit per status bit.
+   * - ``0x030``
+     - TIME_LO
+     - RO
+     - 0
+     - ``C[31:0]``; holds ``C[47:32]`` for TIME_HI.
+   * - ``0x034``
+     - TIME_HI
+     - RO
+     - 0
+     - ``[15:0]`` held ``C[47:32]``.
+   * - ``0x038``
+     - TIME_LOAD_LO
+     - RW
+     - 0
+     - Load value ``[31:0]``.
+   * - ``0x03C``
+     - TIME_LOAD_HI
+     - RW
+     - 0
+     - ``[15:0]`` load value ``[47:32]``.
+   * - ``0x040``
+     - TIME_CTRL
+     - CMD/RO
+     - 0
+     - Write ``[0] = 1`` to arm a load at the next PPS edge. Read ``[0]``:
+       armed.
+
+Channel registers
+~~~~~~~~~~~~~~~~~
+
+Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
+(section Configuration and commit) and read back the shadow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x00``
+     - CH_CTRL
+     - RW
+     - ``0x40``
+     - ``[0]`` ENABLE, ``[1]`` PADDLE, ``[2]`` CAPTURE, ``[7:4]`` BL_LOG2,
+       ``[9:8]`` TAIL_SEL.
+   * - ``0x04``
+     - CH_ARM
+     - RW
+     - 0
+     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples).
+   * - ``0x08``
+     - CH_CFD
+     - RW
+     - 0
+     - ``[5:0]`` CFD_FRACTION (1/64), ``[12:8]`` CFD_DELAY (delay minus 1).
+   * - ``0x0C``
+     - CH_TIMING
+     - RW
+     - 0
+     - ``[9:0]`` ARM_TIMEOUT, ``[26:16]`` HOLDOFF (samples).
+   * - ``0x10``
+     - GATE_TOTAL
+     - RW
+     - 0
+     - ``[11:0]`` start, ``[27:16]`` end, 12-bit two's complement.
+   * - ``0x14``
+     - GATE_SHORT
+     - RW
+     - 0
+     - As GATE_TOTAL.
+   * - ``0x18``
+     - GATE_TAIL1
+     - RW
+     - 0
+     - As GATE_TOTAL.
+   * - ``0x1C``
+     - GATE_TAIL2
+     - RW
+     - 0
+     - As GATE_TOTAL.
+   * - ``0x20``
+     - GATE_TAIL3
+     - RW
+     - 0
+     - As GATE_TOTAL.
+   * - ``0x24``
+     - PEAK_WINDOW
+     - RW
+     - 0
+     - As GATE_TOTAL.
+   * - ``0x28``
+     - CH_TOT
+     - RW
+     - 0
+     - ``[13:0]`` TOT_THR (LSB).
+   * - ``0x2C``
+     - CH_PILEUP
+     - RW
+     - 0
+     - ``[7:0]`` pre-gate window, ``[15:8]`` post-gate window (samples),
+       ``[29:16]`` pile-up threshold (LSB).
+   * - ``0x30``
+     - CH_DRIFT
+     - RW
+     - 0
+     - ``[15:0]`` DRIFT_DIST, ``[31:16]`` DRIFT_SLOPE (10.6 LSB).
+   * - ``0x34``
+     - CH_BL_REF
+     - RW
+     - 0
+     - ``[19:0]`` BL_REF (14.6), ``[31]`` capture the reference when RUN
+       rises.
+   * - ``0x38``
+     - CH_SHIFT
+     - RW
+     - 0
+     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB).
+   * - ``0x3C``
+     - CH_FAULT
+     - RW
+     - 0
+     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples).
+   * - ``0x60``
+     - CH_LANE_STATUS
+     - W1C
+     - 0
+     - ``[13:0]`` STUCK bits, ``[16]`` OVR_FAULT, ``[17]`` GAP_SEEN (any
+       invalid sample since cleared).
+   * - ``0x64``
+     - CH_BASELINE
+     - RO
+     - 0
+     - ``[19:0]`` current baseline, 14.6.
+
+Ring registers
+~~~~~~~~~~~~~~
+
+Offsets from the ring's base (``0x02000`` record, ``0x02040`` trace).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 8 54
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x00``
+     - BASE_LO
+     - RW
+     - 0
+     - ``[31:8]`` base ``[31:8]``; ``[7:0]`` read 0.
+   * - ``0x04``
+     - BASE_HI
+     - RW
+     - 0
+     - ``[7:0]`` base ``[39:32]``.
+   * - ``0x08``
+     - SIZE
+     - RW
+     - 0
+     - ``[24:8]`` size in bytes; ``[7:0]`` read 0. 0 or above 16 MiB is
+       refused.
+   * - ``0x0C``
+     - HEAD
+     - RO
+     - 0
+     - ``[23:0]`` head offset.
+   * - ``0x10``
+     - TAIL
+     - RW
+     - 0
+     - ``[23:0]`` tail offset, a multiple of 32 below SIZE, else refused.
+   * - ``0x14``
+     - RING_CTRL
+     - RW
+     - 0
+     - ``[0]`` ENABLE.
+   * - ``0x18``
+     - RING_STATUS
+     - RO
+     - 1
+     - ``[0]`` IDLE, ``[1]`` STOPPED, ``[2]`` FULL (last record was dropped
+       as full), ``[7:4]`` bursts in flight.
+   * - ``0x1C``
+     - FLUSH_TIMEOUT
+     - RW
+     - 256
+     - ``[15:0]`` cycles, 0 taken as 1.
+   * - ``0x20``
+     - IRQ_THRESHOLD
+     - RW
+     - 0
+     - ``[23:0]`` bytes; 0 disables.
+   * - ``0x24``
+     - ERR_ADDR_LO
+     - RO
+     - 0
+     - Address ``[31:0]`` of the failed burst.
+   * - ``0x28``
+     - ERR_ADDR_HI
+     - RO
+     - 0
+     - ``[7:0]`` address ``[39:32]``, ``[17:16]`` the response.
+   * - ``0x2C``
+     - WRITTEN
+     - RO
+     - 0
+     - Records (or traces) whose burst was OKAY.
+   * - ``0x30``
+     - DROP_FULL
+     - RO
+     - 0
+     - Dropped because the ring was full.
+   * - ``0x34``
+     - DROP_ERROR
+     - RO
+     - 0
+     - Dropped by an error response or while stopped.
+   * - ``0x38``
+     - DROP_DISABLED
+     - RO
+     - 0
+     - Discarded while disabled.
+
+``0x02080`` DMA_PROTOCOL_ERRORS (RO) counts write responses that matched no
+burst in flight. Counters saturate at ``0xFFFFFFFF``.
+
+Counter registers
+~~~~~~~~~~~~~~~~~
+
+Offsets from ``0x04000 + 0x40*c``. The running counters below count from reset.
+Live, dead, class and reason counters latched at PPS belong to the rate unit and
+take the offsets ``0x00`` to ``0x1C`` of the same page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 8 54
+
+   * - Offset
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x20``
+     - TRIGGERS
+     - RO
+     - 0
+     - Triggers of the channel (events that took a slot).
+   * - ``0x24``
+     - ROB_DROP
+     - RO
+     - 0
+     - Events of the channel dropped at the reorder buffer.
+
+Tree registers
+~~~~~~~~~~~~~~
+
+Node ``i`` of tree ``j`` in bank ``b`` has its low word at
+``0x10000 + 0x1000*b + 0x100*j + 8*i`` and its high word 4 bytes above. A node
+read returns the stored word. Reads of the active bank or a held bank are
+refused, because they would take table read cycles from the evaluators.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 8 54
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x12000``
+     - TREE_CTRL
+     - CMD
+     - 0
+     - Write ``[1:0]`` command (1 SWAP, 2 VALIDATE, 3 CLEAR), ``[4]`` bank
+       (VALIDATE and CLEAR).
+   * - ``0x12004``
+     - TREE_STATUS
+     - RO
+     - 0
+     - ``[0]`` active bank, ``[2:1]`` bank valid, ``[4:3]`` bank held,
+       ``[6:5]`` bank failed.
+   * - ``0x12008``
+     - TREE_FAULTS
+     - RO
+     - 0
+     - Table faults counted.
+   * - ``0x12010``
+     - BANK0_TREES
+     - RW
+     - 0
+     - ``[3:0]`` tree count, 1 to 8.
+   * - ``0x12014``
+     - BANK0_NEUTRON_THR
+     - RW
+     - 0
+     - ``[15:0]`` signed.
+   * - ``0x12018``
+     - BANK0_GAMMA_THR
+     - RW
+     - 0
+     - ``[15:0]`` signed.
+   * - ``0x12020``
+     - BANK1_TREES
+     - RW
+     - 0
+     - As bank 0.
+   * - ``0x12024``
+     - BANK1_NEUTRON_THR
+     - RW
+     - 0
+     - As bank 0.
+   * - ``0x12028``
+     - BANK1_GAMMA_THR
+     - RW
+     - 0
+     - As bank 0.
+
+Error outcomes
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Condition
+     - Outcome and counter
+   * - Invalid sample
+     - Replaced by the baseline, channel dead; GAP reason when in an event's
+       span; ``GAP_SEEN``.
+   * - Over-range sample in a span
+     - OVERRANGE reason.
+   * - Total zero or negative, tail negative
+     - NONPOS or NEG_TAIL reason.
+   * - RATIO node with ``Y <= 0``
+     - Reject leaf, FOREST reason.
+   * - Sixth test
+     - Reject leaf, TABLE and FOREST reasons, ``TREE_FAULTS``, TABLE_FAULT
+       interrupt.
+   * - Reorder buffer full at close
+     - Event dropped, ``ROB_DROP``, ROB_DROP interrupt.
+   * - Ring full
+     - Record dropped, ``DROP_FULL``, RING_DROP interrupt.
+   * - Ring disabled
+     - Record discarded, ``DROP_DISABLED``, RING_DROP interrupt.
+   * - SLVERR or DECERR
+     - Ring stopped, ``ERR_ADDR``, ``DROP_ERROR``, REC_ERROR or TRC_ERROR.
+   * - Write response for no burst in flight
+     - Ignored, ``DMA_PROTOCOL_ERRORS``.
+   * - Refused APB write
+     - PSLVERR, no change.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - TAIL write in the cycle the head advances
+     - Both take effect. The full check uses the new values from the next
+       cycle.
+   * - SWAP in the cycle a trigger latches the bank
+     - The trigger latches the old bank.
+   * - Table write in the cycle a trigger latches that bank
+     - The bank is not held before the trigger, so the write is decided on
+       the bank's state before that edge: a write to the inactive bank is
+       accepted and the trigger takes the active bank.
+   * - COMMIT in the cycle a channel arms
+     - The arm uses the old set; the channel takes the new set at the end of
+       the event.
+   * - COMMIT in the cycle a channel takes a set
+     - The channel stays pending and takes the shadow again when next idle.
+   * - TIME_CTRL arm write in the PPS load cycle
+     - The arm waits for the next PPS edge.
+   * - Two channels closing in one cycle
+     - Admitted in channel order, lowest first, in successive cycles.
+   * - Completion before admission
+     - A slot completes only after its admission is resolved.
+   * - Error response while later bursts of the same ring are in flight
+     - All their records are error drops, whatever their responses.
+   * - ENABLE set while the ring has bursts in flight after an error
+     - Refused with PSLVERR.
+   * - Write responses of both rings in one order or the other
+     - Free. Each ring's head follows its own issue order.
