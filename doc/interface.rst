@@ -166,7 +166,8 @@ sample ``m = n - 16`` (the guard of 16 samples keeps a pulse's leading edge out
 of the average). It is added to ``S`` and ``N`` is incremented when no index in
 ``[m, n]`` is busy. When ``N`` reaches ``2^k`` the baseline becomes
 ``B = floor(S * 64 / 2^k)``, and ``S`` and ``N`` restart from zero. The new
-baseline applies from sample ``n + 1``.
+baseline applies from sample ``n + 4``, which leaves the pipeline time to learn
+whether index ``n`` was busy.
 
 An index ``j`` is busy when any of these holds:
 
