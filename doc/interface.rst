@@ -288,11 +288,12 @@ window at which ``y = P``. With ``lo = floor(P*26/256)`` and
 window, at or before ``p``, with ``y >= lo`` and ``y >= hi``. The rise time is
 ``t90 - t10``. When ``P <= 0`` or the window is disabled, peak and rise are 0.
 
-Each feature is final a fixed number of cycles after its last sample, the same
-number for all features. The event closes when all its features are final,
-which is that number of cycles after the event's last sample
-``t + Eclose``, where ``Eclose`` is the largest end offset of the enabled gates
-and the enabled peak window.
+Each feature is final a fixed number of cycles after its last sample. The event
+closes a fixed number of cycles after its last sample ``t + Eclose``, where
+``Eclose`` is the largest end offset of the enabled gates and the enabled peak
+window. That number is the same for every event and every configuration, so
+events close in the order of ``t + Eclose``, and all features are final at
+close.
 
 Close-time flags
 ~~~~~~~~~~~~~~~~
