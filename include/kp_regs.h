@@ -1,0 +1,209 @@
+/* kieserite-PSD register map for software (see doc/interface.rst, Register map) */
+#ifndef KP_REGS_H
+#define KP_REGS_H
+
+/* Address regions */
+#define KP_GLOBAL_BASE          0x00000u
+#define KP_CHANNEL_BASE         0x01000u
+#define KP_CHANNEL_STRIDE       0x80u
+#define KP_DMA_BASE             0x02000u
+#define KP_WAVE_BASE            0x03000u
+#define KP_COUNTER_BASE         0x04000u
+#define KP_COUNTER_STRIDE       0x40u
+#define KP_COINC_BASE           0x05000u
+#define KP_HIST_CTRL_BASE       0x08000u
+#define KP_BOUNDARY_BASE        0x0C000u
+#define KP_TREE_BASE            0x10000u
+#define KP_HIST_WINDOW_BASE     0x80000u
+
+/* Global registers */
+#define KP_ID                   0x000u
+#define KP_BUILD                0x004u
+#define KP_CTRL                 0x008u
+#define KP_COMMIT               0x00Cu
+#define KP_CLASS_LATENCY_MAX    0x014u
+#define KP_ROB_STATUS           0x018u
+#define KP_IRQ_STATUS           0x020u
+#define KP_IRQ_ENABLE           0x024u
+#define KP_TIME_LO              0x030u
+#define KP_TIME_HI              0x034u
+#define KP_TIME_LOAD_LO         0x038u
+#define KP_TIME_LOAD_HI         0x03Cu
+#define KP_TIME_CTRL            0x040u
+
+#define KP_ID_VALUE             0x4B505344u
+#define KP_BUILD_WAVE           (1u << 0)
+#define KP_BUILD_PSD_MAP        (1u << 1)
+#define KP_BUILD_COINC          (1u << 2)
+#define KP_BUILD_CHANNELS(v)    (((v) >> 8) & 0xFFu)
+#define KP_BUILD_VERSION(v)     (((v) >> 16) & 0xFFFFu)
+#define KP_CTRL_RUN             (1u << 0)
+#define KP_COMMIT_GO            (1u << 0)
+#define KP_TIME_CTRL_ARM        (1u << 0)
+
+/* Interrupt status and enable bits */
+#define KP_IRQ_REC_THRESHOLD    (1u << 0)
+#define KP_IRQ_REC_ERROR        (1u << 1)
+#define KP_IRQ_TRC_THRESHOLD    (1u << 2)
+#define KP_IRQ_TRC_ERROR        (1u << 3)
+#define KP_IRQ_ALARM            (1u << 4)
+#define KP_IRQ_PPS              (1u << 5)
+#define KP_IRQ_LANE_FAULT       (1u << 6)
+#define KP_IRQ_ROB_DROP         (1u << 7)
+#define KP_IRQ_RING_DROP        (1u << 8)
+#define KP_IRQ_TABLE_FAULT      (1u << 9)
+#define KP_IRQ_HIST_CLEARED     (1u << 10)
+#define KP_IRQ_TIME_LOADED      (1u << 11)
+
+/* Channel registers, offsets within a channel page */
+#define KP_CH_ADDR(c, reg)      (KP_CHANNEL_BASE + KP_CHANNEL_STRIDE * (c) + (reg))
+#define KP_CH_CTRL              0x00u
+#define KP_CH_ARM               0x04u
+#define KP_CH_CFD               0x08u
+#define KP_CH_TIMING            0x0Cu
+#define KP_CH_GATE_TOTAL        0x10u
+#define KP_CH_GATE_SHORT        0x14u
+#define KP_CH_GATE_TAIL1        0x18u
+#define KP_CH_GATE_TAIL2        0x1Cu
+#define KP_CH_GATE_TAIL3        0x20u
+#define KP_CH_PEAK_WINDOW       0x24u
+#define KP_CH_TOT               0x28u
+#define KP_CH_PILEUP            0x2Cu
+#define KP_CH_DRIFT             0x30u
+#define KP_CH_BL_REF            0x34u
+#define KP_CH_SHIFT             0x38u
+#define KP_CH_FAULT             0x3Cu
+#define KP_CH_LANE_STATUS       0x60u
+#define KP_CH_BASELINE          0x64u
+
+#define KP_CH_CTRL_ENABLE       (1u << 0)
+#define KP_CH_CTRL_PADDLE       (1u << 1)
+#define KP_CH_CTRL_CAPTURE      (1u << 2)
+#define KP_CH_CTRL_BL_LOG2(k)   (((k) & 0xFu) << 4)
+#define KP_CH_CTRL_TAIL_SEL(s)  (((s) & 0x3u) << 8)
+#define KP_CH_ARM_THR(t)        ((t) & 0x3FFFu)
+#define KP_CH_ARM_FREEZE(n)     (((n) & 0xFFFu) << 16)
+#define KP_CH_CFD_FRACTION(f)   ((f) & 0x3Fu)
+#define KP_CH_CFD_DELAY(d)      ((((d) - 1) & 0x1Fu) << 8)
+#define KP_CH_TIMING_ARM_TMO(n) ((n) & 0x3FFu)
+#define KP_CH_TIMING_HOLDOFF(n) (((n) & 0x7FFu) << 16)
+#define KP_GATE(start, end)     ((((unsigned)(start)) & 0xFFFu) | ((((unsigned)(end)) & 0xFFFu) << 16))
+#define KP_GATE_OFF             KP_GATE(1, 0)
+#define KP_LANE_STUCK_MASK      0x3FFFu
+#define KP_LANE_OVR_FAULT       (1u << 16)
+#define KP_LANE_GAP_SEEN        (1u << 17)
+
+/* Ring registers, offsets within a ring block */
+#define KP_RING_RECORD          0x00u
+#define KP_RING_TRACE           0x40u
+#define KP_RING_ADDR(r, reg)    (KP_DMA_BASE + (r) + (reg))
+#define KP_RING_BASE_LO         0x00u
+#define KP_RING_BASE_HI         0x04u
+#define KP_RING_SIZE            0x08u
+#define KP_RING_HEAD            0x0Cu
+#define KP_RING_TAIL            0x10u
+#define KP_RING_CTRL            0x14u
+#define KP_RING_STATUS          0x18u
+#define KP_RING_FLUSH_TIMEOUT   0x1Cu
+#define KP_RING_IRQ_THRESHOLD   0x20u
+#define KP_RING_ERR_ADDR_LO     0x24u
+#define KP_RING_ERR_ADDR_HI     0x28u
+#define KP_RING_WRITTEN         0x2Cu
+#define KP_RING_DROP_FULL       0x30u
+#define KP_RING_DROP_ERROR      0x34u
+#define KP_RING_DROP_DISABLED   0x38u
+#define KP_DMA_PROTOCOL_ERRORS  0x02080u
+
+#define KP_RING_CTRL_ENABLE     (1u << 0)
+#define KP_RING_STATUS_IDLE     (1u << 0)
+#define KP_RING_STATUS_STOPPED  (1u << 1)
+#define KP_RING_STATUS_FULL     (1u << 2)
+#define KP_RING_STATUS_INFLIGHT(v) (((v) >> 4) & 0xFu)
+
+/* Counter registers, offsets within a channel's counter page */
+#define KP_COUNTER_ADDR(c, reg) (KP_COUNTER_BASE + KP_COUNTER_STRIDE * (c) + (reg))
+#define KP_CNT_TRIGGERS         0x20u
+#define KP_CNT_ROB_DROP         0x24u
+
+/* Tree tables and control */
+#define KP_TREE_NODE_LO(b, t, n) (KP_TREE_BASE + 0x1000u * (b) + 0x100u * (t) + 8u * (n))
+#define KP_TREE_NODE_HI(b, t, n) (KP_TREE_NODE_LO(b, t, n) + 4u)
+#define KP_TREE_CTRL            0x12000u
+#define KP_TREE_STATUS          0x12004u
+#define KP_TREE_FAULTS          0x12008u
+#define KP_TREE_BANK_TREES(b)   (0x12010u + 0x10u * (b))
+#define KP_TREE_BANK_NEUTRON(b) (0x12014u + 0x10u * (b))
+#define KP_TREE_BANK_GAMMA(b)   (0x12018u + 0x10u * (b))
+
+#define KP_TREE_CMD_SWAP        1u
+#define KP_TREE_CMD_VALIDATE    2u
+#define KP_TREE_CMD_CLEAR       3u
+#define KP_TREE_CMD_BANK(b)     (((b) & 1u) << 4)
+#define KP_TREE_STATUS_ACTIVE   (1u << 0)
+#define KP_TREE_STATUS_VALID(b) (1u << (1 + (b)))
+#define KP_TREE_STATUS_HELD(b)  (1u << (3 + (b)))
+#define KP_TREE_STATUS_FAILED(b) (1u << (5 + (b)))
+
+/* Tree node word */
+#define KP_NODE_THRESHOLD       0u
+#define KP_NODE_RATIO           1u
+#define KP_NODE_LEAF            2u
+#define KP_CHILD_NODE(i)        ((0u << 8) | ((i) & 0x1Fu))
+#define KP_CHILD_LEAF(score)    ((1u << 8) | (((unsigned)(score)) & 0xFFu))
+#define KP_CHILD_REJECT         (2u << 8)
+#define KP_NODE_WORD(type, x, y, on_true, on_false, low) \
+  ((((unsigned long long)(type)) << 62) | (((unsigned long long)(x)) << 59) | \
+   (((unsigned long long)(y)) << 56) | (((unsigned long long)(on_true)) << 42) | \
+   (((unsigned long long)(on_false)) << 32) | ((unsigned long long)(unsigned)(low)))
+#define KP_RATIO_AB(a, b)       ((((unsigned)(a)) << 16) | ((unsigned)(b) & 0xFFFFu))
+
+/* Features */
+#define KP_FEAT_TOTAL           0
+#define KP_FEAT_SHORT           1
+#define KP_FEAT_TAIL1           2
+#define KP_FEAT_TAIL2           3
+#define KP_FEAT_TAIL3           4
+#define KP_FEAT_PEAK            5
+#define KP_FEAT_RISE            6
+#define KP_FEAT_TOT             7
+
+/* Classes and reject reasons */
+#define KP_CLASS_GAMMA          0
+#define KP_CLASS_NEUTRON        1
+#define KP_CLASS_AMBIGUOUS      2
+#define KP_CLASS_REJECT         3
+#define KP_REASON_STUCK         (1u << 0)
+#define KP_REASON_GAP           (1u << 1)
+#define KP_REASON_OVERRANGE     (1u << 2)
+#define KP_REASON_DRIFT         (1u << 3)
+#define KP_REASON_NONPOS        (1u << 4)
+#define KP_REASON_NEG_TAIL      (1u << 5)
+#define KP_REASON_PU_PRE        (1u << 6)
+#define KP_REASON_PU_IN         (1u << 7)
+#define KP_REASON_SHIFT         (1u << 8)
+#define KP_REASON_FOREST        (1u << 9)
+#define KP_REASON_TABLE         (1u << 10)
+#define KP_REASON_PADDLE        (1u << 11)
+
+/* List-mode record, as eight little-endian 32-bit words */
+#define KP_RECORD_BYTES         32u
+#define KP_REC_TIMESTAMP(w)     ((((unsigned long long)((w)[1] & 0xFFFFu)) << 32) | (w)[0])
+#define KP_REC_FINE(w)          (((w)[1] >> 16) & 0x3Fu)
+#define KP_REC_CHANNEL(w)       (((w)[1] >> 22) & 0xFu)
+#define KP_REC_CLASS(w)         (((w)[1] >> 26) & 0x3u)
+#define KP_REC_BANK(w)          (((w)[1] >> 28) & 0x1u)
+#define KP_REC_CAPTURED(w)      (((w)[1] >> 29) & 0x1u)
+#define KP_REC_VETO(w)          (((w)[1] >> 30) & 0x1u)
+#define KP_REC_PU_POST(w)       (((w)[1] >> 31) & 0x1u)
+#define KP_REC_TOTAL(w)         ((int)(w)[2])
+#define KP_REC_SHORT(w)         ((int)(w)[3])
+#define KP_REC_TAIL(w)          ((int)(w)[4])
+#define KP_REC_PEAK(w)          (((int)((w)[5] << 11)) >> 11)
+#define KP_REC_RISE(w)          (((w)[5] >> 21) & 0x7FFu)
+#define KP_REC_TOT(w)           ((w)[6] & 0x7FFu)
+#define KP_REC_MULT(w)          (((w)[6] >> 11) & 0x1Fu)
+#define KP_REC_REASONS(w)       (((w)[6] >> 16) & 0xFFFu)
+#define KP_REC_SHIFT(w)         ((int)(short)((((w)[6] >> 28) & 0xFu) | (((w)[7] & 0xFFFu) << 4)))
+#define KP_REC_SEQUENCE(w)      (((w)[7] >> 16) & 0xFFFFu)
+
+#endif
