@@ -1,0 +1,211 @@
+kieserite-PSD design description
+================================
+
+kieserite-PSD sits between sixteen 500 MS/s converters and a host. Each
+converter watches one cell of liquid or plastic scintillator in a fast-neutron
+multiplicity counter. For every pulse we find the trigger time to 1/64 of a
+sample, integrate the pulse over several gates, decide neutron, gamma,
+ambiguous or reject with a decision forest, and write a 32-byte record into a
+ring in host memory. Field input is rough (pile-up, saturated muons, drifting
+baselines, flaky lanes), and the rule we design to is that bad input becomes a
+flagged and counted event, never a neutron.
+
+This note explains how the block is put together. The exact behaviour at the
+ports and registers is in the interface specification, which is the document a
+testbench is written from.
+
+Clocking and reset
+------------------
+
+Everything runs on one clock, the converters' 500 MHz sample clock, and APB and
+AXI are synchronous to it. The clock period is 2,000 ps. At the ASAP7 slow
+corner a 32-bit add takes about 1,100 ps, so we allow one add, or one wide mux
+and a compare, per pipeline stage. Products (32 by 16 bits) take three stages
+in the shared product unit ``kp_mul32x16``.
+
+The one reset, ``rst_n``, is synchronous and already synchronized by the SoC.
+It clears every control register, counter, queue and pointer but no memory.
+The only asynchronous input is ``pps``, which goes through the synchronizer
+wrapper ``kp_sync``.
+
+Units
+-----
+
+.. code-block:: text
+
+                per channel x16 (kp_channel)                     shared
+    samples -> kp_fe -> kp_trig ---------> kp_gate --features--> kp_tree --class--+
+                 ^  baseline   | trigger     | delay line,        4 evaluators   |
+                 |  freeze     v             | integrators, peak,                v
+                 +--------- kp_pu <----------+ rise, ToT, 2 slots   kp_rob (64 entries)
+                                                                       | retire
+                     kp_coinc <- triggers                              +--> kp_hist
+                     kp_wave  <- raw samples                           +--> kp_rate
+                        |                                              +--> kp_dma records
+                        +----------------------------------------------------> kp_dma traces -> AXI
+    APB -> kp_csr: registers, shadows and commits, bank swaps, time base, PPS, IRQ
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Job
+   * - ``kp_fe``
+     - Lane register, gap handling, baseline restorer, baseline subtraction.
+       Later also the stuck-bit, over-range and drift detectors.
+   * - ``kp_trig``
+     - Leading-edge arm, constant-fraction trigger, six-step fine time,
+       holdoff, event end, live and dead per cycle.
+   * - ``kp_gate``
+     - Delay line, five integrators, peak, rise time, time over threshold,
+       two event slots with final bits.
+   * - ``kp_channel``
+     - One channel: active configuration, ``kp_fe``, ``kp_trig``,
+       ``kp_gate``.
+   * - ``kp_tree``
+     - Decision forest with two table banks and four barrel evaluators.
+   * - ``kp_rob``
+     - Reorder buffer of 64 events in gate-close order, record assembly and
+       retire.
+   * - ``kp_dma``
+     - AXI4 write master for the record ring and the trace ring.
+   * - ``kp_csr``
+     - APB4 register file, configuration shadows and commits, time base,
+       interrupts.
+   * - ``kp_pu``, ``kp_coinc``, ``kp_hist``, ``kp_rate``, ``kp_wave``
+     - Pile-up inspection, coincidence and veto, histograms, live time and
+       rates, waveform capture. These come later (see the README for what is
+       built).
+
+The life of an event
+--------------------
+
+We follow one pulse through the block.
+
+Conditioning
+  ``kp_fe`` registers the lane. An invalid sample is replaced by the
+  baseline, so the rest of the channel sees a zero, and the gap is remembered.
+  The baseline is the average of ``2^k`` quiet samples held with six fractional
+  bits. A sample only counts as quiet once the 16 samples after it have also
+  been quiet, so the leading edge of a pulse, which rises a few samples before
+  the arm, never gets into the average. The restorer stops from the arm to the
+  end of the event, in gaps, and while any sample is above the arm threshold,
+  even when the channel cannot arm because both its slots are busy. That last
+  freeze gives up after ``FREEZE_TIMEOUT`` samples, so a real step of the
+  baseline is followed.
+
+Trigger
+  The conditioned signal ``y`` is compared with the arm threshold. When the
+  channel is live and ``y`` crosses the threshold upwards, the channel arms,
+  and from that cycle it is dead. The CFD signal ``64*y[n-D] - F*y[n]``
+  crosses zero from below a few samples later. We take the sample before the
+  crossing as the trigger sample and find where on the line between the two
+  samples the crossing lies by six bisection steps, which gives the fine time
+  to 1/64 sample without a divide. The timestamp is the time counter of the
+  trigger sample. We get it exactly by reading a copy of the counter that
+  lags by the trigger pipeline's depth, which also stays right across a
+  ``TIME_LOAD``.
+
+Event end
+  An event holds the channel until the later of the holdoff and the point
+  where a new gate could no longer overlap the current one. A gate may open 64
+  samples before its trigger, so with the last gate ending at ``E`` after the
+  trigger, the channel stays dead until ``E + 65``. This keeps the single set
+  of integrators for one event at a time. All of these cycles count as dead.
+
+Features
+  ``kp_gate`` delays ``y`` by the trigger latency plus 64 samples, so at the
+  trigger the integrators can start up to 64 samples in the past. Five exact
+  32-bit sums run over the total, short and three tail gates. Peak and the
+  10-90% rise time come from the last 32 samples of the peak window, and time
+  over threshold counts samples in the total gate. Each feature is written into
+  the slot with a final bit in the cycle it becomes exact. The slot closes a
+  fixed number of cycles after the event's last sample, once every feature is
+  final.
+
+Forest
+  The forest starts on an event at its trigger. Its contexts walk the trees
+  and fire a node as soon as the features it reads are final, so nodes on
+  short-gate or peak features are decided while the long gate is still open.
+  A context whose node needs a feature that is not final parks with the bits
+  it needs and is woken by the level of those bits, never by an edge (an edge
+  can be missed in the cycle the context parks). Leaf scores are summed and
+  compared with the bank's NEUTRON and GAMMA thresholds.
+
+Close and admission
+  The close is the cycle the slot's final mask becomes complete. That cycle's
+  mask of closing slots enters a small FIFO, and ``kp_rob`` admits one event a
+  cycle from it, lowest channel first, copying the final payload into its
+  64-entry memory. So records leave in the order in which gates closed.
+
+Completion and retire
+  A slot completes when its admission is done and the forest and the late
+  units have reported. Only then is it released back to its channel. The head
+  entry of the reorder buffer retires when complete, as one record on the
+  retire stream, at most one record every two cycles.
+
+Record ring
+  ``kp_dma`` collects records into bursts that end at 256-byte boundaries and
+  writes them with up to eight bursts in flight. The ring's head moves only
+  when a burst's response is OKAY. A full ring drops the record and counts it,
+  so the host can never stall the reorder buffer through the ring. AXI
+  back-pressure, on the other hand, does stall retire, and the reorder buffer
+  and the 16-record staging buffer together absorb the use case's ready-low
+  runs.
+
+Class rules
+-----------
+
+Close-time faults (stuck bit, gap, over-range, drift, non-positive total,
+negative tail, pre-gate or in-gate pile-up, paddle channel) make an event
+REJECT, with a reason bit each, and cancel its forest work. The early post-gate
+shift check, which compares the first 16 samples after the gate with the frozen
+baseline, is also a REJECT reason, because a baseline ramp that starts after the
+trigger adds charge to the tail and would otherwise turn a gamma into a
+neutron. Everything learned later (post-gate pile-up, the measured shift,
+multiplicity, veto) goes into the record and never changes the class.
+
+Tables and bank swaps
+---------------------
+
+Each evaluator holds two trees of both banks in one 128 x 64 register file.
+Software loads the inactive bank, validates it, and swaps. A bank that any
+slot still holds refuses writes, and so does the active bank, so every event
+is classified by exactly one complete table. Validation checks that every
+tree's root and every node that a written node points to have been written,
+and that no node write was refused since the bank was cleared.
+
+Memories
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Memory
+     - Shape
+     - Macro
+   * - Tree tables
+     - 4 x 128 x 64, 1R1W
+     - fakeregfile_128x64
+   * - Reorder buffer payload
+     - 64 x 256, 1R1W
+     - 4 x fakeregfile_64x64
+   * - Histograms (later)
+     - 2 banks x 64 x 2048 x 32
+     - fakeram7_2048x39
+   * - Trace buffers (later)
+     - 2 x 1024 x 16
+     - one-port macro
+
+Arrays of at most 4,096 bits are flops. All memories sit behind the wrappers
+``kp_ram_sp`` and ``kp_ram_1r1w``.
+
+Build options
+-------------
+
+``ENABLE_WAVE``, ``ENABLE_PSD_MAP`` and ``ENABLE_COINC`` remove waveform
+capture, the PSD map and coincidence. The minimal build sets all three to 0.
+A removed unit's register space answers with PSLVERR and its record fields read
+as ready with no flag.

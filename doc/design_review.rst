@@ -1,0 +1,160 @@
+Design review
+=============
+
+The plan was reviewed by people who had no part in it, working from the
+requirements and the plan alone. They worked concrete cases through it and
+reported only faults they could show with a failing case. The table keeps each
+finding, what was changed and the test or run that covers it. A second review
+of the plan added findings R1 to R6.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - DR1
+     - high
+     - Forest latency. With ratio tests on every level all five tests ran
+       after close: 39 cycles for an event alone, 41 for two closes together,
+       mid forties for bursts. Parked contexts retrying on every mask change
+       cut throughput to about 18 Mcps.
+     - Five-stage pass, leaves held in the parent's word, level readiness
+       with one failed pass per park, cancelled REJECT work. Latency is a
+       table of post-close tests and burst size. The use-case forest keeps
+       ratio tests in its last two levels.
+     - ``tree_latency`` (forest unit test, k = 1 to 5, bursts of 1 to 8).
+       Use case 1 latency maximum: ``top_poisson`` reads
+       ``CLASS_LATENCY_MAX``.
+   * - DR2
+     - high
+     - Completion before admission. A forest done before close, with a short
+       post-gate window, completed a slot while admission was still working
+       through a burst, so the class landed on the previous event's entry.
+     - A slot completes only after its admission is resolved. The map is
+       written at admission and cleared at release. A checker asserts no
+       completion for an unmapped slot.
+     - ``rob_random`` (six closes in one cycle, early results) and the bound
+       reorder-buffer checker.
+   * - DR3
+     - high
+     - Admission read the slot one cycle before its final bits were set, so
+       records held pre-final integrals.
+     - The close is the cycle the final mask becomes complete, and that cycle
+       feeds the close-order FIFO.
+     - Every top-level record compared with the reference model; the gate
+       unit test checks close timing.
+   * - DR4
+     - high
+     - One integrator set served two slots. A pulse after holdoff but inside
+       the open gate's reach opened a second gate and corrupted one of them.
+     - The channel stays dead until a new gate, opening up to 64 samples
+       before its trigger, cannot overlap the open gate.
+     - ``top_pulse_pairs`` and the gate checker's one-open-gate assertion.
+   * - DR5
+     - high
+     - Lost wake-up. A parked context read the old mask in the cycle the final
+       bit was written, parked again and was never woken.
+     - Readiness is a level on the bits the context keeps.
+     - ``tree_readiness`` (final bits at every stage offset) and the forest
+       checker's bound after close.
+   * - DR6
+     - high
+     - A 0.1 LSB per cycle ramp under a frozen restorer added thousands of
+       LSB-samples to a 200-sample tail and turned gammas into neutrons.
+     - Drift judged at the trigger from distance to a reference and from
+       slope. Shift across the event is a late field. See also R1.
+     - Not built yet: the drift detector and its use case 2 ramp test come
+       with the fault detectors.
+   * - DR7
+     - high
+     - Block reset with AXI open. Stale write responses after a reset wrapped
+       the outstanding count and blocked every later burst.
+     - ``rst_n`` resets the interconnect port too. Resetting the block alone
+       needs disable and drain first. A response for no burst in flight is
+       ignored and counted.
+     - ``top_reset`` (mid-traffic, mid-burst, mid-APB, first-cycle access),
+       ``dma_stray_b`` and ``top_stray_b``.
+   * - DR8
+     - high
+     - Post-gate pile-up and coincidence veto forced REJECT long after close,
+       so the class came too late.
+     - The class is fixed from close-time flags and the forest. Later
+       verdicts are record fields.
+     - Use case 1 latency run. The post-gate pile-up and veto tests come with
+       those units (not built yet).
+   * - DR9
+     - medium
+     - After SLVERR on one burst, the records of the following bursts in
+       flight were counted by class but neither written nor dropped.
+     - Every record of the failed burst and of the ring's later bursts in
+       flight is an error drop. Re-enable only with nothing in flight.
+     - ``dma_error`` and ``top_axi_error`` (records plus drops equal
+       triggers).
+   * - DR10
+     - medium
+     - Live time counted the arm-to-trigger interval as live, a 0.4% error
+       at 2 Mcps against a 0.1% limit.
+     - Dead from the arm through the end of the event.
+     - ``trig_live`` checks live and dead cycle by cycle. The use case 3
+       live-time run needs the rate unit (not built yet).
+   * - DR11
+     - medium
+     - Long ready-low runs filled the reorder buffer in use case 1.
+     - Ready-low runs of at most 1,000 cycles in the use case; 16 staged
+       records plus 64 entries cover the 58 needed.
+     - ``top_poisson`` with back-pressure, zero drops.
+   * - R1
+     - high
+     - A baseline ramp that starts 20 samples after the trigger adds 1,629 to
+       tail and total of a 15% gamma, giving 27%, a neutron. Nothing at the
+       trigger sees it and the late shift field cannot change the class.
+     - The mean of the first 16 post-gate samples is compared with the
+       frozen baseline, and an excess is reason SHIFT, which makes the event
+       REJECT before the class is fixed.
+     - Not built yet: specified (reason SHIFT), test planned with the
+       pile-up unit.
+   * - R2
+     - high
+     - With baseline -70, a stuck bit 12 reads 4,096 high on small positive
+       samples. The range test needs 8,192 of range, so pulses below 4,096 LSB
+       escape and a gamma's tail fraction rises to 22%.
+     - A bit is also stuck when it keeps one value while any higher-order
+       bit changes.
+     - Not built yet: specified in Input faults, test planned with the fault
+       detectors.
+   * - R3
+     - high
+     - Both slots held, a third pulse cannot arm and is averaged into the
+       baseline, raising it by about 10 LSB and turning a later neutron into a
+       gamma.
+     - The restorer also freezes on any sample above the arm threshold, with
+       a timeout so a real baseline step recovers.
+     - ``fe_level_freeze``.
+   * - R4
+     - medium
+     - A noisy channel always has an open slot, so a commit that waits for no
+       open slot never applies, and the higher threshold never takes effect.
+     - A channel takes the new set at the end of its current event, before it
+       can arm again. Open slots keep what they latched.
+     - ``trig_commit_busy``.
+   * - R5
+     - high
+     - A disabled record ring held ready low once staging filled, stopping
+       histograms, rates and the alarm. Staged records at disable or error had
+       no defined outcome.
+     - A disabled ring accepts, discards and counts every record. Staged
+       records not yet in a burst are counted at disable or error.
+     - ``dma_disabled`` and ``top_ring_disabled``.
+   * - R6
+     - high
+     - Writes to a bank that no slot held were accepted, then a trigger
+       latched the half-written bank. A refused node left its old word and
+       the bank could still be swapped in.
+     - The active bank never takes writes. A write invalidates a bank, which
+       is validated only after a complete load with no refused node. A swap
+       to an invalid bank is refused.
+     - ``tree_load_rules``.
