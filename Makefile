@@ -1,0 +1,32 @@
+# kieserite-PSD: lint, elaboration, tests and mutants
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+
+BUILD_DIR := build
+TOP := kp_top
+
+# Shipped builds and the top parameters of each
+BUILDS := full minimal
+BUILD_PARAMS.full :=
+BUILD_PARAMS.minimal := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
+RTL_LIST.full := rtl/full.f
+RTL_LIST.minimal := rtl/minimal.f
+DESIGN_LIST := rtl/design.f
+MACRO_LIST := rtl/macros.f
+CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
+
+include mk/test.mk
+include tools/tools.mk
+include mk/lint.mk
+
+.PHONY: ci clean
+
+# In this order, so that the test summary comes last
+ci:
+	$(MAKE) lint
+	$(MAKE) elab
+	$(MAKE) test
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,0 +1,25 @@
+# Test registry
+#
+# Each line registers one test: name, module under test, C++ testbench,
+# parameters of the module as NAME=VALUE (the testbench sees TB_NAME) and the
+# random seed. The module's RTL is rtl/TOP.v unless NAME.rtl lists other files
+# or -f lists; macro models and every bound checker are always added. NAME.wall
+# overrides the wall-clock limit in seconds. "make test-NAME" builds in
+# build/NAME and runs the test alone.
+
+COMMON_TB := dv/unit/common
+
+# Common blocks
+$(call add_test,ram_sp_flop,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=128 WIDTH=24,1)
+$(call add_test,ram_sp_2048x32,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=2048 WIDTH=32,2)
+$(call add_test,ram_sp_1024x16,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=1024 WIDTH=16,3)
+$(call add_test,ram_1r1w_flop,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=32 WIDTH=40,1)
+$(call add_test,ram_1r1w_128x64,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=128 WIDTH=64,2)
+$(call add_test,ram_1r1w_64x256,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=64 WIDTH=256,3)
+$(call add_test,fifo,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=12 DEPTH=8,1)
+$(call add_test,fifo_depth2,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=70 DEPTH=2,2)
+$(call add_test,mul32x16,kp_mul32x16,$(COMMON_TB)/mul32x16_tb.cpp,TAG_W=7,1)
+$(call add_test,sync,kp_sync,$(COMMON_TB)/sync_tb.cpp,WIDTH=3,1)
+
+# Tests that also run under the simulator (make sim, or sim-NAME for one)
+SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync

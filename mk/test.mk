@@ -1,0 +1,75 @@
+# Test build, run and summary; tests are registered in dv/tests.mk
+
+TEST_WALL ?= 300
+TEST_SEED ?= 1
+KNOWN_ISSUES := dv/known_issues.txt
+
+VERILATOR ?= verilator
+VERILATOR_TEST_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style --prefix Vdut -O2
+
+# Settings of one test
+test_top = $($(1).top)
+test_rtl = $(or $($(1).rtl),rtl/$($(1).top).v)
+test_seed = $(or $($(1).seed),$(TEST_SEED))
+test_wall = $(or $($(1).wall),$(TEST_WALL))
+test_sources = +incdir+rtl -f $(MACRO_LIST) $(CHECKERS) $(call test_rtl,$(1)) $(abspath $($(1).tb))
+test_model_flags = --top-module $(call test_top,$(1)) \
+    $(addprefix -G,$($(1).params)) \
+    -CFLAGS "-I$(abspath dv/common) $(addprefix -DTB_,$($(1).params))" \
+    $(call test_sources,$(1))
+test_run_args = +seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) \
+    +verilator+rand+reset+2
+
+# add_test name, top, testbench, parameters, seed
+define add_test_entry
+TESTS += $(1)
+$(1).top := $(2)
+$(1).tb := $(3)
+$(1).params := $(4)
+$(1).seed := $(5)
+endef
+add_test = $(eval $(call add_test_entry,$(strip $(1)),$(strip $(2)),$(strip $(3)),$(strip $(4)),$(strip $(5))))
+
+# Outcome of one test in FOLDER/status (pass, fail, timeout or nobuild), and a
+# target that fails unless it passed. Arguments: test, folder, build command,
+# target name.
+define STATUS_RULES
+.PHONY: $(4)
+
+$(2)/status: FORCE
+	@mkdir -p $(2)
+	@rm -f $$@
+	@if $(3) > $(2)/build.log 2>&1; then \
+	  mk/run_test.sh $(call test_wall,$(1)) $(2) $(2)/obj/Vdut $(call test_run_args,$(1)); \
+	else \
+	  echo nobuild > $$@; \
+	fi
+	@echo "$(4): $$$$(cat $$@)"
+
+$(4): $(2)/status
+	@test "$$$$(cat $$<)" = pass || { tail -n 20 $(2)/*.log; exit 1; }
+endef
+
+# Verilator model: the tool skips an unchanged verilation, and make recompiles
+# only what changed
+define TEST_RULES
+.PHONY: build-$(1)
+
+build-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)
+	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(BUILD_DIR)/$(1)/obj $(call test_model_flags,$(1))
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/$(1)/obj -f Vdut.mk
+
+$(call STATUS_RULES,$(1),$(BUILD_DIR)/$(1),$(MAKE) --no-print-directory build-$(1),test-$(1))
+endef
+
+include dv/tests.mk
+
+$(foreach test,$(TESTS),$(eval $(call TEST_RULES,$(test))))
+
+.PHONY: test FORCE
+FORCE:
+
+test: $(foreach test,$(TESTS),$(BUILD_DIR)/$(test)/status)
+	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TESTS)

@@ -1,0 +1,17 @@
+// RTL of the whole design, shared by every build; add new files here.
+// Units include rtl/kp_defs.vh through the include folder.
++incdir+rtl
+rtl/kp_ram_sp.v
+rtl/kp_ram_1r1w.v
+rtl/kp_sync.v
+rtl/kp_fifo.v
+rtl/kp_mul32x16.v
+rtl/kp_fe.v
+rtl/kp_trig.v
+rtl/kp_gate.v
+rtl/kp_channel.v
+rtl/kp_tree.v
+rtl/kp_rob.v
+rtl/kp_csr.v
+rtl/kp_dma.v
+rtl/kp_top.v

@@ -1,0 +1,2 @@
+// Full build: kp_top at its default parameters
+-f rtl/design.f

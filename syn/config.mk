@@ -1,0 +1,30 @@
+# Layout flow settings for kp_top on ASAP7; KP_BUILD picks full or minimal
+
+KP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+KP_BUILD ?= full
+KP_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
+
+export DESIGN_NAME = kp_top
+export DESIGN_NICKNAME = kieserite_psd_$(KP_BUILD)
+export PLATFORM = asap7
+
+export VERILOG_FILES = $(addprefix $(KP_ROOT)/,$(shell cd $(KP_ROOT) && mk/list_files.sh rtl/$(KP_BUILD).f))
+export VERILOG_INCLUDE_DIRS = $(KP_ROOT)/rtl
+export SDC_FILE = $(KP_ROOT)/syn/constraints.sdc
+ifeq ($(KP_BUILD),minimal)
+export VERILOG_TOP_PARAMS = ENABLE_WAVE 0 ENABLE_PSD_MAP 0 ENABLE_COINC 0
+endif
+
+# Macros, at both corners
+export ADDITIONAL_LEFS = $(foreach macro,$(KP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(KP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
