@@ -13,5 +13,7 @@ rtl/kp_channel.v
 rtl/kp_tree.v
 rtl/kp_rob.v
 rtl/kp_csr.v
+rtl/kp_dma_counter.v
+rtl/kp_dma_ring.v
 rtl/kp_dma.v
 rtl/kp_top.v
