@@ -458,7 +458,9 @@ threshold) is refused with PSLVERR and changes nothing when:
 * any slot holds the bank (section Bank use);
 * the node index is 31;
 * TYPE is 3, or a child kind is 3;
-* a node child has an index not greater than the node's own, or above 30;
+* a node child of a THRESHOLD or RATIO word has an index not greater than
+  the node's own, or above 30;
+* the TRUE child of a LEAF word is a node (kind 0);
 * a tree count is 0 or above 8.
 
 A refused write to a bank that is not active and not held sets the bank's failed
@@ -488,8 +490,12 @@ A THRESHOLD node tests ``X >= T`` on signed 32-bit values. A RATIO node ends its
 tree in a reject leaf when ``Y <= 0``, and otherwise tests ``a*X >= b*Y``
 exactly (signed 49-bit products). The chosen child is followed. A tree ends at a
 leaf or a reject leaf. A tree that would take a sixth test ends in a reject leaf
-and counts a table fault (reason TABLE and ``TREE_FAULTS``). A LEAF root ends the
-tree with its score without a test.
+and counts a table fault (reason TABLE and ``TREE_FAULTS``). A LEAF word ends the
+tree with its TRUE child (a leaf or a reject leaf) without a test; its FALSE
+field is ignored and not checked. A RATIO node that ends in a reject leaf
+because ``Y <= 0`` counts as a test. A tree visits at most five node words, a
+LEAF word included, so following a node child from the fifth word visited is
+the sixth test.
 
 Any reject leaf makes the event REJECT with reason FOREST. Otherwise the sum
 ``S`` of the leaf scores of all trees decides: ``S >= NEUTRON_THR`` is NEUTRON,
