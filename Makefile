@@ -19,6 +19,7 @@ CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 include mk/test.mk
 include tools/tools.mk
 include mk/lint.mk
+include mk/mutants.mk
 
 .PHONY: ci clean
 

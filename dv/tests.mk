@@ -13,13 +13,32 @@ COMMON_TB := dv/unit/common
 $(call add_test,ram_sp_flop,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=128 WIDTH=24,1)
 $(call add_test,ram_sp_2048x32,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=2048 WIDTH=32,2)
 $(call add_test,ram_sp_1024x16,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=1024 WIDTH=16,3)
+$(call add_test,ram_sp_600x40,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=600 WIDTH=40,4)
+$(call add_test,ram_sp_1500x50,kp_ram_sp,$(COMMON_TB)/ram_sp_tb.cpp,DEPTH=1500 WIDTH=50,5)
 $(call add_test,ram_1r1w_flop,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=32 WIDTH=40,1)
 $(call add_test,ram_1r1w_128x64,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=128 WIDTH=64,2)
 $(call add_test,ram_1r1w_64x256,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=64 WIDTH=256,3)
+$(call add_test,ram_1r1w_32x160,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=32 WIDTH=160,4)
+$(call add_test,ram_1r1w_100x72,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=100 WIDTH=72,5)
 $(call add_test,fifo,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=12 DEPTH=8,1)
 $(call add_test,fifo_depth2,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=70 DEPTH=2,2)
 $(call add_test,mul32x16,kp_mul32x16,$(COMMON_TB)/mul32x16_tb.cpp,TAG_W=7,1)
 $(call add_test,sync,kp_sync,$(COMMON_TB)/sync_tb.cpp,WIDTH=3,1)
+
+# Reorder buffer
+ROB_RTL := rtl/kp_fifo.v rtl/kp_ram_1r1w.v rtl/kp_rob_lowest.v rtl/kp_rob_admit.v \
+    rtl/kp_rob_latency.v rtl/kp_rob.v
+ROB_TB := dv/unit/rob/rob_tb.cpp
+$(call add_test,rob_random,kp_rob,$(ROB_TB) dv/unit/rob/profile_random.cpp,DEPTH=64 NUM_SLOTS=32,1)
+$(call add_test,rob_burst,kp_rob,$(ROB_TB) dv/unit/rob/profile_burst.cpp,DEPTH=64 NUM_SLOTS=32,2)
+$(call add_test,rob_full,kp_rob,$(ROB_TB) dv/unit/rob/profile_full.cpp,DEPTH=64 NUM_SLOTS=32,3)
+$(call add_test,rob_reset,kp_rob,$(ROB_TB) dv/unit/rob/profile_reset.cpp,DEPTH=64 NUM_SLOTS=32,4)
+$(call add_test,rob_small,kp_rob,$(ROB_TB) dv/unit/rob/profile_random.cpp,DEPTH=8 NUM_SLOTS=8,5)
+rob_random.rtl := $(ROB_RTL)
+rob_burst.rtl := $(ROB_RTL)
+rob_full.rtl := $(ROB_RTL)
+rob_reset.rtl := $(ROB_RTL)
+rob_small.rtl := $(ROB_RTL)
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync

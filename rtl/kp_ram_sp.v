@@ -120,10 +120,8 @@ module kp_ram_sp #(
       wire [PADDED_W-1:0] padded_rdata;
       wire unused_rdata;
 
-      assign word_addr[ADDR_W-1:0] = addr;
-      if (TALL_ADDR_W > ADDR_W) begin : g_pad_addr
-        assign word_addr[TALL_ADDR_W-1:ADDR_W] = {(TALL_ADDR_W - ADDR_W) {1'b0}};
-      end
+      // Shorter arrays take the tiles above, so the address is always full width
+      assign word_addr = addr;
       assign padded_wdata[WIDTH-1:0] = wdata;
       if (PADDED_W > WIDTH) begin : g_pad
         assign padded_wdata[PADDED_W-1:WIDTH] = {(PADDED_W - WIDTH) {1'b0}};

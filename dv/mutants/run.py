@@ -1,0 +1,108 @@
+#!/usr/bin/env python3
+"""Runs mutant rows: each on its own copy of rtl/, against its named test.
+
+A row is killed only when its test fails (mismatch, assertion or the
+testbench's cycle watchdog). A copy that does not build, a wall-clock
+time-out or a line that is no longer in the file is reported apart and is
+never a kill. With --record the status column of the table is updated.
+"""
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/table.rst"
+WORK = ROOT / "build/mutants"
+LINKED = ["Makefile", "mk", "tools", "dv", "lint", "syn"]
+OUTCOME = {"fail": "killed", "pass": "survived", "nobuild": "no build", "timeout": "time-out"}
+ROW = re.compile(
+    r"^   \* - (M\d+)\n     - (\S+)\n     - (\S+)\n     - (\d+)\n     - ``(.*)``\n"
+    r"     - ``(.*)``\n     - (\S+)\n     - (.*)$", re.MULTILINE)
+
+
+def rows():
+    return [dict(zip(("id", "unit", "file", "line", "old", "new", "test", "status"), match))
+            for match in ROW.findall(TABLE.read_text())]
+
+
+def apply(row, tree):
+    """Writes the mutated copy; False when the old text is gone."""
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return False
+        number = places[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(row, wall):
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", tree / "rtl")
+    for name in LINKED:
+        (tree / name).symlink_to(ROOT / name)
+    if not apply(row, tree):
+        return row, "line gone"
+    subprocess.run(
+        ["make", "--no-print-directory", "-C", str(tree), f"TEST_WALL={wall}",
+         f"build/{row['test']}/status"],
+        stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
+    status_file = tree / "build" / row["test"] / "status"
+    status = status_file.read_text().strip() if status_file.exists() else "nobuild"
+    return row, OUTCOME.get(status, "no build")
+
+
+def record(results):
+    text = TABLE.read_text()
+    for row, outcome in results:
+        pattern = re.compile(rf"(^   \* - {row['id']}\n(?:     - .*\n){{6}}     - )(.*)$", re.MULTILINE)
+        text = pattern.sub(lambda match: match.group(1) + outcome, text)
+    TABLE.write_text(text)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", help="only rows whose test is in this list")
+    parser.add_argument("--ids", help="only these rows, such as M001,M003")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--wall", type=int, default=300, help="wall-clock limit of one test")
+    parser.add_argument("--record", action="store_true", help="write outcomes to the table")
+    arguments = parser.parse_args()
+
+    chosen = rows()
+    if arguments.tests is not None:
+        allowed = set(arguments.tests.split())
+        chosen = [row for row in chosen if row["test"] in allowed]
+    if arguments.ids:
+        allowed = set(arguments.ids.split(","))
+        chosen = [row for row in chosen if row["id"] in allowed]
+    if not chosen:
+        print("no mutant rows to run")
+        return 1
+
+    with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
+        results = list(pool.map(lambda row: run(row, arguments.wall), chosen))
+
+    for row, outcome in results:
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {outcome}")
+    killed = sum(outcome == "killed" for _, outcome in results)
+    print(f"{killed} killed, {len(results) - killed} not killed")
+    if arguments.record:
+        record(results)
+    return 0 if killed == len(results) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
