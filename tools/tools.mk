@@ -12,9 +12,11 @@ MACRO_CELLS = $(filter-out kp_model_%,$(basename $(notdir $(MACRO_FILES))))
 
 .PHONY: tools-check tools-versions elab $(addprefix elab-,$(BUILDS))
 
-# A missing tool fails the run
+# The tools that CI runs; a missing one fails the run
+CI_TOOLS := $(SYNTH_TOOL)
+
 tools-check:
-	@for tool in $(TEAM_TOOLS); do \
+	@for tool in $(CI_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed"; exit 1; }; \
 	done
 
