@@ -46,7 +46,7 @@ def apply(row, tree):
     return True
 
 
-def run(row, wall):
+def run(row, wall, make_jobs):
     tree = WORK / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
@@ -56,7 +56,7 @@ def run(row, wall):
     if not apply(row, tree):
         return row, "line gone"
     subprocess.run(
-        ["make", "--no-print-directory", "-C", str(tree), f"TEST_WALL={wall}",
+        ["make", "--no-print-directory", f"-j{make_jobs}", "-C", str(tree), f"TEST_WALL={wall}",
          f"build/{row['test']}/status"],
         stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, check=False)
     status_file = tree / "build" / row["test"] / "status"
@@ -92,8 +92,10 @@ def main():
         print("no mutant rows to run")
         return 1
 
+    # Cores left over when there are fewer rows than jobs go to each row's build
+    make_jobs = max(1, arguments.jobs // min(arguments.jobs, len(chosen)))
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
-        results = list(pool.map(lambda row: run(row, arguments.wall), chosen))
+        results = list(pool.map(lambda row: run(row, arguments.wall, make_jobs), chosen))
 
     for row, outcome in results:
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {outcome}")
