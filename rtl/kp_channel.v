@@ -1,50 +1,176 @@
 // One converter channel: conditioning, trigger and integrators with two slots
+//
+// The channel holds its active configuration and takes the committed shadow
+// set at the first index that is outside any event with no arm pending. The
+// lane status bits are sticky until software clears them.
 `include "kp_defs.vh"
 
 module kp_channel (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Converter lane
-    input  wire [`KP_SAMPLE_W-1:0]                s_adc_data,
-    input  wire                                   s_adc_valid,
-    input  wire                                   s_adc_overrange,
+    input wire [`KP_SAMPLE_W-1:0] s_adc_data,
+    input wire                    s_adc_valid,
+    input wire                    s_adc_overrange,
 
     // Configuration: the active set loads from the shadow when cfg_take is high
-    input  wire [`KP_CH_CFG_W-1:0]                cfg_shadow,
-    input  wire                                   cfg_pending,
-    output wire                                   cfg_take,
-    input  wire                                   run,
-    input  wire [`KP_TIME_W-1:0]                  time_lagged,
+    input  wire [`KP_CH_CFG_W-1:0] cfg_shadow,
+    input  wire                    cfg_pending,
+    output wire                    cfg_take,
+    input  wire                    run,
+    input  wire [  `KP_TIME_W-1:0] time_lagged,
 
     // Status
-    output wire [`KP_CH_STATUS_W-1:0]             status,
-    input  wire [`KP_CH_STATUS_W-1:0]             status_clear,
-    output wire [`KP_BASELINE_W-1:0]              baseline,
-    output wire                                   live,
+    output wire [`KP_CH_STATUS_W-1:0] status,
+    // Only the defined status bits can be cleared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`KP_CH_STATUS_W-1:0] status_clear,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [ `KP_BASELINE_W-1:0] baseline,
+    output wire                       live,
 
     // Slots
-    output wire [`KP_SLOTS_PER_CH-1:0]            slot_busy,
-    output wire [`KP_SLOTS_PER_CH-1:0]            slot_trigger,
-    output wire [`KP_SLOTS_PER_CH-1:0]            slot_gate_end,
-    output wire [`KP_SLOTS_PER_CH-1:0]            slot_close,
-    output wire [`KP_SLOTS_PER_CH*`KP_NUM_FEAT-1:0]    slot_final,
+    output wire [                `KP_SLOTS_PER_CH-1:0] slot_busy,
+    output wire [                `KP_SLOTS_PER_CH-1:0] slot_trigger,
+    output wire [                `KP_SLOTS_PER_CH-1:0] slot_gate_end,
+    output wire [                `KP_SLOTS_PER_CH-1:0] slot_close,
+    output wire [   `KP_SLOTS_PER_CH*`KP_NUM_FEAT-1:0] slot_final,
     output wire [`KP_SLOTS_PER_CH*`KP_SLOT_FEAT_W-1:0] slot_feat,
-    output wire [`KP_SLOTS_PER_CH*`KP_META_W-1:0] slot_meta,
-    input  wire [`KP_SLOTS_PER_CH-1:0]            slot_release
+    output wire [     `KP_SLOTS_PER_CH*`KP_META_W-1:0] slot_meta,
+    input  wire [                `KP_SLOTS_PER_CH-1:0] slot_release
 );
 
-  // Port skeleton, to be replaced by the channel design
-  assign cfg_take      = 1'b0;
-  assign status        = {`KP_CH_STATUS_W{1'b0}};
-  assign baseline      = {`KP_BASELINE_W{1'b0}};
-  assign live          = 1'b0;
-  assign slot_busy     = {`KP_SLOTS_PER_CH{1'b0}};
-  assign slot_trigger  = {`KP_SLOTS_PER_CH{1'b0}};
-  assign slot_gate_end = {`KP_SLOTS_PER_CH{1'b0}};
-  assign slot_close    = {`KP_SLOTS_PER_CH{1'b0}};
-  assign slot_final    = {`KP_SLOTS_PER_CH*`KP_NUM_FEAT{1'b0}};
-  assign slot_feat     = {`KP_SLOTS_PER_CH*`KP_SLOT_FEAT_W{1'b0}};
-  assign slot_meta     = {`KP_SLOTS_PER_CH*`KP_META_W{1'b0}};
+  localparam CFG_W = `KP_CH_CFG_W;
+  localparam STATUS_W = `KP_CH_STATUS_W;
+  localparam SAMPLE_W = `KP_SAMPLE_W;
+
+  // CH_CTRL resets to 0x40, the other channel registers to 0
+  localparam [CFG_W-1:0] CFG_RESET = 'h40;
+
+  // Active configuration
+  reg  [CFG_W-1:0] cfg_reg;
+  wire             take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_reg <= CFG_RESET;
+    end else if (take) begin
+      cfg_reg <= cfg_shadow;
+    end
+  end
+
+  assign cfg_take = take;
+
+  // Conditioning and trigger
+  wire [   `KP_Y_W-1:0] cond_y;
+  wire                  cond_valid;
+  wire                  cond_gap;
+  wire                  cond_ovr;
+  wire                  level_over;
+  wire                  event_busy;
+  wire [  SAMPLE_W-1:0] fault_stuck;
+  wire                  fault_ovr_run;
+  wire                  fault_drift;
+  wire                  slot_free;
+  wire                  trig_valid;
+  wire [`KP_TIME_W-1:0] trig_time;
+  wire [`KP_FINE_W-1:0] trig_fine;
+
+  kp_fe u_fe (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_adc_data     (s_adc_data),
+      .s_adc_valid    (s_adc_valid),
+      .s_adc_overrange(s_adc_overrange),
+      .cfg            (cfg_reg),
+      .cfg_take       (take),
+      .event_busy     (event_busy),
+      .cond_y         (cond_y),
+      .cond_valid     (cond_valid),
+      .cond_gap       (cond_gap),
+      .cond_ovr       (cond_ovr),
+      .level_over     (level_over),
+      .baseline       (baseline),
+      .fault_stuck    (fault_stuck),
+      .fault_ovr_run  (fault_ovr_run),
+      .fault_drift    (fault_drift)
+  );
+
+  kp_trig u_trig (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg_reg),
+      .cfg_pending(cfg_pending),
+      .cfg_take   (take),
+      .run        (run),
+      .time_lagged(time_lagged),
+      .cond_y     (cond_y),
+      .cond_valid (cond_valid),
+      .level_over (level_over),
+      .slot_free  (slot_free),
+      .event_busy (event_busy),
+      .live       (live),
+      .trig_valid (trig_valid),
+      .trig_time  (trig_time),
+      .trig_fine  (trig_fine)
+  );
+
+  // Integrators and slots
+  kp_gate #(
+      .TRIG_LAG(`KP_TRIG_LAG)
+  ) u_gate (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg_reg),
+      .cond_y       (cond_y),
+      .cond_gap     (cond_gap),
+      .cond_ovr     (cond_ovr),
+      .trig_valid   (trig_valid),
+      .trig_time    (trig_time),
+      .trig_fine    (trig_fine),
+      .trig_flags   ({fault_drift, |fault_stuck}),
+      .slot_free    (slot_free),
+      .slot_busy    (slot_busy),
+      .slot_trigger (slot_trigger),
+      .slot_gate_end(slot_gate_end),
+      .slot_close   (slot_close),
+      .slot_final   (slot_final),
+      .slot_feat    (slot_feat),
+      .slot_meta    (slot_meta),
+      .slot_release (slot_release)
+  );
+
+  // Lane status: GAP_SEEN is sticky, and a gap in the clearing cycle wins
+  reg gap_seen_reg;
+  reg ovr_fault_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gap_seen_reg  <= 1'b0;
+      ovr_fault_reg <= 1'b0;
+    end else begin
+      gap_seen_reg  <= cond_gap | (gap_seen_reg & !status_clear[`KP_STATUS_GAP_SEEN]);
+      ovr_fault_reg <= fault_ovr_run | (ovr_fault_reg & !status_clear[`KP_STATUS_OVR_FAULT]);
+    end
+  end
+
+  reg [SAMPLE_W-1:0] stuck_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck_reg <= {SAMPLE_W{1'b0}};
+    end else begin
+      stuck_reg <= fault_stuck | (stuck_reg & ~status_clear[`KP_STATUS_STUCK_LSB+:SAMPLE_W]);
+    end
+  end
+
+  assign status = {
+    {(STATUS_W - `KP_STATUS_GAP_SEEN - 1) {1'b0}},
+    gap_seen_reg,
+    ovr_fault_reg,
+    {(`KP_STATUS_OVR_FAULT - SAMPLE_W) {1'b0}},
+    stuck_reg
+  };
 
 endmodule

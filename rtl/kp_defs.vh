@@ -35,7 +35,14 @@
 `define KP_MAX_GATE_END      1023
 `define KP_PEAK_WINDOW_MAX   32
 `define KP_GUARD_SAMPLES     16
-`define KP_TIME_LAG          8
+`define KP_TIME_LAG          10
+
+// Channel pipeline, in edges after the port edge of sample n: the arm stage
+// handles index n at ARM_LAG, live for index n leaves at LIVE_LAG, and the
+// trigger for sample t reaches the integrators TRIG_LAG cycles after y[t]
+`define KP_ARM_LAG           2
+`define KP_LIVE_LAG          3
+`define KP_TRIG_LAG          9
 
 // Event classes
 `define KP_CLASS_W           2

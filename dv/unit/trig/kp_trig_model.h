@@ -1,0 +1,150 @@
+// Reference of one channel's arm, CFD trigger, events, live time and commits,
+// per sample index, from the Channel processing rules
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+#include "../fe/kp_fe_model.h"
+
+namespace kp {
+
+// Channel pipeline as the design documents it
+constexpr int kArmLag = 2;    // the arm stage handles index n in cycle n + 2
+constexpr int kLiveLag = 3;   // live and busy for index n in cycle n + 3
+constexpr int kTimeLag = 10;  // trigger for sample t in cycle t + 10
+constexpr int kSettle = 2;    // after a take at n, no arm at n + 1 and n + 2
+constexpr int kFlightFirst = 2;  // no arm at t + 2 .. t + 8 while the trigger is in flight
+constexpr int kFlightLast = 8;
+
+struct TriggerEvent {
+  int64_t arm = 0;
+  int64_t t = 0;
+  int64_t end = 0;
+  int fine = 0;
+};
+
+// What the channel sees at index n from outside the sample lane
+struct IndexInputs {
+  Sample sample;
+  bool run = false;
+  bool slot_free = false;
+  bool pending = false;
+  ChannelConfig shadow;
+};
+
+struct IndexOutputs {
+  bool take = false;
+  bool arm = false;
+  bool live = false;
+  bool inside = false;
+};
+
+class ChannelModel {
+ public:
+  explicit ChannelModel(const ChannelConfig& initial) : config_(initial) {}
+
+  // Exact crossing of the spec: the largest f with 64*s[t] + f*(s[t+1]-s[t]) < 0
+  static int fine_time(int64_t before, int64_t after) {
+    for (int f = 63; f >= 0; --f) {
+      if (64 * before + f * (after - before) < 0) return f;
+    }
+    return -1;
+  }
+
+  // The arm stage sees two cycles after reset before index 0 reaches it. The
+  // channel is idle there, so a pending set is taken and governs from index 0.
+  bool before_first(const IndexInputs& in) {
+    if (!in.pending) return false;
+    config_ = in.shadow;
+    return true;
+  }
+
+  IndexOutputs step(int64_t n, const IndexInputs& in) {
+    const ChannelConfig& cfg = config_;
+    fe_.condition(n, in.sample, cfg);
+
+    // CFD signal
+    const int64_t delayed = fe_.y(n - cfg.cfd_delay());
+    s_.push_back(64 * delayed - static_cast<int64_t>(cfg.cfd_fraction) * fe_.y(n));
+
+    // Where the channel stands at n, from events armed before it
+    const bool searching = phase_ == Phase::kSearch;
+    const bool in_event = phase_ == Phase::kEvent && n <= end_;
+    const bool idle = !searching && !in_event;
+
+    IndexOutputs out;
+    out.take = in.pending && idle;
+    const bool settling = n <= kSettle || out.take || (n - last_take_) <= kSettle;
+    bool in_flight = false;
+    for (const TriggerEvent& trigger : triggers_recent_) {
+      in_flight = in_flight || (n >= trigger.t + kFlightFirst && n <= trigger.t + kFlightLast);
+    }
+    const bool available = cfg.enable && in.run && in.sample.valid && idle && in.slot_free &&
+                           !in_flight && !settling;
+    const int64_t level = int64_t{64} * cfg.threshold();
+    out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    out.live = available && !out.arm;
+    out.inside = !idle || out.arm;
+
+    if (out.arm) {
+      phase_ = Phase::kSearch;
+      arm_ = n;
+    }
+
+    // Trigger search, from the arm through ARM_TIMEOUT
+    if (phase_ == Phase::kSearch) {
+      if (n >= 1 && s_[n - 1] < 0 && s_[n] >= 0) {
+        TriggerEvent trigger;
+        trigger.arm = arm_;
+        trigger.t = n - 1;
+        const int64_t by_holdoff = trigger.t + cfg.holdoff;
+        const int64_t by_gates = trigger.t + cfg.end_max() + 65;
+        trigger.end = by_holdoff > by_gates ? by_holdoff : by_gates;
+        trigger.fine = fine_time(s_[n - 1], s_[n]);
+        triggers_.push_back(trigger);
+        triggers_recent_.push_back(trigger);
+        if (triggers_recent_.size() > 8) triggers_recent_.erase(triggers_recent_.begin());
+        phase_ = Phase::kEvent;
+        end_ = trigger.end;
+      } else if (n == arm_ + cfg.timeout()) {
+        phase_ = Phase::kEvent;
+        end_ = n;
+        ++timeouts_;
+      }
+    }
+
+    fe_.restore(n, out.inside, cfg, out.take);
+
+    if (out.take) {
+      config_ = in.shadow;
+      last_take_ = n;
+      takes_.push_back(n);
+    }
+    return out;
+  }
+
+  FeModel& fe() { return fe_; }
+  const std::vector<TriggerEvent>& triggers() const { return triggers_; }
+  const std::vector<int64_t>& takes() const { return takes_; }
+  int64_t timeouts() const { return timeouts_; }
+  int64_t cfd(int64_t n) const { return s_[n]; }
+  const ChannelConfig& config() const { return config_; }
+
+ private:
+  enum class Phase { kIdle, kSearch, kEvent };
+
+  ChannelConfig config_;
+  FeModel fe_;
+  Phase phase_ = Phase::kIdle;
+  int64_t arm_ = 0;
+  int64_t end_ = -1;
+  int64_t last_take_ = -100;
+  int64_t timeouts_ = 0;
+  std::vector<int64_t> s_;
+  std::vector<TriggerEvent> triggers_;
+  std::vector<TriggerEvent> triggers_recent_;
+  std::vector<int64_t> takes_;
+};
+
+}  // namespace kp

@@ -1,0 +1,441 @@
+// Testbench of conditioning and trigger: lane stimulus, the register and slot
+// behaviour of the channel around the two units, and the check against the model
+#pragma once
+
+#include <cmath>
+#include <functional>
+
+#include "Vdut.h"
+#include "kp_tb.h"
+#include "kp_trig_model.h"
+
+namespace kp {
+
+constexpr int kYWidth = 21;
+constexpr int kBaselineWidth = 20;
+constexpr int kTimeWidth = 48;
+constexpr uint64_t kTimeMask = (uint64_t{1} << kTimeWidth) - 1;
+
+inline int64_t sign_extend(uint64_t value, int width) {
+  const uint64_t top = uint64_t{1} << (width - 1);
+  value &= (top << 1) - 1;
+  return static_cast<int64_t>(value ^ top) - static_cast<int64_t>(top);
+}
+
+// Lane stimulus: baseline level, noise, two-exponential pulses, gaps and steps
+struct StreamShape {
+  double pulse_rate = 1.0 / 300;
+  double amplitude_min = 60;
+  double amplitude_max = 6000;
+  double rise_min = 0.7;
+  double rise_max = 4;
+  double decay_min = 8;
+  double decay_max = 120;
+  double noise = 3;
+  double level = 0;
+  double gap_rate = 0;
+  int gap_max = 100;
+  double step_rate = 0;
+  double step_max = 400;
+  double ramp = 0;
+};
+
+class Stream {
+ public:
+  Stream(const StreamShape& shape, uint64_t seed) : shape_(shape), rng_(seed), level_(shape.level) {}
+
+  // A pulse that starts at a given offset from the next sample
+  void add_pulse(double delay, double amplitude) {
+    Pulse pulse;
+    pulse.start = static_cast<double>(index_) + delay;
+    pulse.amplitude = amplitude;
+    pulse.rise = uniform(shape_.rise_min, shape_.rise_max);
+    pulse.decay = uniform(shape_.decay_min, shape_.decay_max);
+    pulses_.push_back(pulse);
+  }
+
+  void step_level(double change) { level_ += change; }
+
+  Sample next() {
+    if (uniform(0, 1) < shape_.pulse_rate) {
+      add_pulse(uniform(0, 1), uniform(shape_.amplitude_min, shape_.amplitude_max));
+    }
+    if (uniform(0, 1) < shape_.step_rate) level_ += uniform(-shape_.step_max, shape_.step_max);
+    if (gap_left_ == 0 && uniform(0, 1) < shape_.gap_rate) {
+      gap_left_ = 1 + static_cast<int>(rng_() % static_cast<uint64_t>(shape_.gap_max));
+    }
+    level_ += shape_.ramp;
+
+    double value = level_ + shape_.noise * gaussian();
+    const double now = static_cast<double>(index_);
+    for (size_t i = 0; i < pulses_.size();) {
+      const double age = now - pulses_[i].start;
+      if (age > 12 * pulses_[i].decay) {
+        pulses_[i] = pulses_.back();
+        pulses_.pop_back();
+        continue;
+      }
+      if (age > 0) {
+        value += pulses_[i].amplitude *
+                 (std::exp(-age / pulses_[i].decay) - std::exp(-age / pulses_[i].rise));
+      }
+      ++i;
+    }
+
+    Sample sample;
+    long code = std::lround(value);
+    sample.overrange = code > 8191 || code < -8192;
+    if (code > 8191) code = 8191;
+    if (code < -8192) code = -8192;
+    sample.x = static_cast<int>(code);
+    sample.valid = gap_left_ == 0;
+    if (!sample.valid) {
+      --gap_left_;
+      sample.x = static_cast<int>(rng_() % 16384) - 8192;
+      sample.overrange = (rng_() & 1) != 0;
+    }
+    ++index_;
+    return sample;
+  }
+
+ private:
+  struct Pulse {
+    double start;
+    double amplitude;
+    double rise;
+    double decay;
+  };
+
+  double uniform(double low, double high) {
+    return low + (high - low) * (static_cast<double>(rng_() >> 11) / 9007199254740992.0);
+  }
+  double gaussian() {
+    double sum = 0;
+    for (int i = 0; i < 12; ++i) sum += uniform(0, 1);
+    return sum - 6;
+  }
+
+  StreamShape shape_;
+  std::mt19937_64 rng_;
+  double level_;
+  int gap_left_ = 0;
+  int64_t index_ = 0;
+  std::vector<Pulse> pulses_;
+};
+
+// A configuration drawn across the whole range of every field
+inline ChannelConfig random_config(std::mt19937_64& rng) {
+  auto pick = [&](uint64_t limit) { return static_cast<unsigned>(rng() % limit); };
+  ChannelConfig config;
+  config.other.resize(16);
+  for (auto& word : config.other) word = static_cast<uint32_t>(rng());
+  config.enable = pick(10) != 0;
+  config.bl_log2 = pick(16);
+  config.arm_thr = pick(20) == 0 ? 0 : 30 + pick(600);
+  switch (pick(3)) {
+    case 0: config.freeze_timeout = 0; break;
+    case 1: config.freeze_timeout = 1 + pick(300); break;
+    default: config.freeze_timeout = pick(4096); break;
+  }
+  const unsigned corners[] = {0, 1, 32, 63};
+  config.cfd_fraction = pick(3) == 0 ? corners[pick(4)] : pick(64);
+  config.cfd_delay_field = pick(32);
+  switch (pick(4)) {
+    case 0: config.arm_timeout = pick(6); break;
+    case 1: config.arm_timeout = pick(40); break;
+    default: config.arm_timeout = pick(1024); break;
+  }
+  config.holdoff = pick(2) == 0 ? pick(100) : pick(2048);
+  const int style = static_cast<int>(pick(6));
+  for (int window = 0; window < ChannelConfig::kWindows; ++window) {
+    if (style == 0 || pick(3) == 0) {
+      // Disabled
+      config.gate_start[window] = static_cast<int>(pick(1088)) - 63;
+      config.gate_end[window] = config.gate_start[window] - 1 - static_cast<int>(pick(64));
+      if (config.gate_end[window] < -2048) config.gate_end[window] = -2048;
+    } else if (style == 1) {
+      // Short spans right around the trigger
+      config.gate_start[window] = -64;
+      config.gate_end[window] = -64 + static_cast<int>(pick(12));
+    } else {
+      config.gate_start[window] = static_cast<int>(pick(200)) - 64;
+      const int reach = pick(3) == 0 ? 1023 : 300;
+      config.gate_end[window] =
+          config.gate_start[window] + static_cast<int>(pick(static_cast<uint64_t>(reach - config.gate_start[window]) + 1));
+    }
+  }
+  return config;
+}
+
+inline ChannelConfig reset_config() {
+  ChannelConfig config;
+  config.other.assign(16, 0);
+  return config;
+}
+
+// One cycle of the run, as seen around the units
+struct CycleRecord {
+  bool run = false;
+  bool slot_free = false;
+  bool pending = false;
+  size_t shadow = 0;
+  bool take = false;
+  bool level_over = false;
+  int64_t cond_y = 0;
+  bool cond_valid = false;
+  bool cond_gap = false;
+  bool cond_ovr = false;
+  int64_t baseline = 0;
+  bool busy = false;
+  bool live = false;
+  bool trig_valid = false;
+  uint64_t trig_time = 0;
+  int trig_fine = 0;
+};
+
+// How a segment of the run is driven
+struct Scenario {
+  int64_t cycles = 20000;
+  StreamShape shape;
+  int reset_min = 1;
+  int reset_max = 8;
+  double commit_rate = 0;
+  double shadow_write_rate = 0;
+  double run_toggle_rate = 0;
+  int hold_min = 20;
+  int hold_max = 600;
+  bool hold_forever = false;
+  // Configuration of the first commit and of every later one
+  std::function<ChannelConfig(std::mt19937_64&)> next_config;
+  // Called once per cycle before the inputs are driven; may steer the run
+  std::function<void(int64_t cycle, Stream&, bool& commit, bool& hold_forever)> steer;
+};
+
+struct SegmentResult {
+  ChannelModel model{reset_config()};
+  std::vector<CycleRecord> records;
+  std::vector<int64_t> dut_trigger_cycles;
+  int64_t live_count = 0;
+};
+
+class TrigBench {
+ public:
+  TrigBench(int argc, char** argv, const char* name, uint64_t max_cycles)
+      : bench(argc, argv, name, max_cycles) {
+    rng_.seed(bench.random());
+  }
+
+  // Runs one segment from reset and checks it; the result stays for the caller
+  SegmentResult run_segment(const Scenario& scenario) {
+    Vdut& dut = *bench.dut;
+    SegmentResult result;
+    std::vector<Sample> samples;
+    std::vector<ChannelConfig> shadows;
+
+    // Reset with junk on the lane
+    const int reset_cycles =
+        scenario.reset_min + static_cast<int>(rng_() % (scenario.reset_max - scenario.reset_min + 1));
+    dut.rst_n = 0;
+    dut.cfg_pending = 0;
+    put(dut.cfg, reset_config().pack());
+    for (int i = 0; i < reset_cycles; ++i) {
+      dut.s_adc_data = static_cast<uint16_t>(rng_() & 0x3fff);
+      dut.s_adc_valid = rng_() & 1;
+      dut.s_adc_overrange = rng_() & 1;
+      dut.run = rng_() & 1;
+      dut.slot_free = rng_() & 1;
+      bench.tick();
+    }
+
+    Stream stream(scenario.shape, rng_());
+    const uint64_t time_base = rng_() & kTimeMask;
+    ChannelConfig active = reset_config();
+    ChannelConfig shadow = scenario.next_config(rng_);
+    shadows.push_back(shadow);
+    bool pending = false;
+    const int64_t first_commit = static_cast<int64_t>(rng_() % 8) - 1;
+    bool run = true;
+    bool hold_forever = scenario.hold_forever;
+    std::vector<int64_t> releases;  // cycle whose release pulse frees a slot
+    bool trigger_before = false;
+    result.records.resize(static_cast<size_t>(scenario.cycles) + 2);
+
+    dut.rst_n = 1;
+    for (int64_t k = 0; k <= scenario.cycles; ++k) {
+      const int64_t cycle = k - 1;  // the cycle before edge k
+      bool commit = cycle == first_commit || rng_unit() < scenario.commit_rate;
+      if (scenario.steer) scenario.steer(cycle, stream, commit, hold_forever);
+
+      const Sample sample = stream.next();
+      samples.push_back(sample);
+      dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
+      dut.s_adc_valid = sample.valid;
+      dut.s_adc_overrange = sample.overrange;
+
+      if (rng_unit() < scenario.run_toggle_rate) run = !run;
+      const bool slot_free = releases.size() < 2;
+      put(dut.cfg, active.pack());
+      dut.cfg_pending = pending;
+      dut.run = run;
+      dut.slot_free = slot_free;
+      dut.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kTimeLag)) & kTimeMask;
+      bench.settle();
+
+      const bool take = dut.cfg_take;
+      if (cycle >= 0) {
+        CycleRecord& record = result.records[static_cast<size_t>(cycle)];
+        record.run = run;
+        record.slot_free = slot_free;
+        record.pending = pending;
+        record.shadow = shadows.size() - 1;
+        record.take = take;
+        record.level_over = dut.level_over;
+      }
+
+      // Channel register and commit behaviour at edge k
+      if (take) active = shadow;
+      pending = (pending && !take) || commit;
+      if (commit || rng_unit() < scenario.shadow_write_rate) {
+        shadow = scenario.next_config(rng_);
+        shadows.push_back(shadow);
+      }
+
+      bench.tick();
+
+      CycleRecord& now = result.records[static_cast<size_t>(k)];
+      now.cond_y = sign_extend(dut.cond_y, kYWidth);
+      now.cond_valid = dut.cond_valid;
+      now.cond_gap = dut.cond_gap;
+      now.cond_ovr = dut.cond_ovr;
+      now.baseline = sign_extend(dut.baseline, kBaselineWidth);
+      now.busy = dut.event_busy;
+      now.live = dut.live;
+      now.trig_valid = dut.trig_valid;
+      now.trig_time = dut.trig_time;
+      now.trig_fine = dut.trig_fine;
+
+      // Slots as the integrators hold them: busy from the cycle after the
+      // trigger, free again from the cycle after the release
+      if (trigger_before) {
+        const int span = scenario.hold_max - scenario.hold_min + 1;
+        releases.push_back(k + scenario.hold_min + static_cast<int64_t>(rng_() % static_cast<uint64_t>(span)));
+      }
+      for (size_t i = 0; i < releases.size();) {
+        if (releases[i] < k && !hold_forever) {
+          releases[i] = releases.back();
+          releases.pop_back();
+        } else {
+          ++i;
+        }
+      }
+      trigger_before = now.trig_valid;
+      if (now.trig_valid) {
+        bench.check(releases.size() < 2, "trigger at cycle %" PRId64 " with both slots held", k);
+        result.dut_trigger_cycles.push_back(k);
+      }
+    }
+
+    // Reference run over the indices whose outputs were all seen
+    const int64_t last_index = scenario.cycles - kLiveLag - 1;
+    for (int64_t cycle = 0; cycle < kArmLag; ++cycle) {
+      const CycleRecord& record = result.records[static_cast<size_t>(cycle)];
+      IndexInputs in;
+      in.pending = record.pending;
+      in.shadow = shadows[record.shadow];
+      const bool take = result.model.before_first(in);
+      bench.check(record.take == take, "take in cycle %" PRId64 " after reset is %d, expected %d",
+                  cycle, record.take, take);
+    }
+    for (int64_t n = 0; n <= last_index; ++n) {
+      const CycleRecord& at_arm = result.records[static_cast<size_t>(n + kArmLag)];
+      IndexInputs in;
+      in.sample = samples[static_cast<size_t>(n)];
+      in.run = at_arm.run;
+      in.slot_free = at_arm.slot_free;
+      in.pending = at_arm.pending;
+      in.shadow = shadows[at_arm.shadow];
+      const IndexOutputs out = result.model.step(n, in);
+      compare(n, result, out);
+      if (out.live) ++result.live_count;
+      if (bench.errors() > 20) bench.fatal("too many mismatches");
+    }
+
+    // Triggers, in order, with exact timestamp and fine time
+    std::vector<TriggerEvent> expected;
+    for (const TriggerEvent& trigger : result.model.triggers()) {
+      if (trigger.t + kTimeLag <= last_index) expected.push_back(trigger);
+    }
+    size_t seen = 0;
+    for (int64_t cycle : result.dut_trigger_cycles) {
+      if (cycle - kTimeLag > last_index - kTimeLag) break;
+      const int64_t t = cycle - kTimeLag;
+      const CycleRecord& record = result.records[static_cast<size_t>(cycle)];
+      if (seen >= expected.size()) {
+        bench.check(false, "unexpected trigger for sample %" PRId64, t);
+        break;
+      }
+      const TriggerEvent& want = expected[seen++];
+      bench.check(want.t == t, "trigger for sample %" PRId64 ", expected %" PRId64, t, want.t);
+      bench.check(record.trig_fine == want.fine, "fine time %d for sample %" PRId64 ", expected %d",
+                  record.trig_fine, t, want.fine);
+      const uint64_t want_time = (time_base + static_cast<uint64_t>(want.t)) & kTimeMask;
+      bench.check(record.trig_time == want_time,
+                  "timestamp 0x%" PRIx64 " for sample %" PRId64 ", expected 0x%" PRIx64,
+                  record.trig_time, t, want_time);
+    }
+    bench.check(seen == expected.size(), "%zu triggers seen, %zu expected", seen, expected.size());
+
+    total_triggers += static_cast<int64_t>(expected.size());
+    total_timeouts += result.model.timeouts();
+    total_takes += static_cast<int64_t>(result.model.takes().size());
+    total_live += result.live_count;
+    total_indices += last_index + 1;
+    total_blocks += result.model.fe().blocks();
+    return result;
+  }
+
+  void print_totals() {
+    std::printf("indices %" PRId64 ", live %" PRId64 ", triggers %" PRId64 ", timeouts %" PRId64
+                ", takes %" PRId64 ", baseline updates %" PRId64 "\n",
+                total_indices, total_live, total_triggers, total_timeouts, total_takes, total_blocks);
+  }
+
+  double rng_unit() { return static_cast<double>(rng_() >> 11) / 9007199254740992.0; }
+  std::mt19937_64& rng() { return rng_; }
+
+  Bench<Vdut> bench;
+  int64_t total_triggers = 0;
+  int64_t total_timeouts = 0;
+  int64_t total_takes = 0;
+  int64_t total_live = 0;
+  int64_t total_indices = 0;
+  int64_t total_blocks = 0;
+
+ private:
+  void compare(int64_t n, SegmentResult& result, const IndexOutputs& out) {
+    FeModel& fe = result.model.fe();
+    const CycleRecord& out_cycle = result.records[static_cast<size_t>(n + 1)];
+    const CycleRecord& arm_cycle = result.records[static_cast<size_t>(n + kArmLag)];
+    const CycleRecord& live_cycle = result.records[static_cast<size_t>(n + kLiveLag)];
+    const Sample& sample = fe.sample(n);
+    bench.check(out_cycle.cond_y == fe.y(n), "y[%" PRId64 "] = %" PRId64 ", expected %" PRId64, n,
+                out_cycle.cond_y, fe.y(n));
+    bench.check(out_cycle.cond_valid == sample.valid && out_cycle.cond_gap == !sample.valid &&
+                    out_cycle.cond_ovr == (sample.valid && sample.overrange),
+                "valid, gap, over-range of index %" PRId64, n);
+    bench.check(result.records[static_cast<size_t>(n)].baseline == fe.baseline_at(n),
+                "baseline for sample %" PRId64 " is %" PRId64 ", expected %d", n,
+                result.records[static_cast<size_t>(n)].baseline, fe.baseline_at(n));
+    bench.check(arm_cycle.level_over == fe.over(n), "level of index %" PRId64, n);
+    bench.check(arm_cycle.take == out.take, "take at index %" PRId64 " is %d, expected %d", n,
+                arm_cycle.take, out.take);
+    bench.check(live_cycle.live == out.live, "live at index %" PRId64 " is %d, expected %d", n,
+                live_cycle.live, out.live);
+    bench.check(live_cycle.busy == out.inside, "inside at index %" PRId64 " is %d, expected %d", n,
+                live_cycle.busy, out.inside);
+  }
+
+  std::mt19937_64 rng_;
+};
+
+}  // namespace kp

@@ -1,0 +1,324 @@
+// Leading-edge arm, constant-fraction trigger, event tracking and live time
+//
+// The CFD signal is formed in two stages and its zero crossing is resolved in
+// the arm stage, one index behind the arm decision, which is enough because a
+// crossing can only change whether the following index is inside the event. A
+// six-stage bisection then finds the fine time between the two samples around
+// the crossing, and the trigger leaves with the timestamp latched at its end.
+`include "kp_defs.vh"
+
+module kp_trig (
+    input wire clk,
+    input wire rst_n,
+
+    // Configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [`KP_CH_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                    cfg_pending,
+    output wire                    cfg_take,
+    input  wire                    run,
+    input  wire [  `KP_TIME_W-1:0] time_lagged,
+
+    // Conditioned sample, index n in cycle n + 1, and its level in cycle n + 2
+    input wire [`KP_Y_W-1:0] cond_y,
+    input wire               cond_valid,
+    input wire               level_over,
+
+    // Slots and restorer
+    input  wire slot_free,
+    output wire event_busy,
+    output wire live,
+
+    // Trigger to the integrators
+    output wire                  trig_valid,
+    output wire [`KP_TIME_W-1:0] trig_time,
+    output wire [`KP_FINE_W-1:0] trig_fine
+);
+
+  // Sizes
+  localparam Y_W = `KP_Y_W;
+  localparam FRAC_W = `KP_FRAC_W;
+  localparam FINE_W = `KP_FINE_W;
+  localparam TIME_W = `KP_TIME_W;
+  localparam OFFSET_W = `KP_OFFSET_W;
+  localparam DELAY_W = 5;
+  localparam MAX_DELAY = 32;
+  localparam TIMEOUT_W = 10;
+  localparam HOLDOFF_W = 11;
+  localparam NUM_WINDOWS = 6;
+  localparam NUM_PAIRS = NUM_WINDOWS / 2;
+  localparam WINDOW_STRIDE = 32;
+
+  // CFD arithmetic: |64*y| and |F*y| stay below 2^26
+  localparam CFD_W = 28;
+  localparam REM_W = CFD_W;
+  localparam DIFF_W = CFD_W + 2;
+
+  // Event length after the trigger sample, and the settling after a new set
+  localparam SPAN_W = HOLDOFF_W;
+  localparam SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] SETTLE_AFTER_TAKE = 2;
+  localparam [SETTLE_W-1:0] SETTLE_AFTER_RESET = 6;
+
+  localparam [TIMEOUT_W-1:0] TIMEOUT_ONE = 1;
+  localparam [SPAN_W-1:0] SPAN_ONE = 1;
+  localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
+  localparam [FINE_W-1:0] FINE_ONE = 1;
+  localparam [SPAN_W-1:0] PRE_TRIGGER = `KP_PRE_TRIGGER;
+
+  // Configuration fields
+  wire                 enable = cfg[`KP_CFG_ENABLE];
+  wire [   FRAC_W-1:0] fraction = cfg[`KP_CFG_CFD_FRAC_LSB+:FRAC_W];
+  wire [  DELAY_W-1:0] delay_minus_one = cfg[`KP_CFG_CFD_DELAY_LSB+:DELAY_W];
+  wire [TIMEOUT_W-1:0] arm_timeout = cfg[`KP_CFG_ARM_TMO_LSB+:TIMEOUT_W];
+  wire [HOLDOFF_W-1:0] holdoff = cfg[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W];
+
+  // Event length from the enabled gates and peak window: the crossing index and
+  // the max(HOLDOFF, Emax + 65) - 1 indices after it are inside the event. Three
+  // stages suffice, because no trigger can follow a new set sooner.
+  reg  [   SPAN_W-1:0] window_span_reg                                       [0:NUM_WINDOWS-1];
+  reg  [   SPAN_W-1:0] pair_span_reg                                         [  0:NUM_PAIRS-1];
+  reg  [   SPAN_W-1:0] holdoff_span_reg;
+  reg  [   SPAN_W-1:0] span_reg;
+  reg                  span_zero_reg;
+
+  genvar window;
+  generate
+    for (window = 0; window < NUM_WINDOWS; window = window + 1) begin : g_window
+      wire [OFFSET_W-1:0] start = cfg[`KP_CFG_GATE_TOTAL+window*WINDOW_STRIDE+:OFFSET_W];
+      wire [OFFSET_W-1:0] stop = cfg[`KP_CFG_GATE_TOTAL+window*WINDOW_STRIDE+
+          `KP_CFG_GATE_END_OFS+:OFFSET_W];
+      wire [SPAN_W-1:0] stop_span = stop[SPAN_W-1:0] + PRE_TRIGGER;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          window_span_reg[window] <= {SPAN_W{1'b0}};
+        end else if ($signed(stop) >= $signed(start)) begin
+          window_span_reg[window] <= stop_span;
+        end else begin
+          window_span_reg[window] <= {SPAN_W{1'b0}};
+        end
+      end
+    end
+
+    for (window = 0; window < NUM_PAIRS; window = window + 1) begin : g_pair
+      wire [SPAN_W-1:0] first = window_span_reg[2*window];
+      wire [SPAN_W-1:0] second = window_span_reg[2*window+1];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          pair_span_reg[window] <= {SPAN_W{1'b0}};
+        end else begin
+          pair_span_reg[window] <= (first > second) ? first : second;
+        end
+      end
+    end
+  endgenerate
+
+  wire [SPAN_W-1:0] span_gates = (pair_span_reg[0] > pair_span_reg[1]) ? pair_span_reg[0] :
+                                 pair_span_reg[1];
+  wire [SPAN_W-1:0] span_holdoff = (pair_span_reg[2] > holdoff_span_reg) ? pair_span_reg[2] :
+                                   holdoff_span_reg;
+  wire [SPAN_W-1:0] span_next = (span_gates > span_holdoff) ? span_gates : span_holdoff;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      holdoff_span_reg <= {SPAN_W{1'b0}};
+      span_reg         <= {SPAN_W{1'b0}};
+      span_zero_reg    <= 1'b1;
+    end else begin
+      holdoff_span_reg <= (holdoff == {HOLDOFF_W{1'b0}}) ? {SPAN_W{1'b0}} : holdoff - SPAN_ONE;
+      span_reg         <= span_next;
+      span_zero_reg    <= span_next == {SPAN_W{1'b0}};
+    end
+  end
+
+  // Delay line of y for the CFD, cleared so that y before index 0 reads 0
+  reg  [MAX_DELAY*Y_W-1:0] line_reg;
+  wire [          Y_W-1:0] delayed_y = line_reg[delay_minus_one*Y_W+:Y_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_reg <= {MAX_DELAY * Y_W{1'b0}};
+    end else begin
+      line_reg <= {line_reg[(MAX_DELAY-1)*Y_W-1:0], cond_y};
+    end
+  end
+
+  // CFD stage 1: y[n - D] and the fraction product in two partial sums.
+  // We add F times the complement of y and then F itself, which is -F*y.
+  wire [CFD_W-1:0] y_wide = {{(CFD_W - Y_W) {cond_y[Y_W-1]}}, cond_y};
+  wire [CFD_W-1:0] y_not = ~y_wide;
+  wire [CFD_W-1:0] term0 = fraction[0] ? y_not : {CFD_W{1'b0}};
+  wire [CFD_W-1:0] term1 = fraction[1] ? {y_not[CFD_W-2:0], 1'b0} : {CFD_W{1'b0}};
+  wire [CFD_W-1:0] term2 = fraction[2] ? {y_not[CFD_W-3:0], 2'b0} : {CFD_W{1'b0}};
+  wire [CFD_W-1:0] term3 = fraction[3] ? {y_not[CFD_W-4:0], 3'b0} : {CFD_W{1'b0}};
+  wire [CFD_W-1:0] term4 = fraction[4] ? {y_not[CFD_W-5:0], 4'b0} : {CFD_W{1'b0}};
+  wire [CFD_W-1:0] term5 = fraction[5] ? {y_not[CFD_W-6:0], 5'b0} : {CFD_W{1'b0}};
+
+  // One carry-save layer ahead of each carry chain
+  wire [CFD_W-1:0] low_save = term0 ^ term1 ^ term2;
+  wire [CFD_W-2:0] low_major = (term0[CFD_W-2:0] & term1[CFD_W-2:0]) |
+      (term0[CFD_W-2:0] & term2[CFD_W-2:0]) | (term1[CFD_W-2:0] & term2[CFD_W-2:0]);
+  wire [CFD_W-1:0] low_carry = {low_major, 1'b0};
+  wire [CFD_W-1:0] high_save = term3 ^ term4 ^ term5;
+  wire [CFD_W-2:0] high_major = (term3[CFD_W-2:0] & term4[CFD_W-2:0]) |
+      (term3[CFD_W-2:0] & term5[CFD_W-2:0]) | (term4[CFD_W-2:0] & term5[CFD_W-2:0]);
+  wire [CFD_W-1:0] high_carry = {high_major, 1'b0};
+
+  reg [CFD_W-1:0] delayed_reg;
+  reg [CFD_W-1:0] low_reg;
+  reg [CFD_W-1:0] high_reg;
+
+  always @(posedge clk) begin
+    delayed_reg <= {delayed_y[Y_W-1], delayed_y, fraction};
+    low_reg     <= low_save + low_carry;
+    high_reg    <= high_save + high_carry;
+  end
+
+  // CFD stage 2: s = 64*y[n - D] - F*y[n]
+  wire [CFD_W-1:0] cfd_save = delayed_reg ^ low_reg ^ high_reg;
+  wire [CFD_W-2:0] cfd_major = (delayed_reg[CFD_W-2:0] & low_reg[CFD_W-2:0]) |
+      (delayed_reg[CFD_W-2:0] & high_reg[CFD_W-2:0]) | (low_reg[CFD_W-2:0] & high_reg[CFD_W-2:0]);
+  wire [CFD_W-1:0] cfd_carry = {cfd_major, 1'b0};
+
+  reg [CFD_W-1:0] cfd_reg;
+  reg [CFD_W-1:0] cfd_prev_reg;
+
+  always @(posedge clk) begin
+    cfd_reg      <= cfd_save + cfd_carry;
+    cfd_prev_reg <= cfd_reg;
+  end
+
+  // Arm stage inputs for index n
+  reg valid_reg;
+  reg over_prev_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg     <= 1'b0;
+      over_prev_reg <= 1'b1;
+    end else begin
+      valid_reg     <= cond_valid;
+      over_prev_reg <= level_over;
+    end
+  end
+
+  // Fine-time pipeline, declared here for the slot count of the arm stage
+  reg [FINE_W-1:0] fine_reg[0:FINE_W-1];
+  reg [REM_W-1:0] rem_reg[0:FINE_W-1];
+  reg [REM_W-1:0] diff_reg[0:FINE_W-1];
+  reg [FINE_W-1:0] stage_valid_reg;
+  reg [TIME_W-1:0] time_reg;
+
+  // Arm stage: the crossing at n - 1 first, then the arm at n
+  reg pend_reg;
+  reg [TIMEOUT_W-1:0] pend_left_reg;
+  reg [SPAN_W-1:0] event_left_reg;
+  reg [SETTLE_W-1:0] settle_reg;
+
+  wire crossing = cfd_prev_reg[CFD_W-1] & !cfd_reg[CFD_W-1];
+  wire trigger = pend_reg & crossing;
+  wire pend_stays = pend_reg & !crossing & (pend_left_reg != {TIMEOUT_W{1'b0}});
+  wire event_in = trigger ? !span_zero_reg : (event_left_reg != {SPAN_W{1'b0}});
+  wire [SPAN_W-1:0] event_left = trigger ? span_reg : event_left_reg;
+  wire idle = !pend_stays & !event_in;
+
+  // A slot stays counted as free until the integrators see the trigger
+  wire slot_open = slot_free & !trigger & !(|stage_valid_reg);
+
+  wire take = cfg_pending & idle;
+  wire                 available = enable & run & valid_reg & idle & slot_open & !take &
+                                   (settle_reg == {SETTLE_W{1'b0}});
+  wire arm = available & !over_prev_reg & level_over;
+  wire [TIMEOUT_W-1:0] timeout_used = (arm_timeout == {TIMEOUT_W{1'b0}}) ? TIMEOUT_ONE :
+      arm_timeout;
+
+  wire [ SETTLE_W-1:0] settle_count = (settle_reg == {SETTLE_W{1'b0}}) ? settle_reg :
+                                      settle_reg - SETTLE_ONE;
+
+  reg busy_reg;
+  reg live_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_reg       <= 1'b0;
+      pend_left_reg  <= {TIMEOUT_W{1'b0}};
+      event_left_reg <= {SPAN_W{1'b0}};
+      settle_reg     <= SETTLE_AFTER_RESET;
+      busy_reg       <= 1'b1;
+      live_reg       <= 1'b0;
+    end else begin
+      pend_reg <= pend_stays | arm;
+      if (arm) begin
+        pend_left_reg <= timeout_used;
+      end else if (pend_stays) begin
+        pend_left_reg <= pend_left_reg - TIMEOUT_ONE;
+      end
+
+      event_left_reg <= event_in ? event_left - SPAN_ONE : {SPAN_W{1'b0}};
+
+      settle_reg <= (take && (settle_count < SETTLE_AFTER_TAKE)) ? SETTLE_AFTER_TAKE : settle_count;
+
+      busy_reg <= !idle | arm;
+      live_reg <= available & !arm;
+    end
+  end
+
+  assign cfg_take   = take;
+  assign event_busy = busy_reg;
+  assign live       = live_reg;
+
+  // Fine time, first step: s[t] and s[t+1] bracket the crossing. The bisection
+  // keeps the remainder of (64*(-s[t]) - 1 - f*d) scaled to the current bit,
+  // and the first step folds into one add, s[t] + s[t+1].
+  wire [CFD_W-1:0] step_diff = cfd_reg - cfd_prev_reg;
+  wire [  CFD_W:0] step_sum = {cfd_reg[CFD_W-1], cfd_reg} + {cfd_prev_reg[CFD_W-1], cfd_prev_reg};
+  wire             first_bit = step_sum[CFD_W];
+  wire [CFD_W-1:0] first_rem = first_bit ? ~step_sum[CFD_W-1:0] : ~{cfd_prev_reg[CFD_W-2:0], 1'b0};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg[0] <= 1'b0;
+    end else begin
+      stage_valid_reg[0] <= trigger;
+    end
+    fine_reg[0] <= {first_bit, {(FINE_W - 1) {1'b0}}};
+    rem_reg[0]  <= first_rem;
+    diff_reg[0] <= step_diff;
+  end
+
+  // Bisection, one bit a stage
+  genvar step;
+  generate
+    for (step = 1; step < FINE_W; step = step + 1) begin : g_step
+      wire [DIFF_W-1:0] doubled = {1'b0, rem_reg[step-1], 1'b1};
+      wire [DIFF_W-1:0] trial = doubled - {2'b00, diff_reg[step-1]};
+      wire              bit_set = !trial[DIFF_W-1];
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          stage_valid_reg[step] <= 1'b0;
+        end else begin
+          stage_valid_reg[step] <= stage_valid_reg[step-1];
+        end
+        fine_reg[step] <= fine_reg[step-1] | (FINE_ONE << (FINE_W - 1 - step)) & {FINE_W{bit_set}};
+        rem_reg[step]  <= bit_set ? trial[REM_W-1:0] : doubled[REM_W-1:0];
+        diff_reg[step] <= diff_reg[step-1];
+      end
+    end
+  endgenerate
+
+  // The timestamp is latched KP_TIME_LAG edges after the port edge of sample t
+  always @(posedge clk) begin
+    if (stage_valid_reg[FINE_W-2]) begin
+      time_reg <= time_lagged;
+    end
+  end
+
+  assign trig_valid = stage_valid_reg[FINE_W-1];
+  assign trig_time  = time_reg;
+  assign trig_fine  = fine_reg[FINE_W-1];
+
+endmodule
