@@ -33,7 +33,7 @@ $(call add_test,rob_random,kp_rob,$(ROB_TB) dv/unit/rob/profile_random.cpp,DEPTH
 $(call add_test,rob_burst,kp_rob,$(ROB_TB) dv/unit/rob/profile_burst.cpp,DEPTH=64 NUM_SLOTS=32,2)
 $(call add_test,rob_full,kp_rob,$(ROB_TB) dv/unit/rob/profile_full.cpp,DEPTH=64 NUM_SLOTS=32,3)
 $(call add_test,rob_reset,kp_rob,$(ROB_TB) dv/unit/rob/profile_reset.cpp,DEPTH=64 NUM_SLOTS=32,4)
-$(call add_test,rob_small,kp_rob,$(ROB_TB) dv/unit/rob/profile_random.cpp,DEPTH=8 NUM_SLOTS=8,5)
+$(call add_test,rob_small,kp_rob,$(ROB_TB) dv/unit/rob/profile_small.cpp,DEPTH=8 NUM_SLOTS=8,5)
 rob_random.rtl := $(ROB_RTL)
 rob_burst.rtl := $(ROB_RTL)
 rob_full.rtl := $(ROB_RTL)

@@ -11,6 +11,9 @@ rtl/kp_trig.v
 rtl/kp_gate.v
 rtl/kp_channel.v
 rtl/kp_tree.v
+rtl/kp_rob_lowest.v
+rtl/kp_rob_admit.v
+rtl/kp_rob_latency.v
 rtl/kp_rob.v
 rtl/kp_csr.v
 rtl/kp_dma_counter.v

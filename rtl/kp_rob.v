@@ -1,47 +1,384 @@
 // Reorder buffer: admission in gate-close order, completion, in-order retire
+//
+// Closing slots are admitted one a cycle in close order into a ring of DEPTH
+// entries, with the payload in a two-port RAM and the status in flops. When
+// the ring is full the event is dropped instead. A slot completes once its admission is resolved
+// and its forest, shift and late results are in, which writes the class and late
+// fields into the entry named by the slot-to-entry map and releases the slot.
+// Complete entries retire from the head, one record every two cycles at most.
 `include "kp_defs.vh"
 
-module kp_rob (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
+module kp_rob #(
+    parameter DEPTH     = 64,
+    parameter NUM_SLOTS = `KP_NUM_SLOTS,
+    parameter COUNT_W   = $clog2(DEPTH) + 1
+) (
+    input wire clk,
+    input wire rst_n,
 
     // Slots
-    input  wire [`KP_NUM_SLOTS-1:0]               slot_close,
-    input  wire [`KP_NUM_SLOTS-1:0]               slot_gate_end,
-    input  wire [`KP_NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat,
-    input  wire [`KP_NUM_SLOTS*`KP_META_W-1:0]    slot_meta,
-    output wire [`KP_NUM_SLOTS-1:0]               slot_release,
+    input  wire [                NUM_SLOTS-1:0] slot_close,
+    input  wire [                NUM_SLOTS-1:0] slot_gate_end,
+    input  wire [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat,
+    input  wire [     NUM_SLOTS*`KP_META_W-1:0] slot_meta,
+    output wire [                NUM_SLOTS-1:0] slot_release,
 
     // Forest
-    input  wire [`KP_NUM_SLOTS-1:0]               tree_done,
-    input  wire [`KP_NUM_SLOTS*`KP_CLASS_W-1:0]   tree_class,
-    input  wire [`KP_NUM_SLOTS*2-1:0]             tree_reason,
-    input  wire [`KP_NUM_SLOTS-1:0]               tree_bank,
+    input wire [            NUM_SLOTS-1:0] tree_done,
+    input wire [NUM_SLOTS*`KP_CLASS_W-1:0] tree_class,
+    input wire [          NUM_SLOTS*2-1:0] tree_reason,
+    input wire [            NUM_SLOTS-1:0] tree_bank,
 
     // Class-affecting shift verdict and late fields
-    input  wire [`KP_NUM_SLOTS-1:0]               shift_valid,
-    input  wire [`KP_NUM_SLOTS-1:0]               shift_reject,
-    input  wire [`KP_NUM_SLOTS-1:0]               late_valid,
-    input  wire [`KP_NUM_SLOTS*`KP_LATE_W-1:0]    slot_late,
+    input wire [           NUM_SLOTS-1:0] shift_valid,
+    input wire [           NUM_SLOTS-1:0] shift_reject,
+    input wire [           NUM_SLOTS-1:0] late_valid,
+    input wire [NUM_SLOTS*`KP_LATE_W-1:0] slot_late,
 
     // Retire stream
-    output wire                                   m_rec_valid,
-    input  wire                                   m_rec_ready,
-    output wire [`KP_REC_W-1:0]                   m_rec_data,
+    output wire                 m_rec_valid,
+    input  wire                 m_rec_ready,
+    output wire [`KP_REC_W-1:0] m_rec_data,
 
     // Statistics
-    output wire [`KP_NUM_CH-1:0]                  drop,
-    output wire [6:0]                             occupancy,
-    output wire [7:0]                             class_latency_max,
-    input  wire                                   class_latency_clear
+    output wire [NUM_SLOTS/`KP_SLOTS_PER_CH-1:0] drop,
+    output wire [                   COUNT_W-1:0] occupancy,
+    output wire [                           7:0] class_latency_max,
+    input  wire                                  class_latency_clear
 );
 
-  // Port skeleton, to be replaced by the reorder buffer design
-  assign slot_release      = {`KP_NUM_SLOTS{1'b0}};
-  assign m_rec_valid       = 1'b0;
-  assign m_rec_data        = {`KP_REC_W{1'b0}};
-  assign drop              = {`KP_NUM_CH{1'b0}};
-  assign occupancy         = 7'd0;
-  assign class_latency_max = 8'd0;
+  localparam NUM_CH = NUM_SLOTS / `KP_SLOTS_PER_CH;
+  localparam SLOT_IDX_W = $clog2(NUM_SLOTS);
+  localparam ENTRY_IDX_W = $clog2(DEPTH);
+  localparam [COUNT_W-1:0] COUNT_FULL = DEPTH[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam [ENTRY_IDX_W-1:0] ENTRY_ONE = 1;
+  localparam [`KP_REC_SEQ_W-1:0] SEQ_ONE = 1;
+  // Reasons found after close: SHIFT, FOREST and TABLE
+  localparam LATE_REASON_W = 3;
+  localparam STATUS_W = `KP_CLASS_W + LATE_REASON_W + `KP_LATE_W;
+
+  integer                     slot;
+  integer                     entry;
+  integer                     channel;
+
+  // Admission
+  wire                        pick_valid;
+  wire    [    NUM_SLOTS-1:0] pick_onehot;
+  wire    [    `KP_REC_W-1:0] payload;
+  wire                        full;
+  wire                        admit;
+  wire                        admit_drop;
+  reg                         write_valid_reg;
+  reg     [  ENTRY_IDX_W-1:0] write_entry_reg;
+  reg     [       NUM_CH-1:0] drop_reg;
+
+  // Slot state
+  reg     [    NUM_SLOTS-1:0] resolved_reg;
+  reg     [    NUM_SLOTS-1:0] mapped_reg;
+  reg     [    NUM_SLOTS-1:0] busy_reg;
+  reg     [  ENTRY_IDX_W-1:0] map_reg               [0:NUM_SLOTS-1];
+
+  // Completion
+  wire    [    NUM_SLOTS-1:0] complete_request;
+  wire    [    NUM_SLOTS-1:0] complete_grant;
+  wire                        complete_any;
+  wire    [   SLOT_IDX_W-1:0] unused_complete_index;
+  reg                         gather_valid_reg;
+  reg     [    NUM_SLOTS-1:0] gather_onehot_reg;
+  reg     [  ENTRY_IDX_W-1:0] gather_entry;
+  reg                         gather_mapped;
+  reg     [  `KP_CLASS_W-1:0] gather_class;
+  reg     [              1:0] gather_tree_reason;
+  reg                         gather_shift_reject;
+  reg     [ `KP_REASON_W-1:0] gather_close_reason;
+  reg     [   `KP_LATE_W-1:0] gather_late;
+  wire    [LATE_REASON_W-1:0] gather_late_reason;
+  wire                        gather_reject;
+  reg                         finish_valid_reg;
+  reg     [    NUM_SLOTS-1:0] finish_onehot_reg;
+  reg                         finish_mapped_reg;
+  reg     [  ENTRY_IDX_W-1:0] finish_entry_reg;
+  reg     [     STATUS_W-1:0] finish_status_reg;
+  wire                        finish_write;
+  reg     [    NUM_SLOTS-1:0] release_reg;
+
+  // Entries
+  reg     [        DEPTH-1:0] complete_reg;
+  reg     [     STATUS_W-1:0] status_reg            [    0:DEPTH-1];
+  reg     [  ENTRY_IDX_W-1:0] tail_reg;
+  reg     [  ENTRY_IDX_W-1:0] read_reg;
+  reg     [      COUNT_W-1:0] occupancy_reg;
+
+  // Retire
+  wire                        issue;
+  wire                        move;
+  wire                        retire;
+  wire    [    `KP_REC_W-1:0] ram_data;
+  reg                         ram_hold_reg;
+  reg     [     STATUS_W-1:0] ram_status_reg;
+  wire    [  `KP_CLASS_W-1:0] ram_class;
+  wire    [LATE_REASON_W-1:0] ram_late_reason;
+  wire    [   `KP_LATE_W-1:0] ram_late;
+  reg     [    `KP_REC_W-1:0] record_next;
+  reg     [    `KP_REC_W-1:0] record_reg;
+  reg                         record_valid_reg;
+  reg     [`KP_REC_SEQ_W-1:0] sequence_reg;
+
+  generate
+    if (COUNT_W != $clog2(DEPTH) + 1) begin : g_bad_count_w
+      // COUNT_W is derived and must not be overridden
+      kp_rob_count_width_mismatch u_error ();
+    end
+    if ((DEPTH < 2) || (DEPTH != (1 << ENTRY_IDX_W))) begin : g_bad_depth
+      kp_rob_depth_not_power_of_two u_error ();
+    end
+  endgenerate
+
+  // Admission
+  kp_rob_admit #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_admit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot_close (slot_close),
+      .slot_feat  (slot_feat),
+      .slot_meta  (slot_meta),
+      .tree_bank  (tree_bank),
+      .pick_valid (pick_valid),
+      .pick_onehot(pick_onehot),
+      .payload    (payload)
+  );
+
+  assign full       = (occupancy_reg == COUNT_FULL);
+  assign admit      = pick_valid && !full;
+  assign admit_drop = pick_valid && full;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_reg <= 1'b0;
+      write_entry_reg <= {ENTRY_IDX_W{1'b0}};
+      tail_reg        <= {ENTRY_IDX_W{1'b0}};
+      drop_reg        <= {NUM_CH{1'b0}};
+    end else begin
+      write_valid_reg <= admit;
+      write_entry_reg <= tail_reg;
+      if (admit) begin
+        tail_reg <= tail_reg + ENTRY_ONE;
+      end
+      for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
+        drop_reg[channel] <= admit_drop &&
+            (|pick_onehot[channel*`KP_SLOTS_PER_CH+:`KP_SLOTS_PER_CH]);
+      end
+    end
+  end
+
+  // Slot state and the slot-to-entry map. A slot leaves every state the
+  // cycle its release is registered, so it is never picked twice.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resolved_reg <= {NUM_SLOTS{1'b0}};
+      mapped_reg   <= {NUM_SLOTS{1'b0}};
+      busy_reg     <= {NUM_SLOTS{1'b0}};
+    end else begin
+      resolved_reg <= (resolved_reg | (pick_onehot & {NUM_SLOTS{pick_valid}})) &
+          ~(finish_onehot_reg & {NUM_SLOTS{finish_valid_reg}});
+      mapped_reg <= (mapped_reg | (pick_onehot & {NUM_SLOTS{admit}})) &
+          ~(finish_onehot_reg & {NUM_SLOTS{finish_valid_reg}});
+      busy_reg <= (busy_reg | complete_grant) & ~(finish_onehot_reg &{NUM_SLOTS{finish_valid_reg}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      if (admit && pick_onehot[slot]) begin
+        map_reg[slot] <= tail_reg;
+      end
+    end
+  end
+
+  // Completion pick, lowest ready slot first
+  assign complete_request = resolved_reg & tree_done & shift_valid & late_valid & ~busy_reg;
+
+  kp_rob_lowest #(
+      .WIDTH(NUM_SLOTS)
+  ) u_complete_pick (
+      .request(complete_request),
+      .grant  (complete_grant),
+      .index  (unused_complete_index),
+      .any    (complete_any)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gather_valid_reg  <= 1'b0;
+      gather_onehot_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      gather_valid_reg  <= complete_any;
+      gather_onehot_reg <= complete_grant;
+    end
+  end
+
+  // Gather the picked slot's results
+  always @(*) begin
+    gather_entry        = {ENTRY_IDX_W{1'b0}};
+    gather_mapped       = 1'b0;
+    gather_class        = {`KP_CLASS_W{1'b0}};
+    gather_tree_reason  = 2'b00;
+    gather_shift_reject = 1'b0;
+    gather_close_reason = {`KP_REASON_W{1'b0}};
+    gather_late         = {`KP_LATE_W{1'b0}};
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
+      if (gather_onehot_reg[slot]) begin
+        gather_entry = gather_entry | map_reg[slot];
+        gather_mapped = gather_mapped | mapped_reg[slot];
+        gather_class = gather_class | tree_class[slot*`KP_CLASS_W+:`KP_CLASS_W];
+        gather_tree_reason = gather_tree_reason | tree_reason[slot*2+:2];
+        gather_shift_reject = gather_shift_reject | shift_reject[slot];
+        gather_close_reason = gather_close_reason |
+            slot_meta[slot*`KP_META_W+`KP_META_REASON_LSB+:`KP_REASON_W];
+        gather_late = gather_late | slot_late[slot*`KP_LATE_W+:`KP_LATE_W];
+      end
+    end
+  end
+
+  assign gather_late_reason = {gather_tree_reason, gather_shift_reject};
+  assign gather_reject = (|gather_close_reason) || (|gather_late_reason);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      finish_valid_reg  <= 1'b0;
+      finish_onehot_reg <= {NUM_SLOTS{1'b0}};
+      finish_mapped_reg <= 1'b0;
+      release_reg       <= {NUM_SLOTS{1'b0}};
+    end else begin
+      finish_valid_reg  <= gather_valid_reg;
+      finish_onehot_reg <= gather_onehot_reg;
+      finish_mapped_reg <= gather_valid_reg && gather_mapped;
+      release_reg       <= finish_onehot_reg & {NUM_SLOTS{finish_valid_reg}};
+    end
+  end
+
+  always @(posedge clk) begin
+    finish_entry_reg <= gather_entry;
+    finish_status_reg <= {
+      gather_reject ? `KP_CLASS_REJECT : gather_class, gather_late_reason, gather_late
+    };
+  end
+
+  // Entry status. A dropped event's results are discarded here.
+  assign finish_write = finish_valid_reg && finish_mapped_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      complete_reg <= {DEPTH{1'b0}};
+    end else begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+        if (finish_write && finish_entry_reg == entry[ENTRY_IDX_W-1:0]) begin
+          complete_reg[entry] <= 1'b1;
+        end else if (issue && read_reg == entry[ENTRY_IDX_W-1:0]) begin
+          complete_reg[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < DEPTH; entry = entry + 1) begin
+      if (finish_write && finish_entry_reg == entry[ENTRY_IDX_W-1:0]) begin
+        status_reg[entry] <= finish_status_reg;
+      end
+    end
+  end
+
+  // Payload memory. The completion of an entry trails its write by at least
+  // three cycles, so a read never meets the write of its own address.
+  kp_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(`KP_REC_W)
+  ) u_payload (
+      .clk    (clk),
+      .rd_en  (issue),
+      .rd_addr(read_reg),
+      .rd_data(ram_data),
+      .wr_en  (write_valid_reg),
+      .wr_addr(write_entry_reg),
+      .wr_data(payload)
+  );
+
+  // Retire. The RAM output holds a read record until it moves into the
+  // output register, and a record moves only into an empty output register,
+  // so two records are always at least two cycles apart.
+  assign move = ram_hold_reg && !record_valid_reg;
+  assign issue = complete_reg[read_reg] && (!ram_hold_reg || move);
+  assign retire = record_valid_reg && m_rec_ready;
+
+  assign {ram_class, ram_late_reason, ram_late} = ram_status_reg;
+
+  always @(*) begin
+    record_next = ram_data;
+    record_next[`KP_REC_CLASS_LSB+:`KP_CLASS_W] = ram_class;
+    record_next[`KP_REC_CAPTURED] = ram_late[`KP_LATE_CAPTURED];
+    record_next[`KP_REC_VETO] = ram_late[`KP_LATE_VETO];
+    record_next[`KP_REC_PU_POST] = ram_late[`KP_LATE_PU_POST];
+    record_next[`KP_REC_MULT_LSB+:`KP_LATE_MULT_W] = ram_late[`KP_LATE_MULT_LSB+:`KP_LATE_MULT_W];
+    record_next[`KP_REC_REASON_LSB+`KP_REASON_SHIFT+:LATE_REASON_W] =
+        ram_data[`KP_REC_REASON_LSB+`KP_REASON_SHIFT+:LATE_REASON_W] | ram_late_reason;
+    record_next[`KP_REC_SHIFT_LSB+:`KP_LATE_SHIFT_W] =
+        ram_late[`KP_LATE_SHIFT_LSB+:`KP_LATE_SHIFT_W];
+    record_next[`KP_REC_SEQ_LSB+:`KP_REC_SEQ_W] = sequence_reg;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_reg         <= {ENTRY_IDX_W{1'b0}};
+      occupancy_reg    <= {COUNT_W{1'b0}};
+      ram_hold_reg     <= 1'b0;
+      record_valid_reg <= 1'b0;
+      sequence_reg     <= {`KP_REC_SEQ_W{1'b0}};
+    end else begin
+      if (issue) begin
+        read_reg <= read_reg + ENTRY_ONE;
+      end
+      if (retire) begin
+        sequence_reg <= sequence_reg + SEQ_ONE;
+      end
+      if (admit && !retire) begin
+        occupancy_reg <= occupancy_reg + COUNT_ONE;
+      end else if (retire && !admit) begin
+        occupancy_reg <= occupancy_reg - COUNT_ONE;
+      end
+      ram_hold_reg     <= issue || (ram_hold_reg && !move);
+      record_valid_reg <= move || (record_valid_reg && !m_rec_ready);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (issue) begin
+      ram_status_reg <= status_reg[read_reg];
+    end
+    if (move) begin
+      record_reg <= record_next;
+    end
+  end
+
+  // Statistics
+  kp_rob_latency #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_latency (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_gate_end(slot_gate_end),
+      .tree_done    (tree_done),
+      .shift_valid  (shift_valid),
+      .clear        (class_latency_clear),
+      .latency_max  (class_latency_max)
+  );
+
+  assign slot_release = release_reg;
+  assign m_rec_valid  = record_valid_reg;
+  assign m_rec_data   = record_reg;
+  assign drop         = drop_reg;
+  assign occupancy    = occupancy_reg;
 
 endmodule

@@ -1,0 +1,44 @@
+// Lowest set bit of a request vector, as a one-hot grant and an index
+module kp_rob_lowest #(
+    parameter WIDTH   = 32,
+    parameter INDEX_W = $clog2(WIDTH)
+) (
+    input  wire [  WIDTH-1:0] request,
+    output wire [  WIDTH-1:0] grant,
+    output reg  [INDEX_W-1:0] index,
+    output wire               any
+);
+
+  genvar bit_index;
+  integer position;
+  integer index_bit;
+
+  generate
+    if (INDEX_W != $clog2(WIDTH)) begin : g_bad_index_w
+      // INDEX_W is derived and must not be overridden
+      kp_rob_lowest_index_width_mismatch u_error ();
+    end
+  endgenerate
+
+  // Each bit wins when no lower bit requests; the reductions stay balanced
+  assign grant[0] = request[0];
+  generate
+    for (bit_index = 1; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_grant
+      assign grant[bit_index] = request[bit_index] & ~(|request[bit_index-1:0]);
+    end
+  endgenerate
+
+  always @(*) begin
+    index = {INDEX_W{1'b0}};
+    for (index_bit = 0; index_bit < INDEX_W; index_bit = index_bit + 1) begin
+      for (position = 0; position < WIDTH; position = position + 1) begin
+        if (((position >> index_bit) & 1) == 1) begin
+          index[index_bit] = index[index_bit] | grant[position];
+        end
+      end
+    end
+  end
+
+  assign any = |request;
+
+endmodule
