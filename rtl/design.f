@@ -15,6 +15,9 @@ rtl/kp_rob_lowest.v
 rtl/kp_rob_admit.v
 rtl/kp_rob_latency.v
 rtl/kp_rob.v
+rtl/kp_csr_time.v
+rtl/kp_csr_channel.v
+rtl/kp_csr_count.v
 rtl/kp_csr.v
 rtl/kp_dma_counter.v
 rtl/kp_dma_ring.v

@@ -1,0 +1,123 @@
+// Channel register pages: configuration shadows, commit and lane status
+//
+// Each channel has sixteen shadow words that the channel reads straight from
+// ch_cfg_shadow when it takes a committed set. COMMIT marks every channel
+// pending and a channel clears its own bit with ch_cfg_take. Bits that no field
+// names are not stored and read 0.
+`include "kp_defs.vh"
+
+module kp_csr_channel (
+    input wire clk,
+    input wire rst_n,
+
+    // Register access, one channel page
+    input  wire                    reg_write,
+    input  wire [`KP_CH_IDX_W-1:0] reg_channel,
+    input  wire [             4:0] reg_word,
+    input  wire [            31:0] reg_wdata,
+    output reg  [            31:0] reg_rdata,
+    input  wire                    commit,
+    output wire [  `KP_NUM_CH-1:0] pending,
+
+    // Channels
+    output wire [   `KP_NUM_CH*`KP_CH_CFG_W-1:0] ch_cfg_shadow,
+    input  wire [                `KP_NUM_CH-1:0] ch_cfg_take,
+    input  wire [`KP_NUM_CH*`KP_CH_STATUS_W-1:0] ch_status,
+    output wire [`KP_NUM_CH*`KP_CH_STATUS_W-1:0] ch_status_clear,
+    input  wire [ `KP_NUM_CH*`KP_BASELINE_W-1:0] ch_baseline
+);
+
+  localparam NUM_CH = `KP_NUM_CH;
+  localparam CFG_W = `KP_CH_CFG_W;
+  localparam CFG_WORDS = `KP_CH_CFG_WORDS;
+  localparam STATUS_W = `KP_CH_STATUS_W;
+  localparam BASELINE_W = `KP_BASELINE_W;
+
+  // Word offsets within the page
+  localparam [4:0] WORD_LANE_STATUS = 5'h18;
+  localparam [4:0] WORD_BASELINE = 5'h19;
+
+  // Stored bits of each shadow word
+  localparam [31:0] MASK_CTRL = 32'h0000_03F7;
+  localparam [31:0] MASK_ARM = 32'h0FFF_3FFF;
+  localparam [31:0] MASK_CFD = 32'h0000_1F3F;
+  localparam [31:0] MASK_TIMING = 32'h07FF_03FF;
+  localparam [31:0] MASK_GATE = 32'h0FFF_0FFF;
+  localparam [31:0] MASK_TOT = 32'h0000_3FFF;
+  localparam [31:0] MASK_PILEUP = 32'h3FFF_FFFF;
+  localparam [31:0] MASK_DRIFT = 32'hFFFF_FFFF;
+  localparam [31:0] MASK_BL_REF = 32'h800F_FFFF;
+  localparam [31:0] MASK_SHIFT = 32'h0000_FFFF;
+  localparam [31:0] MASK_FAULT = 32'h00FF_FFFF;
+  localparam [CFG_W-1:0] CFG_MASK = {
+    MASK_FAULT,
+    MASK_SHIFT,
+    MASK_BL_REF,
+    MASK_DRIFT,
+    MASK_PILEUP,
+    MASK_TOT,
+    {6{MASK_GATE}},
+    MASK_TIMING,
+    MASK_CFD,
+    MASK_ARM,
+    MASK_CTRL
+  };
+  localparam [STATUS_W-1:0] STATUS_MASK = 32'h0003_3FFF;
+
+  // CH_CTRL leaves reset with BL_LOG2 at 4
+  localparam [CFG_W-1:0] CFG_RESET = {{(CFG_W - 32) {1'b0}}, 32'h0000_0040};
+
+  reg  [NUM_CH*CFG_W-1:0] shadow_reg;
+  reg  [      NUM_CH-1:0] pending_reg;
+  wire                    shadow_write;
+  wire                    status_write;
+  wire [            31:0] word_mask;
+
+  assign shadow_write = reg_write && (reg_word < CFG_WORDS);
+  assign status_write = reg_write && (reg_word == WORD_LANE_STATUS);
+  assign word_mask = CFG_MASK[reg_word[3:0]*32+:32];
+
+  // Shadows
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_reg <= {NUM_CH{CFG_RESET}};
+    end else if (shadow_write) begin
+      shadow_reg[{reg_channel, reg_word[3:0], 5'd0}+:32] <= reg_wdata & word_mask;
+    end
+  end
+
+  // A commit in a take cycle leaves the channel pending
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending_reg <= {NUM_CH{1'b0}};
+    end else begin
+      pending_reg <= (pending_reg & ~ch_cfg_take) | {NUM_CH{commit}};
+    end
+  end
+
+  // Lane status clear pulses
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_clear
+      assign ch_status_clear[ch*STATUS_W+:STATUS_W] =
+          (status_write && (reg_channel == ch)) ? (reg_wdata & STATUS_MASK) : {STATUS_W{1'b0}};
+    end
+  endgenerate
+
+  // Read data
+  always @(*) begin
+    if (reg_word < CFG_WORDS) begin
+      reg_rdata = shadow_reg[{reg_channel, reg_word[3:0], 5'd0}+:32];
+    end else if (reg_word == WORD_LANE_STATUS) begin
+      reg_rdata = ch_status[reg_channel*STATUS_W+:STATUS_W] & STATUS_MASK;
+    end else if (reg_word == WORD_BASELINE) begin
+      reg_rdata = {{(32 - BASELINE_W) {1'b0}}, ch_baseline[reg_channel*BASELINE_W+:BASELINE_W]};
+    end else begin
+      reg_rdata = 32'd0;
+    end
+  end
+
+  assign ch_cfg_shadow = shadow_reg;
+  assign pending = pending_reg;
+
+endmodule
