@@ -22,6 +22,8 @@ struct TriggerEvent {
   int64_t t = 0;
   int64_t end = 0;
   int fine = 0;
+  int delay = 0;
+  unsigned fraction = 0;
 };
 
 // What the channel sees at index n from outside the sample lane
@@ -102,6 +104,8 @@ class ChannelModel {
         const int64_t by_gates = trigger.t + cfg.end_max() + 65;
         trigger.end = by_holdoff > by_gates ? by_holdoff : by_gates;
         trigger.fine = fine_time(s_[n - 1], s_[n]);
+        trigger.delay = cfg.cfd_delay();
+        trigger.fraction = cfg.cfd_fraction;
         triggers_.push_back(trigger);
         triggers_recent_.push_back(trigger);
         if (triggers_recent_.size() > 8) triggers_recent_.erase(triggers_recent_.begin());
