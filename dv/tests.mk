@@ -40,6 +40,14 @@ rob_full.rtl := $(ROB_RTL)
 rob_reset.rtl := $(ROB_RTL)
 rob_small.rtl := $(ROB_RTL)
 
+# Register file, time base and interrupts
+CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v
+CSR_TB := dv/unit/csr/csr_tb.cpp
+$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 TIME_LAG=8,1)
+$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 TIME_LAG=1,2)
+csr_full.rtl := $(CSR_RTL)
+csr_minimal.rtl := $(CSR_RTL)
+
 # Channel conditioning and trigger
 TRIG_RTL := rtl/kp_fe.v rtl/kp_trig.v dv/unit/trig/kp_trig_bench.v
 $(call add_test,trig_random,kp_trig_bench,dv/unit/trig/trig_random_tb.cpp,,1)
