@@ -40,13 +40,16 @@ rob_full.rtl := $(ROB_RTL)
 rob_reset.rtl := $(ROB_RTL)
 rob_small.rtl := $(ROB_RTL)
 
-# Register file, time base and interrupts
-CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v
-CSR_TB := dv/unit/csr/csr_tb.cpp
-$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 TIME_LAG=8,1)
-$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 TIME_LAG=1,2)
-csr_full.rtl := $(CSR_RTL)
-csr_minimal.rtl := $(CSR_RTL)
+# Decision forest
+TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_eval.v \
+    rtl/kp_tree.v
+TREE_MODEL := dv/model/kp_forest.cpp
+$(call add_test,tree_latency,kp_tree,dv/unit/tree/tree_latency_tb.cpp $(TREE_MODEL),,1)
+$(call add_test,tree_random,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,1)
+$(call add_test,tree_random_seed2,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,2)
+tree_latency.rtl := $(TREE_RTL)
+tree_random.rtl := $(TREE_RTL)
+tree_random_seed2.rtl := $(TREE_RTL)
 
 # Channel conditioning and trigger
 TRIG_RTL := rtl/kp_fe.v rtl/kp_trig.v dv/unit/trig/kp_trig_bench.v
@@ -58,6 +61,24 @@ trig_random.rtl := $(TRIG_RTL)
 trig_random_seed2.rtl := $(TRIG_RTL)
 trig_cfd_sweep.rtl := $(TRIG_RTL)
 trig_events.rtl := $(TRIG_RTL)
+
+# Register file, time base and interrupts
+CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v
+CSR_TB := dv/unit/csr/csr_tb.cpp
+$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 TIME_LAG=8,1)
+$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 TIME_LAG=1,2)
+csr_full.rtl := $(CSR_RTL)
+csr_minimal.rtl := $(CSR_RTL)
+
+# Integrators and event slots, at several trigger latencies
+GATE_RTL := rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v
+GATE_TB := dv/unit/gate/gate_tb.cpp
+$(call add_test,gate_lag4,kp_gate,$(GATE_TB),TRIG_LAG=4,1)
+$(call add_test,gate_lag9,kp_gate,$(GATE_TB),TRIG_LAG=9,2)
+$(call add_test,gate_lag12,kp_gate,$(GATE_TB),TRIG_LAG=12,3)
+gate_lag4.rtl := $(GATE_RTL)
+gate_lag9.rtl := $(GATE_RTL)
+gate_lag12.rtl := $(GATE_RTL)
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync

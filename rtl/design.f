@@ -10,6 +10,8 @@ rtl/kp_fe.v
 rtl/kp_trig.v
 rtl/kp_gate.v
 rtl/kp_channel.v
+rtl/kp_tree_table.v
+rtl/kp_tree_eval.v
 rtl/kp_tree.v
 rtl/kp_rob_lowest.v
 rtl/kp_rob_admit.v

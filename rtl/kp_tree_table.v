@@ -1,0 +1,407 @@
+// Tree table banks: register port, load rules and bank state
+//
+// Every access takes at least one wait state. The access is captured first,
+// node reads then wait for a free read cycle of the evaluator that holds the
+// tree, and the response cycle applies a write at the edge that completes it.
+// Refusals that depend on the held banks are decided in that response cycle,
+// so that a slot released meanwhile no longer blocks the write.
+`include "kp_defs.vh"
+
+module kp_tree_table #(
+    parameter NUM_EVAL     = 4,
+    parameter TABLE_ADDR_W = 7,
+    parameter TREE_COUNT_W = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Register port
+    input  wire                      s_reg_valid,
+    input  wire                      s_reg_write,
+    input  wire [`KP_REG_ADDR_W-1:0] s_reg_addr,
+    input  wire [              31:0] s_reg_wdata,
+    output wire                      s_reg_ready,
+    output wire [              31:0] s_reg_rdata,
+    output wire                      s_reg_error,
+
+    // Bank state
+    input  wire [               1:0] bank_held,
+    output wire                      active_bank,
+    output wire [               1:0] bank_valid,
+    output wire [2*TREE_COUNT_W-1:0] bank_trees,
+    output wire [              31:0] bank_neutron_thr,
+    output wire [              31:0] bank_gamma_thr,
+    input  wire [               2:0] fault_count,
+
+    // Table memories of the evaluators
+    output wire [           NUM_EVAL-1:0] table_wr_en,
+    output wire [       TABLE_ADDR_W-1:0] table_wr_addr,
+    output wire [         `KP_NODE_W-1:0] table_wr_data,
+    output wire [           NUM_EVAL-1:0] host_rd_req,
+    output wire [       TABLE_ADDR_W-1:0] host_rd_addr,
+    input  wire [           NUM_EVAL-1:0] host_rd_grant,
+    input  wire [NUM_EVAL*`KP_NODE_W-1:0] table_rd_data
+);
+
+  localparam NUM_TREES = 2 * NUM_EVAL;
+  localparam EVAL_W = $clog2(NUM_EVAL);
+  localparam NODE_W = `KP_TREE_NODE_IDX_W;
+  localparam NODES = 1 << NODE_W;
+  localparam MASK_W = NUM_TREES * NODES;
+  localparam CHILD_W = `KP_NODE_CHILD_W;
+  localparam [NODE_W-1:0] LAST_NODE = `KP_TREE_NODES - 1;
+  localparam [TREE_COUNT_W-1:0] MAX_TREES = NUM_TREES;
+
+  // Port states
+  localparam [1:0] PORT_IDLE = 2'd0;
+  localparam [1:0] PORT_READ = 2'd1;
+  localparam [1:0] PORT_DATA = 2'd2;
+  localparam [1:0] PORT_RESPOND = 2'd3;
+
+  // Register kinds
+  localparam [3:0] REG_NONE = 4'd0;
+  localparam [3:0] REG_BAD = 4'd1;
+  localparam [3:0] REG_NODE_LOW = 4'd2;
+  localparam [3:0] REG_NODE_HIGH = 4'd3;
+  localparam [3:0] REG_CTRL = 4'd4;
+  localparam [3:0] REG_STATUS = 4'd5;
+  localparam [3:0] REG_FAULTS = 4'd6;
+  localparam [3:0] REG_TREES = 4'd7;
+  localparam [3:0] REG_NEUTRON = 4'd8;
+  localparam [3:0] REG_GAMMA = 4'd9;
+
+  // Commands
+  localparam [1:0] CMD_SWAP = 2'd1;
+  localparam [1:0] CMD_VALIDATE = 2'd2;
+  localparam [1:0] CMD_CLEAR = 2'd3;
+
+  integer t;
+
+  reg [1:0] port_state_reg;
+  reg [3:0] access_kind_reg;
+  reg access_write_reg;
+  reg access_bank_reg;
+  reg [2:0] access_tree_reg;
+  reg [NODE_W-1:0] access_node_reg;
+  reg [31:0] access_wdata_reg;
+  reg [31:0] rdata_reg;
+  reg read_error_reg;
+
+  reg active_reg;
+  reg [1:0] valid_reg;
+  reg [1:0] failed_reg;
+  reg [2*MASK_W-1:0] written_reg;
+  reg [2*MASK_W-1:0] referenced_reg;
+  reg [2*TREE_COUNT_W-1:0] trees_reg;
+  reg [31:0] neutron_reg;
+  reg [31:0] gamma_reg;
+  reg [31:0] faults_reg;
+  reg [31:0] low_word_reg;
+
+  // Address decode
+  wire [11:0] offset;
+  wire [3:0] page;
+  reg [3:0] decoded_kind;
+  reg decoded_bank;
+
+  assign offset = s_reg_addr[11:0];
+  assign page   = s_reg_addr[15:12];
+
+  always @(*) begin
+    decoded_kind = REG_BAD;
+    decoded_bank = 1'b0;
+    if (s_reg_addr[19:16] == 4'h1 && (page == 4'h0 || page == 4'h1)) begin
+      decoded_bank = page[0];
+      if (offset[11]) begin
+        decoded_kind = REG_NONE;
+      end else begin
+        decoded_kind = offset[2] ? REG_NODE_HIGH : REG_NODE_LOW;
+      end
+    end else if (s_reg_addr[19:16] == 4'h1 && page == 4'h2) begin
+      decoded_bank = offset[5];
+      case (offset)
+        12'h000: decoded_kind = REG_CTRL;
+        12'h004: decoded_kind = REG_STATUS;
+        12'h008: decoded_kind = REG_FAULTS;
+        12'h010, 12'h020: decoded_kind = REG_TREES;
+        12'h014, 12'h024: decoded_kind = REG_NEUTRON;
+        12'h018, 12'h028: decoded_kind = REG_GAMMA;
+        default: decoded_kind = REG_NONE;
+      endcase
+    end
+  end
+
+  // Node word checks
+  wire [`KP_NODE_W-1:0] node_word;
+  wire [CHILD_W-1:0] child_true;
+  wire [CHILD_W-1:0] child_false;
+  wire [1:0] node_type;
+  wire node_is_leaf;
+  wire true_is_node;
+  wire false_is_node;
+  wire node_refused;
+  wire [NODES-1:0] node_children;
+  wire unused_child_bits;
+
+  assign node_word = {access_wdata_reg, low_word_reg};
+  assign child_true = node_word[`KP_NODE_TRUE_LSB+:CHILD_W];
+  assign child_false = node_word[`KP_NODE_FALSE_LSB+:CHILD_W];
+  // A LEAF word has no node children and its FALSE field is not checked
+  assign node_type = node_word[`KP_NODE_TYPE_LSB+:2];
+  assign node_is_leaf = node_type == `KP_NODE_LEAF;
+  assign true_is_node = child_true[CHILD_W-1:CHILD_W-2] == `KP_CHILD_NODE;
+  assign false_is_node = ~node_is_leaf & (child_false[CHILD_W-1:CHILD_W-2] == `KP_CHILD_NODE);
+
+  assign node_refused = (node_type == 2'd3) | (child_true[CHILD_W-1:CHILD_W-2] == 2'd3)
+      | (~node_is_leaf & (child_false[CHILD_W-1:CHILD_W-2] == 2'd3))
+      | (node_is_leaf & true_is_node)
+      | (true_is_node & ((child_true[NODE_W-1:0] <= access_node_reg)
+                       | (child_true[NODE_W-1:0] > LAST_NODE)))
+      | (false_is_node & ((child_false[NODE_W-1:0] <= access_node_reg)
+                        | (child_false[NODE_W-1:0] > LAST_NODE)));
+
+  // Payload bits above a node index are ignored
+  assign unused_child_bits = ^{child_true[7:NODE_W], child_false[7:NODE_W]};
+
+  assign node_children = ({{(NODES - 1) {1'b0}}, true_is_node} << child_true[NODE_W-1:0])
+      | ({{(NODES - 1) {1'b0}}, false_is_node} << child_false[NODE_W-1:0]);
+
+  // Outcome of the access in the response cycle
+  wire responding;
+  wire completing;
+  wire target_active;
+  wire target_held;
+  wire table_write;
+  wire [TREE_COUNT_W-1:0] new_trees;
+  reg table_refused;
+  wire [1:0] command;
+  wire command_bank;
+  wire [TREE_COUNT_W-1:0] command_trees;
+  wire [MASK_W-1:0] command_written;
+  wire [MASK_W-1:0] command_referenced;
+  reg tables_complete;
+  reg command_refused;
+  wire write_error;
+
+  assign responding = port_state_reg == PORT_RESPOND;
+  assign completing = responding & s_reg_valid;
+  assign target_active = access_bank_reg == active_reg;
+  assign target_held = bank_held[access_bank_reg];
+  assign table_write = access_write_reg & ((access_kind_reg == REG_NODE_LOW)
+      | (access_kind_reg == REG_NODE_HIGH) | (access_kind_reg == REG_TREES)
+      | (access_kind_reg == REG_NEUTRON) | (access_kind_reg == REG_GAMMA));
+  assign new_trees = access_wdata_reg[TREE_COUNT_W-1:0];
+
+  always @(*) begin
+    table_refused = target_active | target_held;
+    case (access_kind_reg)
+      REG_NODE_LOW: table_refused = table_refused | (access_node_reg == LAST_NODE + 1'b1);
+      REG_NODE_HIGH:
+      table_refused = table_refused | (access_node_reg == LAST_NODE + 1'b1) | node_refused;
+      REG_TREES: table_refused = table_refused | (new_trees == 0) | (new_trees > MAX_TREES);
+      default: ;
+    endcase
+  end
+
+  assign command = access_wdata_reg[1:0];
+  assign command_bank = command == CMD_SWAP ? ~active_reg : access_wdata_reg[4];
+  assign command_trees = trees_reg[command_bank*TREE_COUNT_W+:TREE_COUNT_W];
+  assign command_written = written_reg[command_bank*MASK_W+:MASK_W];
+  assign command_referenced = referenced_reg[command_bank*MASK_W+:MASK_W];
+
+  always @(*) begin
+    tables_complete = (command_trees != 0) & ~failed_reg[command_bank];
+    for (t = 0; t < NUM_TREES; t = t + 1) begin
+      if (t < command_trees) begin
+        tables_complete = tables_complete & command_written[t*NODES]
+            & ~(|(command_referenced[t*NODES+:NODES] & ~command_written[t*NODES+:NODES]));
+      end
+    end
+    case (command)
+      CMD_SWAP: command_refused = ~valid_reg[command_bank];
+      CMD_VALIDATE:
+      command_refused = (command_bank == active_reg) | bank_held[command_bank] | ~tables_complete;
+      CMD_CLEAR: command_refused = (command_bank == active_reg) | bank_held[command_bank];
+      default: command_refused = 1'b0;
+    endcase
+  end
+
+  assign write_error = (table_write & table_refused)
+      | ((access_kind_reg == REG_CTRL) & command_refused) | (access_kind_reg == REG_BAD);
+
+  // Port sequence
+  wire [EVAL_W-1:0] access_eval;
+  wire [TABLE_ADDR_W-1:0] access_table_addr;
+  wire node_page;
+  wire node_locked;
+  wire node_read;
+
+  assign access_eval = access_tree_reg[EVAL_W-1:0];
+  assign access_table_addr = {access_bank_reg, access_tree_reg[EVAL_W], access_node_reg};
+  assign node_page = decoded_kind == REG_NODE_LOW || decoded_kind == REG_NODE_HIGH;
+  assign node_locked = decoded_bank == active_reg || bank_held[decoded_bank];
+  assign node_read = !s_reg_write && node_page && !node_locked
+      && s_reg_addr[7:3] != LAST_NODE + 1'b1;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      port_state_reg <= PORT_IDLE;
+    end else begin
+      case (port_state_reg)
+        PORT_IDLE:
+        if (s_reg_valid) begin
+          if (node_read) begin
+            port_state_reg <= PORT_READ;
+          end else begin
+            port_state_reg <= PORT_RESPOND;
+          end
+        end
+        PORT_READ: if (|host_rd_grant) port_state_reg <= PORT_DATA;
+        PORT_DATA: port_state_reg <= PORT_RESPOND;
+        default:   if (s_reg_valid) port_state_reg <= PORT_IDLE;
+      endcase
+    end
+  end
+
+  // Capture and read data
+  reg [31:0] read_value;
+  reg read_refused;
+
+  always @(*) begin
+    read_value   = 32'd0;
+    read_refused = 1'b0;
+    case (decoded_kind)
+      REG_BAD: read_refused = 1'b1;
+      REG_NODE_LOW, REG_NODE_HIGH: read_refused = node_locked;
+      REG_STATUS: read_value = {25'd0, failed_reg, bank_held, valid_reg, active_reg};
+      REG_FAULTS: read_value = faults_reg;
+      REG_TREES:
+      read_value = {
+        {(32 - TREE_COUNT_W) {1'b0}}, trees_reg[decoded_bank*TREE_COUNT_W+:TREE_COUNT_W]
+      };
+      REG_NEUTRON: read_value = {16'd0, neutron_reg[decoded_bank*16+:16]};
+      REG_GAMMA: read_value = {16'd0, gamma_reg[decoded_bank*16+:16]};
+      default: ;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      access_kind_reg  <= REG_NONE;
+      access_write_reg <= 1'b0;
+      access_bank_reg  <= 1'b0;
+      access_tree_reg  <= 3'd0;
+      access_node_reg  <= {NODE_W{1'b0}};
+      access_wdata_reg <= 32'd0;
+      rdata_reg        <= 32'd0;
+      read_error_reg   <= 1'b0;
+    end else if (port_state_reg == PORT_IDLE && s_reg_valid) begin
+      access_kind_reg  <= decoded_kind;
+      access_write_reg <= s_reg_write;
+      access_bank_reg  <= decoded_bank;
+      access_tree_reg  <= s_reg_addr[10:8];
+      access_node_reg  <= s_reg_addr[7:3];
+      access_wdata_reg <= s_reg_wdata;
+      rdata_reg        <= s_reg_write ? 32'd0 : read_value;
+      read_error_reg   <= ~s_reg_write & read_refused;
+    end else if (port_state_reg == PORT_DATA) begin
+      rdata_reg <= access_kind_reg == REG_NODE_HIGH ?
+          table_rd_data[access_eval*`KP_NODE_W+32+:32] : table_rd_data[access_eval*`KP_NODE_W+:32];
+    end
+  end
+
+  // Bank state
+  wire table_accept;
+  wire table_fail;
+  wire command_accept;
+
+  assign table_accept = completing & table_write & ~table_refused;
+  assign table_fail = completing & table_write & table_refused & ~target_active & ~target_held;
+  assign command_accept = completing & access_write_reg & (access_kind_reg == REG_CTRL)
+      & ~command_refused;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg     <= 1'b0;
+      valid_reg      <= 2'b00;
+      failed_reg     <= 2'b00;
+      written_reg    <= {2 * MASK_W{1'b0}};
+      referenced_reg <= {2 * MASK_W{1'b0}};
+      trees_reg      <= {2 * TREE_COUNT_W{1'b0}};
+      neutron_reg    <= 32'd0;
+      gamma_reg      <= 32'd0;
+      low_word_reg   <= 32'd0;
+    end else begin
+      if (table_accept) begin
+        valid_reg[access_bank_reg] <= 1'b0;
+        case (access_kind_reg)
+          REG_NODE_LOW: low_word_reg <= access_wdata_reg;
+          REG_NODE_HIGH: begin
+            written_reg[access_bank_reg*MASK_W+access_tree_reg*NODES+access_node_reg] <= 1'b1;
+            referenced_reg[access_bank_reg*MASK_W+access_tree_reg*NODES+:NODES] <=
+                referenced_reg[access_bank_reg*MASK_W+access_tree_reg*NODES+:NODES]
+                | node_children;
+          end
+          REG_TREES: trees_reg[access_bank_reg*TREE_COUNT_W+:TREE_COUNT_W] <= new_trees;
+          REG_NEUTRON: neutron_reg[access_bank_reg*16+:16] <= access_wdata_reg[15:0];
+          REG_GAMMA: gamma_reg[access_bank_reg*16+:16] <= access_wdata_reg[15:0];
+          default: ;
+        endcase
+      end
+      if (table_fail) begin
+        failed_reg[access_bank_reg] <= 1'b1;
+      end
+      if (command_accept) begin
+        case (command)
+          CMD_SWAP:     active_reg <= ~active_reg;
+          CMD_VALIDATE: valid_reg[command_bank] <= 1'b1;
+          CMD_CLEAR: begin
+            valid_reg[command_bank]                     <= 1'b0;
+            failed_reg[command_bank]                    <= 1'b0;
+            written_reg[command_bank*MASK_W+:MASK_W]    <= {MASK_W{1'b0}};
+            referenced_reg[command_bank*MASK_W+:MASK_W] <= {MASK_W{1'b0}};
+          end
+          default:      ;
+        endcase
+      end
+    end
+  end
+
+  // Table faults, saturating
+  wire [32:0] faults_sum;
+
+  assign faults_sum = {1'b0, faults_reg} + {30'd0, fault_count};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      faults_reg <= 32'd0;
+    end else begin
+      faults_reg <= faults_sum[32] ? 32'hFFFF_FFFF : faults_sum[31:0];
+    end
+  end
+
+  // Outputs
+  genvar e;
+  generate
+    for (e = 0; e < NUM_EVAL; e = e + 1) begin : g_eval
+      assign table_wr_en[e] = table_accept & (access_kind_reg == REG_NODE_HIGH)
+          & (access_eval == e);
+      assign host_rd_req[e] = (port_state_reg == PORT_READ) & (access_eval == e);
+    end
+  endgenerate
+
+  assign table_wr_addr    = access_table_addr;
+  assign table_wr_data    = node_word;
+  assign host_rd_addr     = access_table_addr;
+
+  assign s_reg_ready      = responding;
+  assign s_reg_rdata      = rdata_reg;
+  assign s_reg_error      = access_write_reg ? write_error : read_error_reg;
+
+  assign active_bank      = active_reg;
+  assign bank_valid       = valid_reg;
+  assign bank_trees       = trees_reg;
+  assign bank_neutron_thr = neutron_reg;
+  assign bank_gamma_thr   = gamma_reg;
+
+endmodule
