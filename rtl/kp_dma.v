@@ -219,9 +219,9 @@ module kp_dma (
   assign access_done = access_state_reg == ACCESS_DONE;
   assign access_refuse = access_write_reg && access_ring_word && ring_refuse[access_ring];
 
-  assign s_reg_ready = access_done;
+  assign s_reg_ready = rst_n && access_done;
   assign s_reg_rdata = access_write_reg ? 32'd0 : access_rdata_reg;
-  assign s_reg_error = access_done && access_refuse;
+  assign s_reg_error = rst_n && access_done && access_refuse;
 
   // Trace pairing
   assign trace_samples = trace_low_reg[75:64];

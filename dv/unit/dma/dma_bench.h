@@ -149,7 +149,7 @@ struct Sample {
 // AXI ready patterns
 
 struct ReadyPattern {
-  enum Kind { kAlways, kHalf, kLongRuns, kShortRuns };
+  enum Kind { kAlways, kNever, kHalf, kLongRuns, kShortRuns };
   Kind kind = kAlways;
   bool value = true;
   uint64_t left = 0;
@@ -159,6 +159,8 @@ struct ReadyPattern {
     switch (kind) {
       case kAlways:
         return true;
+      case kNever:
+        return false;
       case kHalf:
         return bench.chance(50);
       case kLongRuns:
@@ -197,6 +199,7 @@ class Testbench {
   uint64_t consume_gap_max = 200;
   bool consume_all = true;
   bool sources_on = true;
+  bool hold_responses = false;
 
   Testbench(int argc, char** argv, const char* name, uint64_t max_cycles)
       : bench_(argc, argv, name, max_cycles) {
@@ -210,6 +213,37 @@ class Testbench {
   uint64_t protocol_errors() const { return protocol_errors_; }
   uint64_t error_pulses(int ring) const { return error_pulses_[ring]; }
   uint64_t drop_pulses() const { return drop_pulses_; }
+
+  // Coverage of a run, for the scenario's own checks
+  struct Stats {
+    uint64_t bursts = 0;
+    uint64_t partial_bursts = 0;
+    uint64_t wraps = 0;
+    size_t max_inflight = 0;
+    uint64_t flush_latency_min = UINT64_MAX;
+    uint64_t flush_latency_max = 0;
+    size_t later_bursts_at_error = 0;
+  };
+  const Stats& stats(int ring) const { return stats_[ring]; }
+  void clear_stats() {
+    for (auto& entry : stats_) entry = Stats();
+  }
+
+  // The scenario's claim about its own coverage
+  void require(bool condition, const char* what) { bench_.check(condition, "not covered: %s", what); }
+
+  void print_summary() {
+    for (int ring = 0; ring < kRings; ++ring) {
+      const RefRing& r = rings_[ring];
+      std::printf("%s ring: offered %" PRIu64 ", written %" PRIu64 ", full %" PRIu64
+                  ", error %" PRIu64 ", disabled %" PRIu64 ", bursts %" PRIu64 " (%" PRIu64
+                  " partial), wraps %" PRIu64 ", most in flight %zu\n",
+                  ring == kRecord ? "record" : "trace", r.offered, r.written, r.drop_full,
+                  r.drop_error, r.drop_disabled, stats_[ring].bursts,
+                  stats_[ring].partial_bursts, stats_[ring].wraps, stats_[ring].max_inflight);
+    }
+    std::printf("protocol errors %" PRIu64 "\n", protocol_errors_);
+  }
 
   // ----- scheduling
 
@@ -233,7 +267,10 @@ class Testbench {
     return done();
   }
 
-  void reset(uint64_t cycles = 4) {
+  // The AXI slave is reset with the block unless the test resets the block
+  // alone, as software may once both rings are idle
+  void reset(uint64_t cycles = 4, bool slave_too = true) {
+    reset_slave_ = slave_too;
     rst_n_ = false;
     run(cycles);
     rst_n_ = true;
@@ -361,6 +398,7 @@ class Testbench {
   }
 
   void check_all() {
+    print_summary();
     check_ring(kRecord);
     check_ring(kTrace);
     expect_read(KP_DMA_PROTOCOL_ERRORS, saturate(protocol_errors_), "DMA_PROTOCOL_ERRORS");
@@ -544,6 +582,7 @@ class Testbench {
       }
     }
     // Responses are reordered across IDs and kept in order within one
+    if (hold_responses) return;
     int ready[kRings];
     int count = 0;
     for (int id = 0; id < kRings; ++id) {
@@ -771,7 +810,8 @@ class Testbench {
   void reset_models() {
     for (int ring = 0; ring < kRings; ++ring) {
       rings_[ring] = RefRing();
-      outstanding_[ring] = 0;
+      level_changed_[ring] = cycle();
+      if (reset_slave_) outstanding_[ring] = 0;
       consumer_busy_[ring] = false;
       consume_at_[ring] = 0;
       host_read_[ring] = 0;
@@ -780,11 +820,14 @@ class Testbench {
     drop_pulses_ = 0;
     protocol_errors_ = 0;
     worder_.clear();
-    aw_queue_.clear();
-    w_beats_.clear();
-    for (auto& queue : b_queues_) queue.clear();
-    b_active_ = false;
-    forced_errors_.clear();
+    if (reset_slave_) {
+      aw_queue_.clear();
+      w_beats_.clear();
+      for (auto& queue : b_queues_) queue.clear();
+      b_active_ = false;
+      forced_errors_.clear();
+      stray_queue_.clear();
+    }
     rec_valid_ = false;
     trace_beats_.clear();
     trc_valid_ = false;
@@ -843,7 +886,25 @@ class Testbench {
 
     // 6. Write data against the burst at the head of address order
     if (s.wfire) write_beat(s);
+
+    // The threshold interrupt is a level that follows head and tail within a
+    // few cycles
+    for (int ring = 0; ring < kRings; ++ring) {
+      const RefRing& r = rings_[ring];
+      const uint32_t state[3] = {r.head, r.tail, r.threshold};
+      if (std::memcmp(state, level_state_[ring], sizeof state) != 0 || r.size == 0) {
+        std::memcpy(level_state_[ring], state, sizeof state);
+        level_changed_[ring] = edge;
+      } else if (edge - level_changed_[ring] >= kLevelLag) {
+        const bool level = (next.irq >> (ring == kRecord ? 0 : 2)) & 1u;
+        bench_.check(level == r.threshold_hit(),
+                     "ring %d threshold interrupt %d with head 0x%x, tail 0x%x, threshold 0x%x",
+                     ring, level, r.head, r.tail, r.threshold);
+      }
+    }
   }
+
+  static constexpr uint64_t kLevelLag = 5;
 
   void take(uint64_t edge, int id, uint64_t addr, int awlen) {
     if (id >= kRings) {
@@ -883,7 +944,15 @@ class Testbench {
     }
     r.inflight.push_back(burst);
     worder_.push_back(burst);
+    ++stats_[id].bursts;
+    if (slots < to_boundary) {
+      ++stats_[id].partial_bursts;
+      const uint64_t latency = edge - burst->slots.front().staged;
+      stats_[id].flush_latency_min = std::min(stats_[id].flush_latency_min, latency);
+      stats_[id].flush_latency_max = std::max(stats_[id].flush_latency_max, latency);
+    }
     size_t total = rings_[0].inflight.size() + rings_[1].inflight.size();
+    stats_[id].max_inflight = std::max(stats_[id].max_inflight, total);
     bench_.check(total <= kMaxBursts, "%zu bursts in flight", total);
   }
 
@@ -1006,12 +1075,15 @@ class Testbench {
       r.drop_error += burst->items;
     } else if ((resp & 2) == 0) {
       r.head = (r.head + kSlotBytes * static_cast<uint32_t>(burst->slots.size())) % r.size;
+      if (r.head == 0) ++stats_[id].wraps;
       r.written += burst->items;
       for (const auto& slot : burst->slots) r.host.push_back(slot);
     } else {
       r.enable = false;
       r.stopped = true;
       ++r.errors;
+      stats_[id].later_bursts_at_error =
+          std::max(stats_[id].later_bursts_at_error, r.inflight.size());
       r.err_addr = burst->addr;
       r.err_resp = static_cast<uint32_t>(resp);
       r.drop_error += burst->items + r.roll_back();
@@ -1043,7 +1115,11 @@ class Testbench {
   Bench bench_;
   Vdut* dut_ = nullptr;
   bool rst_n_ = false;
+  bool reset_slave_ = true;
+  uint64_t level_changed_[kRings] = {0, 0};
+  uint32_t level_state_[kRings][3] = {{0, 0, 0}, {0, 0, 0}};
   RefRing rings_[kRings];
+  Stats stats_[kRings];
   std::deque<BurstPtr> worder_;
   uint64_t protocol_errors_ = 0;
   uint64_t error_pulses_[kRings] = {0, 0};

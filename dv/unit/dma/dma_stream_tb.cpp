@@ -26,5 +26,10 @@ int main(int argc, char** argv) {
 
   tb.drain();
   tb.check_all();
+  tb.require(tb.stats(dma::kRecord).wraps > 10, "record ring wraps");
+  tb.require(tb.stats(dma::kTrace).wraps > 2, "trace ring wraps");
+  tb.require(tb.stats(dma::kRecord).max_inflight == dma::kMaxBursts, "eight bursts in flight");
+  tb.require(tb.stats(dma::kRecord).partial_bursts > 0, "flushed record bursts");
+  tb.require(tb.ref(dma::kTrace).written > 100, "traces written");
   return tb.finish();
 }
