@@ -1,2 +1,9 @@
 `verilator_config
-// Lint waivers, each with its reason on the line above it. None so far.
+// Lint waivers, each with its reason on the line above it.
+
+// The live flags, the time counter, the slot busy flags and the trace ready of
+// kp_top feed the rate, coincidence and capture units, which are not built yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'ch_live'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'trc_ready'*"
