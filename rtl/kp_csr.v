@@ -11,7 +11,9 @@ module kp_csr #(
     parameter ENABLE_WAVE    = 1,
     parameter ENABLE_PSD_MAP = 1,
     parameter ENABLE_COINC   = 1,
-    parameter TIME_LAG       = 8
+    parameter TIME_LAG       = 8,
+    // Narrower counters only shorten saturation tests
+    parameter COUNT_W        = 32
 ) (
     input wire clk,
     input wire rst_n,
@@ -319,7 +321,9 @@ module kp_csr #(
   );
 
   // Counter pages
-  kp_csr_count u_count (
+  kp_csr_count #(
+      .COUNT_W(COUNT_W)
+  ) u_count (
       .clk        (clk),
       .rst_n      (rst_n),
       .ch_trigger (ch_trigger),

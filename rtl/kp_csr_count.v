@@ -1,7 +1,9 @@
 // Running trigger and reorder-buffer drop counters of each channel
 `include "kp_defs.vh"
 
-module kp_csr_count (
+module kp_csr_count #(
+    parameter COUNT_W = 32
+) (
     input wire clk,
     input wire rst_n,
 
@@ -16,7 +18,6 @@ module kp_csr_count (
 );
 
   localparam NUM_CH = `KP_NUM_CH;
-  localparam COUNT_W = 32;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
@@ -48,9 +49,10 @@ module kp_csr_count (
 
   // Read data
   always @(*) begin
+    reg_rdata = 32'd0;
     case (reg_word)
-      WORD_TRIGGERS: reg_rdata = count_reg[{1'b0, reg_channel}];
-      WORD_ROB_DROP: reg_rdata = count_reg[{1'b1, reg_channel}];
+      WORD_TRIGGERS: reg_rdata[COUNT_W-1:0] = count_reg[{1'b0, reg_channel}];
+      WORD_ROB_DROP: reg_rdata[COUNT_W-1:0] = count_reg[{1'b1, reg_channel}];
       default: reg_rdata = 32'd0;
     endcase
   end

@@ -6,7 +6,6 @@
 
 #include "../../../include/kp_regs.h"
 #include "Vdut.h"
-#include "Vdut___024root.h"
 #include "kp_tb.h"
 
 #ifndef TB_ENABLE_WAVE
@@ -21,6 +20,9 @@
 #ifndef TB_TIME_LAG
 #define TB_TIME_LAG 8
 #endif
+#ifndef TB_COUNT_W
+#define TB_COUNT_W 32
+#endif
 
 namespace {
 
@@ -31,7 +33,7 @@ constexpr int kTimeLag = TB_TIME_LAG;
 constexpr uint32_t kIrqMask = (1u << kIrqBits) - 1u;
 constexpr uint32_t kAllChannels = (1u << kChannels) - 1u;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 48) - 1u;
-constexpr uint32_t kCountMax = 0xFFFFFFFFu;
+constexpr uint32_t kCountMax = static_cast<uint32_t>((uint64_t{1} << TB_COUNT_W) - 1u);
 constexpr int kMaxWait = 64;
 constexpr uint64_t kMaxCycles = 3000000;
 
@@ -158,9 +160,7 @@ struct Result {
 
 class CsrBench {
  public:
-  CsrBench(int argc, char** argv)
-      : bench_(argc, argv, TB_ENABLE_WAVE ? "csr full build" : "csr minimal build", kMaxCycles),
-        dut_(*bench_.dut) {
+  CsrBench(int argc, char** argv) : bench_(argc, argv, "kp_csr", kMaxCycles), dut_(*bench_.dut) {
     dut_.clk = 0;
     dut_.rst_n = 0;
     idle_bus();
@@ -195,7 +195,6 @@ class CsrBench {
   int64_t forced_take_edge_ = -1;
   uint32_t forced_takes_ = 0;
   int write_waits_ = 0;
-  bool trace_ = std::getenv("CSR_TRACE") != nullptr;
   uint32_t status_[kChannels] = {};
   uint32_t baseline_[kChannels] = {};
 
@@ -330,12 +329,6 @@ class CsrBench {
                dut_.m_dma_reg_wdata, dut_.m_dma_reg_ready, dut_.m_dma_reg_rdata,
                dut_.m_dma_reg_error);
     bench_.settle();
-    if (trace_) {
-      std::printf("trace %" PRIu64 " edge %" PRId64 " rst %d psel %d en %d wr %d addr %05x pready %d err %d rdata %08x tv %d tr %d dv %d dr %d\n",
-                  bench_.cycle(), model_.edge, dut_.rst_n, dut_.s_apb_psel, dut_.s_apb_penable, dut_.s_apb_pwrite,
-                  dut_.s_apb_paddr, dut_.s_apb_pready, dut_.s_apb_pslverr, dut_.s_apb_prdata,
-                  dut_.m_tree_reg_valid, dut_.m_tree_reg_ready, dut_.m_dma_reg_valid, dut_.m_dma_reg_ready);
-    }
     Result sample;
     sample.ready = dut_.rst_n && dut_.s_apb_pready;
     sample.rdata = dut_.s_apb_prdata;
@@ -432,7 +425,8 @@ class CsrBench {
     const uint64_t now = m.time_now();
 
     // Time base
-    bench_.check(dut_.time_now == now, "time_now %012" PRIx64 ", expected %012" PRIx64 " at edge %" PRId64,
+    bench_.check(dut_.time_now == now,
+                 "time_now %012" PRIx64 ", expected %012" PRIx64 " at edge %" PRId64,
                  static_cast<uint64_t>(dut_.time_now), now, m.edge);
     if (m.history.size() >= static_cast<size_t>(kTimeLag)) {
       const uint64_t lagged = kTimeLag == 0 ? now : m.history[kTimeLag - 1];
@@ -444,16 +438,16 @@ class CsrBench {
                  dut_.pps_pulse, m.pps_edge(), m.edge);
 
     // Levels
-    bench_.check(dut_.irq == ((m.irq_status & m.irq_enable) != 0), "irq %d, status %03x enable %03x",
-                 dut_.irq, m.irq_status, m.irq_enable);
+    bench_.check(dut_.irq == ((m.irq_status & m.irq_enable) != 0),
+                 "irq %d, status %03x enable %03x", dut_.irq, m.irq_status, m.irq_enable);
     bench_.check(dut_.run == m.run, "run %d, expected %d", dut_.run, m.run);
     bench_.check(dut_.ch_cfg_pending == m.pending, "pending %04x, expected %04x",
                  dut_.ch_cfg_pending, m.pending);
     for (int ch = 0; ch < kChannels; ++ch) {
       for (int word = 0; word < kCfgWords; ++word) {
         const uint32_t seen = dut_.ch_cfg_shadow[ch * kCfgWords + word];
-        bench_.check(seen == m.shadow[ch][word], "channel %d shadow word %d %08x, expected %08x", ch,
-                     word, seen, m.shadow[ch][word]);
+        bench_.check(seen == m.shadow[ch][word], "channel %d shadow word %d %08x, expected %08x",
+                     ch, word, seen, m.shadow[ch][word]);
       }
     }
 
@@ -491,11 +485,12 @@ class CsrBench {
         const UnitPort& unit = to_tree ? tree_ : dma_;
         const bool error = to_tree ? dut_.m_tree_reg_error : dut_.m_dma_reg_error;
         const uint32_t rdata = to_tree ? dut_.m_tree_reg_rdata : dut_.m_dma_reg_rdata;
-        bench_.check(unit.write == t.write && unit.addr == t.addr && (!t.write || unit.wdata == t.wdata),
-                     "%s port got write %d addr %05x data %08x for write %d addr %05x data %08x",
-                     unit.name, unit.write, unit.addr, unit.wdata, t.write, t.addr, t.wdata);
-        bench_.check(dut_.s_apb_pslverr == error, "pslverr %d, %s port error %d", dut_.s_apb_pslverr,
-                     unit.name, error);
+        bench_.check(
+            unit.write == t.write && unit.addr == t.addr && (!t.write || unit.wdata == t.wdata),
+            "%s port got write %d addr %05x data %08x for write %d addr %05x data %08x", unit.name,
+            unit.write, unit.addr, unit.wdata, t.write, t.addr, t.wdata);
+        bench_.check(dut_.s_apb_pslverr == error, "pslverr %d, %s port error %d",
+                     dut_.s_apb_pslverr, unit.name, error);
         if (!t.write) {
           bench_.check(dut_.s_apb_prdata == rdata, "prdata %08x, %s port rdata %08x",
                        dut_.s_apb_prdata, unit.name, rdata);
@@ -561,13 +556,15 @@ class CsrBench {
                  dut_.class_latency_clear, latency_clear);
     for (int ch = 0; ch < kChannels; ++ch) {
       const uint32_t expected = ch == status_channel ? (t.wdata & kLaneFields) : 0u;
-      bench_.check(dut_.ch_status_clear[ch] == expected, "channel %d status clear %08x, expected %08x",
-                   ch, dut_.ch_status_clear[ch], expected);
+      bench_.check(dut_.ch_status_clear[ch] == expected,
+                   "channel %d status clear %08x, expected %08x", ch, dut_.ch_status_clear[ch],
+                   expected);
     }
 
     // Step over the edge
     m.irq_status = (m.irq_status & ~w1c) | dut_.irq_set | (load ? KP_IRQ_TIME_LOADED : 0u);
-    m.pending = (m.pending & ~static_cast<uint32_t>(dut_.ch_cfg_take)) | (commit ? kAllChannels : 0u);
+    m.pending =
+        (m.pending & ~static_cast<uint32_t>(dut_.ch_cfg_take)) | (commit ? kAllChannels : 0u);
     for (int ch = 0; ch < kChannels; ++ch) {
       if (((dut_.ch_trigger >> ch) & 1u) && m.triggers[ch] != kCountMax) ++m.triggers[ch];
       if (((dut_.rob_drop >> ch) & 1u) && m.drops[ch] != kCountMax) ++m.drops[ch];
@@ -620,8 +617,8 @@ class CsrBench {
         idle_bus();
         return result;
       }
-      if (waits >= kMaxWait) bench_.fatal("no pready within %d cycles at %05x", kMaxWait,
-                                          transfer_.addr);
+      if (waits >= kMaxWait)
+        bench_.fatal("no pready within %d cycles at %05x", kMaxWait, transfer_.addr);
     }
   }
 
@@ -647,7 +644,8 @@ class CsrBench {
       case Space::kGlobal:
         return static_cast<uint32_t>(bench_.below(kGlobalSize / 4)) * 4;
       case Space::kChannel:
-        return KP_CHANNEL_BASE + static_cast<uint32_t>(bench_.below(kChannels * KP_CHANNEL_STRIDE / 4)) * 4;
+        return KP_CHANNEL_BASE +
+               static_cast<uint32_t>(bench_.below(kChannels * KP_CHANNEL_STRIDE / 4)) * 4;
       case Space::kCounter:
         return KP_COUNTER_ADDR(bench_.below(kChannels), kCounterSplit + 4 * bench_.below(8));
       case Space::kTree:
@@ -702,8 +700,8 @@ class CsrBench {
                  "first read after reset: edge %" PRId64 " data %08x", first.edge, first.rdata);
     apply_reset(2);
     first = access(KP_CTRL, true, KP_CTRL_RUN);
-    bench_.check(first.edge <= 2 && !first.error, "first write after reset completed at edge %" PRId64,
-                 first.edge);
+    bench_.check(first.edge <= 2 && !first.error,
+                 "first write after reset completed at edge %" PRId64, first.edge);
     idle(1);
     bench_.check(dut_.run, "run not set by the first write after reset");
 
@@ -749,8 +747,8 @@ class CsrBench {
     bench_.check(read(KP_BUILD) == kBuildValue, "BUILD");
     bench_.check(KP_BUILD_CHANNELS(read(KP_BUILD)) == 16 && KP_BUILD_VERSION(read(KP_BUILD)) == 1,
                  "BUILD channel count or version");
-    const uint32_t zero_after_reset[] = {KP_CTRL,       KP_COMMIT,       KP_IRQ_STATUS,
-                                         KP_IRQ_ENABLE, KP_TIME_HI,      KP_TIME_LOAD_LO,
+    const uint32_t zero_after_reset[] = {KP_CTRL,         KP_COMMIT,   KP_IRQ_STATUS,
+                                         KP_IRQ_ENABLE,   KP_TIME_HI,  KP_TIME_LOAD_LO,
                                          KP_TIME_LOAD_HI, KP_TIME_CTRL};
     for (uint32_t addr : zero_after_reset) {
       bench_.check(read(addr) == 0, "global register %03x not 0 after reset", addr);
@@ -760,7 +758,8 @@ class CsrBench {
       bench_.check(ctrl == kCtrlReset && ((ctrl >> 4) & 0xFu) == 4u, "channel %d CH_CTRL %08x", ch,
                    ctrl);
       for (uint32_t offset = KP_CH_ARM; offset <= KP_CH_FAULT; offset += 4) {
-        bench_.check(read(KP_CH_ADDR(ch, offset)) == 0, "channel %d register %02x not 0", ch, offset);
+        bench_.check(read(KP_CH_ADDR(ch, offset)) == 0, "channel %d register %02x not 0", ch,
+                     offset);
       }
       bench_.check(read(KP_COUNTER_ADDR(ch, KP_CNT_TRIGGERS)) == 0, "channel %d TRIGGERS", ch);
       bench_.check(read(KP_COUNTER_ADDR(ch, KP_CNT_ROB_DROP)) == 0, "channel %d ROB_DROP", ch);
@@ -804,14 +803,16 @@ class CsrBench {
     // Every channel word, named or not
     for (int ch = 0; ch < kChannels; ++ch) {
       for (uint32_t offset = 0; offset < KP_CHANNEL_STRIDE; offset += 4) {
-        const uint32_t value = bench_.chance(25) ? 0xFFFFFFFFu : static_cast<uint32_t>(bench_.random());
+        const uint32_t value =
+            bench_.chance(25) ? 0xFFFFFFFFu : static_cast<uint32_t>(bench_.random());
         write(KP_CH_ADDR(ch, offset), value);
         read(KP_CH_ADDR(ch, offset));
       }
     }
     for (int word = 0; word < kCfgWords; ++word) {
       write(KP_CH_ADDR(3, 4 * word), 0xFFFFFFFFu);
-      bench_.check(read(KP_CH_ADDR(3, 4 * word)) == kCfgFields[word], "channel word %d fields", word);
+      bench_.check(read(KP_CH_ADDR(3, 4 * word)) == kCfgFields[word], "channel word %d fields",
+                   word);
     }
     // Counter pages: named and unnamed words are read-only
     for (int ch = 0; ch < kChannels; ++ch) {
@@ -843,11 +844,16 @@ class CsrBench {
     access(KP_TIME_CTRL, true, KP_TIME_CTRL_ARM, 0xB);
 
     // Spaces of units that are not built, and addresses outside every region
-    const uint32_t unbuilt[][2] = {
-        {KP_WAVE_BASE, 0x1000},       {KP_COINC_BASE, 0x1000},     {KP_HIST_CTRL_BASE, 0x4000},
-        {KP_BOUNDARY_BASE, 0x4000},   {KP_HIST_WINDOW_BASE, 0x80000}, {0x01800, 0x800},
-        {0x02100, 0xF00},             {0x04400, 0xC00},            {0x06000, 0x2000},
-        {0x13000, 0x6D000}};
+    const uint32_t unbuilt[][2] = {{KP_WAVE_BASE, 0x1000},
+                                   {KP_COINC_BASE, 0x1000},
+                                   {KP_HIST_CTRL_BASE, 0x4000},
+                                   {KP_BOUNDARY_BASE, 0x4000},
+                                   {KP_HIST_WINDOW_BASE, 0x80000},
+                                   {0x01800, 0x800},
+                                   {0x02100, 0xF00},
+                                   {0x04400, 0xC00},
+                                   {0x06000, 0x2000},
+                                   {0x13000, 0x6D000}};
     for (const auto& region : unbuilt) {
       const uint32_t edges[] = {region[0], region[0] + region[1] - 4};
       for (uint32_t addr : edges) {
@@ -905,8 +911,9 @@ class CsrBench {
     for (int ch = 0; ch < kChannels; ++ch) {
       const int64_t commit_edge = model_.edge + 1 + write_waits_;
       const Result result = access_with_takes(KP_COMMIT, KP_COMMIT_GO, commit_edge, 1u << ch);
-      bench_.check(!result.error && result.edge == commit_edge, "COMMIT completed at edge %" PRId64
-                   " instead of %" PRId64, result.edge, commit_edge);
+      bench_.check(!result.error && result.edge == commit_edge,
+                   "COMMIT completed at edge %" PRId64 " instead of %" PRId64, result.edge,
+                   commit_edge);
       bench_.check(read(KP_COMMIT) == kAllChannels, "channel %d taking in the commit cycle", ch);
       activity_.take_percent = 100;
       idle(2);
@@ -933,14 +940,13 @@ class CsrBench {
                  edge, result.edge);
     return result;
   }
-  void learn_write_waits() {
-    write_waits_ = access(KP_TIME_LOAD_HI, true, model_.load_hi).waits;
-  }
+  void learn_write_waits() { write_waits_ = access(KP_TIME_LOAD_HI, true, model_.load_hi).waits; }
 
   // PPS low at k-1, high at k and k+1
   void plan_pps_edge(int64_t k, int high = 2) {
     const int64_t offset = k - 1 - model_.edge;
-    if (offset < 0 || !pps_plan_.empty()) bench_.fatal("PPS edge at %" PRId64 " cannot be placed", k);
+    if (offset < 0 || !pps_plan_.empty())
+      bench_.fatal("PPS edge at %" PRId64 " cannot be placed", k);
     for (int64_t i = 0; i < offset + 1; ++i) pps_plan_.push_back(0);
     for (int i = 0; i < high; ++i) pps_plan_.push_back(1);
   }
@@ -963,8 +969,8 @@ class CsrBench {
     learn_write_waits();
 
     // Arm before edge k+2: loaded at k+2
-    const uint64_t values[] = {0x0000FFFFFFFDull, 0x0000FFFFFFFEull, 0x0000FFFFFFFFull,
-                               0xFFFFFFFFFFFEull, 0xFFFFFFFFFFFFull, 0x123400000000ull,
+    const uint64_t values[] = {0x0000FFFFFFFDull,  0x0000FFFFFFFEull, 0x0000FFFFFFFFull,
+                               0xFFFFFFFFFFFEull,  0xFFFFFFFFFFFFull, 0x123400000000ull,
                                0x0000000000000ull, 0x00017FFFFFFEull};
     for (uint64_t value : values) {
       set_load(value);
@@ -1030,7 +1036,8 @@ class CsrBench {
       }
       const int64_t second_load = k + 2 + gap + 2;
       idle_until(second_load);
-      bench_.check(dut_.time_now == second, "time_now %012" PRIx64 " at the second load, expected %012" PRIx64,
+      bench_.check(dut_.time_now == second,
+                   "time_now %012" PRIx64 " at the second load, expected %012" PRIx64,
                    static_cast<uint64_t>(dut_.time_now), second);
       idle(kTimeLag + 4);
     }
@@ -1044,7 +1051,8 @@ class CsrBench {
     idle(30);
     bench_.check((dut_.time_now >> 32) == 1, "high half did not move");
     const uint32_t hi = read(KP_TIME_HI);
-    bench_.check(hi == 0 && lo.rdata >= 0xFFFFFFF0u, "TIME_HI %04x after TIME_LO %08x", hi, lo.rdata);
+    bench_.check(hi == 0 && lo.rdata >= 0xFFFFFFF0u, "TIME_HI %04x after TIME_LO %08x", hi,
+                 lo.rdata);
     lo = access(KP_TIME_LO, false, 0);
     bench_.check(read(KP_TIME_HI) == 1, "TIME_HI after the carry");
   }
@@ -1062,7 +1070,8 @@ class CsrBench {
         if (bench_.chance(30)) value = 0xFFFFFFFFu - static_cast<uint32_t>(bench_.below(4));
         write(KP_TIME_LOAD_LO, value);
       } else if (pick < 45) {
-        write(KP_TIME_LOAD_HI, bench_.chance(30) ? 0xFFFFu : static_cast<uint32_t>(bench_.random()));
+        write(KP_TIME_LOAD_HI,
+              bench_.chance(30) ? 0xFFFFu : static_cast<uint32_t>(bench_.random()));
       } else if (pick < 65) {
         read(KP_TIME_LO);
       } else if (pick < 75) {
@@ -1142,7 +1151,8 @@ class CsrBench {
       space = Space::kNone;
     }
     uint32_t addr = random_address(space);
-    if (space == Space::kGlobal && bench_.chance(70)) addr = 4 * static_cast<uint32_t>(bench_.below(17));
+    if (space == Space::kGlobal && bench_.chance(70))
+      addr = 4 * static_cast<uint32_t>(bench_.below(17));
     const bool write = bench_.chance(50);
     uint32_t strb = 0xF;
     if (write && bench_.chance(10)) strb = static_cast<uint32_t>(bench_.below(15));
@@ -1181,24 +1191,15 @@ class CsrBench {
       read(KP_COUNTER_ADDR(ch, bench_.chance(50) ? KP_CNT_TRIGGERS : KP_CNT_ROB_DROP));
       if (bench_.chance(20)) idle(static_cast<int>(bench_.below(20)));
     }
-    // Saturation: preload every counter near the top, from outside the design
-    activity_.event_percent = 0;
-    idle(1);
-    auto& counts = dut_.rootp->kp_csr__DOT__u_count__DOT__count_reg;
-    for (int index = 0; index < 2 * kChannels; ++index) {
-      const uint32_t value = kCountMax - 3 + static_cast<uint32_t>(index % 3);
-      counts[index] = value;
-      if (index < kChannels) {
-        model_.triggers[index] = value;
-      } else {
-        model_.drops[index - kChannels] = value;
-      }
-    }
+    // Saturation, where the counters are narrow enough to reach it
+    if (TB_COUNT_W > 16) return;
     activity_.event_percent = 50;
-    idle(40);
+    idle(static_cast<int>(4 * kCountMax));
     for (int ch = 0; ch < kChannels; ++ch) {
-      bench_.check(read(KP_COUNTER_ADDR(ch, KP_CNT_TRIGGERS)) == kCountMax, "TRIGGERS of %d did not saturate", ch);
-      bench_.check(read(KP_COUNTER_ADDR(ch, KP_CNT_ROB_DROP)) == kCountMax, "ROB_DROP of %d did not saturate", ch);
+      bench_.check(read(KP_COUNTER_ADDR(ch, KP_CNT_TRIGGERS)) == kCountMax,
+                   "TRIGGERS of channel %d did not saturate", ch);
+      bench_.check(read(KP_COUNTER_ADDR(ch, KP_CNT_ROB_DROP)) == kCountMax,
+                   "ROB_DROP of channel %d did not saturate", ch);
     }
   }
 };
