@@ -8,6 +8,7 @@ rtl/kp_fifo.v
 rtl/kp_mul32x16.v
 rtl/kp_fe.v
 rtl/kp_trig.v
+rtl/kp_gate_peak.v
 rtl/kp_gate.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
