@@ -116,6 +116,9 @@ uint64_t node_ratio(int x, int y, uint16_t a, uint16_t b, uint16_t if_true, uint
            uint64_t(if_true & 0x3FF) << 42 | uint64_t(if_false & 0x3FF) << 32 | uint64_t(a) << 16 | b;
 }
 
-uint64_t node_leaf(uint16_t child) { return uint64_t(kLeaf) << 62 | uint64_t(child & 0x3FF) << 42; }
+// FALSE repeats TRUE because loading applies the child-index rule to both fields
+uint64_t node_leaf(uint16_t child) {
+    return uint64_t(kLeaf) << 62 | uint64_t(child & 0x3FF) << 42 | uint64_t(child & 0x3FF) << 32;
+}
 
 }  // namespace kp

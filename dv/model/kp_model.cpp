@@ -1,0 +1,539 @@
+// Transaction-level reference model of kp_top
+#include "kp_model.h"
+
+#include <algorithm>
+#include <climits>
+#include <cstdlib>
+
+namespace kp {
+
+namespace {
+
+int sign_extend(uint32_t value, int width) {
+    const uint32_t sign = 1u << (width - 1);
+    value &= (sign << 1) - 1;
+    return int((value ^ sign) - sign);
+}
+
+Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend(word >> 16, 12)}; }
+
+uint32_t bits(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
+
+}  // namespace
+
+// Configuration
+
+ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
+    ChannelConfig config;
+    config.enable = words[0] & 1;
+    config.paddle = (words[0] >> 1) & 1;
+    config.capture = (words[0] >> 2) & 1;
+    config.bl_log2 = int(bits(words[0], 4, 4));
+    config.tail_sel = int(bits(words[0], 8, 2));
+    config.arm_thr = int(bits(words[1], 0, 14));
+    config.freeze_timeout = int(bits(words[1], 16, 12));
+    config.cfd_fraction = int(bits(words[2], 0, 6));
+    config.cfd_delay = int(bits(words[2], 8, 5)) + 1;
+    config.arm_timeout = int(bits(words[3], 0, 10));
+    config.holdoff = int(bits(words[3], 16, 11));
+    for (int g = 0; g < 5; g++)
+        config.gate[g] = decode_gate(words[4 + g]);
+    config.peak = decode_gate(words[9]);
+    config.tot_thr = int(bits(words[10], 0, 14));
+    config.pu_pre = int(bits(words[11], 0, 8));
+    config.pu_post = int(bits(words[11], 8, 8));
+    config.pu_thr = int(bits(words[11], 16, 14));
+    config.drift_dist = int(bits(words[12], 0, 16));
+    config.drift_slope = int(bits(words[12], 16, 16));
+    config.bl_ref = sign_extend(words[13], 20);
+    config.bl_ref_capture = words[13] >> 31;
+    config.shift_limit = int(bits(words[14], 0, 16));
+    return config;
+}
+
+int ChannelConfig::close_offset() const {
+    int end = INT_MIN;
+    for (const Gate& g : gate)
+        if (g.enabled()) end = std::max(end, g.end);
+    if (peak.enabled()) end = std::max(end, peak.end);
+    return end == INT_MIN ? 0 : end;
+}
+
+int ChannelConfig::last_gate_end() const {
+    int end = INT_MIN;
+    for (const Gate& g : gate)
+        if (g.enabled()) end = std::max(end, g.end);
+    return end;
+}
+
+int ChannelConfig::first_gate_start() const {
+    int start = INT_MAX;
+    for (const Gate& g : gate)
+        if (g.enabled()) start = std::min(start, g.start);
+    return start;
+}
+
+int slot_release_bound(const ChannelConfig& config, const BuildOptions& build) {
+    // Class latency, admission queue and the late fields, with margin
+    const int late = std::max(config.pu_post + kGuard, build.coinc ? build.coinc_window : 0);
+    return std::max(late, 48) + 48;
+}
+
+// Record
+
+void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
+    const int32_t tail = feature[2 + std::min(tail_sel, 2)];
+    const uint64_t stamp = uint64_t(t) & ((uint64_t{1} << 48) - 1);
+    record[0] = uint32_t(stamp);
+    record[1] = uint32_t(stamp >> 32) | uint32_t(fine & 0x3F) << 16 | uint32_t(channel & 0xF) << 22 |
+                uint32_t(cls & 3) << 26 | uint32_t(bank & 1) << 28 | uint32_t(captured) << 29 |
+                uint32_t(veto) << 30 | uint32_t(pu_post) << 31;
+    record[2] = uint32_t(feature[0]);
+    record[3] = uint32_t(feature[1]);
+    record[4] = uint32_t(tail);
+    record[5] = (uint32_t(feature[5]) & 0x1FFFFF) | (uint32_t(feature[6]) & 0x7FF) << 21;
+    record[6] = (uint32_t(feature[7]) & 0x7FF) | uint32_t(mult & 0x1F) << 11 | uint32_t(reasons & 0xFFF) << 16 |
+                (uint32_t(shift) & 0xF) << 28;
+    record[7] = (uint32_t(shift) >> 4 & 0xFFF) | (sequence & 0xFFFF) << 16;
+}
+
+// Channel
+
+void ChannelModel::reset(int channel, const BuildOptions& build) {
+    *this = ChannelModel();
+    channel_ = channel;
+    build_ = build;
+    shadow[0] = 0x40;
+    config = ChannelConfig::decode(shadow);
+}
+
+void ChannelModel::take_config() {
+    config = ChannelConfig::decode(shadow);
+    commit_pending = false;
+    sum_ = 0;
+    count_ = 0;
+}
+
+int64_t ChannelModel::cfd(int64_t index) const {
+    return 64 * int64_t(y_at(index - config.cfd_delay)) - int64_t(config.cfd_fraction) * y_at(index);
+}
+
+bool ChannelModel::slot_free(int64_t n, bool& uncertain) const {
+    uncertain = false;
+    for (const Slot& s : slot) {
+        if (!s.used || n > s.maybe_until) return true;
+        if (n > s.held_until) uncertain = true;
+    }
+    return false;
+}
+
+void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_bank,
+                        const ForestBank* const banks[2], std::vector<Event>& done) {
+    // Commit at the first index outside any event
+    bool inside = armed_ || n <= event_end_;
+    if (commit_pending && !inside) take_config();
+
+    // Baseline in effect and conditioned sample
+    while (!pending_baseline_.empty() && pending_baseline_.front().first <= n) {
+        baseline = pending_baseline_.front().second;
+        pending_baseline_.pop_front();
+    }
+    Past& now = history_[size_t(n & (kHistory - 1))];
+    now.x = lane.x;
+    now.valid = lane.valid;
+    now.overrange = lane.overrange;
+    now.baseline = baseline;
+    now.y = lane.valid ? 64 * int32_t(lane.x) - baseline : 0;
+
+    // Level freeze
+    const int level = config.arm_level();
+    if (lane.valid && now.y >= level) last_over_ = n;
+    const bool freeze_condition = last_over_ >= n - config.holdoff;
+    freeze_run_ = freeze_condition ? freeze_run_ + 1 : 0;
+    const bool freeze = config.freeze_timeout > 0 && freeze_condition && freeze_run_ <= config.freeze_timeout;
+
+    // Arm
+    bool uncertain = false;
+    const bool has_slot = slot_free(n, uncertain);
+    const bool available = config.enable && run && lane.valid && !inside && has_slot;
+    if (config.enable && run && lane.valid && !inside && !has_slot && uncertain) {
+        ambiguous++;
+        last_ambiguous = n;
+    }
+    const bool arm = available && y_at(n - 1) < level && level <= now.y;
+    if (arm) {
+        armed_ = true;
+        arm_index_ = n;
+        inside = true;
+    }
+    if (available && !arm)
+        live++;
+    else
+        dead++;
+
+    // Trigger or arm timeout
+    if (armed_ && cfd(n - 1) < 0 && cfd(n) >= 0) {
+        armed_ = false;
+        Slot* free_slot = nullptr;
+        for (Slot& s : slot)
+            if (!s.used || n > s.maybe_until) {
+                free_slot = &s;
+                break;
+            }
+        if (free_slot == nullptr) free_slot = &slot[0];
+
+        Event event;
+        event.channel = channel_;
+        event.arm = arm_index_;
+        event.trigger_edge = n;
+        event.t = n - 1;
+        event.close = event.t + config.close_offset();
+        event.bank = active_bank;
+        event.tail_sel = config.tail_sel;
+        event.baseline = at(event.t).baseline;
+        const int64_t s0 = cfd(event.t);
+        const int64_t s1 = cfd(n);
+        for (int f = 63; f >= 0; f--)
+            if (64 * s0 + f * (s1 - s0) < 0) {
+                event.fine = f;
+                break;
+            }
+        const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + kGuard;
+        Open entry{event, false, event.t + std::max(config.close_offset(), late_end)};
+        open_.push_back(entry);
+
+        free_slot->used = true;
+        free_slot->bank = active_bank;
+        free_slot->held_until = event.close;
+        free_slot->maybe_until = event.close + slot_release_bound(config, build_);
+        event_end_ = std::max(event.t + config.holdoff, event.t + config.close_offset() + 65);
+        last_trigger_edge = n;
+        triggers++;
+    } else if (armed_ && n >= arm_index_ + std::max(config.arm_timeout, 1)) {
+        armed_ = false;
+        event_end_ = n;
+    }
+
+    // Baseline restorer
+    if (!lane.valid || inside || armed_ || freeze) last_busy_ = n;
+    const int64_t candidate = n - kGuard;
+    if (candidate >= 0 && last_busy_ < candidate) {
+        sum_ += at(candidate).x;
+        count_++;
+        const int log2 = config.window_log2();
+        if (count_ == (1 << log2)) {
+            const int64_t scaled = sum_ * 64;
+            const int64_t floor_div = scaled >= 0 ? scaled >> log2 : -((-scaled + (1 << log2) - 1) >> log2);
+            pending_baseline_.emplace_back(n + kBaselineLag, int32_t(floor_div));
+            sum_ = 0;
+            count_ = 0;
+        }
+    }
+
+    // Close and late fields
+    for (Open& entry : open_)
+        if (!entry.closed && n >= entry.event.close) {
+            close_event(entry.event, banks);
+            entry.closed = true;
+        }
+    for (size_t i = 0; i < open_.size();) {
+        if (open_[i].closed && n >= open_[i].emit) {
+            measure_shift(open_[i].event);
+            done.push_back(open_[i].event);
+            open_.erase(open_.begin() + long(i));
+        } else {
+            i++;
+        }
+    }
+}
+
+void ChannelModel::close_event(Event& event, const ForestBank* const banks[2]) {
+    const int64_t t = event.t;
+    uint16_t reasons = 0;
+
+    // Integrals and time over threshold
+    for (int g = 0; g < 5; g++) {
+        const Gate& gate = config.gate[g];
+        int64_t sum = 0;
+        if (gate.enabled())
+            for (int64_t j = t + gate.start; j <= t + gate.end; j++)
+                sum += y_at(j);
+        event.feature[g] = int32_t(sum);
+    }
+    int tot = 0;
+    if (config.gate[0].enabled())
+        for (int64_t j = t + config.gate[0].start; j <= t + config.gate[0].end; j++)
+            if (y_at(j) >= 64 * config.tot_thr) tot++;
+    event.feature[7] = tot;
+
+    // Peak and rise over the last 32 samples of the window
+    if (config.peak.enabled()) {
+        const int64_t first = t + std::max(config.peak.start, config.peak.end - 31);
+        const int64_t last = t + config.peak.end;
+        int32_t peak = INT32_MIN;
+        int64_t peak_at = first;
+        for (int64_t j = first; j <= last; j++)
+            if (y_at(j) > peak) {
+                peak = y_at(j);
+                peak_at = j;
+            }
+        if (peak > 0) {
+            const int32_t lo = int32_t((int64_t(peak) * 26) >> 8);
+            const int32_t hi = int32_t((int64_t(peak) * 230) >> 8);
+            int64_t t10 = -1, t90 = -1;
+            for (int64_t j = first; j <= peak_at; j++) {
+                if (t10 < 0 && y_at(j) >= lo) t10 = j;
+                if (t90 < 0 && y_at(j) >= hi) t90 = j;
+            }
+            event.feature[5] = peak;
+            event.feature[6] = int32_t(t90 - t10);
+        }
+    }
+
+    // Input faults over the span
+    const int first_start = config.first_gate_start();
+    const int last_end = config.last_gate_end();
+    if (last_end != INT_MIN) {
+        int min_x = INT_MAX, max_x = INT_MIN;
+        uint32_t ones = 0, zeros = 0;
+        for (int64_t j = t + first_start; j <= t + last_end; j++) {
+            const Past& p = at(j);
+            if (!p.valid) {
+                reasons |= 1u << kGap;
+                continue;
+            }
+            if (p.overrange) reasons |= 1u << kOverrange;
+            min_x = std::min(min_x, int(p.x));
+            max_x = std::max(max_x, int(p.x));
+            const uint32_t raw = uint32_t(uint16_t(p.x)) & 0x3FFF;
+            ones |= raw;
+            zeros |= ~raw & 0x3FFF;
+        }
+        const uint32_t toggled = ones & zeros;
+        if (min_x <= max_x)
+            for (int bit = 0; bit < 14; bit++) {
+                const bool constant = !((toggled >> bit) & 1);
+                const bool higher_moved = (toggled >> (bit + 1)) != 0;
+                if (constant && (max_x - min_x > 2 * (1 << bit) || higher_moved)) reasons |= 1u << kStuck;
+            }
+    }
+    if (std::abs(int64_t(event.baseline) - config.bl_ref) > config.drift_dist) reasons |= 1u << kDrift;
+    if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
+    for (int g = 2; g < 5; g++)
+        if (config.gate[g].enabled() && event.feature[g] < 0) reasons |= 1u << kNegativeTail;
+    if (config.paddle) reasons |= 1u << kPaddle;
+    event.reasons = reasons;
+
+    // Forest on the bank latched at the trigger
+    event.forest = forest_eval(*banks[event.bank], event.feature);
+    if (!(reasons & kCancelReasons)) {
+        if (event.forest.forest_reject) event.reasons |= 1u << kForest;
+        if (event.forest.table_fault) event.reasons |= 1u << kTable;
+    }
+}
+
+// Mean of the 16 samples after the last gate against the baseline frozen at the trigger
+void ChannelModel::measure_shift(Event& event) const {
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return;
+    int64_t sum = 0;
+    for (int64_t j = event.t + last_end + 1; j <= event.t + last_end + kGuard; j++) {
+        const Past& p = at(j);
+        if (p.valid) sum += 64 * int64_t(p.x) - event.baseline;
+    }
+    if (std::llabs(sum) > int64_t(kGuard) * config.shift_limit) event.reasons |= 1u << kShift;
+    const int64_t mean = sum >= 0 ? sum / kGuard : -((-sum + kGuard - 1) / kGuard);
+    event.shift = int(std::clamp<int64_t>(mean, INT16_MIN, INT16_MAX));
+}
+
+// Block
+
+BlockModel::BlockModel(const BuildOptions& options) : build(options) { reset(); }
+
+void BlockModel::reset() {
+    for (int c = 0; c < kNumChannels; c++)
+        channel_[c].reset(c, build);
+    tree_[0] = TreeBank();
+    tree_[1] = TreeBank();
+    active_bank_ = 0;
+    run_ = false;
+    index_ = 0;
+    table_faults_ = 0;
+    done_.clear();
+}
+
+void BlockModel::step(const LaneSample lanes[kNumChannels]) {
+    const ForestBank* const banks[2] = {&tree_[0].table, &tree_[1].table};
+    const size_t before = done_.size();
+    for (int c = 0; c < kNumChannels; c++)
+        channel_[c].step(index_, lanes[c], run_, active_bank_, banks, done_);
+
+    // Late fields of the events that just finished
+    for (size_t i = before; i < done_.size(); i++) {
+        Event& event = done_[i];
+        if (event.reasons & (1u << kTable)) table_faults_++;
+        event.cls = (event.reasons != 0) ? kReject : event.forest.cls;
+    }
+    index_++;
+}
+
+std::vector<Event> BlockModel::events() const {
+    std::vector<Event> sorted = done_;
+    std::sort(sorted.begin(), sorted.end(), [](const Event& a, const Event& b) { return a.before(b); });
+
+    // Multiplicity counts the non-paddle channels that triggered within the window, itself included
+    if (build.coinc)
+        for (Event& event : sorted) {
+            uint32_t channels = 0;
+            for (const Event& other : done_)
+                if (std::llabs(other.trigger_edge - event.trigger_edge) <= build.coinc_window) {
+                    if (other.reasons & (1u << kPaddle))
+                        event.veto = true;
+                    else
+                        channels |= 1u << other.channel;
+                }
+            event.mult = __builtin_popcount(channels);
+        }
+    return sorted;
+}
+
+uint64_t BlockModel::triggers() const {
+    uint64_t total = 0;
+    for (const ChannelModel& c : channel_)
+        total += c.triggers;
+    return total;
+}
+
+uint64_t BlockModel::ambiguous() const {
+    uint64_t total = 0;
+    for (const ChannelModel& c : channel_)
+        total += c.ambiguous;
+    return total;
+}
+
+// 0 not held, 1 held, 2 may be held
+int BlockModel::bank_held(int bank) const {
+    int held = 0;
+    for (const ChannelModel& c : channel_)
+        for (const ChannelModel::Slot& s : c.slot)
+            if (s.used && s.bank == bank) {
+                if (index_ <= s.held_until) return 1;
+                if (index_ <= s.maybe_until) held = 2;
+            }
+    return held;
+}
+
+// Register writes that change what the model predicts; the result is false for a refused write
+bool BlockModel::apb_write(uint32_t address, uint32_t data) {
+    if (address == 0x008) {
+        run_ = data & 1;
+        return true;
+    }
+    if (address == 0x00C) {
+        if (data & 1)
+            for (ChannelModel& c : channel_)
+                c.commit_pending = true;
+        return true;
+    }
+    if (address >= 0x01000 && address < 0x01800) {
+        const int c = int((address - 0x01000) >> 7);
+        const uint32_t offset = address & 0x7F;
+        if (offset <= 0x3C) channel_[c].shadow[offset >> 2] = data;
+        return true;
+    }
+    if (address >= 0x10000 && address < 0x12000) return tree_write(address, data);
+    if (address == 0x12000) return tree_command(data);
+    if (address >= 0x12010 && address < 0x12030 && (address & 0xF) <= 8) return tree_write(address, data);
+    return true;
+}
+
+bool BlockModel::tree_write(uint32_t address, uint32_t data) {
+    const int bank = address >= 0x12000 ? int((address - 0x12010) >> 4) : int((address >> 12) & 1);
+    TreeBank& b = tree_[bank];
+    if (bank == active_bank_ || bank_held(bank) != 0) return false;
+
+    auto accept = [&b]() {
+        b.valid = false;
+        return true;
+    };
+    auto refuse = [&b]() {
+        b.failed = true;
+        return false;
+    };
+
+    // Count and thresholds
+    if (address >= 0x12000) {
+        switch (address & 0xF) {
+        case 0x0:
+            if ((data & 0xF) == 0 || (data & 0xF) > 8) return refuse();
+            b.table.trees = int(data & 0xF);
+            return accept();
+        case 0x4:
+            b.table.neutron_thr = int16_t(data & 0xFFFF);
+            return accept();
+        default:
+            b.table.gamma_thr = int16_t(data & 0xFFFF);
+            return accept();
+        }
+    }
+
+    // Node words: the low word waits for its high word
+    const int tree = int((address >> 8) & 0xF);
+    const int node = int((address >> 3) & 0x1F);
+    if (tree >= kNumTrees) return refuse();
+    if ((address & 4) == 0) {
+        b.low_word[tree][node] = data;
+        return true;
+    }
+    if (node == kTreeNodes) return refuse();
+    const uint64_t word = uint64_t(data) << 32 | b.low_word[tree][node];
+    if ((word >> 62) == 3) return refuse();
+    uint32_t children = 0;
+    for (int lsb : {42, 32}) {
+        const unsigned child = unsigned(word >> lsb) & 0x3FF;
+        const unsigned kind = child >> 8;
+        const int index = int(child & 0x1F);
+        if (kind == 3) return refuse();
+        if (kind == kChildNode) {
+            if (index <= node || index > 30) return refuse();
+            children |= 1u << index;
+        }
+    }
+    b.table.node[tree][node] = word;
+    b.written[tree] |= 1u << node;
+    b.referenced[tree] |= children;
+    return accept();
+}
+
+void BlockModel::clear_bank(int bank) {
+    TreeBank& b = tree_[bank];
+    b.valid = false;
+    b.failed = false;
+    std::fill(std::begin(b.written), std::end(b.written), 0u);
+    std::fill(std::begin(b.referenced), std::end(b.referenced), 0u);
+}
+
+bool BlockModel::tree_command(uint32_t data) {
+    const int command = int(data & 3);
+    const int bank = int((data >> 4) & 1);
+    if (command == 1) {
+        if (!tree_[1 - active_bank_].valid) return false;
+        active_bank_ = 1 - active_bank_;
+        return true;
+    }
+    if (command == 0) return true;
+    if (bank == active_bank_ || bank_held(bank) != 0) return false;
+    if (command == 3) {
+        clear_bank(bank);
+        return true;
+    }
+    TreeBank& b = tree_[bank];
+    bool complete = !b.failed;
+    for (int tree = 0; tree < b.table.trees; tree++)
+        complete = complete && (b.written[tree] & 1) && (b.referenced[tree] & ~b.written[tree]) == 0;
+    if (!complete) return false;
+    b.valid = true;
+    return true;
+}
+
+}  // namespace kp

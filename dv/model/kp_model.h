@@ -1,0 +1,234 @@
+// Transaction-level reference model of kp_top
+#pragma once
+
+#include <climits>
+#include <cstddef>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "kp_forest.h"
+
+namespace kp {
+
+constexpr int kNumChannels = 16;
+constexpr int kSlotsPerChannel = 2;
+constexpr int kGuard = 16;
+constexpr int kBaselineLag = 4;
+constexpr int kPreTrigger = 64;
+constexpr int kRecordWords = 8;
+
+enum Reason {
+    kStuck = 0,
+    kGap,
+    kOverrange,
+    kDrift,
+    kNonPositive,
+    kNegativeTail,
+    kPileupPre,
+    kPileupIn,
+    kShift,
+    kForest,
+    kTable,
+    kPaddle
+};
+
+// Reasons that cancel the forest before it ends
+constexpr uint16_t kCancelReasons = 0x9FF;
+
+struct Gate {
+    int start = 1;
+    int end = 0;
+    bool enabled() const { return end >= start; }
+};
+
+struct ChannelConfig {
+    bool enable = false;
+    bool paddle = false;
+    bool capture = false;
+    int bl_log2 = 4;
+    int tail_sel = 0;
+    int arm_thr = 0;
+    int freeze_timeout = 0;
+    int cfd_fraction = 0;
+    int cfd_delay = 1;
+    int arm_timeout = 0;
+    int holdoff = 0;
+    Gate gate[5];
+    Gate peak;
+    int tot_thr = 0;
+    int pu_pre = 0;
+    int pu_post = 0;
+    int pu_thr = 0;
+    int drift_dist = 0;
+    int drift_slope = 0;
+    int32_t bl_ref = 0;
+    bool bl_ref_capture = false;
+    int shift_limit = 0;
+
+    static ChannelConfig decode(const uint32_t words[16]);
+    int arm_level() const { return 64 * (arm_thr == 0 ? 1 : arm_thr); }
+    int window_log2() const { return bl_log2 < 4 ? 4 : (bl_log2 > 10 ? 10 : bl_log2); }
+    int close_offset() const;
+    int last_gate_end() const;
+    int first_gate_start() const;
+};
+
+struct LaneSample {
+    int16_t x = 0;
+    bool valid = false;
+    bool overrange = false;
+};
+
+struct Event {
+    int channel = 0;
+    int64_t arm = 0;
+    int64_t trigger_edge = 0;
+    int64_t t = 0;
+    int64_t close = 0;
+    int fine = 0;
+    int bank = 0;
+    int tail_sel = 0;
+    int32_t baseline = 0;
+    int32_t feature[8] = {};
+    uint16_t reasons = 0;
+    int cls = 0;
+    int shift = 0;
+    int mult = 0;
+    bool veto = false;
+    bool captured = false;
+    bool pu_post = false;
+    ForestResult forest{};
+
+    bool before(const Event& other) const {
+        return close != other.close ? close < other.close : channel < other.channel;
+    }
+    void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
+};
+
+struct BuildOptions {
+    bool coinc = true;
+    // Coincidence window after reset; the specification does not give it
+    int coinc_window = 0;
+};
+
+// A slot is surely held up to its close and may be held up to this many cycles later
+int slot_release_bound(const ChannelConfig& config, const BuildOptions& build);
+
+class ChannelModel {
+  public:
+    void reset(int channel, const BuildOptions& build);
+    void step(int64_t n, const LaneSample& lane, bool run, int active_bank, const ForestBank* const banks[2],
+              std::vector<Event>& done);
+
+    int32_t baseline_at(int64_t index) const { return at(index).baseline; }
+
+    ChannelConfig config;
+    uint32_t shadow[16] = {};
+    bool commit_pending = false;
+    int32_t baseline = 0;
+    uint64_t triggers = 0;
+    uint64_t live = 0;
+    uint64_t dead = 0;
+    uint64_t ambiguous = 0;
+    int64_t last_ambiguous = -1;
+    int64_t last_trigger_edge = -1;
+
+    struct Slot {
+        bool used = false;
+        int bank = 0;
+        int64_t held_until = -1;
+        int64_t maybe_until = -1;
+    };
+    Slot slot[kSlotsPerChannel];
+
+  private:
+    static constexpr int kHistory = 4096;
+
+    struct Past {
+        int32_t y = 0;
+        int32_t baseline = 0;
+        int16_t x = 0;
+        bool valid = false;
+        bool overrange = false;
+    };
+
+    const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }
+    int32_t y_at(int64_t index) const { return index < 0 ? 0 : at(index).y; }
+    int64_t cfd(int64_t index) const;
+    bool slot_free(int64_t n, bool& uncertain) const;
+    void take_config();
+    void close_event(Event& event, const ForestBank* const banks[2]);
+    void measure_shift(Event& event) const;
+
+    int channel_ = 0;
+    BuildOptions build_;
+    Past history_[kHistory];
+
+    // Baseline restorer
+    int64_t sum_ = 0;
+    int count_ = 0;
+    std::deque<std::pair<int64_t, int32_t>> pending_baseline_;
+    int64_t last_busy_ = -1;
+    int64_t last_over_ = INT64_MIN / 2;
+    int freeze_run_ = 0;
+
+    // Arm and event
+    bool armed_ = false;
+    int64_t arm_index_ = 0;
+    int64_t event_end_ = -1;
+    struct Open {
+        Event event;
+        bool closed = false;
+        int64_t emit = 0;
+    };
+    std::vector<Open> open_;
+};
+
+class BlockModel {
+  public:
+    explicit BlockModel(const BuildOptions& build = {});
+
+    void reset();
+    void step(const LaneSample lanes[kNumChannels]);
+    bool apb_write(uint32_t address, uint32_t data);
+
+    int64_t index() const { return index_; }
+    bool run() const { return run_; }
+    int active_bank() const { return active_bank_; }
+    bool bank_valid(int bank) const { return tree_[bank].valid; }
+    int bank_held(int bank) const;
+    const ChannelModel& channel(int c) const { return channel_[c]; }
+
+    // Every trigger so far, in close order once sorted
+    std::vector<Event> events() const;
+    uint64_t triggers() const;
+    uint64_t ambiguous() const;
+    uint64_t table_faults() const { return table_faults_; }
+
+    BuildOptions build;
+
+  private:
+    struct TreeBank {
+        ForestBank table{};
+        bool valid = false;
+        bool failed = false;
+        uint32_t written[8] = {};
+        uint32_t referenced[8] = {};
+        uint32_t low_word[8][32] = {};
+    };
+
+    bool tree_write(uint32_t address, uint32_t data);
+    bool tree_command(uint32_t data);
+    void clear_bank(int bank);
+
+    ChannelModel channel_[kNumChannels];
+    TreeBank tree_[2];
+    int active_bank_ = 0;
+    bool run_ = false;
+    int64_t index_ = 0;
+    uint64_t table_faults_ = 0;
+    std::vector<Event> done_;
+};
+
+}  // namespace kp

@@ -1,0 +1,467 @@
+// Top-level testbench of kp_top
+#include "kp_harness.h"
+
+#include <algorithm>
+
+namespace kp {
+
+namespace {
+
+const char* const kFieldNames[] = {"TIMESTAMP", "FINE",  "CHANNEL", "CLASS", "BANK", "CAPTURED", "VETO",
+                                   "PU_POST",   "TOTAL", "SHORT",   "TAIL",  "PEAK", "RISE",     "TOT",
+                                   "MULT",      "REASONS", "SEQUENCE"};
+
+void record_fields(const uint32_t* w, long long field[17]) {
+    field[0] = (long long)KP_REC_TIMESTAMP(w);
+    field[1] = KP_REC_FINE(w);
+    field[2] = KP_REC_CHANNEL(w);
+    field[3] = KP_REC_CLASS(w);
+    field[4] = KP_REC_BANK(w);
+    field[5] = KP_REC_CAPTURED(w);
+    field[6] = KP_REC_VETO(w);
+    field[7] = KP_REC_PU_POST(w);
+    field[8] = KP_REC_TOTAL(w);
+    field[9] = KP_REC_SHORT(w);
+    field[10] = KP_REC_TAIL(w);
+    field[11] = KP_REC_PEAK(w);
+    field[12] = KP_REC_RISE(w);
+    field[13] = KP_REC_TOT(w);
+    field[14] = KP_REC_MULT(w);
+    field[15] = KP_REC_REASONS(w);
+    field[16] = KP_REC_SEQUENCE(w);
+}
+
+}  // namespace
+
+// Settings shared by the tests
+
+ChannelSetup standard_channel(int offset_lsb, int long_gate) {
+    ChannelSetup s;
+    s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(6) | KP_CH_CTRL_TAIL_SEL(0);
+    s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(256);
+    s.word[2] = KP_CH_CFD_FRACTION(16) | KP_CH_CFD_DELAY(3);
+    s.word[3] = KP_CH_TIMING_ARM_TMO(32) | KP_CH_TIMING_HOLDOFF(64);
+    s.word[4] = KP_GATE(-8, long_gate - 1);
+    s.word[5] = KP_GATE(-8, 12);
+    s.word[6] = KP_GATE(13, long_gate - 1);
+    s.word[7] = KP_GATE(30, long_gate - 1);
+    s.word[8] = KP_GATE(60, long_gate - 1);
+    s.word[9] = KP_GATE(-4, 20);
+    s.word[10] = 40;
+
+    // Pile-up threshold at its top so that only fault tests see pile-up
+    s.word[11] = 0x3FFFu << 16;
+    s.word[12] = uint32_t(40 * 64) | 0xFFFFu << 16;
+    s.word[13] = uint32_t(offset_lsb * 64) & 0xFFFFF;
+    s.word[14] = 48 * 64;
+    return s;
+}
+
+// Peak splits energy bands, then tail1 against total splits shape
+ForestBank shape_forest(int trees, bool inverted) {
+    ForestBank bank{};
+    bank.trees = trees;
+    bank.neutron_thr = 8;
+    bank.gamma_thr = -8;
+    const int sign = inverted ? -1 : 1;
+    for (int t = 0; t < trees; t++) {
+        bank.node[t][0] = node_threshold(5, 64 * (600 + 50 * t), child_node(1), child_node(2));
+        bank.node[t][1] =
+            node_ratio(2, 0, 100, uint16_t(44 + t), child_leaf(4 * sign), child_leaf(-4 * sign));
+        bank.node[t][2] = node_ratio(2, 0, 100, 46, child_leaf(2 * sign), child_leaf(-2 * sign));
+    }
+    return bank;
+}
+
+// Harness
+
+Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
+    : bench(argc, argv, name, max_cycles), axi(0) {
+    seed = bench.random();
+    axi = AxiSlave(named_seed("axi", seed));
+    build.coinc = TB_ENABLE_COINC != 0;
+    model = BlockModel(build);
+    for (int c = 0; c < kNumChannels; c++)
+        lanes.emplace_back(named_seed("lane" + std::to_string(c), seed), 100 + 7 * c, 3.0);
+}
+
+void Harness::drive() {
+    Vdut& d = *bench.dut;
+    d.rst_n = rst_n_;
+
+    // Lanes
+    uint16_t valid = 0, overrange = 0;
+    for (int c = 0; c < kNumChannels; c++) {
+        lane_now_[c] = lanes[c].sample(model.index());
+        if (invalid_lanes_) lane_now_[c].valid = false;
+        if (lane_now_[c].valid) valid |= uint16_t(1u << c);
+        if (lane_now_[c].overrange) overrange |= uint16_t(1u << c);
+        const uint32_t code = uint32_t(lane_now_[c].x) & 0x3FFF;
+        for (int b = 0; b < 14; b++) {
+            const int bit = 14 * c + b;
+            if ((code >> b) & 1)
+                d.s_adc_data[bit / 32] |= 1u << (bit % 32);
+            else
+                d.s_adc_data[bit / 32] &= ~(1u << (bit % 32));
+        }
+    }
+    d.s_adc_valid = valid;
+    d.s_adc_overrange = overrange;
+
+    // APB, which may start in the first cycle after reset
+    if (!rst_n_ && apb_current_) {
+        apb_current_->aborted = apb_current_->done = true;
+        apb_current_.reset();
+        apb_access_phase_ = false;
+    }
+    if (rst_n_ && !apb_current_ && !apb_queue_.empty()) {
+        apb_current_ = apb_queue_.front();
+        apb_queue_.pop_front();
+        apb_access_phase_ = false;
+    }
+    d.s_apb_psel = apb_current_ != nullptr;
+    d.s_apb_penable = apb_current_ && apb_access_phase_;
+    d.s_apb_paddr = apb_current_ ? apb_current_->address : 0;
+    d.s_apb_pwrite = apb_current_ && apb_current_->write;
+    d.s_apb_pwdata = apb_current_ ? apb_current_->data : 0;
+    d.s_apb_pstrb = apb_current_ ? apb_current_->strobe : 0xF;
+    d.s_apb_pprot = 0;
+
+    // AXI slave
+    const AxiWriteSlave out = axi.outputs();
+    d.m_axi_awready = out.awready;
+    d.m_axi_wready = out.wready;
+    d.m_axi_bvalid = out.bvalid;
+    d.m_axi_bid = out.bid;
+    d.m_axi_bresp = out.bresp;
+    d.pps = 0;
+}
+
+void Harness::observe_and_clock() {
+    Vdut& d = *bench.dut;
+    bench.settle();
+
+    AxiWriteMaster m;
+    m.awid = d.m_axi_awid;
+    m.awaddr = d.m_axi_awaddr;
+    m.awlen = d.m_axi_awlen;
+    m.awsize = d.m_axi_awsize;
+    m.awburst = d.m_axi_awburst;
+    m.awlock = d.m_axi_awlock;
+    m.awcache = d.m_axi_awcache;
+    m.awprot = d.m_axi_awprot;
+    m.awqos = d.m_axi_awqos;
+    m.awvalid = d.m_axi_awvalid;
+    for (int i = 0; i < 4; i++)
+        m.wdata[i] = d.m_axi_wdata[i];
+    m.wstrb = d.m_axi_wstrb;
+    m.wlast = d.m_axi_wlast;
+    m.wvalid = d.m_axi_wvalid;
+    m.bready = d.m_axi_bready;
+    const bool pready = d.s_apb_pready;
+    const uint32_t prdata = d.s_apb_prdata;
+    const bool pslverr = d.s_apb_pslverr;
+
+    if (!rst_n_)
+        bench.check(!pready && !m.awvalid && !m.wvalid && !m.bready,
+                    "PREADY, AWVALID, WVALID or BREADY high during reset");
+
+    bench.tick();
+
+    if (!rst_n_) {
+        if (reset_fabric_) axi.reset();
+        return;
+    }
+
+    // Edge seen by the model, then the register writes completed at it
+    model.step(lane_now_);
+    axi.edge(m, bench.cycle());
+    if (apb_current_ && apb_access_phase_ && pready) {
+        ApbAccess& a = *apb_current_;
+        a.done = true;
+        a.rdata = prdata;
+        a.slverr = pslverr;
+        a.index = model.index() - 1;
+        if (a.write) a.model_accepts = model.apb_write(a.address, a.data);
+        apb_current_.reset();
+        apb_access_phase_ = false;
+    } else if (apb_current_) {
+        apb_access_phase_ = true;
+    }
+}
+
+void Harness::cycle() {
+    drive();
+    observe_and_clock();
+    if (rst_n_ && consume && ring_size != 0) poll_ring();
+}
+
+void Harness::run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; i++)
+        cycle();
+}
+
+// The fabric port leaves reset with the block unless the test drained it first
+void Harness::reset(int cycles, bool with_fabric) {
+    for (auto& queued : apb_queue_)
+        queued->aborted = queued->done = true;
+    apb_queue_.clear();
+    rst_n_ = false;
+    reset_fabric_ = with_fabric;
+    for (int i = 0; i < cycles; i++)
+        cycle();
+    rst_n_ = true;
+    model.reset();
+    if (with_fabric) axi.reset();
+    ring_size = 0;
+    ring_tail = 0;
+    ring_read_.reset();
+    ring_write_.reset();
+    for (Lane& lane : lanes)
+        lane.restart();
+}
+
+// APB
+
+std::shared_ptr<ApbAccess> Harness::post(uint32_t address, uint32_t data, bool write) {
+    auto access = std::make_shared<ApbAccess>();
+    access->address = address;
+    access->data = data;
+    access->write = write;
+    apb_queue_.push_back(access);
+    return access;
+}
+
+ApbAccess Harness::write(uint32_t address, uint32_t data) {
+    auto access = post(address, data, true);
+    while (!access->done)
+        cycle();
+    return *access;
+}
+
+uint32_t Harness::read(uint32_t address, bool* slverr) {
+    auto access = post(address, 0, false);
+    while (!access->done)
+        cycle();
+    if (slverr) *slverr = access->slverr;
+    return access->rdata;
+}
+
+void Harness::expect_write(uint32_t address, uint32_t data, bool refused, const char* what) {
+    const ApbAccess a = write(address, data);
+    bench.check(a.slverr == refused, "%s: write 0x%05x <- 0x%08x %s, expected %s", what, address, data,
+                a.slverr ? "refused" : "accepted", refused ? "refused" : "accepted");
+}
+
+// Set-up
+
+void Harness::configure_channel(int channel, const ChannelSetup& setup) {
+    for (int i = 0; i < 16; i++)
+        expect_write(KP_CH_ADDR(channel, 4u * i), setup.word[i], false, "channel shadow");
+}
+
+void Harness::load_bank(int bank, const ForestBank& forest) {
+    expect_write(KP_TREE_BANK_TREES(bank), uint32_t(forest.trees), false, "tree count");
+    expect_write(KP_TREE_BANK_NEUTRON(bank), uint16_t(forest.neutron_thr), false, "neutron threshold");
+    expect_write(KP_TREE_BANK_GAMMA(bank), uint16_t(forest.gamma_thr), false, "gamma threshold");
+    for (int t = 0; t < forest.trees; t++)
+        for (int n = 0; n < kTreeNodes; n++) {
+            const uint64_t word = forest.node[t][n];
+            if (word == 0 && n != 0) continue;
+            expect_write(KP_TREE_NODE_LO(bank, t, n), uint32_t(word), false, "node low word");
+            expect_write(KP_TREE_NODE_HI(bank, t, n), uint32_t(word >> 32), false, "node high word");
+        }
+    expect_write(KP_TREE_CTRL, KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(bank), false, "validate");
+}
+
+// With gap set, every lane is invalid from before the COMMIT write until two edges after it. The
+// restorer then starts its first window at the first valid candidate, whatever cycle the channel
+// took the set in; baseline_commit checks the plain commit.
+void Harness::commit(bool gap) {
+    invalid_lanes_ = gap;
+    if (gap) run(20);
+    expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+    run(2);
+    invalid_lanes_ = false;
+}
+
+void Harness::set_run(bool run) { expect_write(KP_CTRL, run ? KP_CTRL_RUN : 0, false, "CTRL"); }
+
+// Bank 1 first, because bank 0 is active after reset and cannot be written
+void Harness::standard_setup(int offset_lsb, uint32_t channel_mask, bool gap_commit) {
+    for (int c = 0; c < kNumChannels; c++) {
+        ChannelSetup setup = standard_channel(lanes[c].offset() + offset_lsb);
+        if (!((channel_mask >> c) & 1)) setup.word[0] &= ~KP_CH_CTRL_ENABLE;
+        configure_channel(c, setup);
+    }
+    commit(gap_commit);
+    load_bank(1, shape_forest(8, false));
+    expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
+}
+
+void Harness::start_ring(uint32_t size_bytes, bool enable, uint32_t flush_timeout) {
+    expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_BASE_LO), uint32_t(ring_base), false, "ring base");
+    expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_BASE_HI), uint32_t(ring_base >> 32), false, "ring base");
+    expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_SIZE), size_bytes, false, "ring size");
+    expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_FLUSH_TIMEOUT), flush_timeout, false, "flush timeout");
+    if (enable) expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL), KP_RING_CTRL_ENABLE, false, "ring enable");
+    ring_size = size_bytes;
+    ring_tail = 0;
+}
+
+// Host ring consumer: read HEAD, copy the records from the tail up to it, then write TAIL
+
+void Harness::poll_ring() {
+    if (ring_write_ && ring_write_->done) {
+        bench.check(!ring_write_->slverr || ring_write_->aborted, "TAIL write refused");
+        ring_write_.reset();
+    }
+    if (ring_read_ && ring_read_->done) {
+        const uint32_t head = ring_read_->rdata & 0xFFFFFF;
+        const bool aborted = ring_read_->aborted;
+        ring_read_.reset();
+        if (aborted) return;
+        bench.check(head < ring_size && head % 32 == 0, "HEAD 0x%x outside the ring", head);
+        if (head >= ring_size || head == ring_tail) return;
+        for (uint32_t offset = ring_tail; offset != head; offset = (offset + 32) % ring_size) {
+            std::array<uint32_t, kRecordWords> record;
+            for (int i = 0; i < kRecordWords; i++)
+                record[i] = axi.read32(ring_base + offset + 4u * i);
+            received.push_back(record);
+        }
+        ring_tail = head;
+        ring_write_ = post(KP_RING_ADDR(KP_RING_RECORD, KP_RING_TAIL), head, true);
+        return;
+    }
+    if (!ring_read_ && !ring_write_ && bench.cycle() >= next_poll_) {
+        ring_read_ = post(KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD), 0, false);
+        next_poll_ = bench.cycle() + uint64_t(poll_period);
+    }
+}
+
+// End of a test
+
+void Harness::drain(uint64_t limit) {
+    // Every event closed, then the ROB and the ring empty
+    run(2000);
+    const uint64_t start = bench.cycle();
+    while (bench.cycle() - start < limit) {
+        const bool rob_empty = (read(KP_ROB_STATUS) & 0x7F) == 0;
+        const uint32_t status = read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS));
+        if (rob_empty && (status & KP_RING_STATUS_IDLE) && !axi.busy()) break;
+        run(500);
+    }
+    bench.check(bench.cycle() - start < limit, "ROB or record ring not idle %llu cycles after the last pulse",
+                (unsigned long long)limit);
+    if (consume && ring_size != 0) {
+        next_poll_ = 0;
+        for (int i = 0; i < 40 && (ring_read_ || ring_write_ || next_poll_ <= bench.cycle()); i++)
+            run(10);
+    }
+}
+
+RingCounters Harness::ring_counters() {
+    RingCounters r;
+    r.written = read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_WRITTEN));
+    r.drop_full = read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_DROP_FULL));
+    r.drop_error = read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_DROP_ERROR));
+    r.drop_disabled = read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_DROP_DISABLED));
+    return r;
+}
+
+// Records in ring order against the model's events in close order
+void Harness::check_records(const CheckOptions& options) {
+    const std::vector<Event> expected = model.events();
+    uint64_t differ[17] = {};
+    size_t next = 0;
+    long long last_sequence = -1;
+    int reported = 0;
+
+    for (const auto& record : received) {
+        long long seen[17];
+        record_fields(record.data(), seen);
+        size_t match = next;
+        while (match < expected.size() &&
+               !(expected[match].channel == seen[2] && (long long)expected[match].t == seen[0]))
+            match++;
+        if (match == expected.size()) {
+            bench.check(false, "record of channel %lld at %lld matches no event of the model", seen[2], seen[0]);
+            continue;
+        }
+        bench.check(!options.expect_no_drops || match == next,
+                    "record of channel %lld at %lld arrived after %zu events of the model were skipped", seen[2],
+                    seen[0], match - next);
+
+        uint32_t words[kRecordWords];
+        const Event& event = expected[match];
+        event.encode(words, uint32_t(match));
+        long long want[17];
+        record_fields(words, want);
+
+        // The forest bits are free once a close-time reason cancels the forest
+        if (event.reasons & kCancelReasons) {
+            want[15] &= ~0x600ll;
+            seen[15] &= ~0x600ll;
+        }
+        // A ROB drop takes no sequence number, a ring drop does
+        if (options.rob_drops) {
+            bench.check(seen[16] > last_sequence || last_sequence > 0xFF00, "SEQUENCE %lld does not follow %lld",
+                        seen[16], last_sequence);
+            want[16] = seen[16];
+        }
+        last_sequence = seen[16];
+        for (int f = 0; f < 17; f++) {
+            if (want[f] == seen[f]) continue;
+            differ[f]++;
+            if (reported++ < 20)
+                std::printf("  channel %d t %lld edge %lld %s: expected %lld, seen %lld\n", event.channel, (long long)event.t,
+                            (long long)event.trigger_edge, kFieldNames[f], want[f], seen[f]);
+        }
+        records_checked++;
+        next = match + 1;
+    }
+    for (int f = 0; f < 17; f++)
+        bench.check(differ[f] == 0, "%s differs in %llu records", kFieldNames[f], (unsigned long long)differ[f]);
+    if (options.expect_no_drops)
+        bench.check(received.size() == expected.size(), "%zu records for %zu triggers of the model",
+                    received.size(), expected.size());
+}
+
+// Every trigger yields exactly one record or one counted drop
+void Harness::check_counters(const CheckOptions& options) {
+    uint64_t rob_drops = 0;
+    for (int c = 0; c < kNumChannels; c++) {
+        const uint32_t triggers = read(KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS));
+        const uint32_t drops = read(KP_COUNTER_ADDR(c, KP_CNT_ROB_DROP));
+        bench.check(triggers == uint32_t(model.channel(c).triggers), "channel %d TRIGGERS %u, model %llu", c,
+                    triggers, (unsigned long long)model.channel(c).triggers);
+        rob_drops += drops;
+    }
+    const RingCounters r = ring_counters();
+    const uint64_t accounted = uint64_t(r.written) + r.drop_full + r.drop_error + r.drop_disabled + rob_drops;
+    bench.check(accounted == model.triggers(),
+                "written %u + full %u + error %u + disabled %u + ROB %llu = %llu, model triggers %llu", r.written,
+                r.drop_full, r.drop_error, r.drop_disabled, (unsigned long long)rob_drops,
+                (unsigned long long)accounted, (unsigned long long)model.triggers());
+    if (consume && ring_size != 0)
+        bench.check(r.written == received.size(), "WRITTEN %u, host read %zu records", r.written, received.size());
+    if (options.expect_no_drops)
+        bench.check(accounted == r.written, "drops where none were expected: full %u error %u disabled %u ROB %llu",
+                    r.drop_full, r.drop_error, r.drop_disabled, (unsigned long long)rob_drops);
+    bench.check(read(KP_DMA_PROTOCOL_ERRORS) == axi.stray_sent(), "DMA_PROTOCOL_ERRORS against %llu stray responses",
+                (unsigned long long)axi.stray_sent());
+    bench.check(options.allow_ambiguous || model.ambiguous() == 0,
+                "stimulus met a slot that may or may not be free (%llu times)",
+                (unsigned long long)model.ambiguous());
+    bench.check(model.triggers() > 0 || !options.expect_no_drops, "no trigger at all");
+}
+
+int Harness::finish() {
+    for (const std::string& v : axi.violations)
+        bench.check(false, "AXI: %s", v.c_str());
+    std::printf("%s: %llu records checked, %llu triggers\n", "kp_top", (unsigned long long)records_checked,
+                (unsigned long long)model.triggers());
+    return bench.finish();
+}
+
+}  // namespace kp

@@ -1,0 +1,136 @@
+// Top-level testbench of kp_top: drivers, host ring, model in lockstep and record checks
+//
+// Slots. The specification leaves the cycle a slot is freed inside the design, so the model
+// holds a slot surely until its close and possibly for slot_release_bound() cycles more. When a
+// channel could arm only if such a slot were free, the stimulus is ambiguous: the model counts
+// it, and a test fails on it unless it states that it expects it. Random stimulus keeps clear of
+// it because an event lasts at least 65 samples past its close, so a third pulse meets an
+// uncertain slot only with post-gate or coincidence windows far longer than the tests use.
+#pragma once
+
+#include <deque>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vdut.h"
+#include "kp_axi_slave.h"
+#include "../model/kp_model.h"
+#include "../../include/kp_regs.h"
+#include "kp_stimulus.h"
+#include "kp_tb.h"
+
+#ifndef TB_ENABLE_COINC
+#define TB_ENABLE_COINC 1
+#endif
+#ifndef TB_ENABLE_WAVE
+#define TB_ENABLE_WAVE 1
+#endif
+#ifndef TB_ENABLE_PSD_MAP
+#define TB_ENABLE_PSD_MAP 1
+#endif
+
+namespace kp {
+
+struct ApbAccess {
+    uint32_t address = 0;
+    uint32_t data = 0;
+    bool write = false;
+    uint8_t strobe = 0xF;
+    bool done = false;
+    bool aborted = false;
+    bool slverr = false;
+    bool model_accepts = true;
+    uint32_t rdata = 0;
+    int64_t index = -1;
+};
+
+// Channel settings of the tests, in register form
+struct ChannelSetup {
+    uint32_t word[16] = {};
+};
+
+ChannelSetup standard_channel(int offset_lsb, int long_gate = 200);
+ForestBank shape_forest(int trees, bool inverted);
+
+struct RingCounters {
+    uint32_t written = 0;
+    uint32_t drop_full = 0;
+    uint32_t drop_error = 0;
+    uint32_t drop_disabled = 0;
+};
+
+struct CheckOptions {
+    bool expect_no_drops = true;
+    bool allow_ambiguous = false;
+    bool rob_drops = false;
+};
+
+class Harness {
+  public:
+    Harness(int argc, char** argv, const char* name, uint64_t max_cycles);
+
+    // Clock and reset
+    void cycle();
+    void run(uint64_t cycles);
+    void reset(int cycles = 8, bool with_fabric = true);
+    void hold_reset(bool low) { rst_n_ = !low; }
+
+    // APB
+    std::shared_ptr<ApbAccess> post(uint32_t address, uint32_t data, bool write);
+    ApbAccess write(uint32_t address, uint32_t data);
+    uint32_t read(uint32_t address, bool* slverr = nullptr);
+    void expect_write(uint32_t address, uint32_t data, bool refused, const char* what);
+
+    // Set-up
+    void configure_channel(int channel, const ChannelSetup& setup);
+    void load_bank(int bank, const ForestBank& forest);
+    void standard_setup(int offset_lsb, uint32_t channel_mask = 0xFFFF, bool gap_commit = true);
+    void commit(bool gap = true);
+    void start_ring(uint32_t size_bytes, bool enable = true, uint32_t flush_timeout = 64);
+    void set_run(bool run);
+
+    // End of a test
+    void drain(uint64_t limit = 200000);
+    RingCounters ring_counters();
+    void check_records(const CheckOptions& options);
+    void check_counters(const CheckOptions& options);
+    int finish();
+
+    Bench<Vdut> bench;
+    BuildOptions build;
+    BlockModel model;
+    AxiSlave axi;
+    std::vector<Lane> lanes;
+    uint64_t seed;
+
+    // Host ring consumer
+    bool consume = true;
+    int poll_period = 200;
+    uint64_t ring_base = 0x10'0000'0000ull;
+    uint32_t ring_size = 0;
+    uint32_t ring_tail = 0;
+    std::vector<std::array<uint32_t, kRecordWords>> received;
+
+    // Measured figures
+    uint64_t records_checked = 0;
+    bool rst_n() const { return rst_n_; }
+
+  private:
+    void drive();
+    void observe_and_clock();
+    void poll_ring();
+
+    bool rst_n_ = false;
+    bool reset_fabric_ = true;
+    bool invalid_lanes_ = false;
+    std::deque<std::shared_ptr<ApbAccess>> apb_queue_;
+    std::shared_ptr<ApbAccess> apb_current_;
+    bool apb_access_phase_ = false;
+    std::shared_ptr<ApbAccess> ring_read_;
+    std::shared_ptr<ApbAccess> ring_write_;
+    uint64_t next_poll_ = 0;
+    LaneSample lane_now_[kNumChannels];
+};
+
+}  // namespace kp

@@ -1,0 +1,102 @@
+// Scintillator pulses and lane faults for the converter inputs
+#include "kp_stimulus.h"
+
+#include <algorithm>
+#include <cmath>
+
+namespace kp {
+
+uint64_t named_seed(const std::string& name, uint64_t seed) {
+    // FNV-1a over the name, then the test seed
+    uint64_t hash = 1469598103934665603ull;
+    for (char c : name) {
+        hash ^= uint8_t(c);
+        hash *= 1099511628211ull;
+    }
+    return hash ^ (seed * 0x9E3779B97F4A7C15ull);
+}
+
+Lane::Lane(uint64_t seed, int offset, double noise_lsb)
+    : noise_(seed), arrivals_(seed ^ 0x5DEECE66Dull), offset_(offset), noise_lsb_(noise_lsb) {}
+
+// Box-Muller on the raw generator, so that every library gives the same noise
+double Lane::gaussian() {
+    if (spare_ready_) {
+        spare_ready_ = false;
+        return spare_;
+    }
+    const double scale = 1.0 / 18446744073709551616.0;
+    double u1 = (double(noise_()) + 1.0) * scale;
+    double u2 = double(noise_()) * scale;
+    const double radius = std::sqrt(-2.0 * std::log(u1));
+    spare_ = radius * std::sin(2.0 * M_PI * u2);
+    spare_ready_ = true;
+    return radius * std::cos(2.0 * M_PI * u2);
+}
+
+void Lane::poisson(double rate_per_cycle, int64_t first, int64_t last, double neutron_share, double min_amplitude,
+                   double max_amplitude) {
+    const double scale = 1.0 / 18446744073709551616.0;
+    double time = double(first);
+    while (true) {
+        time += -std::log((double(arrivals_()) + 1.0) * scale) / rate_per_cycle;
+        if (time > double(last)) break;
+        Pulse pulse;
+        pulse.start = time;
+        pulse.neutron = double(arrivals_()) * scale < neutron_share;
+        pulse.shape = pulse.neutron ? neutron_shape() : gamma_shape();
+        pulse.amplitude = min_amplitude + (max_amplitude - min_amplitude) * double(arrivals_()) * scale;
+        pulses_.push_back(pulse);
+    }
+    std::sort(pulses_.begin(), pulses_.end(), [](const Pulse& a, const Pulse& b) { return a.start < b.start; });
+}
+
+LaneSample Lane::sample(int64_t n) {
+    double value = offset_ + noise_lsb_ * gaussian();
+
+    // Pulses, each cut off after 20 slow time constants
+    while (first_live_ < pulses_.size() && pulses_[first_live_].start + 20 * pulses_[first_live_].shape.slow < n)
+        first_live_++;
+    for (size_t i = first_live_; i < pulses_.size() && pulses_[i].start <= n; i++) {
+        const Pulse& p = pulses_[i];
+        const double tau = double(n) - p.start;
+        const double fast = (1.0 - p.shape.slow_fraction) * std::exp(-tau / p.shape.fast);
+        const double slow = p.shape.slow_fraction * std::exp(-tau / p.shape.slow);
+        value += p.amplitude * (fast + slow) * (1.0 - std::exp(-tau / p.shape.rise));
+    }
+
+    LaneSample lane;
+    lane.valid = true;
+    bool overrange = false;
+    for (const Fault& f : faults_) {
+        if (n < f.first || n > f.last) continue;
+        switch (f.kind) {
+        case Fault::kRamp:
+            value += f.slope * double(n - f.first);
+            break;
+        case Fault::kUndershoot:
+            value -= f.depth * std::exp(-double(n - f.first) / 60.0);
+            break;
+        case Fault::kValidGap:
+            lane.valid = false;
+            break;
+        case Fault::kOverrange:
+            overrange = true;
+            break;
+        default:
+            break;
+        }
+    }
+
+    long code = std::lround(value);
+    if (code > 8191 || code < -8192) overrange = true;
+    code = std::clamp(code, -8192l, 8191l);
+    for (const Fault& f : faults_)
+        if (f.kind == Fault::kStuckBit && n >= f.first && n <= f.last)
+            code = f.value ? (code | (1l << f.bit)) : (code & ~(1l << f.bit));
+    lane.x = int16_t(code & 0x2000 ? (code | ~0x3FFFl) : (code & 0x3FFF));
+    lane.overrange = overrange;
+    return lane;
+}
+
+}  // namespace kp

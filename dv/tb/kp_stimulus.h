@@ -1,0 +1,78 @@
+// Scintillator pulses and lane faults for the converter inputs
+#pragma once
+
+#include <cstdint>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "../model/kp_model.h"
+
+namespace kp {
+
+// Named seeds, so that a test's stimulus can be told by name in a report
+uint64_t named_seed(const std::string& name, uint64_t seed);
+
+struct PulseShape {
+    double rise = 1.0;
+    double fast = 3.0;
+    double slow = 40.0;
+    double slow_fraction = 0.05;
+};
+
+inline PulseShape gamma_shape() { return PulseShape{1.0, 3.0, 40.0, 0.05}; }
+inline PulseShape neutron_shape() { return PulseShape{1.0, 3.0, 40.0, 0.25}; }
+
+struct Pulse {
+    double start = 0;
+    double amplitude = 0;
+    PulseShape shape;
+    bool neutron = false;
+};
+
+// Fault windows, in sample indices counted from the end of reset
+struct Fault {
+    enum Kind { kValidGap, kOverrange, kStuckBit, kRamp, kUndershoot } kind;
+    int64_t first = 0;
+    int64_t last = 0;
+    int bit = 0;
+    int value = 0;
+    double slope = 0;
+    double depth = 0;
+};
+
+class Lane {
+  public:
+    Lane(uint64_t seed, int offset, double noise_lsb);
+
+    void add_pulse(const Pulse& pulse) { pulses_.push_back(pulse); }
+    void add_fault(const Fault& fault) { faults_.push_back(fault); }
+    void poisson(double rate_per_cycle, int64_t first, int64_t last, double neutron_share, double min_amplitude,
+                 double max_amplitude);
+    LaneSample sample(int64_t n);
+
+    // After a reset, sample indices start again from 0
+    void restart() {
+        pulses_.clear();
+        faults_.clear();
+        first_live_ = 0;
+    }
+
+    int offset() const { return offset_; }
+    const std::vector<Pulse>& pulses() const { return pulses_; }
+
+  private:
+    double gaussian();
+
+    std::mt19937_64 noise_;
+    std::mt19937_64 arrivals_;
+    int offset_;
+    double noise_lsb_;
+    std::vector<Pulse> pulses_;
+    std::vector<Fault> faults_;
+    size_t first_live_ = 0;
+    bool spare_ready_ = false;
+    double spare_ = 0;
+};
+
+}  // namespace kp

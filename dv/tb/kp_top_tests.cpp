@@ -1,0 +1,537 @@
+// Top-level tests of kp_top; +test=NAME picks one, else the name of the build folder does
+#include <functional>
+#include <map>
+
+#include "kp_harness.h"
+
+using namespace kp;
+
+namespace {
+
+constexpr bool kFullBuild = TB_ENABLE_COINC && TB_ENABLE_WAVE && TB_ENABLE_PSD_MAP;
+
+Pulse make_pulse(double start, double amplitude, bool neutron) {
+    Pulse p;
+    p.start = start;
+    p.amplitude = amplitude;
+    p.neutron = neutron;
+    p.shape = neutron ? neutron_shape() : gamma_shape();
+    return p;
+}
+
+void quiet_lanes(Harness& h) {
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c] = Lane(named_seed("quiet" + std::to_string(c), h.seed), h.lanes[c].offset(), 0.0);
+}
+
+void start(Harness& h, uint32_t ring_bytes = 8192) {
+    h.reset();
+    h.standard_setup(0);
+    h.start_ring(ring_bytes);
+    h.set_run(true);
+}
+
+void finish_checks(Harness& h, const CheckOptions& options = {}) {
+    h.drain();
+    h.check_records(options);
+    h.check_counters(options);
+}
+
+// The model saw the corner the test is after
+void expect_corner(Harness& h, bool reached, const char* corner) {
+    h.bench.check(reached, "stimulus missed its corner: %s", corner);
+}
+
+// Events of the model closing together, as the largest group size
+size_t largest_close_group(const std::vector<Event>& events) {
+    size_t best = 0;
+    for (size_t i = 0; i < events.size();) {
+        size_t j = i;
+        while (j < events.size() && events[j].close == events[i].close)
+            j++;
+        best = std::max(best, j - i);
+        i = j;
+    }
+    return best;
+}
+
+// Tests
+
+void single_pulse(Harness& h) {
+    start(h);
+    const double base = double(h.model.index()) + 500;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].add_pulse(make_pulse(base + 600.0 * c, 1500, c & 1));
+    h.run(600 * kNumChannels + 1000);
+    finish_checks(h);
+    for (int c = 0; c < kNumChannels; c++)
+        expect_corner(h, h.model.channel(c).triggers == 1, "one trigger on every channel");
+}
+
+void poisson_run(Harness& h, uint64_t cycles, int max_run) {
+    start(h, 16384);
+    h.axi.max_run = max_run;
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 500, first, first + int64_t(cycles), 0.4, 300, 3000);
+    h.run(cycles + 500);
+    finish_checks(h);
+    const uint32_t latency = h.read(KP_CLASS_LATENCY_MAX) & 0xFF;
+    std::printf("class latency max %u cycles, %llu triggers\n", latency, (unsigned long long)h.model.triggers());
+    h.bench.check(latency <= 40, "CLASS_LATENCY_MAX %u above 40", latency);
+}
+
+void poisson(Harness& h) { poisson_run(h, 60000, 0); }
+
+void use_case_rate(Harness& h) { poisson_run(h, 2000000, 1000); }
+
+void axi_backpressure(Harness& h) {
+    h.axi.b_delay_max = 300;
+    poisson_run(h, 60000, 1000);
+}
+
+// Same pulse on several channels, without noise, so that their gates close in one cycle
+void close_together(Harness& h, const std::vector<std::vector<int>>& groups, size_t want) {
+    h.reset();
+    quiet_lanes(h);
+    h.standard_setup(0);
+    h.start_ring(8192);
+    h.set_run(true);
+    for (int post_window : {0, 2}) {
+        if (post_window) {
+            for (int c = 0; c < kNumChannels; c++) {
+                ChannelSetup s = standard_channel(h.lanes[c].offset());
+                s.word[11] |= uint32_t(post_window) << 8;
+                h.configure_channel(c, s);
+            }
+            h.commit();
+            h.run(1000);
+        }
+        double at = double(h.model.index()) + 400;
+        for (const auto& group : groups) {
+            for (int c : group)
+                h.lanes[c].add_pulse(make_pulse(at, 1200 + 100 * (c % 3), c & 1));
+            at += 500;
+        }
+        h.run(500 * groups.size() + 800);
+    }
+    finish_checks(h);
+    expect_corner(h, largest_close_group(h.model.events()) >= want, "gates closing in one cycle");
+}
+
+void close_two(Harness& h) { close_together(h, {{3, 9}, {0, 15}, {7, 8}, {1, 2}}, 2); }
+
+void close_six(Harness& h) {
+    close_together(h, {{0, 1, 2, 3, 4, 5}, {10, 11, 12, 13, 14, 15}, {0, 3, 6, 9, 12, 15}}, 6);
+}
+
+// DR4: the second pulse of a pair either opens no gate or one that cannot overlap the first
+void pulse_pairs(Harness& h) {
+    start(h);
+    const int spacing[kNumChannels] = {8, 40, 63, 64, 65, 66, 150, 200, 201, 262, 263, 264, 265, 266, 268, 330};
+    double at = double(h.model.index()) + 400;
+    for (int round = 0; round < 2; round++) {
+        for (int c = 0; c < kNumChannels; c++) {
+            h.lanes[c].add_pulse(make_pulse(at, 1500, round));
+            h.lanes[c].add_pulse(make_pulse(at + spacing[c] + 0.3 * round, 1500, !round));
+        }
+        at += 1200;
+    }
+    h.run(2 * 1200 + 1000);
+    finish_checks(h);
+    bool single = false, both = false;
+    for (int c = 0; c < kNumChannels; c++) {
+        single |= h.model.channel(c).triggers == 2;
+        both |= h.model.channel(c).triggers == 4;
+    }
+    expect_corner(h, single && both, "pairs merged into one event and pairs split into two");
+}
+
+void ring_full(Harness& h) {
+    h.consume = false;
+    start(h, 1024);
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++)
+        for (int k = 0; k < 3; k++)
+            h.lanes[c].add_pulse(make_pulse(base + 700.0 * k + 37.0 * c, 1000, k & 1));
+    h.run(3 * 700 + 1200);
+    h.drain();
+
+    // One record slot stays empty, so 31 of 32 fit
+    const RingCounters r = h.ring_counters();
+    h.bench.check(r.written == 31, "WRITTEN %u, expected 31", r.written);
+    h.bench.check(r.drop_full == h.model.triggers() - 31, "DROP_FULL %u, expected %llu", r.drop_full,
+                  (unsigned long long)(h.model.triggers() - 31));
+    h.bench.check(h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS)) & KP_RING_STATUS_FULL, "FULL status clear");
+    h.bench.check(h.read(KP_IRQ_STATUS) & KP_IRQ_RING_DROP, "RING_DROP interrupt status clear");
+
+    h.consume = true;
+    h.drain();
+    h.check_records(CheckOptions{false, false});
+    h.check_counters(CheckOptions{false, false});
+}
+
+// Records still count, nothing stalls, and no burst is issued
+void ring_disabled(Harness& h) {
+    h.reset();
+    h.standard_setup(0);
+    h.start_ring(8192, false);
+    h.set_run(true);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 500, first, first + 40000, 0.4, 300, 3000);
+    h.run(40500);
+    h.drain();
+    const RingCounters r = h.ring_counters();
+    h.bench.check(r.drop_disabled == h.model.triggers(), "DROP_DISABLED %u, model triggers %llu", r.drop_disabled,
+                  (unsigned long long)h.model.triggers());
+    h.bench.check(h.axi.bursts(0) == 0, "%llu bursts issued by a disabled ring", (unsigned long long)h.axi.bursts(0));
+    h.check_counters(CheckOptions{false, false});
+}
+
+// DR9: an error response stops the ring, and every record is written or counted
+void axi_error(Harness& h, int response) {
+    h.axi.inject[{0, 3}] = response;
+    h.axi.b_delay_max = 120;
+    start(h, 16384);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 400, first, first + 30000, 0.4, 300, 3000);
+    h.run(30500);
+    h.drain();
+
+    const uint32_t status = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS));
+    h.bench.check(status & KP_RING_STATUS_STOPPED, "ring not stopped by the error response");
+    h.bench.check(!(h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL)) & KP_RING_CTRL_ENABLE), "ENABLE still set");
+    h.bench.check(h.read(KP_IRQ_STATUS) & KP_IRQ_REC_ERROR, "REC_ERROR interrupt status clear");
+    const uint32_t error_hi = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_ERR_ADDR_HI));
+    h.bench.check(((error_hi >> 16) & 3) == uint32_t(response), "ERR_ADDR_HI response %u, expected %d",
+                  (error_hi >> 16) & 3, response);
+
+    // Bursts 0 to 2 were OKAY, so the head stops at the fourth burst
+    const uint64_t error_address = uint64_t(error_hi & 0xFF) << 32 |
+                                   h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_ERR_ADDR_LO));
+    const uint32_t head = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD));
+    h.bench.check(error_address == h.ring_base + head, "ERR_ADDR 0x%llx, head at 0x%llx",
+                  (unsigned long long)error_address, (unsigned long long)(h.ring_base + head));
+    h.check_records(CheckOptions{false, false});
+    h.check_counters(CheckOptions{false, false});
+    expect_corner(h, h.axi.error_responses() == 1, "one error response given");
+
+    // Re-enable once idle; writing restarts at the head
+    h.expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL), KP_RING_CTRL_ENABLE, false, "re-enable after drain");
+    h.bench.check(!(h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS)) & KP_RING_STATUS_STOPPED),
+                  "STOPPED still set after re-enable");
+}
+
+void axi_slverr(Harness& h) { axi_error(h, kSlverr); }
+
+void axi_decerr(Harness& h) { axi_error(h, kDecerr); }
+
+void stray_response(Harness& h) {
+    start(h);
+    const uint64_t now = h.bench.cycle();
+    h.axi.stray.push_back({now + 200, 0});
+    h.axi.stray.push_back({now + 900, 1});
+    const double base = double(h.model.index()) + 1200;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].add_pulse(make_pulse(base + 300.0 * c, 1500, c & 1));
+    h.run(300 * kNumChannels + 1500);
+    finish_checks(h);
+    expect_corner(h, h.axi.stray_sent() == 2, "two stray responses taken");
+}
+
+// DR7: reset in mid-burst and mid APB access with the slave reset too, then an access at once
+void reset_mid_traffic(Harness& h) {
+    start(h, 16384);
+    h.axi.max_run = 40;
+    h.axi.b_delay_max = 60;
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 300, first, first + 20000, 0.4, 300, 3000);
+
+    bool caught = false;
+    for (int i = 0; i < 20000 && !caught; i++) {
+        auto pending = h.post(KP_ROB_STATUS, 0, false);
+        for (int k = 0; k < 4 && !pending->done; k++) {
+            h.cycle();
+            caught = h.axi.busy() && h.axi.outstanding() > 0 && !pending->done && h.model.index() > first + 3000;
+            if (caught) break;
+        }
+        while (!caught && !pending->done)
+            h.cycle();
+    }
+    expect_corner(h, caught, "reset with a burst and an APB access open");
+
+    h.reset(6);
+    auto first_access = h.post(KP_ID, 0, false);
+    h.cycle();
+    h.bench.check(h.bench.dut->s_apb_psel, "no APB setup in the first cycle after reset");
+    while (!first_access->done)
+        h.cycle();
+    h.bench.check(first_access->rdata == KP_ID_VALUE && !first_access->slverr, "ID read right after reset 0x%08x",
+                  first_access->rdata);
+    h.bench.check(h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD)) == 0, "HEAD not cleared by reset");
+
+    // A clean epoch after the reset
+    h.received.clear();
+    h.standard_setup(0);
+    h.start_ring(16384);
+    h.set_run(true);
+    const int64_t again = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 500, again, again + 20000, 0.4, 300, 3000);
+    h.run(20500);
+    finish_checks(h);
+}
+
+// The block alone: stop, drain, reset with the fabric left running
+void drain_then_reset(Harness& h) {
+    start(h, 16384);
+    h.axi.b_delay_max = 80;
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 500, first, first + 15000, 0.4, 300, 3000);
+    h.run(15500);
+    h.set_run(false);
+    h.drain();
+    h.expect_write(KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL), 0, false, "ring disable");
+    int polls = 0;
+    while (!(h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS)) & KP_RING_STATUS_IDLE) && polls++ < 1000)
+        h.run(20);
+    h.check_records(CheckOptions{});
+    h.bench.check(h.axi.outstanding() == 0, "bursts still open after IDLE");
+
+    h.reset(6, false);
+    h.received.clear();
+    h.standard_setup(0);
+    h.start_ring(16384);
+    h.set_run(true);
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].add_pulse(make_pulse(base + 300.0 * c, 1500, c & 1));
+    h.run(300 * kNumChannels + 1000);
+    finish_checks(h);
+    h.bench.check(h.read(KP_DMA_PROTOCOL_ERRORS) == 0, "protocol errors after a drained reset");
+}
+
+// Every event classified by exactly one complete table, with the swap landing between triggers
+void bank_swap(Harness& h) {
+    h.reset();
+    quiet_lanes(h);
+    h.standard_setup(0);
+    h.load_bank(0, shape_forest(8, true));
+    h.start_ring(8192);
+    h.set_run(true);
+
+    bool old_bank = false, new_bank = false;
+    for (int round = 0; round < 4; round++) {
+        const int64_t base = h.model.index() + 200;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(make_pulse(double(base + c), 1500, c & 1));
+        while (h.model.index() < base + 3 + round)
+            h.cycle();
+        const ApbAccess swap = h.write(KP_TREE_CTRL, KP_TREE_CMD_SWAP);
+        h.bench.check(!swap.slverr, "SWAP refused");
+        h.run(800);
+        for (int c = 0; c < kNumChannels; c++) {
+            const int64_t edge = h.model.channel(c).last_trigger_edge;
+            old_bank |= edge == swap.index;
+            new_bank |= edge == swap.index + 1;
+        }
+    }
+    finish_checks(h);
+    expect_corner(h, old_bank && new_bank, "triggers in the swap cycle and the one after");
+}
+
+// CH_BASELINE against the restorer of the model, read back to back through commits and pulses
+void baseline_commit(Harness& h) {
+    h.reset();
+    int mismatches = 0;
+    auto compare = [&](int channel, int reads) {
+        for (int i = 0; i < reads; i++) {
+            auto access = h.post(KP_CH_ADDR(channel, KP_CH_BASELINE), 0, false);
+            while (!access->done)
+                h.cycle();
+            // The specification gives no edge for "current", so the last three edges are accepted
+            bool match = false;
+            for (int64_t edge = access->index - 2; edge <= access->index; edge++)
+                match |= access->rdata == (uint32_t(h.model.channel(channel).baseline_at(edge)) & 0xFFFFF);
+            if (!match && mismatches++ < 5)
+                h.bench.check(false, "channel %d CH_BASELINE 0x%05x at edge %lld, model 0x%05x", channel,
+                              access->rdata, (long long)access->index,
+                              uint32_t(h.model.channel(channel).baseline_at(access->index)) & 0xFFFFF);
+        }
+    };
+    compare(0, 200);
+    h.standard_setup(0);
+    compare(0, 300);
+
+    // Commit again with the same settings, with no sample near the arm threshold
+    h.commit(false);
+    compare(0, 300);
+
+    // A first commit soon after reset, while samples over the reset threshold are recent
+    h.reset();
+    h.standard_setup(0, 0xFFFF, false);
+    compare(0, 300);
+    h.set_run(true);
+    const double base = double(h.model.index()) + 200;
+    for (int k = 0; k < 4; k++)
+        h.lanes[0].add_pulse(make_pulse(base + 400.0 * k, 1500, k & 1));
+    compare(0, 1000);
+    h.bench.check(mismatches == 0, "%d baseline reads differ from the model", mismatches);
+}
+
+// Reset values of the specification's register tables
+void register_reset(Harness& h) {
+    h.reset();
+    auto first = h.post(KP_ID, 0, false);
+    while (!first->done)
+        h.cycle();
+    h.bench.check(first->rdata == KP_ID_VALUE && !first->slverr, "ID 0x%08x", first->rdata);
+
+    const uint32_t build = (TB_ENABLE_WAVE ? 1u : 0u) | (TB_ENABLE_PSD_MAP ? 2u : 0u) | (TB_ENABLE_COINC ? 4u : 0u) |
+                           16u << 8 | 1u << 16;
+    struct Expect {
+        uint32_t address;
+        uint32_t value;
+    };
+    std::vector<Expect> table = {{KP_BUILD, build},
+                                 {KP_CTRL, 0},
+                                 {KP_COMMIT, 0},
+                                 {KP_CLASS_LATENCY_MAX, 0},
+                                 {KP_ROB_STATUS, 0},
+                                 {KP_IRQ_STATUS, 0},
+                                 {KP_IRQ_ENABLE, 0},
+                                 {KP_TIME_LOAD_LO, 0},
+                                 {KP_TIME_LOAD_HI, 0},
+                                 {KP_TIME_CTRL, 0},
+                                 {0x010, 0},
+                                 {KP_DMA_PROTOCOL_ERRORS, 0},
+                                 {KP_TREE_STATUS, 0},
+                                 {KP_TREE_FAULTS, 0}};
+    for (int b = 0; b < 2; b++) {
+        table.push_back({KP_TREE_BANK_TREES(b), 0});
+        table.push_back({KP_TREE_BANK_NEUTRON(b), 0});
+        table.push_back({KP_TREE_BANK_GAMMA(b), 0});
+    }
+    for (uint32_t ring : {KP_RING_RECORD, KP_RING_TRACE})
+        for (uint32_t reg = 0; reg <= 0x38; reg += 4)
+            table.push_back({KP_RING_ADDR(ring, reg),
+                             reg == KP_RING_STATUS ? 1u : (reg == KP_RING_FLUSH_TIMEOUT ? 256u : 0u)});
+    for (int c = 0; c < kNumChannels; c++) {
+        for (uint32_t reg = 0; reg <= 0x3C; reg += 4)
+            table.push_back({KP_CH_ADDR(c, reg), reg == KP_CH_CTRL ? 0x40u : 0u});
+        table.push_back({KP_CH_ADDR(c, KP_CH_LANE_STATUS), 0});
+        table.push_back({KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS), 0});
+        table.push_back({KP_COUNTER_ADDR(c, KP_CNT_ROB_DROP), 0});
+    }
+    for (const Expect& e : table) {
+        bool slverr = false;
+        const uint32_t value = h.read(e.address, &slverr);
+        h.bench.check(value == e.value && !slverr, "0x%05x reads 0x%08x%s, reset value 0x%08x", e.address, value,
+                      slverr ? " with PSLVERR" : "", e.value);
+    }
+
+    // The time counter and the restorer run from reset
+    auto time = h.post(KP_TIME_LO, 0, false);
+    while (!time->done)
+        h.cycle();
+    h.bench.check(time->rdata == uint32_t(time->index), "TIME_LO %u at edge %lld", time->rdata,
+                  (long long)time->index);
+    auto baseline = h.post(KP_CH_ADDR(5, KP_CH_BASELINE), 0, false);
+    while (!baseline->done)
+        h.cycle();
+    h.bench.check(baseline->rdata == (uint32_t(h.model.channel(5).baseline) & 0xFFFFF),
+                  "CH_BASELINE 0x%05x, model 0x%05x", baseline->rdata,
+                  uint32_t(h.model.channel(5).baseline) & 0xFFFFF);
+
+    // Spaces: a partial strobe and an unmapped region are refused; a gap in a page reads 0
+    auto partial = h.post(KP_IRQ_ENABLE, 0xFFF, true);
+    partial->strobe = 0x3;
+    while (!partial->done)
+        h.cycle();
+    h.bench.check(partial->slverr, "write with strobes 0x3 not refused");
+    h.bench.check(h.read(KP_IRQ_ENABLE) == 0, "refused write changed IRQ_ENABLE");
+    bool slverr = false;
+    h.read(0x06000, &slverr);
+    h.bench.check(slverr, "0x06000 outside every region answered without PSLVERR");
+    h.read(0x40000, &slverr);
+    h.bench.check(slverr, "0x40000 outside every region answered without PSLVERR");
+    if (kFullBuild) {
+        for (uint32_t address : {0x03000u, 0x05000u, 0x0C000u}) {
+            h.read(address, &slverr);
+            h.bench.check(!slverr, "0x%05x refused in the full build", address);
+        }
+    }
+}
+
+// The minimal build refuses the spaces of the units it leaves out
+void minimal_refused(Harness& h) {
+    h.reset();
+    for (uint32_t address : {0x03000u, 0x03004u, 0x05000u, 0x05010u, 0x0C000u, 0x0C1FCu}) {
+        bool slverr = false;
+        const uint32_t value = h.read(address, &slverr);
+        h.bench.check(slverr == !kFullBuild, "read 0x%05x %s", address, slverr ? "refused" : "accepted");
+        const ApbAccess w = h.write(address, 0x1);
+        h.bench.check(w.slverr == !kFullBuild, "write 0x%05x %s", address, w.slverr ? "refused" : "accepted");
+    }
+    h.bench.check(!kFullBuild, "minimal_refused runs on the minimal build only");
+}
+
+const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>& tests() {
+    static const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>> table = {
+        {"single_pulse", {single_pulse, 200000}},
+        {"poisson", {poisson, 600000}},
+        {"use_case_rate", {use_case_rate, 6000000}},
+        {"close_two", {close_two, 300000}},
+        {"close_six", {close_six, 300000}},
+        {"pulse_pairs", {pulse_pairs, 300000}},
+        {"axi_backpressure", {axi_backpressure, 600000}},
+        {"ring_full", {ring_full, 400000}},
+        {"ring_disabled", {ring_disabled, 400000}},
+        {"axi_slverr", {axi_slverr, 600000}},
+        {"axi_decerr", {axi_decerr, 600000}},
+        {"stray_response", {stray_response, 300000}},
+        {"reset_mid_traffic", {reset_mid_traffic, 800000}},
+        {"drain_then_reset", {drain_then_reset, 600000}},
+        {"bank_swap", {bank_swap, 400000}},
+        {"register_reset", {register_reset, 100000}},
+        {"baseline_commit", {baseline_commit, 100000}},
+        {"minimal_refused", {minimal_refused, 50000}},
+    };
+    return table;
+}
+
+// The registry runs build/NAME/obj/Vdut, with NAME as top_TEST and a build suffix
+std::string test_name(int argc, char** argv) {
+    for (int i = 1; i < argc; i++)
+        if (std::string(argv[i]).rfind("+test=", 0) == 0) return std::string(argv[i]).substr(6);
+    std::string path = argv[0];
+    const size_t obj = path.rfind("/obj/");
+    if (obj == std::string::npos) return "";
+    std::string folder = path.substr(0, obj);
+    folder = folder.substr(folder.rfind('/') + 1);
+    if (folder.rfind("top_", 0) == 0) folder = folder.substr(4);
+    for (const char* suffix : {"_minimal", "_min", "_full"}) {
+        const std::string s = suffix;
+        if (folder.size() > s.size() && folder.compare(folder.size() - s.size(), s.size(), s) == 0)
+            folder = folder.substr(0, folder.size() - s.size());
+    }
+    return folder;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    const std::string name = test_name(argc, argv);
+    const auto found = tests().find(name);
+    if (found == tests().end()) {
+        std::printf("FAIL kp_top: no test named '%s'\n", name.c_str());
+        return 1;
+    }
+    Harness h(argc, argv, name.c_str(), found->second.second);
+    found->second.first(h);
+    return h.finish();
+}
