@@ -79,9 +79,12 @@ GATE_TB := dv/unit/gate/gate_tb.cpp
 $(call add_test,gate_lag4,kp_gate,$(GATE_TB),TRIG_LAG=4,1)
 $(call add_test,gate_lag9,kp_gate,$(GATE_TB),TRIG_LAG=9,2)
 $(call add_test,gate_lag12,kp_gate,$(GATE_TB),TRIG_LAG=12,3)
+$(call add_test,gate_checker,kp_gate,dv/unit/gate/gate_checker_tb.cpp,TRIG_LAG=9,1)
 gate_lag4.rtl := $(GATE_RTL)
 gate_lag9.rtl := $(GATE_RTL)
 gate_lag12.rtl := $(GATE_RTL)
+gate_checker.rtl := $(GATE_RTL)
+SIM_TESTS += gate_lag9
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
