@@ -51,6 +51,11 @@ tree_latency.rtl := $(TREE_RTL)
 tree_random.rtl := $(TREE_RTL)
 tree_random_seed2.rtl := $(TREE_RTL)
 
+# Channel conditioning and baseline restorer
+$(call add_test,fe_random,kp_fe,dv/unit/fe/fe_random_tb.cpp,,1)
+$(call add_test,fe_blocks,kp_fe,dv/unit/fe/fe_blocks_tb.cpp,,1)
+$(call add_test,fe_freeze,kp_fe,dv/unit/fe/fe_freeze_tb.cpp,,1)
+
 # Channel conditioning and trigger
 TRIG_RTL := rtl/kp_fe.v rtl/kp_trig.v dv/unit/trig/kp_trig_bench.v
 $(call add_test,trig_random,kp_trig_bench,dv/unit/trig/trig_random_tb.cpp,,1)

@@ -2,190 +2,22 @@
 // behaviour of the channel around the two units, and the check against the model
 #pragma once
 
-#include <cmath>
 #include <functional>
 
+#include "../fe/kp_fe_check.h"
 #include "Vdut.h"
 #include "kp_tb.h"
 #include "kp_trig_model.h"
 
 namespace kp {
 
-constexpr int kYWidth = 21;
-constexpr int kBaselineWidth = 20;
-constexpr int kTimeWidth = 48;
-constexpr uint64_t kTimeMask = (uint64_t{1} << kTimeWidth) - 1;
-
-inline int64_t sign_extend(uint64_t value, int width) {
-  const uint64_t top = uint64_t{1} << (width - 1);
-  value &= (top << 1) - 1;
-  return static_cast<int64_t>(value ^ top) - static_cast<int64_t>(top);
-}
-
-// Lane stimulus: baseline level, noise, two-exponential pulses, gaps and steps
-struct StreamShape {
-  double pulse_rate = 1.0 / 300;
-  double amplitude_min = 60;
-  double amplitude_max = 6000;
-  double rise_min = 0.7;
-  double rise_max = 4;
-  double decay_min = 8;
-  double decay_max = 120;
-  double noise = 3;
-  double level = 0;
-  double gap_rate = 0;
-  int gap_max = 100;
-  double step_rate = 0;
-  double step_max = 400;
-  double ramp = 0;
-};
-
-class Stream {
- public:
-  Stream(const StreamShape& shape, uint64_t seed) : shape_(shape), rng_(seed), level_(shape.level) {}
-
-  // A pulse that starts at a given offset from the next sample
-  void add_pulse(double delay, double amplitude) {
-    Pulse pulse;
-    pulse.start = static_cast<double>(index_) + delay;
-    pulse.amplitude = amplitude;
-    pulse.rise = uniform(shape_.rise_min, shape_.rise_max);
-    pulse.decay = uniform(shape_.decay_min, shape_.decay_max);
-    pulses_.push_back(pulse);
-  }
-
-  void step_level(double change) { level_ += change; }
-
-  Sample next() {
-    if (uniform(0, 1) < shape_.pulse_rate) {
-      add_pulse(uniform(0, 1), uniform(shape_.amplitude_min, shape_.amplitude_max));
-    }
-    if (uniform(0, 1) < shape_.step_rate) level_ += uniform(-shape_.step_max, shape_.step_max);
-    if (gap_left_ == 0 && uniform(0, 1) < shape_.gap_rate) {
-      gap_left_ = 1 + static_cast<int>(rng_() % static_cast<uint64_t>(shape_.gap_max));
-    }
-    level_ += shape_.ramp;
-
-    double value = level_ + shape_.noise * gaussian();
-    const double now = static_cast<double>(index_);
-    for (size_t i = 0; i < pulses_.size();) {
-      const double age = now - pulses_[i].start;
-      if (age > 12 * pulses_[i].decay) {
-        pulses_[i] = pulses_.back();
-        pulses_.pop_back();
-        continue;
-      }
-      if (age > 0) {
-        value += pulses_[i].amplitude *
-                 (std::exp(-age / pulses_[i].decay) - std::exp(-age / pulses_[i].rise));
-      }
-      ++i;
-    }
-
-    Sample sample;
-    long code = std::lround(value);
-    sample.overrange = code > 8191 || code < -8192;
-    if (code > 8191) code = 8191;
-    if (code < -8192) code = -8192;
-    sample.x = static_cast<int>(code);
-    sample.valid = gap_left_ == 0;
-    if (!sample.valid) {
-      --gap_left_;
-      sample.x = static_cast<int>(rng_() % 16384) - 8192;
-      sample.overrange = (rng_() & 1) != 0;
-    }
-    ++index_;
-    return sample;
-  }
-
- private:
-  struct Pulse {
-    double start;
-    double amplitude;
-    double rise;
-    double decay;
-  };
-
-  double uniform(double low, double high) {
-    return low + (high - low) * (static_cast<double>(rng_() >> 11) / 9007199254740992.0);
-  }
-  double gaussian() {
-    double sum = 0;
-    for (int i = 0; i < 12; ++i) sum += uniform(0, 1);
-    return sum - 6;
-  }
-
-  StreamShape shape_;
-  std::mt19937_64 rng_;
-  double level_;
-  int gap_left_ = 0;
-  int64_t index_ = 0;
-  std::vector<Pulse> pulses_;
-};
-
-// A configuration drawn across the whole range of every field
-inline ChannelConfig random_config(std::mt19937_64& rng) {
-  auto pick = [&](uint64_t limit) { return static_cast<unsigned>(rng() % limit); };
-  ChannelConfig config;
-  config.other.resize(16);
-  for (auto& word : config.other) word = static_cast<uint32_t>(rng());
-  config.enable = pick(10) != 0;
-  config.bl_log2 = pick(16);
-  config.arm_thr = pick(20) == 0 ? 0 : 30 + pick(600);
-  switch (pick(3)) {
-    case 0: config.freeze_timeout = 0; break;
-    case 1: config.freeze_timeout = 1 + pick(300); break;
-    default: config.freeze_timeout = pick(4096); break;
-  }
-  const unsigned corners[] = {0, 1, 32, 63};
-  config.cfd_fraction = pick(3) == 0 ? corners[pick(4)] : pick(64);
-  config.cfd_delay_field = pick(32);
-  switch (pick(4)) {
-    case 0: config.arm_timeout = pick(6); break;
-    case 1: config.arm_timeout = pick(40); break;
-    default: config.arm_timeout = pick(1024); break;
-  }
-  config.holdoff = pick(2) == 0 ? pick(100) : pick(2048);
-  const int style = static_cast<int>(pick(6));
-  for (int window = 0; window < ChannelConfig::kWindows; ++window) {
-    if (style == 0 || pick(3) == 0) {
-      // Disabled
-      config.gate_start[window] = static_cast<int>(pick(1088)) - 63;
-      config.gate_end[window] = config.gate_start[window] - 1 - static_cast<int>(pick(64));
-      if (config.gate_end[window] < -2048) config.gate_end[window] = -2048;
-    } else if (style == 1) {
-      // Short spans right around the trigger
-      config.gate_start[window] = -64;
-      config.gate_end[window] = -64 + static_cast<int>(pick(12));
-    } else {
-      config.gate_start[window] = static_cast<int>(pick(200)) - 64;
-      const int reach = pick(3) == 0 ? 1023 : 300;
-      config.gate_end[window] =
-          config.gate_start[window] + static_cast<int>(pick(static_cast<uint64_t>(reach - config.gate_start[window]) + 1));
-    }
-  }
-  return config;
-}
-
-inline ChannelConfig reset_config() {
-  ChannelConfig config;
-  config.other.assign(16, 0);
-  return config;
-}
-
 // One cycle of the run, as seen around the units
-struct CycleRecord {
+struct CycleRecord : Conditioned {
   bool run = false;
   bool slot_free = false;
   bool pending = false;
   size_t shadow = 0;
   bool take = false;
-  bool level_over = false;
-  int64_t cond_y = 0;
-  bool cond_valid = false;
-  bool cond_gap = false;
-  bool cond_ovr = false;
-  int64_t baseline = 0;
   bool busy = false;
   bool live = false;
   bool trig_valid = false;
@@ -303,11 +135,7 @@ class TrigBench {
       bench.tick();
 
       CycleRecord& now = result.records[static_cast<size_t>(k)];
-      now.cond_y = sign_extend(dut.cond_y, kYWidth);
-      now.cond_valid = dut.cond_valid;
-      now.cond_gap = dut.cond_gap;
-      now.cond_ovr = dut.cond_ovr;
-      now.baseline = sign_extend(dut.baseline, kBaselineWidth);
+      capture_conditioned(dut, now);
       now.busy = dut.event_busy;
       now.live = dut.live;
       now.trig_valid = dut.trig_valid;
@@ -417,16 +245,7 @@ class TrigBench {
     const CycleRecord& out_cycle = result.records[static_cast<size_t>(n + 1)];
     const CycleRecord& arm_cycle = result.records[static_cast<size_t>(n + kArmLag)];
     const CycleRecord& live_cycle = result.records[static_cast<size_t>(n + kLiveLag)];
-    const Sample& sample = fe.sample(n);
-    bench.check(out_cycle.cond_y == fe.y(n), "y[%" PRId64 "] = %" PRId64 ", expected %" PRId64, n,
-                out_cycle.cond_y, fe.y(n));
-    bench.check(out_cycle.cond_valid == sample.valid && out_cycle.cond_gap == !sample.valid &&
-                    out_cycle.cond_ovr == (sample.valid && sample.overrange),
-                "valid, gap, over-range of index %" PRId64, n);
-    bench.check(result.records[static_cast<size_t>(n)].baseline == fe.baseline_at(n),
-                "baseline for sample %" PRId64 " is %" PRId64 ", expected %d", n,
-                result.records[static_cast<size_t>(n)].baseline, fe.baseline_at(n));
-    bench.check(arm_cycle.level_over == fe.over(n), "level of index %" PRId64, n);
+    check_conditioned(bench, fe, n, result.records[static_cast<size_t>(n)], out_cycle, arm_cycle);
     bench.check(arm_cycle.take == out.take, "take at index %" PRId64 " is %d, expected %d", n,
                 arm_cycle.take, out.take);
     bench.check(live_cycle.live == out.live, "live at index %" PRId64 " is %d, expected %d", n,

@@ -1,0 +1,108 @@
+// Testbench of the conditioning unit alone: the trigger's busy flag and the
+// commits are a pattern the testbench draws per index
+#pragma once
+
+#include "Vdut.h"
+#include "kp_fe_check.h"
+#include "kp_tb.h"
+
+namespace kp {
+
+// Per index: the sample, whether the trigger has the channel inside an event,
+// and whether a new set is taken there
+struct FeStimulus {
+  Sample sample;
+  bool inside = false;
+  bool take = false;
+  ChannelConfig next;  // the set taken, when take is set
+};
+
+struct FeRun {
+  FeModel model;
+  std::vector<Conditioned> records;
+  std::vector<int> expected_baseline;
+};
+
+// Drives one run from reset with the given first configuration and checks every
+// index against the model; returns the model for further checks
+inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig& first,
+                   const std::vector<FeStimulus>& stimulus, FeRun& run) {
+  Vdut& dut = *bench.dut;
+  const int64_t length = static_cast<int64_t>(stimulus.size());
+  constexpr int kTakeLag = 2;    // a take for index n is driven in cycle n + 2
+  constexpr int kInsideLag = 3;  // the trigger's busy flag for index n in cycle n + 3
+
+  const int reset_cycles = 1 + static_cast<int>(rng() % 6);
+  dut.rst_n = 0;
+  dut.cfg_take = 0;
+  dut.event_busy = 0;
+  put(dut.cfg, first.pack());
+  for (int i = 0; i < reset_cycles; ++i) {
+    dut.s_adc_data = static_cast<uint16_t>(rng() & 0x3fff);
+    dut.s_adc_valid = rng() & 1;
+    dut.s_adc_overrange = rng() & 1;
+    bench.tick();
+  }
+
+  // The configuration in effect per index: a take at n governs from n + 1
+  std::vector<ChannelConfig> config_at(static_cast<size_t>(length));
+  ChannelConfig active = first;
+  for (int64_t n = 0; n < length; ++n) {
+    config_at[static_cast<size_t>(n)] = active;
+    if (stimulus[static_cast<size_t>(n)].take) active = stimulus[static_cast<size_t>(n)].next;
+  }
+
+  run.records.assign(static_cast<size_t>(length) + 8, Conditioned());
+  active = first;
+  dut.rst_n = 1;
+  for (int64_t k = 0; k < length + 4; ++k) {
+    const int64_t cycle = k - 1;
+    const Sample sample = k < length ? stimulus[static_cast<size_t>(k)].sample : Sample();
+    dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
+    dut.s_adc_valid = sample.valid;
+    dut.s_adc_overrange = sample.overrange;
+    const int64_t take_index = cycle - kTakeLag;
+    const int64_t inside_index = cycle - kInsideLag;
+    const bool take = take_index >= 0 && take_index < length && stimulus[static_cast<size_t>(take_index)].take;
+    dut.cfg_take = take;
+    dut.event_busy = inside_index >= 0 && inside_index < length && stimulus[static_cast<size_t>(inside_index)].inside;
+    put(dut.cfg, active.pack());
+    bench.settle();
+    if (cycle >= 0) run.records[static_cast<size_t>(cycle)].level_over = dut.level_over;
+    if (take) active = stimulus[static_cast<size_t>(take_index)].next;
+
+    bench.tick();
+    capture_conditioned(dut, run.records[static_cast<size_t>(k)]);
+  }
+
+  // Reference, index by index
+  for (int64_t n = 0; n < length; ++n) {
+    const FeStimulus& in = stimulus[static_cast<size_t>(n)];
+    const ChannelConfig& config = config_at[static_cast<size_t>(n)];
+    run.model.condition(n, in.sample, config);
+    run.model.restore(n, in.inside, config, in.take);
+
+    check_conditioned(bench, run.model, n, run.records[static_cast<size_t>(n)],
+                      run.records[static_cast<size_t>(n + 1)], run.records[static_cast<size_t>(n + kTakeLag)]);
+    run.expected_baseline.push_back(run.model.baseline_at(n));
+    if (bench.errors() > 20) bench.fatal("too many mismatches");
+  }
+}
+
+// Inside-event pattern of a stand-in trigger: an event opens on a rising edge
+// over the level with the given chance and lasts a random length
+inline void draw_events(std::mt19937_64& rng, std::vector<FeStimulus>& stimulus, int level, unsigned percent,
+                        int length_min, int length_max) {
+  int64_t left = 0;
+  int previous = 0;
+  for (FeStimulus& in : stimulus) {
+    if (left == 0 && in.sample.valid && previous < level && in.sample.x >= level && rng() % 100 < percent) {
+      left = length_min + static_cast<int64_t>(rng() % static_cast<uint64_t>(length_max - length_min + 1));
+    }
+    previous = in.sample.valid ? in.sample.x : 0;
+    in.inside = left > 0;
+    if (left > 0) --left;
+  }
+}
+
+}  // namespace kp
