@@ -177,7 +177,11 @@ class CsrBench {
     run_test("interrupts", [this] { test_interrupts(); });
     run_test("forwarding", [this] { test_forwarding(); });
     run_test("counters", [this] { test_counters(); });
-    return bench_.finish();
+    const int code = bench_.finish();
+#if VM_COVERAGE
+    bench_.dut->contextp()->coveragep()->write("coverage.dat");
+#endif
+    return code;
   }
 
  private:
@@ -263,11 +267,16 @@ class CsrBench {
   // PPS is high for at least two edges, and low for at least one
   bool next_pps() {
     if (!pps_plan_.empty()) {
-      const bool level = pps_plan_.front() != 0;
+      pps_level_ = pps_plan_.front() != 0;
+      pps_run_ = 0;
       pps_plan_.pop_front();
-      return level;
+      return pps_level_;
     }
-    if (!activity_.random_pps) return false;
+    if (!activity_.random_pps) {
+      pps_level_ = false;
+      pps_run_ = 0;
+      return false;
+    }
     if (pps_run_ == 0) {
       pps_level_ = !pps_level_;
       pps_run_ = pps_level_ ? 2 + static_cast<int>(bench_.below(3))
@@ -945,7 +954,7 @@ class CsrBench {
   // PPS low at k-1, high at k and k+1
   void plan_pps_edge(int64_t k, int high = 2) {
     const int64_t offset = k - 1 - model_.edge;
-    if (offset < 0 || !pps_plan_.empty())
+    if (offset < 0 || !pps_plan_.empty() || activity_.random_pps)
       bench_.fatal("PPS edge at %" PRId64 " cannot be placed", k);
     for (int64_t i = 0; i < offset + 1; ++i) pps_plan_.push_back(0);
     for (int i = 0; i < high; ++i) pps_plan_.push_back(1);
