@@ -324,8 +324,9 @@ module kp_dma (
   );
 
   // Write data sequencer. A read is issued only while the output queue has
-  // room for it and for the read still in the memory, so no beat is lost.
-  assign worder_pop = worder_valid && !seq_active_reg;
+  // room for it and for the read still in the memory, so no beat is lost. The
+  // next burst is taken with the last read of the current one.
+  assign worder_pop = worder_valid && (!seq_active_reg || (seq_read && seq_last));
   assign seq_read   = seq_active_reg && ({1'b0, wout_count} + {3'd0, read_pending_reg} <= 4'd2);
   assign seq_last   = seq_high_reg && (seq_beats_reg == 4'd1);
 

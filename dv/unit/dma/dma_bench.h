@@ -189,6 +189,7 @@ class Testbench {
   // Knobs of a scenario
   ReadyPattern aw_pattern;
   ReadyPattern w_pattern;
+  bool w_follows_aw = false;
   uint64_t b_delay_max = 4;
   unsigned error_percent = 0;
   unsigned stray_percent = 0;
@@ -526,8 +527,10 @@ class Testbench {
     }
 
     // AXI slave
-    dut_->m_axi_awready = rst_n_ && aw_pattern.next(bench_) ? 1 : 0;
-    dut_->m_axi_wready = rst_n_ && w_pattern.next(bench_) ? 1 : 0;
+    const bool aw_ready = aw_pattern.next(bench_);
+    const bool w_ready = w_follows_aw ? aw_ready : w_pattern.next(bench_);
+    dut_->m_axi_awready = rst_n_ && aw_ready ? 1 : 0;
+    dut_->m_axi_wready = rst_n_ && w_ready ? 1 : 0;
     if (!b_active_ && rst_n_) pick_response();
     dut_->m_axi_bvalid = b_active_ ? 1 : 0;
     dut_->m_axi_bid = static_cast<uint8_t>(b_current_.id);
