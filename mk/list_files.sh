@@ -3,9 +3,12 @@
 set -euo pipefail
 
 missing=0
+declare -A visited
 
 walk() {
   local list=$1
+  [ -z "${visited[$list]+set}" ] || return 0
+  visited[$list]=1
   if [ ! -f "$list" ]; then
     echo "missing file list: $list" >&2
     missing=1

@@ -5,8 +5,12 @@ TEST_SEED ?= 1
 KNOWN_ISSUES := dv/known_issues.txt
 
 VERILATOR ?= verilator
+# Split output and light C++ optimisation: a large model compiles in parallel
+# in seconds rather than minutes at -Os in one file, and runs nearly as fast
 VERILATOR_TEST_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
-    -Wno-fatal -Wno-lint -Wno-style --prefix Vdut -O2
+    -Wno-fatal -Wno-lint -Wno-style --prefix Vdut -O2 \
+    --output-split 20000 --output-split-cfuncs 2000
+VERILATOR_MAKE_VARS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Settings of one test
 test_top = $($(1).top)
@@ -59,7 +63,7 @@ define TEST_RULES
 build-$(1):
 	@mkdir -p $(BUILD_DIR)/$(1)
 	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(BUILD_DIR)/$(1)/obj $(call test_model_flags,$(1))
-	$(MAKE) --no-print-directory -C $(BUILD_DIR)/$(1)/obj -f Vdut.mk
+	$(MAKE) --no-print-directory -C $(BUILD_DIR)/$(1)/obj -f Vdut.mk $(VERILATOR_MAKE_VARS)
 
 $(call STATUS_RULES,$(1),$(BUILD_DIR)/$(1),$(MAKE) --no-print-directory build-$(1),test-$(1))
 endef
