@@ -50,7 +50,8 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-lists
 # Outcomes go to build/sim/NAME/status, and sim sums up SIM_TESTS.
 SIM_DIR := $(BUILD_DIR)/sim
 
-SIM_BUILD = $(SIM_TOOL) verilate --build $(VERILATOR_TEST_FLAGS) --Mdir $(SIM_DIR)/$(1)/obj \
+SIM_BUILD = $(SIM_TOOL) verilate --build $(VERILATOR_TEST_FLAGS) \
+    -MAKEFLAGS "$(VERILATOR_MAKE_VARS)" --Mdir $(SIM_DIR)/$(1)/obj \
     $(call test_model_flags,$(1))
 
 $(foreach test,$(TESTS),$(eval $(call STATUS_RULES,$(test),$(SIM_DIR)/$(test),$(call SIM_BUILD,$(test)),sim-$(test))))
