@@ -1,0 +1,61 @@
+// Bound checker for kp_channel
+module kp_channel_checker #(
+    parameter CFG_W = 512
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             cfg_take,
+    input logic             cfg_pending,
+    input logic [CFG_W-1:0] cfg_reg,
+    input logic             event_busy,
+    input logic             live,
+    input logic             slot_free,
+    input logic             trig_valid,
+    input logic             cond_gap,
+    input logic             gap_seen
+);
+
+  logic history_valid;
+
+  always_ff @(posedge clk) begin
+    history_valid <= rst_n;
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // The active set changes only when it is taken, and never inside an event
+  a_set_only_on_take :
+  assert property (history_valid && !$past(cfg_take) |-> $stable(cfg_reg));
+  a_take_needs_pending :
+  assert property (cfg_take |-> cfg_pending);
+
+  // Every trigger finds a free slot in the integrators
+  a_trigger_has_slot :
+  assert property (trig_valid |-> slot_free);
+  a_live_has_slot :
+  assert property (history_valid && live |-> $past(slot_free));
+  a_live_not_in_event :
+  assert property (!(live && event_busy));
+
+  // A gap is seen in the lane status
+  a_gap_seen :
+  assert property (cond_gap |=> gap_seen);
+
+endmodule
+
+bind kp_channel kp_channel_checker u_kp_channel_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_take   (cfg_take),
+    .cfg_pending(cfg_pending),
+    .cfg_reg    (cfg_reg),
+    .event_busy (event_busy),
+    .live       (live),
+    .slot_free  (slot_free),
+    .trig_valid (trig_valid),
+    .cond_gap   (cond_gap),
+    .gap_seen   (gap_seen_reg)
+);
