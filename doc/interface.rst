@@ -177,7 +177,8 @@ An index ``j`` is busy when any of these holds:
 * the level freeze is on (below).
 
 The level freeze keeps pulses that cannot arm out of the average. Sample ``j``
-is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``. The
+is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``
+(``ARM_THR`` of 0 taken as 1, as for the arm). The
 freeze condition holds at ``j`` when some index in ``[j - HOLDOFF, j]`` is over
 threshold. The freeze is on at ``j`` when the condition holds and it has held
 for at most ``FREEZE_TIMEOUT`` consecutive indices ending at ``j``. With
@@ -299,7 +300,8 @@ Close-time flags
 ~~~~~~~~~~~~~~~~
 
 These reasons are known when the event closes. The span of an event is
-``t + min(start)`` through ``t + max(end)`` over its enabled gates.
+``t + min(start)`` through ``t + max(end)`` over its five gates that are
+enabled. The peak window is not part of the span.
 
 .. list-table::
    :header-rows: 1
@@ -370,7 +372,11 @@ already carries their flags.
 * Drift. At the trigger, the event is flagged when ``|B - BL_REF|`` exceeds
   ``DRIFT_DIST`` or when the baseline's change over its last eight updates,
   scaled to the event's length, exceeds ``DRIFT_SLOPE``.
-* Shift. See reason SHIFT. The shift measured between the pre-gate and the
+* Shift. See reason SHIFT.
+
+Until these detectors and the pile-up inspector are built, reasons STUCK,
+DRIFT, PU_PRE, PU_IN and SHIFT are always 0, and so are the record fields
+SHIFT and PU_POST. The shift measured between the pre-gate and the
   post-gate quiet levels is also written into the record as a late field.
 
 Late fields
@@ -388,7 +394,10 @@ Configuration and commit
 Every channel register of section Channel registers is a shadow. Writing it
 changes nothing until software writes ``COMMIT``. Each channel then takes the
 whole shadow set at its next index that is outside any event and has no arm
-pending. That is the end of the current event at the latest, before the channel
+pending. For a ``COMMIT`` write that completes at edge ``w`` that is the first
+such index ``j >= w + 1``. The new set applies to index ``j`` and later, and the
+restorer's ``S`` and ``N`` restart before the candidate of index ``j``
+(sample ``j - 16``) is considered. That is the end of the current event at the latest, before the channel
 can arm again, even while its slots are still held. Open slots keep what they
 latched at their trigger. ``COMMIT`` reads back the channels that have not yet
 taken the set. A shadow written after ``COMMIT`` and before the channel takes the
@@ -478,8 +487,11 @@ Bank use
 
 SWAP makes the other bank active. It is refused with PSLVERR when that bank is
 not valid. A slot latches the active bank at its trigger and holds it until the
-slot is freed. A swap whose write completes at edge ``w`` applies to triggers
-from edge ``w + 1``; a trigger at edge ``w`` latches the old bank. The old bank
+slot is freed. The edge of a trigger is the edge at which sample ``t + 1``,
+the first sample after the crossing, was taken. A swap whose write completes at
+edge ``w`` applies to triggers from edge ``w + 1``; a trigger at edge ``w``
+latches the old bank. Because the trigger pipeline decides a few cycles after
+that edge, the old bank also counts as held for 32 cycles after the swap. The old bank
 stays held while any slot holds it and can be written once none does.
 
 Evaluation
@@ -497,7 +509,9 @@ because ``Y <= 0`` counts as a test. A tree visits at most five node words, a
 LEAF word included, so following a node child from the fifth word visited is
 the sixth test.
 
-Any reject leaf makes the event REJECT with reason FOREST. Otherwise the sum
+Any reject leaf makes the event REJECT with reason FOREST. An event whose
+latched bank is not valid (only possible before the first SWAP after reset)
+is not evaluated and is REJECT with reasons FOREST and TABLE. Otherwise the sum
 ``S`` of the leaf scores of all trees decides: ``S >= NEUTRON_THR`` is NEUTRON,
 else ``S <= GAMMA_THR`` is GAMMA, else AMBIGUOUS. The thresholds are signed
 16-bit values.
