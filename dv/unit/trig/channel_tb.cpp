@@ -1,0 +1,209 @@
+// The whole channel with its integrators: commits through the shadow, slots that
+// the testbench releases after close, lane status, and the trigger in each slot
+#include "../fe/kp_fe_check.h"
+#include "Vdut.h"
+#include "kp_tb.h"
+#include "kp_trig_model.h"
+
+namespace {
+
+constexpr int kMetaWidth = 68;
+constexpr int kMetaTime = 0;
+constexpr int kMetaFine = 48;
+constexpr int kGapSeen = 17;
+
+struct Record {
+  kp::Conditioned conditioned;  // baseline only: the rest is inside the channel
+  bool run = false;
+  bool slot_free = false;
+  bool pending = false;
+  size_t shadow = 0;
+  bool take = false;
+  bool live = false;
+  uint32_t status = 0;
+};
+
+uint64_t meta_field(const kp::Bits& meta, int slot, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    const int at = slot * kMetaWidth + lsb + bit;
+    value |= static_cast<uint64_t>((meta[static_cast<size_t>(at / 32)] >> (at % 32)) & 1u) << bit;
+  }
+  return value;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  constexpr int kSegments = 4;
+  constexpr int64_t kCycles = 40000;
+  kp::Bench<Vdut> bench(argc, argv, "channel_random", kSegments * (kCycles + 40));
+  std::mt19937_64 rng(bench.random());
+  Vdut& dut = *bench.dut;
+  int64_t triggers = 0;
+  int64_t held_takes = 0;
+
+  for (int segment = 0; segment < kSegments; ++segment) {
+    // In the last segment the reorder buffer never releases a slot
+    const bool hold_forever = segment == kSegments - 1;
+
+    dut.rst_n = 0;
+    dut.cfg_pending = 0;
+    dut.slot_release = 0;
+    dut.status_clear = 0;
+    for (int i = 0; i < 3; ++i) bench.tick();
+
+    kp::StreamShape shape;
+    shape.pulse_rate = 1.0 / 250;
+    shape.amplitude_min = 300;
+    shape.level = static_cast<double>(rng() % 2000) - 1000;
+    shape.gap_rate = 1.0 / 4000;
+    shape.gap_max = 20;
+    kp::Stream stream(shape, rng());
+    const uint64_t time_base = rng() & kp::kTimeMask;
+
+    auto make_config = [&]() {
+      kp::ChannelConfig config = kp::random_config(rng);
+      config.enable = true;
+      config.arm_thr = 60 + static_cast<unsigned>(rng() % 100);
+      config.arm_timeout = 200;
+      config.holdoff = hold_forever ? 600 : static_cast<unsigned>(rng() % 300);
+      return config;
+    };
+    std::vector<kp::ChannelConfig> shadows(1, make_config());
+    std::vector<kp::Sample> samples;
+    std::vector<Record> records(static_cast<size_t>(kCycles) + 2);
+    std::vector<std::pair<int64_t, int>> trigger_slots;  // cycle of slot_trigger, slot
+    std::vector<kp::Bits> metas(static_cast<size_t>(kCycles) + 2);
+    bool pending = false;
+    int64_t release_at[2] = {-100, -100};
+    std::vector<bool> clears(static_cast<size_t>(kCycles) + 2, false);
+    int seen_triggers = 0;
+    bool held_commit = false;
+
+    dut.rst_n = 1;
+    for (int64_t k = 0; k <= kCycles; ++k) {
+      const int64_t cycle = k - 1;
+      const kp::Sample sample = stream.next();
+      samples.push_back(sample);
+      dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
+      dut.s_adc_valid = sample.valid;
+      dut.s_adc_overrange = sample.overrange;
+
+      // Commits, one at the start and then now and then; with both slots held,
+      // one inside the second event
+      bool commit = cycle == 2 || (!hold_forever && rng() % 5000 == 0);
+      if (hold_forever && seen_triggers == 2 && !held_commit) {
+        commit = true;
+        held_commit = true;
+      }
+
+      // Releases after close, as the reorder buffer would
+      uint32_t release = 0;
+      for (int slot = 0; slot < 2; ++slot) {
+        if (release_at[slot] == cycle) release |= 1u << slot;
+      }
+      const bool clear_gap = cycle > 0 && rng() % 3000 == 0;
+      if (clear_gap) clears[static_cast<size_t>(cycle)] = true;
+
+      kp::put(dut.cfg_shadow, shadows.back().pack());
+      dut.cfg_pending = pending;
+      dut.run = 1;
+      dut.slot_release = release;
+      dut.status_clear = clear_gap ? 1u << kGapSeen : 0u;
+      dut.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kp::kTimeLag)) & kp::kTimeMask;
+      bench.settle();
+      const bool take = dut.cfg_take;
+      if (cycle >= 0) {
+        Record& record = records[static_cast<size_t>(cycle)];
+        record.run = true;
+        record.slot_free = (dut.slot_busy & 3u) != 3u;
+        record.pending = pending;
+        record.shadow = shadows.size() - 1;
+        record.take = take;
+      }
+      for (int slot = 0; slot < 2; ++slot) {
+        if ((dut.slot_trigger >> slot) & 1u) {
+          trigger_slots.push_back({cycle, slot});
+          ++seen_triggers;
+        }
+        if (((dut.slot_close >> slot) & 1u) && !hold_forever) {
+          release_at[slot] = cycle + 1 + static_cast<int64_t>(rng() % 300);
+        }
+      }
+      pending = (pending && !take) || commit;
+      if (commit) shadows.push_back(make_config());
+
+      bench.tick();
+      Record& now = records[static_cast<size_t>(k)];
+      now.conditioned.baseline = kp::sign_extend(dut.baseline, kp::kBaselineWidth);
+      now.live = dut.live;
+      now.status = dut.status;
+      metas[static_cast<size_t>(k)] = kp::get(dut.slot_meta, 2 * kMetaWidth);
+    }
+
+    // Reference: the first commit comes inside the index range
+    kp::ChannelModel model(kp::reset_config());
+    const int64_t last_index = kCycles - kp::kLiveLag - 1;
+    for (int64_t n = 0; n <= last_index; ++n) {
+      const Record& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
+      kp::IndexInputs in;
+      in.sample = samples[static_cast<size_t>(n)];
+      in.run = at_arm.run;
+      in.slot_free = at_arm.slot_free;
+      in.pending = at_arm.pending;
+      in.shadow = shadows[at_arm.shadow];
+      const kp::IndexOutputs out = model.step(n, in);
+      bench.check(records[static_cast<size_t>(n)].conditioned.baseline == model.fe().baseline_at(n),
+                  "baseline for sample %" PRId64, n);
+      bench.check(at_arm.take == out.take, "take at index %" PRId64 " is %d, expected %d", n, at_arm.take, out.take);
+      bench.check(records[static_cast<size_t>(n + kp::kLiveLag)].live == out.live, "live at index %" PRId64, n);
+
+      if (bench.errors() > 20) bench.fatal("too many mismatches");
+    }
+
+    // GAP_SEEN follows the gap flag of cycle c in cycle c + 1, and a clear in
+    // the cycle of a gap loses to it
+    bool gap_seen = false;
+    for (int64_t cycle = 0; cycle < kCycles; ++cycle) {
+      bench.check(((records[static_cast<size_t>(cycle)].status >> kGapSeen) & 1u) == gap_seen,
+                  "GAP_SEEN in cycle %" PRId64 " is not %d", cycle, gap_seen);
+      const bool gap = cycle >= 1 && !samples[static_cast<size_t>(cycle - 1)].valid;
+      gap_seen = gap || (gap_seen && !clears[static_cast<size_t>(cycle)]);
+    }
+
+    // Each slot holds the time and fine time of its trigger
+    size_t matched = 0;
+    for (const kp::TriggerEvent& want : model.triggers()) {
+      if (want.t + kp::kTimeLag + 1 > last_index) break;
+      if (matched >= trigger_slots.size()) break;
+      const int64_t cycle = trigger_slots[matched].first;
+      const int slot = trigger_slots[matched].second;
+      ++matched;
+      bench.check(cycle == want.t + kp::kTimeLag, "slot trigger in cycle %" PRId64 " for sample %" PRId64, cycle,
+                  want.t);
+      const kp::Bits& meta = metas[static_cast<size_t>(cycle + 1)];
+      const uint64_t want_time = (time_base + static_cast<uint64_t>(want.t)) & kp::kTimeMask;
+      bench.check(meta_field(meta, slot, kMetaTime, 48) == want_time, "slot time for sample %" PRId64, want.t);
+      bench.check(static_cast<int>(meta_field(meta, slot, kMetaFine, 6)) == want.fine,
+                  "slot fine time for sample %" PRId64, want.t);
+    }
+    triggers += static_cast<int64_t>(matched);
+
+    if (hold_forever) {
+      // The commit made in the second event is taken at the index after its end
+      bench.check(model.triggers().size() == 2, "%zu triggers with both slots held", model.triggers().size());
+      if (model.triggers().size() == 2) {
+        const int64_t end = model.triggers()[1].end;
+        held_takes += records[static_cast<size_t>(end + 1 + kp::kArmLag)].take;
+        bench.check(records[static_cast<size_t>(end + 1 + kp::kArmLag)].take,
+                    "no take at index %" PRId64 " with both slots held", end + 1);
+      }
+    }
+  }
+
+  std::printf("triggers %lld, takes with both slots held %lld\n", static_cast<long long>(triggers),
+              static_cast<long long>(held_takes));
+  bench.check(triggers > 100, "only %lld triggers", static_cast<long long>(triggers));
+  return bench.finish();
+}
