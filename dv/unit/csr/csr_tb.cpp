@@ -234,6 +234,8 @@ class CsrBench {
     for (int bit = 0; bit < kIrqBits; ++bit) {
       if (bench_.chance(activity_.irq_percent)) irq_set |= 1u << bit;
     }
+    // PPS status comes back through irq_set, as the top level wires it
+    if (dut_.pps_pulse) irq_set |= KP_IRQ_PPS;
     dut_.irq_set = irq_set | held_irq_;
     uint32_t triggers = 0, drops = 0, takes = 0;
     for (int ch = 0; ch < kChannels; ++ch) {
@@ -704,10 +706,12 @@ class CsrBench {
 
     // Setup in the first cycle after reset
     apply_reset(3);
+    bench_.check(model_.edge == 0, "read not started in the first cycle after reset");
     Result first = access(KP_ID, false, 0);
     bench_.check(first.edge <= 2 && first.rdata == KP_ID_VALUE && !first.error,
                  "first read after reset: edge %" PRId64 " data %08x", first.edge, first.rdata);
     apply_reset(2);
+    bench_.check(model_.edge == 0, "write not started in the first cycle after reset");
     first = access(KP_CTRL, true, KP_CTRL_RUN);
     bench_.check(first.edge <= 2 && !first.error,
                  "first write after reset completed at edge %" PRId64, first.edge);
@@ -742,6 +746,7 @@ class CsrBench {
       for (int i = static_cast<int>(bench_.below(4)); i >= 0; --i) cycle();
       dut_.rst_n = 1;
       // First access straight after reset, to any space
+      bench_.check(model_.edge == 0, "access not started in the first cycle after reset");
       random_access(false);
       write(KP_CH_ADDR(bench_.below(kChannels), KP_CH_GATE_TOTAL), KP_GATE(-8, 200));
       bench_.check(read(KP_CTRL) == 0, "CTRL not cleared by reset");
@@ -1020,6 +1025,7 @@ class CsrBench {
     plan_pps_edge(model_.edge + 3);
     idle(8);
     bench_.check(dut_.time_now == ((before + 8) & kTimeMask), "time moved by an unarmed PPS");
+    bench_.check(read(KP_IRQ_STATUS) == KP_IRQ_PPS, "IRQ_STATUS after an unarmed PPS");
 
     // Loads closer together than the lag. Even rounds reload the same value
     // three edges later, armed in the first load cycle. Odd rounds take a new
@@ -1124,7 +1130,8 @@ class CsrBench {
     write(KP_TIME_CTRL, KP_TIME_CTRL_ARM);
     plan_pps_edge(model_.edge + 1);
     idle(5);
-    bench_.check(dut_.irq && read(KP_IRQ_STATUS) == KP_IRQ_TIME_LOADED, "TIME_LOADED interrupt");
+    bench_.check(dut_.irq && read(KP_IRQ_STATUS) == (KP_IRQ_TIME_LOADED | KP_IRQ_PPS),
+                 "TIME_LOADED interrupt");
     // Random sets, clears and enables
     activity_.irq_percent = 3;
     activity_.random_pps = true;
