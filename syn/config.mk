@@ -1,11 +1,12 @@
-# Layout flow settings for kp_top on ASAP7; KP_BUILD picks full or minimal
+# Layout flow settings on ASAP7; KP_BUILD picks full or minimal, KP_TOP a unit
 
 KP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 KP_BUILD ?= full
+KP_TOP ?= kp_top
 KP_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64
 
-export DESIGN_NAME = kp_top
-export DESIGN_NICKNAME = kieserite_psd_$(KP_BUILD)
+export DESIGN_NAME = $(KP_TOP)
+export DESIGN_NICKNAME = $(KP_TOP)_$(KP_BUILD)
 export PLATFORM = asap7
 
 export VERILOG_FILES = $(addprefix $(KP_ROOT)/,$(shell cd $(KP_ROOT) && mk/list_files.sh rtl/$(KP_BUILD).f))

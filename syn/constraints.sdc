@@ -17,5 +17,9 @@ set_output_delay -clock clk -max $output_max [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
 # pps comes from a timing receiver with no relation to clk and enters through
-# the two-flop synchronizer, so no path from it is timed.
-set_false_path -from [get_ports pps]
+# the two-flop synchronizer, so no path from it is timed. A unit laid out on
+# its own has no pps port.
+set pps_port [get_ports -quiet pps]
+if {[llength $pps_port] > 0} {
+  set_false_path -from $pps_port
+}
