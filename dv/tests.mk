@@ -34,11 +34,13 @@ $(call add_test,rob_burst,kp_rob,$(ROB_TB) dv/unit/rob/profile_burst.cpp,DEPTH=6
 $(call add_test,rob_full,kp_rob,$(ROB_TB) dv/unit/rob/profile_full.cpp,DEPTH=64 NUM_SLOTS=32,3)
 $(call add_test,rob_reset,kp_rob,$(ROB_TB) dv/unit/rob/profile_reset.cpp,DEPTH=64 NUM_SLOTS=32,4)
 $(call add_test,rob_small,kp_rob,$(ROB_TB) dv/unit/rob/profile_small.cpp,DEPTH=8 NUM_SLOTS=8,5)
+$(call add_test,rob_rate,kp_rob,$(ROB_TB) dv/unit/rob/profile_rate.cpp,DEPTH=64 NUM_SLOTS=32,6)
 rob_random.rtl := $(ROB_RTL)
 rob_burst.rtl := $(ROB_RTL)
 rob_full.rtl := $(ROB_RTL)
 rob_reset.rtl := $(ROB_RTL)
 rob_small.rtl := $(ROB_RTL)
+rob_rate.rtl := $(ROB_RTL)
 
 # Decision forest
 TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_eval.v \

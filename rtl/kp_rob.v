@@ -77,13 +77,22 @@ module kp_rob #(
   reg     [    NUM_SLOTS-1:0] resolved_reg;
   reg     [    NUM_SLOTS-1:0] mapped_reg;
   reg     [    NUM_SLOTS-1:0] busy_reg;
-  reg     [  ENTRY_IDX_W-1:0] map_reg               [0:NUM_SLOTS-1];
+  reg     [  ENTRY_IDX_W-1:0] map_reg             [0:NUM_SLOTS-1];
 
   // Completion
   wire    [    NUM_SLOTS-1:0] complete_request;
-  wire    [    NUM_SLOTS-1:0] complete_grant;
+  reg     [    NUM_SLOTS-1:0] results_reg;
+  wire    [    NUM_SLOTS-1:0] upper_request;
+  wire    [    NUM_SLOTS-1:0] upper_grant;
+  wire    [    NUM_SLOTS-1:0] upper_below;
+  wire                        upper_any;
+  wire    [    NUM_SLOTS-1:0] all_grant;
+  wire    [    NUM_SLOTS-1:0] all_below;
   wire                        complete_any;
-  wire    [   SLOT_IDX_W-1:0] unused_complete_index;
+  wire    [    NUM_SLOTS-1:0] complete_grant;
+  wire    [   SLOT_IDX_W-1:0] unused_upper_index;
+  wire    [   SLOT_IDX_W-1:0] unused_all_index;
+  reg     [    NUM_SLOTS-1:0] priority_reg;
   reg                         gather_valid_reg;
   reg     [    NUM_SLOTS-1:0] gather_onehot_reg;
   reg     [  ENTRY_IDX_W-1:0] gather_entry;
@@ -105,7 +114,7 @@ module kp_rob #(
 
   // Entries
   reg     [        DEPTH-1:0] complete_reg;
-  reg     [     STATUS_W-1:0] status_reg            [    0:DEPTH-1];
+  reg     [     STATUS_W-1:0] status_reg          [    0:DEPTH-1];
   reg     [  ENTRY_IDX_W-1:0] tail_reg;
   reg     [  ENTRY_IDX_W-1:0] read_reg;
   reg     [      COUNT_W-1:0] occupancy_reg;
@@ -197,17 +206,51 @@ module kp_rob #(
     end
   end
 
-  // Completion pick, lowest ready slot first
-  assign complete_request = resolved_reg & tree_done & shift_valid & late_valid & ~busy_reg;
+  // The results are levels held until release, so we can take them a cycle
+  // late and keep the input ports off the pick
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      results_reg <= {NUM_SLOTS{1'b0}};
+    end else begin
+      results_reg <= tree_done & shift_valid & late_valid;
+    end
+  end
+
+  // Completion pick, round robin: the slots above the last one picked go
+  // first, so a slot waits for at most NUM_SLOTS - 1 others
+  assign complete_request = resolved_reg & results_reg & ~busy_reg;
+  assign upper_request = complete_request & priority_reg;
 
   kp_rob_lowest #(
       .WIDTH(NUM_SLOTS)
-  ) u_complete_pick (
+  ) u_upper_pick (
+      .request(upper_request),
+      .grant  (upper_grant),
+      .below  (upper_below),
+      .index  (unused_upper_index),
+      .any    (upper_any)
+  );
+
+  kp_rob_lowest #(
+      .WIDTH(NUM_SLOTS)
+  ) u_all_pick (
       .request(complete_request),
-      .grant  (complete_grant),
-      .index  (unused_complete_index),
+      .grant  (all_grant),
+      .below  (all_below),
+      .index  (unused_all_index),
       .any    (complete_any)
   );
+
+  assign complete_grant = upper_any ? upper_grant : all_grant;
+
+  // The requests below a bit are in exactly when the grant is below it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      priority_reg <= {NUM_SLOTS{1'b0}};
+    end else if (complete_any) begin
+      priority_reg <= upper_any ? upper_below : all_below;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin

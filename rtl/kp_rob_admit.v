@@ -44,6 +44,7 @@ module kp_rob_admit #(
   reg     [      NUM_SLOTS-1:0] mask_reg;
   reg     [      NUM_SLOTS-1:0] mask_next;
   wire    [      NUM_SLOTS-1:0] mask_first;
+  wire    [      NUM_SLOTS-1:0] unused_mask_below;
   // The low bit of the slot index names one of the channel's two slots and
   // is not needed once the payload is chosen by the one-hot pick
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,6 +111,7 @@ module kp_rob_admit #(
   ) u_lowest (
       .request(mask_reg),
       .grant  (mask_first),
+      .below  (unused_mask_below),
       .index  (mask_first_index),
       .any    (mask_any)
   );

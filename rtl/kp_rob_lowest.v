@@ -1,10 +1,12 @@
-// Lowest set bit of a request vector, as a one-hot grant and an index
+// Lowest set bit of a request vector, as a one-hot grant and an index, with
+// the prefix OR of the requests below each bit
 module kp_rob_lowest #(
     parameter WIDTH   = 32,
     parameter INDEX_W = $clog2(WIDTH)
 ) (
     input  wire [  WIDTH-1:0] request,
     output wire [  WIDTH-1:0] grant,
+    output wire [  WIDTH-1:0] below,
     output reg  [INDEX_W-1:0] index,
     output wire               any
 );
@@ -21,12 +23,14 @@ module kp_rob_lowest #(
   endgenerate
 
   // Each bit wins when no lower bit requests; the reductions stay balanced
-  assign grant[0] = request[0];
+  assign below[0] = 1'b0;
   generate
-    for (bit_index = 1; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_grant
-      assign grant[bit_index] = request[bit_index] & ~(|request[bit_index-1:0]);
+    for (bit_index = 1; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_below
+      assign below[bit_index] = |request[bit_index-1:0];
     end
   endgenerate
+
+  assign grant = request & ~below;
 
   always @(*) begin
     index = {INDEX_W{1'b0}};

@@ -18,9 +18,11 @@ const RobProfile kProfile = {
     .stall_percent = 10,
     .stall_min = 50,
     .stall_max = 400,
+    .ready_min_percent = 20,
     .resets_per_10k = 0,
     .clears_per_10k = 2,
     .min_records = 10000,
     .min_drops = 0,
     .min_burst = 12,
+    .min_records_per_1k = 0,
 };

@@ -17,9 +17,11 @@ const RobProfile kProfile = {
     .stall_percent = 70,
     .stall_min = 500,
     .stall_max = 3000,
+    .ready_min_percent = 20,
     .resets_per_10k = 0,
     .clears_per_10k = 0,
     .min_records = 4000,
     .min_drops = 1000,
     .min_burst = 4,
+    .min_records_per_1k = 0,
 };

@@ -17,9 +17,11 @@ const RobProfile kProfile = {
     .stall_percent = 20,
     .stall_min = 100,
     .stall_max = 1500,
+    .ready_min_percent = 20,
     .resets_per_10k = 0,
     .clears_per_10k = 3,
     .min_records = 10000,
     .min_drops = 1,
     .min_burst = 3,
+    .min_records_per_1k = 0,
 };

@@ -17,9 +17,11 @@ const RobProfile kProfile = {
     .stall_percent = 40,
     .stall_min = 200,
     .stall_max = 1500,
+    .ready_min_percent = 20,
     .resets_per_10k = 6,
     .clears_per_10k = 5,
     .min_records = 5000,
     .min_drops = 1,
     .min_burst = 4,
+    .min_records_per_1k = 0,
 };

@@ -18,9 +18,11 @@ const RobProfile kProfile = {
     .stall_percent = 30,
     .stall_min = 50,
     .stall_max = 800,
+    .ready_min_percent = 20,
     .resets_per_10k = 2,
     .clears_per_10k = 3,
     .min_records = 3000,
     .min_drops = 200,
     .min_burst = 3,
+    .min_records_per_1k = 0,
 };

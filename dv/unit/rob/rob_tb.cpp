@@ -164,6 +164,7 @@ class RobTest {
       }
       step(true);
     }
+    traffic_records_ = records_;
     drain();
     finish_checks();
     return bench_.finish();
@@ -294,7 +295,12 @@ class RobTest {
                      bench_.below(kProfile.stall_max - kProfile.stall_min + 1);
         phase_end_ = std::max(phase_end_, stall_end_ + 50);
       }
-      ready_percent_ = bench_.chance(30) ? 100 : 20 + static_cast<unsigned>(bench_.below(81));
+      ready_percent_ = kProfile.ready_min_percent;
+      if (ready_percent_ < 100) {
+        ready_percent_ = bench_.chance(30) ? 100
+                                           : ready_percent_ + static_cast<unsigned>(bench_.below(
+                                                                  101 - ready_percent_));
+      }
     }
     if (now < stall_end_) return false;
     return bench_.chance(ready_percent_);
@@ -586,6 +592,10 @@ class RobTest {
         kProfile.name, records_, drops_matched_, releases_, early_results_, max_burst_,
         full_cycles_, resets_ - 1, clears_);
     bench_.check(records_ >= kProfile.min_records, "only %u records", records_);
+    const uint64_t rate = traffic_records_ * 1000 / kProfile.cycles;
+    std::printf("%s: %" PRIu64 " records per 1,000 cycles of traffic\n", kProfile.name, rate);
+    bench_.check(rate >= kProfile.min_records_per_1k, "retire rate below %u per 1,000 cycles",
+                 kProfile.min_records_per_1k);
     bench_.check(drops_matched_ >= kProfile.min_drops, "only %u drops", drops_matched_);
     bench_.check(max_burst_ >= kProfile.min_burst, "largest close burst only %u", max_burst_);
     bench_.check(early_results_ > 0 || kProfile.short_window_percent == 0,
@@ -620,6 +630,7 @@ class RobTest {
   unsigned surely_ = 0;
   unsigned possibly_ = 0;
   unsigned records_ = 0;
+  uint64_t traffic_records_ = 0;
   unsigned drops_matched_ = 0;
   unsigned releases_ = 0;
   unsigned early_results_ = 0;

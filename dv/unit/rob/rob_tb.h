@@ -27,6 +27,8 @@ struct RobProfile {
   unsigned stall_percent;
   unsigned stall_min;
   unsigned stall_max;
+  // Outside stalls, ready is high this often at least, in percent
+  unsigned ready_min_percent;
   // Resets in mid-traffic per 10,000 cycles
   unsigned resets_per_10k;
   // Latency clears per 10,000 cycles
@@ -35,6 +37,8 @@ struct RobProfile {
   unsigned min_records;
   unsigned min_drops;
   unsigned min_burst;
+  // Records per thousand cycles of traffic the run must reach
+  unsigned min_records_per_1k;
 };
 
 extern const RobProfile kProfile;
