@@ -158,6 +158,6 @@ int main() {
     depth_limit();
     wide_products();
     eight_trees();
-    std::printf("forest_model %s\n", failures ? "FAIL" : "PASS");
+    std::printf("%s forest_model\n", failures ? "FAIL" : "PASS");
     return failures ? 1 : 0;
 }

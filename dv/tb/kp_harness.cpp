@@ -53,7 +53,9 @@ ChannelSetup standard_channel(int offset_lsb, int long_gate) {
     s.word[11] = 0x3FFFu << 16;
     s.word[12] = uint32_t(40 * 64) | 0xFFFFu << 16;
     s.word[13] = uint32_t(offset_lsb * 64) & 0xFFFFF;
-    s.word[14] = 48 * 64;
+
+    // SHIFT only where a test aims at it: a pulse just after the gate would set it otherwise
+    s.word[14] = 0xFFFF;
     return s;
 }
 

@@ -125,6 +125,14 @@ void close_six(Harness& h) {
     close_together(h, {{0, 1, 2, 3, 4, 5}, {10, 11, 12, 13, 14, 15}, {0, 3, 6, 9, 12, 15}}, 6);
 }
 
+// Every channel at once, beyond the seven closes the use-case latency is given for
+void close_all(Harness& h) {
+    std::vector<int> all;
+    for (int c = 0; c < kNumChannels; c++)
+        all.push_back(c);
+    close_together(h, {all, all}, kNumChannels);
+}
+
 // DR4: the second pulse of a pair either opens no gate or one that cannot overlap the first
 void pulse_pairs(Harness& h) {
     start(h);
@@ -132,12 +140,13 @@ void pulse_pairs(Harness& h) {
     double at = double(h.model.index()) + 400;
     for (int round = 0; round < 2; round++) {
         for (int c = 0; c < kNumChannels; c++) {
-            h.lanes[c].add_pulse(make_pulse(at, 1500, round));
-            h.lanes[c].add_pulse(make_pulse(at + spacing[c] + 0.3 * round, 1500, !round));
+            const double first = at + 37.0 * c;
+            h.lanes[c].add_pulse(make_pulse(first, 1500, round));
+            h.lanes[c].add_pulse(make_pulse(first + spacing[c] + 0.3 * round, 1500, !round));
         }
         at += 1200;
     }
-    h.run(2 * 1200 + 1000);
+    h.run(2 * 1200 + 37 * kNumChannels + 1000);
     finish_checks(h);
     bool single = false, both = false;
     for (int c = 0; c < kNumChannels; c++) {
@@ -344,6 +353,25 @@ void bank_swap(Harness& h) {
     expect_corner(h, old_bank && new_bank, "triggers in the swap cycle and the one after");
 }
 
+// Undershoot after the pulse drives the late tail gates negative: NEG_TAIL, never NEUTRON
+void fault_undershoot(Harness& h) {
+    start(h);
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++) {
+        const double at = base + 700.0 * c;
+        h.lanes[c].add_pulse(make_pulse(at, 800, true));
+        h.lanes[c].add_fault(Fault{Fault::kUndershoot, int64_t(at) + 25, int64_t(at) + 400, 0, 0, 0, 40.0 + 10 * c});
+    }
+    h.run(700 * kNumChannels + 1000);
+    finish_checks(h);
+    int negative = 0;
+    for (const Event& event : h.model.events()) {
+        negative += (event.reasons >> kNegativeTail) & 1;
+        h.bench.check(event.cls != kNeutron, "model classed an undershoot event NEUTRON");
+    }
+    expect_corner(h, negative >= 4, "tail integrals driven negative");
+}
+
 // CH_BASELINE against the restorer of the model, read back to back through commits and pulses
 void baseline_commit(Harness& h) {
     h.reset();
@@ -487,6 +515,7 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"use_case_rate", {use_case_rate, 6000000}},
         {"close_two", {close_two, 300000}},
         {"close_six", {close_six, 300000}},
+        {"close_all", {close_all, 300000}},
         {"pulse_pairs", {pulse_pairs, 300000}},
         {"axi_backpressure", {axi_backpressure, 600000}},
         {"ring_full", {ring_full, 400000}},
@@ -499,6 +528,7 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"bank_swap", {bank_swap, 400000}},
         {"register_reset", {register_reset, 100000}},
         {"baseline_commit", {baseline_commit, 100000}},
+        {"fault_undershoot", {fault_undershoot, 300000}},
         {"minimal_refused", {minimal_refused, 50000}},
     };
     return table;
@@ -517,7 +547,7 @@ std::string test_name(int argc, char** argv) {
     for (const char* suffix : {"_minimal", "_min", "_full"}) {
         const std::string s = suffix;
         if (folder.size() > s.size() && folder.compare(folder.size() - s.size(), s.size(), s) == 0)
-            folder = folder.substr(0, folder.size() - s.size());
+            return folder.substr(0, folder.size() - s.size());
     }
     return folder;
 }
