@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Judges one gatesyn lint run from its run record, its log and its exit code."""
+"""Judges one gatesyn run (lint or synthesis) from its run record, log and exit code."""
 import json
 import re
 import sys
@@ -9,7 +9,7 @@ KNOWN_LINE = re.compile(
 
 
 def main():
-    record_path, log_path, exit_text = sys.argv[1:4]
+    step, record_path, log_path, exit_text = sys.argv[1:5]
     exit_code = int(exit_text)
     with open(log_path, encoding="utf-8", errors="replace") as log:
         lines = [line.rstrip("\n") for line in log if line.strip()]
@@ -23,8 +23,8 @@ def main():
         problems.append(f"no readable run record ({error})")
 
     if record:
-        if record.get("schema") != "run-record/0" or record.get("step") != "lint":
-            problems.append("the run record is not of a lint run")
+        if record.get("schema") != "run-record/0" or record.get("step") != step:
+            problems.append(f"the run record is not of a {step} run")
         if record.get("exit_code") != exit_code:
             problems.append(f"the record says exit {record.get('exit_code')}, the run gave {exit_code}")
         if record.get("end") != "pass":
@@ -48,7 +48,7 @@ def main():
         for problem in problems:
             print(f"{name}: FAIL {problem}")
         return 1
-    print(f"{name}: elaboration clean ({len(warnings)} warnings)")
+    print(f"{name}: {step} passed ({len(warnings)} warnings): {record.get('claim')}")
     return 0
 
 

@@ -43,7 +43,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: check-lists
 	$(SYNTH_TOOL) --run-record $(BUILD_DIR)/elab/$*.json lint --top $(TOP) $(ELAB_FLAGS) \
 	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*) > $(BUILD_DIR)/elab/$*.log 2>&1; \
 	code=$$?; set -e; \
-	python3 tools/elab_verdict.py $(BUILD_DIR)/elab/$*.json $(BUILD_DIR)/elab/$*.log $$code
+	python3 tools/run_verdict.py lint $(BUILD_DIR)/elab/$*.json $(BUILD_DIR)/elab/$*.log $$code
 
 # Tests under the team's simulator: the same testbench and options as the
 # Verilator build, through the simulator's Verilator-compatible front end.
@@ -59,3 +59,72 @@ $(foreach test,$(TESTS),$(eval $(call STATUS_RULES,$(test),$(SIM_DIR)/$(test),$(
 .PHONY: sim
 sim: $(foreach test,$(SIM_TESTS),$(SIM_DIR)/$(test)/status)
 	@mk/summary.sh $(KNOWN_ISSUES) $(SIM_DIR) $(SIM_TESTS)
+
+# Synthesis of each shipped build at the slow corner, outside CI. The
+# standard cells come first and the macros last, since the first library sets
+# the time unit. --stages keeps the inner stages that equivalence needs.
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_CELL_LIBS = asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+    asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$(MACRO_CELLS)))
+SYNTH_DIR = $(BUILD_DIR)/synth/$(1)
+SYNTH_THREADS ?= $(shell nproc)
+
+.PHONY: synth $(addprefix synth-,$(BUILDS))
+
+synth: $(addprefix synth-,$(BUILDS))
+
+$(addprefix synth-,$(BUILDS)): synth-%: check-lists
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@command -v $(SYNTH_TOOL) > /dev/null || { echo "$(SYNTH_TOOL) is not installed"; exit 1; }
+	@rm -rf $(call SYNTH_DIR,$*) && mkdir -p $(call SYNTH_DIR,$*)
+	@set +e; \
+	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
+	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity \
+	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
+	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
+	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
+	code=$$?; set -e; \
+	python3 tools/run_verdict.py synthesis $(call SYNTH_DIR,$*)/run.json \
+	    $(call SYNTH_DIR,$*)/synth.log $$code
+
+# Place and route under the stock OpenROAD flow with laypnr in place of
+# openroad, from the synthesized netlist, outside CI. TOP and the build pick
+# what is laid out; the flow's settings are in syn/config.mk.
+PNR_DIR = $(BUILD_DIR)/pnr/$(1)
+PNR_CORES ?= $(shell nproc)
+
+.PHONY: pnr $(addprefix pnr-,$(BUILDS))
+
+pnr: $(addprefix pnr-,$(BUILDS))
+
+$(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
+	@command -v $(ROUTER_TOOL) > /dev/null || { echo "$(ROUTER_TOOL) is not installed"; exit 1; }
+	@mkdir -p $(call PNR_DIR,$*)
+	$(MAKE) -C $(call PNR_DIR,$*) -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) KP_BUILD=$* KP_TOP=$(TOP) NUM_CORES=$(PNR_CORES) \
+	    OPENROAD_EXE=$$(command -v $(ROUTER_TOOL)) \
+	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v)
+
+# Equivalence of each synthesized build with its RTL, outside CI. The checker
+# refuses inputs in its working folder and paths through links, so the
+# reference and the netlist are copied one folder below it. The macros are
+# compared at their pins. Only exit code 0 passes; 2 is no answer.
+EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)
+EQUIV_WALL ?= 3600
+
+.PHONY: equiv $(addprefix equiv-,$(BUILDS))
+
+equiv: $(addprefix equiv-,$(BUILDS))
+
+$(addprefix equiv-,$(BUILDS)): equiv-%: synth-%
+	@command -v $(EQUIV_TOOL) > /dev/null || { echo "$(EQUIV_TOOL) is not installed"; exit 1; }
+	@rm -rf $(call EQUIV_DIR,$*) && mkdir -p $(call EQUIV_DIR,$*)/in
+	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	    --findings $(call EQUIV_DIR,$*)/in/findings.txt -o $(call EQUIV_DIR,$*)/in/ref.v \
+	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*)
+	cp $(call SYNTH_DIR,$*)/$(TOP).v $(call EQUIV_DIR,$*)/in/net.v
+	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
+	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
+	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml

@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Writes the eqcheck job for one top: top, wall-clock budget, then the libraries
+set -euo pipefail
+top=$1
+wall=$2
+shift 2
+libraries=$(printf "'%s', " "$@")
+
+cat <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [${libraries%, }]
+hints: ['in/stages']
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+budget_wall_s: $wall
+report_json: 'report.json'
+log_file: 'equiv.log'
+JOB
