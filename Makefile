@@ -23,11 +23,12 @@ include mk/mutants.mk
 
 .PHONY: ci clean
 
-# In this order, so that the test summary comes last
+# In this order, so that a lint or elaboration fault is seen first
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
 	$(MAKE) test
+	$(MAKE) mutants-ci
 
 clean:
 	rm -rf $(BUILD_DIR)

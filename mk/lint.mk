@@ -28,3 +28,12 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: check-lists
 lint-verible: check-lists
 	$(VERIBLE_LINT) --rules_config $(VERIBLE_RULES) \
 	    $$(mk/list_files.sh $(DESIGN_LIST)) $$(mk/list_files.sh $(MACRO_LIST))
+
+# RTL must be as Verible formats it; not part of lint
+.PHONY: format-check
+format-check: check-lists
+	@status=0; \
+	for file in $$(mk/list_files.sh $(DESIGN_LIST)); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	exit $$status
