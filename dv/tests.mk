@@ -41,6 +41,7 @@ rob_full.rtl := $(ROB_RTL)
 rob_reset.rtl := $(ROB_RTL)
 rob_small.rtl := $(ROB_RTL)
 rob_rate.rtl := $(ROB_RTL)
+SIM_TESTS += rob_burst rob_small
 
 # Decision forest
 TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_eval.v \

@@ -1,11 +1,12 @@
-// Reorder buffer: admission in gate-close order, completion, in-order retire
+// Reorder buffer
 //
-// Closing slots are admitted one a cycle in close order into a ring of DEPTH
-// entries, with the payload in a two-port RAM and the status in flops. When
-// the ring is full the event is dropped instead. A slot completes once its admission is resolved
-// and its forest, shift and late results are in, which writes the class and late
-// fields into the entry named by the slot-to-entry map and releases the slot.
-// Complete entries retire from the head, one record every two cycles at most.
+// Closing slots are admitted one a cycle, in close order, into a ring of DEPTH
+// entries with the payload in a two-port RAM and the status in flops, and an
+// event that finds the ring full is dropped. A slot completes once its
+// admission is resolved and its forest, shift and late results are in. The
+// completion writes the class and late fields into the entry named by the
+// slot-to-entry map and releases the slot. Complete entries retire in order,
+// at most one record every two cycles.
 `include "kp_defs.vh"
 
 module kp_rob #(

@@ -102,7 +102,7 @@ module kp_rob_admit #(
       .empty  (queue_empty)
   );
 
-  // The checker watches s_ready; the queue's own flags are not needed here
+  // Only the checker watches s_ready, and the queue's flags are not needed
   assign unused_queue = queue_ready ^ queue_full ^ queue_empty ^ (^queue_count);
 
   // Serve the current mask, lowest slot first

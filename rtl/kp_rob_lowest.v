@@ -22,7 +22,8 @@ module kp_rob_lowest #(
     end
   endgenerate
 
-  // Each bit wins when no lower bit requests; the reductions stay balanced
+  // Each bit wins when no lower bit requests. The per-bit reductions keep
+  // the carry chain of request & -request out of the path.
   assign below[0] = 1'b0;
   generate
     for (bit_index = 1; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_below

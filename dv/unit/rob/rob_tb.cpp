@@ -109,7 +109,7 @@ struct Event {
 };
 
 // The record an event must produce, from the record layout and the Class
-// section; the sequence number is filled in at retire
+// section. The sequence number is filled in at retire.
 kp::Bits expected_record(const Event& event) {
   kp::Bits record(kp::words_for(kRecW), 0);
   const unsigned reasons = static_cast<unsigned>(field(event.meta, kMetaReason, 12)) |
@@ -171,8 +171,8 @@ class RobTest {
   }
 
  private:
-  // Reset: the whole block resets together, so the slots, the forest and
-  // every pending event go with it
+  // The whole block resets together, so the slots, the forest and every
+  // pending event go with it
   void reset(int cycles) {
     for (int i = 0; i < cycles; ++i) {
       dut_.rst_n = 0;
@@ -226,8 +226,8 @@ class RobTest {
     event.gate_end_seen = gate_end_seen;
     const uint64_t now = bench_.cycle();
 
-    // Result timing: before or after close, with the short windows of a
-    // post-gate window of 0 or 2 samples
+    // Results come before or after close, some with a post-gate window of 0
+    // or 2 samples
     const int64_t tree_delay =
         kProfile.tree_delay_min +
         static_cast<int64_t>(bench_.below(kProfile.tree_delay_max - kProfile.tree_delay_min + 1));
@@ -264,8 +264,8 @@ class RobTest {
     events_.push_back(event);
   }
 
-  // New events on idle channels; one open event per channel, so two slots of
-  // a channel never close together
+  // New events on idle channels. A channel has one open event at a time, so
+  // two slots of a channel never close together.
   void start_events() {
     const uint64_t now = bench_.cycle();
     for (int channel = 0; channel < kChannels; ++channel) {
@@ -306,7 +306,7 @@ class RobTest {
     return bench_.chance(ready_percent_);
   }
 
-  // One cycle: inputs, output checks, edge
+  // Inputs, output checks and the edge of one cycle
   void step(bool traffic) {
     const uint64_t now = bench_.cycle();
     if (traffic) start_events();
@@ -384,7 +384,7 @@ class RobTest {
     bench_.tick();
     after_reset_ = false;
 
-    // Close order: cycle first, then channel
+    // Close order by cycle, then by channel
     std::sort(closing.begin(), closing.end(),
               [this](int a, int b) { return events_[a].channel < events_[b].channel; });
     for (int id : closing) pending_.push_back(id);
@@ -503,7 +503,7 @@ class RobTest {
                  now - last_retire_);
     last_retire_ = now;
 
-    // Find the record's event; every earlier pending event must be a drop
+    // Find the record's event. Every earlier pending event must be a drop.
     const uint64_t timestamp = field(data, 0, 48);
     const int channel = static_cast<int>(field(data, kRecChannel, 4));
     size_t position = 0;
