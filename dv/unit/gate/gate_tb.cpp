@@ -10,7 +10,7 @@
 namespace {
 
 constexpr int kTrigLag = TB_TRIG_LAG;
-constexpr uint64_t kCycles = 960000;
+constexpr uint64_t kCycles = 1080000;
 constexpr int kPhaseCycles = 20000;
 
 // Unit timing, counted from the cycle in which cond_y carries the sample
@@ -88,7 +88,7 @@ struct Event {
 
 // Traffic of one phase
 enum class Stream { kPulses, kRandom, kQuiet };
-enum class Gates { kShort, kLong, kEdges };
+enum class Gates { kShort, kLong, kEdges, kPeakLast };
 
 struct Phase {
   Stream stream;
@@ -111,6 +111,7 @@ constexpr Phase kPhases[] = {
     {Stream::kPulses, Gates::kEdges, 100, 3, 3, 3, 0, 100, true},
     {Stream::kRandom, Gates::kShort, 100, 1500, 1, 1, 0, 20, false},
     {Stream::kPulses, Gates::kShort, 80, 60, 2, 2, 10, 50, true},
+    {Stream::kPulses, Gates::kPeakLast, 100, 0, 0, 0, 0, 3, false},
 };
 
 constexpr uint64_t kNumPhases = sizeof kPhases / sizeof kPhases[0];
@@ -137,6 +138,7 @@ enum Cover {
   kCoverBothBusy,
   kCoverFirstAfterReset,
   kCoverResetBusy,
+  kCoverPeakBehindRise,
   kCoverCount
 };
 constexpr const char* kCoverNames[kCoverCount] = {
@@ -144,9 +146,10 @@ constexpr const char* kCoverNames[kCoverCount] = {
     "no gate",        "peak window over 32", "peak not positive", "rise above 0",
     "GAP",            "OVERRANGE",     "NONPOS",            "NEG_TAIL",
     "PADDLE",         "STUCK",         "DRIFT",             "no reason",
-    "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot"};
+    "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot",
+    "peak search behind a rise"};
 constexpr int kCoverMin[kCoverCount] = {2000, 20, 5, 50, 5, 20, 20, 200, 20, 20, 20, 20,
-                                        20,   20, 20, 200, 20, 50, 2,  2};
+                                        20,   20, 20, 200, 20, 50, 2,  2, 5};
 
 class Reference {
  public:
@@ -397,6 +400,94 @@ uint64_t get_field(const kp::Bits& bits, int lsb, int width) {
   return value;
 }
 
+// One busy slot against its event: meta, final bits, feature values and reasons
+void check_slot(kp::Bench<Vdut>& bench, const Reference& reference, Event& event, int slot,
+                int64_t index, unsigned finals, const kp::Bits& feat, const kp::Bits& meta) {
+  // Meta latched at the trigger
+  const int meta_lsb = slot * kMetaW;
+  bench.check(get_field(meta, meta_lsb + kMetaTime, 48) == event.time, "slot %d time", slot);
+  bench.check(get_field(meta, meta_lsb + kMetaFine, 6) == event.fine, "slot %d fine time", slot);
+  const uint64_t tail_sel = static_cast<uint64_t>(event.cfg.tail_sel);
+  bench.check(get_field(meta, meta_lsb + kMetaTailSel, 2) == tail_sel, "slot %d tail_sel", slot);
+
+  // Each final bit rises exactly when its feature is exact, and the value holds
+  for (int feature = 0; feature < kNumFeat; ++feature) {
+    const bool final_bit = (finals >> feature) & 1u;
+    const bool expected_final = index >= event.final_at[feature];
+    bench.check(final_bit == expected_final,
+                "slot %d feature %d final %d, expected %d (t %" PRId64 ")", slot, feature,
+                final_bit, expected_final, event.t);
+    if (!final_bit) continue;
+    if (!event.known[feature]) {
+      int last = 0;
+      if (Reference::last_sample(event.cfg, feature, &last) && event.t + last >= index) {
+        bench.check(false, "slot %d feature %d final before its last sample", slot, feature);
+        continue;
+      }
+      event.value[feature] = reference.feature(event, feature);
+      event.known[feature] = true;
+    }
+    const uint32_t value =
+        static_cast<uint32_t>(get_field(feat, slot * kSlotFeatW + feature * kFeatW, kFeatW));
+    bench.check(value == event.value[feature],
+                "slot %d feature %d value 0x%08x, expected 0x%08x (t %" PRId64 ")", slot, feature,
+                value, event.value[feature], event.t);
+  }
+
+  // Reasons known at the trigger show from the start, and all of them from close
+  const unsigned reasons = static_cast<unsigned>(get_field(meta, meta_lsb + kMetaReason, 12));
+  if (index >= event.close_at && !event.reasons_known) {
+    event.reasons = reference.reasons(event);
+    event.reasons_known = true;
+  }
+  if (event.reasons_known) {
+    bench.check(reasons == event.reasons,
+                "slot %d reasons 0x%03x, expected 0x%03x (t %" PRId64 ")", slot, reasons,
+                event.reasons, event.t);
+  } else {
+    const unsigned known_bits = (1u << STUCK) | (1u << DRIFT) | (1u << PADDLE);
+    const unsigned early = reasons & known_bits;
+    unsigned latched = 0;
+    if (event.flags & 1u) latched |= 1u << STUCK;
+    if (event.flags & 2u) latched |= 1u << DRIFT;
+    if (event.cfg.paddle) latched |= 1u << PADDLE;
+    bench.check(early == latched, "slot %d trigger reasons 0x%03x, expected 0x%03x", slot, early,
+                latched);
+  }
+}
+
+// Coverage of one closed event
+void count_cover(const Event& event, std::array<int, kCoverCount>* cover) {
+  ++(*cover)[kCoverEvents];
+  const Config& ecfg = event.cfg;
+  bool any = false;
+  for (int window = 0; window < kNumWindows; ++window) {
+    const Window& w = ecfg.window[window];
+    if (!w.enabled()) {
+      ++(*cover)[kCoverDisabled];
+      continue;
+    }
+    any = true;
+    if (w.start == -64) ++(*cover)[kCoverStartPre];
+    if (w.end - w.start + 1 >= 1024) ++(*cover)[kCoverLongGate];
+    if (window == kPeakWindow && w.end - w.start + 1 > 32) ++(*cover)[kCoverLongPeak];
+  }
+  if (!any) ++(*cover)[kCoverNoGates];
+  if (ecfg.window[kPeakWindow].enabled()) {
+    if (event.value[PEAK] == 0) ++(*cover)[kCoverPeakNonPositive];
+    if (event.value[RISE] > 0) ++(*cover)[kCoverRise];
+  }
+  const unsigned bits = event.reasons;
+  if (bits & (1u << GAP)) ++(*cover)[kCoverGap];
+  if (bits & (1u << OVERRANGE)) ++(*cover)[kCoverOvr];
+  if (bits & (1u << NONPOS)) ++(*cover)[kCoverNonPos];
+  if (bits & (1u << NEG_TAIL)) ++(*cover)[kCoverNegTail];
+  if (bits & (1u << PADDLE)) ++(*cover)[kCoverPaddle];
+  if (bits & (1u << STUCK)) ++(*cover)[kCoverStuck];
+  if (bits & (1u << DRIFT)) ++(*cover)[kCoverDrift];
+  if (bits == 0) ++(*cover)[kCoverClean];
+}
+
 int random_offset(kp::Bench<Vdut>& bench, int low, int high) {
   return low + static_cast<int>(bench.below(static_cast<uint64_t>(high - low + 1)));
 }
@@ -437,6 +528,20 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
     cfg.window[index] = random_window(bench, style, index == kPeakWindow);
     if (none) cfg.window[index] = Window{5, 4};
   }
+
+  // Peak window last and searched from -64, so that back-to-back events start
+  // a search while the previous rise is still being worked out
+  if ((style == Gates::kPeakLast || (style == Gates::kEdges && bench.chance(30))) && !none) {
+    Window& peak = cfg.window[kPeakWindow];
+    peak.start = -64;
+    peak.end = -64 + static_cast<int>(bench.below(32));
+    for (int gate = 0; gate < kPeakWindow; ++gate) {
+      Window& window = cfg.window[gate];
+      if (!window.enabled()) continue;
+      window.start = random_offset(bench, -64, peak.end);
+      window.end = random_offset(bench, window.start, peak.end);
+    }
+  }
   cfg.tot_thr = bench.chance(50) ? static_cast<int>(bench.below(200))
                                  : static_cast<int>(bench.below(1u << 14));
   cfg.paddle = bench.chance(10);
@@ -447,7 +552,8 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
   for (int index = 0; index < kNumWindows; ++index) {
     const int lsb = kCfgGateTotal + 32 * index;
     put_field(cfg.raw, lsb, 12, static_cast<uint64_t>(cfg.window[index].start) & 0xfffu);
-    put_field(cfg.raw, lsb + kCfgGateEnd, 12, static_cast<uint64_t>(cfg.window[index].end) & 0xfffu);
+    const uint64_t end = static_cast<uint64_t>(cfg.window[index].end) & 0xfffu;
+    put_field(cfg.raw, lsb + kCfgGateEnd, 12, end);
   }
   return cfg;
 }
@@ -472,6 +578,8 @@ int main(int argc, char** argv) {
   bool after_reset = false;
   std::array<int, kCoverCount> cover{};
   int64_t index = 0;
+  int64_t last_peak_end = -1000000;
+  bool cfg_due = false;
   uint64_t phase_index = 0;
 
   for (uint64_t step = 0; step < kCycles; ++step) {
@@ -480,8 +588,9 @@ int main(int argc, char** argv) {
       if (step == 0) phase_index = bench.below(kNumPhases);
       phase = kPhases[phase_index++ % kNumPhases];
       source.set(phase);
+      cfg_due = true;
     }
-    if (phase.resets && reset_left == 0 && bench.chance(1) && bench.below(1000) < 5) {
+    if (phase.resets && reset_left == 0 && bench.below(4000) == 0) {
       reset_left = 1 + static_cast<int>(bench.below(4));
     }
 
@@ -502,6 +611,7 @@ int main(int argc, char** argv) {
       events.clear();
       pending = false;
       event_end = -1000000;
+      last_peak_end = -1000000;
       cfg_stable_from = -1000000;
       reference.restart();
       source.restart();
@@ -512,16 +622,17 @@ int main(int argc, char** argv) {
     dut.rst_n = 1;
 
     // Configuration changes only between events
-    if (!pending && index > event_end && bench.chance(phase.cfg_change_percent) &&
-        bench.chance(10)) {
+    if (!pending && index > event_end &&
+        (cfg_due || (bench.chance(phase.cfg_change_percent) && bench.chance(10)))) {
       cfg = random_config(bench, phase.gates);
       cfg_stable_from = index;
+      cfg_due = false;
     }
 
     // Plan a trigger on this sample; it is delivered TRIG_LAG cycles later
     const int busy_count = (slots[0] != nullptr) + (slots[1] != nullptr);
     const bool force_first = after_reset && bench.chance(60);
-    if (!pending && busy_count < 2 && index >= event_end && index > cfg_stable_from &&
+    if (!pending && !cfg_due && busy_count < 2 && index >= event_end && index > cfg_stable_from &&
         (bench.chance(phase.trigger_percent) || force_first)) {
       pending = true;
       planned = Event();
@@ -533,6 +644,14 @@ int main(int argc, char** argv) {
       planned.flags = bench.chance(20) ? static_cast<unsigned>(bench.below(4)) : 0u;
       planned.eclose = Reference::eclose(cfg);
       if (index == event_end) ++cover[kCoverBackToBack];
+      // A search that starts while the previous rise is still in its pipeline
+      const Window& peak_window = cfg.window[kPeakWindow];
+      if (peak_window.enabled()) {
+        const int64_t search_start =
+            planned.t + std::max(peak_window.start, peak_window.end - 31);
+        if (search_start - last_peak_end <= 4) ++cover[kCoverPeakBehindRise];
+        last_peak_end = planned.t + peak_window.end;
+      }
       const int64_t holdoff = static_cast<int64_t>(bench.below(phase.holdoff_max + 1));
       event_end = std::max(planned.t + holdoff, planned.t + planned.eclose + 65);
       if (phase.stream == Stream::kPulses && bench.chance(80)) {
@@ -580,18 +699,22 @@ int main(int argc, char** argv) {
     uint8_t release = 0;
     for (int slot = 0; slot < 2; ++slot) {
       Event* event = slots[slot];
-      if (event != nullptr && event->release_at == index) release |= static_cast<uint8_t>(1u << slot);
+      if (event != nullptr && event->release_at == index) {
+        release |= static_cast<uint8_t>(1u << slot);
+      }
     }
     dut.slot_release = release;
     bench.settle();
 
     // Slot handshakes
-    const uint8_t expected_busy = static_cast<uint8_t>((slots[0] != nullptr) | ((slots[1] != nullptr) << 1));
-    bench.check(dut.slot_busy == expected_busy, "slot_busy %u, expected %u", dut.slot_busy, expected_busy);
-    bench.check(dut.slot_free == (expected_busy != 3), "slot_free %u with slots %u", dut.slot_free, expected_busy);
+    const unsigned expected_busy = (slots[0] != nullptr) | ((slots[1] != nullptr) << 1);
+    bench.check(dut.slot_busy == expected_busy, "slot_busy %u, expected %u", dut.slot_busy,
+                expected_busy);
+    bench.check(dut.slot_free == (expected_busy != 3), "slot_free %u with slots %u", dut.slot_free,
+                expected_busy);
     const unsigned expected_trigger = triggered != nullptr ? 1u << triggered->slot : 0u;
-    bench.check(dut.slot_trigger == expected_trigger, "slot_trigger %u, expected %u", dut.slot_trigger,
-                expected_trigger);
+    bench.check(dut.slot_trigger == expected_trigger, "slot_trigger %u, expected %u",
+                dut.slot_trigger, expected_trigger);
     if (expected_busy == 3) ++cover[kCoverBothBusy];
 
     const kp::Bits feat = kp::get(dut.slot_feat, 2 * kSlotFeatW);
@@ -608,92 +731,16 @@ int main(int argc, char** argv) {
       if (event->close_at == index) expected_close |= 1u << slot;
       if (event->close_at - kGateEndToClose == index) expected_gate_end |= 1u << slot;
 
-      // Meta latched at the trigger
-      const int meta_lsb = slot * kMetaW;
-      bench.check(get_field(meta, meta_lsb + kMetaTime, 48) == event->time, "slot %d time", slot);
-      bench.check(get_field(meta, meta_lsb + kMetaFine, 6) == event->fine, "slot %d fine time", slot);
-      bench.check(get_field(meta, meta_lsb + kMetaTailSel, 2) == static_cast<uint64_t>(event->cfg.tail_sel),
-                  "slot %d tail_sel", slot);
-
-      // Each final bit rises exactly when its feature is exact, and the value holds
-      for (int feature = 0; feature < kNumFeat; ++feature) {
-        const bool final_bit = (dut.slot_final >> (slot * kNumFeat + feature)) & 1u;
-        const bool expected_final = index >= event->final_at[feature];
-        bench.check(final_bit == expected_final, "slot %d feature %d final %d, expected %d (t %" PRId64 ")",
-                    slot, feature, final_bit, expected_final, event->t);
-        if (!final_bit) continue;
-        if (!event->known[feature]) {
-          int last = 0;
-          if (Reference::last_sample(event->cfg, feature, &last) && event->t + last >= index) {
-            bench.check(false, "slot %d feature %d final before its last sample", slot, feature);
-            continue;
-          }
-          event->value[feature] = reference.feature(*event, feature);
-          event->known[feature] = true;
-        }
-        const uint32_t value =
-            static_cast<uint32_t>(get_field(feat, slot * kSlotFeatW + feature * kFeatW, kFeatW));
-        bench.check(value == event->value[feature],
-                    "slot %d feature %d value 0x%08x, expected 0x%08x (t %" PRId64 ")", slot, feature,
-                    value, event->value[feature], event->t);
-      }
-
-      // Reasons never show a bit the event does not have; all are in at close
-      const unsigned reasons = static_cast<unsigned>(get_field(meta, meta_lsb + kMetaReason, 12));
-      if (index >= event->close_at && !event->reasons_known) {
-        event->reasons = reference.reasons(*event);
-        event->reasons_known = true;
-      }
-      if (event->reasons_known) {
-        bench.check(reasons == event->reasons, "slot %d reasons 0x%03x, expected 0x%03x (t %" PRId64 ")",
-                    slot, reasons, event->reasons, event->t);
-      } else {
-        const unsigned known_bits = (1u << STUCK) | (1u << DRIFT) | (1u << PADDLE);
-        const unsigned early = reasons & known_bits;
-        unsigned latched = 0;
-        if (event->flags & 1u) latched |= 1u << STUCK;
-        if (event->flags & 2u) latched |= 1u << DRIFT;
-        if (event->cfg.paddle) latched |= 1u << PADDLE;
-        bench.check(early == latched, "slot %d trigger reasons 0x%03x, expected 0x%03x", slot, early, latched);
-      }
+      check_slot(bench, reference, *event, slot, index, finals, feat, meta);
 
       // Release after close, sometimes long after
       if (index == event->close_at) {
         event->release_at = index + 1 + static_cast<int64_t>(bench.below(phase.release_max + 1));
-        ++cover[kCoverEvents];
-        const Config& ecfg = event->cfg;
-        bool any = false;
-        for (int window = 0; window < kNumWindows; ++window) {
-          const Window& w = ecfg.window[window];
-          if (!w.enabled()) {
-            ++cover[kCoverDisabled];
-            continue;
-          }
-          any = true;
-          if (w.start == -64) ++cover[kCoverStartPre];
-          if (w.end - w.start + 1 >= 1024) ++cover[kCoverLongGate];
-          if (window == kPeakWindow && w.end - w.start + 1 > 32) ++cover[kCoverLongPeak];
-        }
-        if (!any) ++cover[kCoverNoGates];
-        if (ecfg.window[kPeakWindow].enabled()) {
-          if (event->value[PEAK] == 0) ++cover[kCoverPeakNonPositive];
-          if (event->value[RISE] > 0) ++cover[kCoverRise];
-        }
-        const unsigned bits = event->reasons;
-        if (bits & (1u << GAP)) ++cover[kCoverGap];
-        if (bits & (1u << OVERRANGE)) ++cover[kCoverOvr];
-        if (bits & (1u << NONPOS)) ++cover[kCoverNonPos];
-        if (bits & (1u << NEG_TAIL)) ++cover[kCoverNegTail];
-        if (bits & (1u << PADDLE)) ++cover[kCoverPaddle];
-        if (bits & (1u << STUCK)) ++cover[kCoverStuck];
-        if (bits & (1u << DRIFT)) ++cover[kCoverDrift];
-        if (bits == 0) ++cover[kCoverClean];
-      }
-      if (index > event->close_at + 0 && event->release_at < 0) {
-        bench.check(false, "slot %d has no close", slot);
+        count_cover(*event, &cover);
       }
     }
-    bench.check(dut.slot_close == expected_close, "slot_close %u, expected %u", dut.slot_close, expected_close);
+    bench.check(dut.slot_close == expected_close, "slot_close %u, expected %u", dut.slot_close,
+                expected_close);
     bench.check(dut.slot_gate_end == expected_gate_end, "slot_gate_end %u, expected %u",
                 dut.slot_gate_end, expected_gate_end);
 
