@@ -281,7 +281,7 @@ module kp_tree #(
   reg [NUM_SLOTS*NUM_TREES-1:0] pending_next;
   reg [NUM_SLOTS*SUM_W-1:0] sum_next;
   reg [NUM_SLOTS*`KP_CLASS_W-1:0] class_next;
-  reg signed [SUM_W-1:0] sum_value;
+  reg [SUM_W-1:0] sum_value;
   reg signed [THR_W-1:0] sum_wide;
   reg signed [THR_W-1:0] neutron_thr;
   reg signed [THR_W-1:0] gamma_thr;
@@ -305,9 +305,9 @@ module kp_tree #(
     end
     for (s = 0; s < NUM_SLOTS; s = s + 1) begin
       sum_value   = sum_reg[s*SUM_W+:SUM_W];
-      neutron_thr = bank_neutron_thr[bank_reg[s]*THR_W+:THR_W];
-      gamma_thr   = bank_gamma_thr[bank_reg[s]*THR_W+:THR_W];
-      sum_wide    = {{(THR_W - SUM_W) {sum_value[SUM_W-1]}}, sum_value};
+      neutron_thr = $signed(bank_neutron_thr[bank_reg[s]*THR_W+:THR_W]);
+      gamma_thr   = $signed(bank_gamma_thr[bank_reg[s]*THR_W+:THR_W]);
+      sum_wide    = $signed({{(THR_W - SUM_W) {sum_value[SUM_W-1]}}, sum_value});
       if (reject_reg[s]) begin
         class_next[s*`KP_CLASS_W+:`KP_CLASS_W] = `KP_CLASS_REJECT;
       end else if (sum_wide >= neutron_thr) begin

@@ -96,6 +96,8 @@ module kp_tree_eval #(
   reg [PASS_W-1:0] s2_pass_reg;
   reg [PASS_W-1:0] s3_pass_reg;
   reg [PASS_W-1:0] s4_pass_reg;
+  wire [SLOT_W-1:0] s2_slot;
+  wire [SLOT_W-1:0] s3_slot;
 
   reg cont_valid_reg;
   reg [SLOT_W-1:0] cont_slot_reg;
@@ -258,8 +260,8 @@ module kp_tree_eval #(
   assign is_ratio = node_type == TYPE_RATIO;
   assign is_test = (node_type == TYPE_THRESHOLD) | is_ratio;
 
-  assign feature_x = s1_feat_reg[node_x*FEAT_W+:FEAT_W];
-  assign feature_y = s1_feat_reg[node_y*FEAT_W+:FEAT_W];
+  assign feature_x = $signed(s1_feat_reg[node_x*FEAT_W+:FEAT_W]);
+  assign feature_y = $signed(s1_feat_reg[node_y*FEAT_W+:FEAT_W]);
   assign y_nonpositive = feature_y[FEAT_W-1] | ~(|feature_y);
 
   assign need = ({NUM_FEAT{is_test}} & ({{(NUM_FEAT - 1) {1'b0}}, 1'b1} << node_x))
@@ -284,7 +286,7 @@ module kp_tree_eval #(
 
   assign product_a_in = feature_x;
   assign product_a_scale = is_ratio ? node_value[`KP_NODE_A_LSB+:16] : 16'd1;
-  assign product_b_in = is_ratio ? feature_y : node_value;
+  assign product_b_in = is_ratio ? feature_y : $signed(node_value);
   assign product_b_scale = is_ratio ? node_value[`KP_NODE_B_LSB+:16] : 16'd1;
 
   kp_mul32x16 #(
@@ -350,8 +352,6 @@ module kp_tree_eval #(
 
   // S4: compare and child. The sign of a*X - b*Y comes from two half-width
   // compares so that the stage holds less than one 32-bit add.
-  wire [SLOT_W-1:0] s2_slot;
-  wire [SLOT_W-1:0] s3_slot;
   wire [SLOT_W-1:0] s4_slot;
   wire s4_high;
   wire [TESTS_W-1:0] s4_tests;

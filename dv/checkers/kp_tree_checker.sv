@@ -8,9 +8,9 @@ module kp_tree_checker #(
     // Close to done with at most 16 slots waiting: 180 cycles for 16 closes of
     // a forest with five tests after close, plus 25 for open-event contexts
     // that still hold the barrel positions
-    parameter BOUND     = 205,
+    parameter int unsigned BOUND = 205,
     // Any load: at most 31 waiting slots ahead, 332 cycles plus the same 25
-    parameter BOUND_ANY = 360
+    parameter int unsigned BOUND_ANY = 360
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -39,11 +39,13 @@ module kp_tree_checker #(
   // Slots closed and waiting for their class
   logic [NUM_SLOTS-1:0] waiting;
   logic [          5:0] waiting_count;
+  logic                 counted;
 
   always_comb begin
     waiting_count = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      waiting_count += 6'(waiting[s] | (slot_close[s] & ~slot_cancel[s] & ~tree_done[s]));
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      counted = waiting[slot] | (slot_close[slot] & ~slot_cancel[slot] & ~tree_done[slot]);
+      waiting_count += {5'd0, counted};
     end
   end
 

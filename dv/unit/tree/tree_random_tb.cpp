@@ -59,6 +59,9 @@ int main(int argc, char** argv) {
   // Slots triggered in the swap hook close at once under the traffic
   tb.drain(5000);
   tb.check_fault_counter();
+  tb.bench.check(tb.fault_pulses <= tb.faults_max && (tb.faults_min == 0 || tb.fault_pulses > 0),
+                 "%" PRIu64 " table fault pulses for %" PRIu64 " to %" PRIu64 " faults",
+                 tb.fault_pulses, tb.faults_min, tb.faults_max);
   std::printf("tree_random: %" PRIu64 " events, %" PRIu64 " table faults, %" PRIu64 " fault pulses\n",
               traffic.events, tb.faults_max, tb.fault_pulses);
   std::printf("tree_random: classes gamma %" PRIu64 ", neutron %" PRIu64 ", ambiguous %" PRIu64
