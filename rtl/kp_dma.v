@@ -223,7 +223,8 @@ module kp_dma (
   assign s_reg_rdata = access_write_reg ? 32'd0 : access_rdata_reg;
   assign s_reg_error = rst_n && access_done && access_refuse;
 
-  // Trace pairing
+  // Trace pairing. The slot count comes from the sample count in the header,
+  // so a trace that does not fit is refused whole at its first slot.
   assign trace_samples = trace_low_reg[75:64];
   assign ring_valid[RING_TRACE] = trace_low_valid_reg && (trace_low_last_reg || s_trc_valid);
   assign ring_data[RING_TRACE] = {trace_low_last_reg ? {BEAT_W{1'b0}} : s_trc_data, trace_low_reg};

@@ -1,11 +1,10 @@
 // One host ring of the DMA master: registers, staging, bursts and responses
 //
-// Items arrive as 32-byte slots and are checked against the ring's free space
-// at their first slot, then staged in order. The staged slots from the issue
-// offset up to the next 256-byte boundary form the next burst, which is offered
-// to the arbiter once it reaches that boundary or its flush timer runs out.
-// Write responses retire bursts in issue order and move the head or stop the
-// ring. Ring offsets and free space are kept in slots of 32 bytes.
+// Items arrive as 32-byte slots, are checked against the free space at their
+// first slot and are staged in order. The staged slots up to the next 256-byte
+// boundary form the next burst, offered to the arbiter once it reaches that
+// boundary or its flush timer runs out. Write responses retire bursts in issue
+// order and move the head or stop the ring. Offsets count 32-byte slots.
 `include "kp_defs.vh"
 
 module kp_dma_ring #(
@@ -214,6 +213,9 @@ module kp_dma_ring #(
 
   integer                      slot;
 
+  // A register write holds the ring, with no staging and no burst, until the
+  // free space is recomputed two cycles after it. The subtraction of tail
+  // from write offset would not fit beside the full check in one cycle.
   assign freeze = reg_freeze || (|recompute_reg);
 
   // Item outcome, decided at the first slot

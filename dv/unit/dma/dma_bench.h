@@ -10,6 +10,9 @@
 
 #include "../../../include/kp_regs.h"
 #include "Vdut.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "kp_tb.h"
 
 namespace dma {
@@ -224,6 +227,7 @@ class Testbench {
     uint64_t flush_latency_min = UINT64_MAX;
     uint64_t flush_latency_max = 0;
     size_t later_bursts_at_error = 0;
+    uint64_t tail_head_races = 0;
   };
   const Stats& stats(int ring) const { return stats_[ring]; }
   void clear_stats() {
@@ -409,7 +413,12 @@ class Testbench {
                  drop_pulses_, drops);
   }
 
-  int finish() { return bench_.finish(); }
+  int finish() {
+#if VM_COVERAGE
+    dut_->contextp()->coveragep()->write(dut_->contextp()->coverageFilename());
+#endif
+    return bench_.finish();
+  }
 
   // Host software reads HEAD, checks the new data and moves TAIL
   void consume_now(int ring) {
@@ -864,6 +873,10 @@ class Testbench {
     }
 
     // 3. Register access completing at this edge
+    if (s.reg_done && s.reg_write && s.bfire && (s.reg_addr & 0x3Cu) == KP_RING_TAIL &&
+        s.bid == ((s.reg_addr & 0x40u) ? kTrace : kRecord)) {
+      ++stats_[s.bid].tail_head_races;
+    }
     if (s.reg_done) {
       register_access(s);
       if (ev.reg_done) ev.reg_done(RegResult{s.reg_rdata, s.reg_error});

@@ -9,24 +9,34 @@ using dma::ring_reg;
 namespace {
 
 void check_reset_values(dma::Testbench& tb) {
+  struct ResetValue {
+    uint32_t reg;
+    uint32_t value;
+    const char* name;
+  };
+  static const ResetValue kValues[] = {
+      {KP_RING_BASE_LO, 0, "BASE_LO"},
+      {KP_RING_BASE_HI, 0, "BASE_HI"},
+      {KP_RING_SIZE, 0, "SIZE"},
+      {KP_RING_HEAD, 0, "HEAD"},
+      {KP_RING_TAIL, 0, "TAIL"},
+      {KP_RING_CTRL, 0, "RING_CTRL"},
+      {KP_RING_STATUS, KP_RING_STATUS_IDLE, "RING_STATUS"},
+      {KP_RING_FLUSH_TIMEOUT, 256, "FLUSH_TIMEOUT"},
+      {KP_RING_IRQ_THRESHOLD, 0, "IRQ_THRESHOLD"},
+      {KP_RING_ERR_ADDR_LO, 0, "ERR_ADDR_LO"},
+      {KP_RING_ERR_ADDR_HI, 0, "ERR_ADDR_HI"},
+      {KP_RING_WRITTEN, 0, "WRITTEN"},
+      {KP_RING_DROP_FULL, 0, "DROP_FULL"},
+      {KP_RING_DROP_ERROR, 0, "DROP_ERROR"},
+      {KP_RING_DROP_DISABLED, 0, "DROP_DISABLED"},
+  };
   for (int ring = 0; ring < dma::kRings; ++ring) {
-    tb.expect_read(ring_reg(ring, KP_RING_BASE_LO), 0, "BASE_LO after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_BASE_HI), 0, "BASE_HI after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_SIZE), 0, "SIZE after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_HEAD), 0, "HEAD after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_TAIL), 0, "TAIL after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_CTRL), 0, "RING_CTRL after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_STATUS), KP_RING_STATUS_IDLE, "RING_STATUS after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_FLUSH_TIMEOUT), 256, "FLUSH_TIMEOUT after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_IRQ_THRESHOLD), 0, "IRQ_THRESHOLD after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_ERR_ADDR_LO), 0, "ERR_ADDR_LO after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_ERR_ADDR_HI), 0, "ERR_ADDR_HI after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_WRITTEN), 0, "WRITTEN after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_DROP_FULL), 0, "DROP_FULL after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_DROP_ERROR), 0, "DROP_ERROR after reset");
-    tb.expect_read(ring_reg(ring, KP_RING_DROP_DISABLED), 0, "DROP_DISABLED after reset");
+    for (const ResetValue& entry : kValues) {
+      tb.expect_read(ring_reg(ring, entry.reg), entry.value, entry.name);
+    }
   }
-  tb.expect_read(KP_DMA_PROTOCOL_ERRORS, 0, "DMA_PROTOCOL_ERRORS after reset");
+  tb.expect_read(KP_DMA_PROTOCOL_ERRORS, 0, "DMA_PROTOCOL_ERRORS");
 }
 
 void check_refusals(dma::Testbench& tb, int ring) {
@@ -81,6 +91,7 @@ int main(int argc, char** argv) {
   check_reset_values(tb);
   tb.expect_read(0x02084u, 0, "unnamed DMA word");
   tb.expect_write(0x020FCu, 0xFFFFFFFFu, true);
+  tb.expect_read(0x03000u, 0, "word outside the DMA page");
   check_refusals(tb, kRecord);
   check_refusals(tb, kTrace);
 

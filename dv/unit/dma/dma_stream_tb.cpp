@@ -31,5 +31,6 @@ int main(int argc, char** argv) {
   tb.require(tb.stats(dma::kRecord).max_inflight == dma::kMaxBursts, "eight bursts in flight");
   tb.require(tb.stats(dma::kRecord).partial_bursts > 0, "flushed record bursts");
   tb.require(tb.ref(dma::kTrace).written > 100, "traces written");
+  tb.require(tb.stats(dma::kRecord).tail_head_races > 0, "TAIL writes in the cycle of a response");
   return tb.finish();
 }
