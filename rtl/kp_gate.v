@@ -14,7 +14,7 @@ module kp_gate #(
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
-    // The channel hands over its whole configuration; we read our fields
+    // The channel hands over its whole configuration, of which we read a few fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [     `KP_CH_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -55,7 +55,7 @@ module kp_gate #(
   localparam REASON_W = `KP_REASON_W;
   localparam FRAC_W = `KP_FRAC_W;
 
-  // Delay line: the sample read in the trigger cycle is t - 64
+  // Delay line, read at t - 64 in the trigger cycle
   localparam DELAY = TRIG_LAG + `KP_PRE_TRIGGER;
   localparam LINE_DEPTH = DELAY + 1;
   localparam LINE_ADDR_W = $clog2(LINE_DEPTH);
@@ -106,7 +106,7 @@ module kp_gate #(
     cfg_enable[0], cfg_enable[PEAK_WINDOW], cfg_enable[PEAK_WINDOW], cfg_enable[NUM_GATES-1:0]
   };
 
-  // Reasons known at the trigger; a disabled total is 0 and so non-positive
+  // Reasons known at the trigger. A disabled total is 0, which counts as non-positive.
   always @(*) begin
     cfg_reasons = {REASON_W{1'b0}};
     cfg_reasons[`KP_REASON_STUCK] = trig_flags[0];

@@ -45,8 +45,8 @@ module kp_gate_checker #(
   a_trigger_takes_free_slot :
   assert property ((slot_trigger & slot_busy) == '0);
 
-  // One open gate per channel: the previous event's last sample has left
-  // stage 0 by the time the next trigger arrives
+  // One open gate per channel. The previous event's last sample must have left
+  // stage 0 when the next trigger arrives.
   a_one_open_gate :
   assert property (trig_valid |-> !event_open || event_last);
 

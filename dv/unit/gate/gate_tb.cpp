@@ -180,7 +180,7 @@ class Reference {
     return last;
   }
 
-  // Last sample of a feature, relative to the trigger; none when disabled
+  // Last sample of a feature, relative to the trigger, or false when it is disabled
   static bool last_sample(const Config& cfg, int feature, int* last) {
     const Window& window = feature == TOT                      ? cfg.window[0]
                            : (feature == PEAK || feature == RISE) ? cfg.window[kPeakWindow]
@@ -629,7 +629,7 @@ int main(int argc, char** argv) {
       cfg_due = false;
     }
 
-    // Plan a trigger on this sample; it is delivered TRIG_LAG cycles later
+    // Plan a trigger on this sample, to be delivered TRIG_LAG cycles later
     const int busy_count = (slots[0] != nullptr) + (slots[1] != nullptr);
     const bool force_first = after_reset && bench.chance(60);
     if (!pending && !cfg_due && busy_count < 2 && index >= event_end && index > cfg_stable_from &&
