@@ -109,6 +109,7 @@ DMA_RTL := rtl/kp_fifo.v rtl/kp_ram_1r1w.v rtl/kp_dma_counter.v rtl/kp_dma_ring.
 DMA_TESTS := dma_stream dma_full dma_disable dma_error dma_flush dma_reset dma_rate
 $(foreach test,$(DMA_TESTS),$(call add_test,$(test),kp_dma,dv/unit/dma/$(test)_tb.cpp,,1))
 $(foreach test,$(DMA_TESTS),$(eval $(test).rtl := $(DMA_RTL)))
+SIM_TESTS += $(DMA_TESTS)
 
 # Top level
 include dv/tb/top_tests.mk
