@@ -30,6 +30,9 @@ void directed_error(dma::Testbench& tb, int ring, int resp) {
   }
   const uint32_t status = tb.read(ring_reg(ring, KP_RING_STATUS));
   tb.bench().check((status & KP_RING_STATUS_STOPPED) != 0, "STOPPED not set");
+  tb.bench().check(KP_RING_STATUS_INFLIGHT(status) == tb.ref(ring).inflight.size(),
+                   "RING_STATUS shows %u bursts in flight, expected %zu",
+                   KP_RING_STATUS_INFLIGHT(status), tb.ref(ring).inflight.size());
   tb.hold_responses = false;
   tb.run_until([&] { return tb.ref(ring).inflight.empty(); }, 200000);
   tb.run(4);
