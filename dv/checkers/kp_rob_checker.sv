@@ -1,4 +1,6 @@
 // Bound checker for kp_rob
+`include "kp_defs.vh"
+
 module kp_rob_checker #(
     parameter DEPTH     = 64,
     parameter NUM_SLOTS = 32,
@@ -6,29 +8,33 @@ module kp_rob_checker #(
     parameter REC_W     = 256,
     parameter SEQ_LSB   = 240
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic [    NUM_SLOTS-1:0] slot_release,
-    input logic [    NUM_SLOTS-1:0] tree_done,
-    input logic [    NUM_SLOTS-1:0] shift_valid,
-    input logic [    NUM_SLOTS-1:0] late_valid,
-    input logic                     m_rec_valid,
-    input logic                     m_rec_ready,
-    input logic [        REC_W-1:0] m_rec_data,
-    input logic [      COUNT_W-1:0] occupancy,
-    input logic                     close_push,
-    input logic                     close_ready,
-    input logic                     pick_valid,
-    input logic [    NUM_SLOTS-1:0] pick_onehot,
-    input logic                     admit,
-    input logic                     write_valid,
-    input logic [$clog2(DEPTH)-1:0] write_entry,
-    input logic                     issue,
-    input logic [$clog2(DEPTH)-1:0] read_entry,
-    input logic                     finish_valid,
-    input logic                     finish_write,
-    input logic [    NUM_SLOTS-1:0] finish_onehot,
-    input logic [$clog2(DEPTH)-1:0] finish_entry
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic [                NUM_SLOTS-1:0] slot_close,
+    input logic [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat,
+    input logic [     NUM_SLOTS*`KP_META_W-1:0] slot_meta,
+    input logic [                NUM_SLOTS-1:0] tree_bank,
+    input logic [                NUM_SLOTS-1:0] slot_release,
+    input logic [                NUM_SLOTS-1:0] tree_done,
+    input logic [                NUM_SLOTS-1:0] shift_valid,
+    input logic [                NUM_SLOTS-1:0] late_valid,
+    input logic                                 m_rec_valid,
+    input logic                                 m_rec_ready,
+    input logic [                    REC_W-1:0] m_rec_data,
+    input logic [                  COUNT_W-1:0] occupancy,
+    input logic                                 close_push,
+    input logic                                 close_ready,
+    input logic                                 pick_valid,
+    input logic [                NUM_SLOTS-1:0] pick_onehot,
+    input logic                                 admit,
+    input logic                                 write_valid,
+    input logic [            $clog2(DEPTH)-1:0] write_entry,
+    input logic                                 issue,
+    input logic [            $clog2(DEPTH)-1:0] read_entry,
+    input logic                                 finish_valid,
+    input logic                                 finish_write,
+    input logic [                NUM_SLOTS-1:0] finish_onehot,
+    input logic [            $clog2(DEPTH)-1:0] finish_entry
 );
 
   localparam ENTRY_IDX_W = $clog2(DEPTH);
@@ -36,6 +42,7 @@ module kp_rob_checker #(
   localparam COUNTER_W = 32;
 
   // Shadow of the slot map and the entry ring, kept from the ports
+  logic [NUM_SLOTS-1:0] held;
   logic [NUM_SLOTS-1:0] resolved;
   logic [NUM_SLOTS-1:0] mapped;
   logic [NUM_SLOTS-1:0] completed;
@@ -64,6 +71,7 @@ module kp_rob_checker #(
   always_ff @(posedge clk) begin
     history_valid <= rst_n;
     if (!rst_n) begin
+      held           <= '0;
       resolved       <= '0;
       mapped         <= '0;
       completed      <= '0;
@@ -72,6 +80,7 @@ module kp_rob_checker #(
       issued         <= '0;
       retired        <= '0;
     end else begin
+      held <= (held | slot_close) & ~slot_release;
       if (pick_valid) begin
         resolved[pick_slot] <= 1'b1;
         if (admit) begin
@@ -102,6 +111,40 @@ module kp_rob_checker #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // What the slots and the forest promise
+  a_close_free_slot :
+  assert property ((slot_close & held) == '0);
+  a_results_held :
+  assert property (history_valid |-> (($past(
+      tree_done
+  ) & ~tree_done & ~$past(
+      slot_release
+  )) == '0) && (($past(
+      shift_valid
+  ) & ~shift_valid & ~$past(
+      slot_release
+  )) == '0) && (($past(
+      late_valid
+  ) & ~late_valid & ~$past(
+      slot_release
+  )) == '0));
+
+  for (genvar channel = 0; channel < NUM_SLOTS / 2; channel++) begin : g_channel
+    a_one_close_per_channel :
+    assert property (!(slot_close[2*channel] && slot_close[2*channel+1]));
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
+    a_payload_stable :
+    assert property (held[slot] && !slot_release[slot] |=> $stable(
+        slot_feat[slot*`KP_SLOT_FEAT_W+:`KP_SLOT_FEAT_W]
+    ) && $stable(
+        slot_meta[slot*`KP_META_W+:`KP_META_W]
+    ) && $stable(
+        tree_bank[slot]
+    ));
+  end
 
   // Admission
   a_close_queue_accepts :
@@ -166,6 +209,10 @@ bind kp_rob kp_rob_checker #(
 ) u_kp_rob_checker (
     .clk          (clk),
     .rst_n        (rst_n),
+    .slot_close   (slot_close),
+    .slot_feat    (slot_feat),
+    .slot_meta    (slot_meta),
+    .tree_bank    (tree_bank),
     .slot_release (slot_release),
     .tree_done    (tree_done),
     .shift_valid  (shift_valid),
