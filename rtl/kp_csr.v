@@ -2,9 +2,9 @@
 //
 // Each APB transfer is captured in its setup cycle and then either answered
 // here or forwarded to the forest or DMA register port, whose ready and error
-// become pready and pslverr. Reads of our own registers take one wait state so
-// that the read mux ends in a register. Writes and refused accesses take none.
-// Writes take effect at the edge that completes the transfer.
+// become pready and pslverr. Our own registers and refused accesses answer
+// without wait states. A read returns the value at the edge that completes the
+// transfer, and a write takes effect at that edge.
 `include "kp_defs.vh"
 
 module kp_csr #(
@@ -80,11 +80,10 @@ module kp_csr #(
   localparam NUM_CH = `KP_NUM_CH;
 
   // Transfer states
-  localparam [2:0] STATE_IDLE = 3'd0;
-  localparam [2:0] STATE_READ = 3'd1;
-  localparam [2:0] STATE_RESPOND = 3'd2;
-  localparam [2:0] STATE_TREE = 3'd3;
-  localparam [2:0] STATE_DMA = 3'd4;
+  localparam [1:0] STATE_IDLE = 2'd0;
+  localparam [1:0] STATE_RESPOND = 2'd1;
+  localparam [1:0] STATE_TREE = 2'd2;
+  localparam [1:0] STATE_DMA = 2'd3;
 
   // Pages answered here
   localparam [1:0] PAGE_GLOBAL = 2'd0;
@@ -125,15 +124,13 @@ module kp_csr #(
     VERSION, CHANNELS, 5'd0, ENABLE_COINC != 0, ENABLE_PSD_MAP != 0, ENABLE_WAVE != 0
   };
 
-  reg  [       2:0] state_reg;
-  reg  [       2:0] state_next;
+  reg  [       1:0] state_reg;
+  reg  [       1:0] state_next;
   reg  [       1:0] page_reg;
   reg  [ADDR_W-1:0] addr_reg;
   reg               write_reg;
   reg  [      31:0] wdata_reg;
   reg               error_reg;
-  reg               time_lo_reg;
-  reg  [      31:0] rdata_reg;
   reg               run_reg;
   reg  [ IRQ_W-1:0] irq_status_reg;
   reg  [ IRQ_W-1:0] irq_enable_reg;
@@ -147,6 +144,7 @@ module kp_csr #(
   wire              in_tree;
   wire              refused;
   wire              own_write;
+  wire              own_read;
   wire              global_write;
   wire [       9:0] global_word;
   wire [      31:0] channel_rdata;
@@ -188,20 +186,15 @@ module kp_csr #(
     case (state_reg)
       STATE_IDLE: begin
         if (capture) begin
-          if (refused) begin
-            state_next = STATE_RESPOND;
-          end else if (in_tree) begin
+          if (!refused && in_tree) begin
             state_next = STATE_TREE;
-          end else if (in_dma) begin
+          end else if (!refused && in_dma) begin
             state_next = STATE_DMA;
-          end else if (s_apb_pwrite) begin
-            state_next = STATE_RESPOND;
           end else begin
-            state_next = STATE_READ;
+            state_next = STATE_RESPOND;
           end
         end
       end
-      STATE_READ: state_next = STATE_RESPOND;
       STATE_RESPOND: state_next = STATE_IDLE;
       STATE_TREE: begin
         if (m_tree_reg_ready) begin
@@ -220,22 +213,18 @@ module kp_csr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
-      page_reg <= PAGE_GLOBAL;
-      addr_reg <= {ADDR_W{1'b0}};
+      page_reg  <= PAGE_GLOBAL;
+      addr_reg  <= {ADDR_W{1'b0}};
       write_reg <= 1'b0;
       wdata_reg <= 32'd0;
       error_reg <= 1'b0;
-      time_lo_reg <= 1'b0;
-      rdata_reg <= 32'd0;
     end else begin
       state_reg <= state_next;
       if (capture) begin
-        addr_reg <= s_apb_paddr;
+        addr_reg  <= s_apb_paddr;
         write_reg <= s_apb_pwrite;
         wdata_reg <= s_apb_pwdata;
         error_reg <= refused;
-        time_lo_reg <= in_global && !s_apb_pwrite && (s_apb_paddr[11:2] == WORD_TIME_LO);
-        rdata_reg <= 32'd0;
         if (in_channel) begin
           page_reg <= PAGE_CHANNEL;
         end else if (in_counter) begin
@@ -244,14 +233,12 @@ module kp_csr #(
           page_reg <= PAGE_GLOBAL;
         end
       end
-      if (state_reg == STATE_READ) begin
-        rdata_reg <= own_rdata;
-      end
     end
   end
 
-  // Own writes land at the completing edge
+  // Own accesses complete in the cycle after capture
   assign own_write = (state_reg == STATE_RESPOND) && write_reg && !error_reg;
+  assign own_read = (state_reg == STATE_RESPOND) && !write_reg && !error_reg;
   assign global_write = own_write && (page_reg == PAGE_GLOBAL);
   assign global_word = addr_reg[11:2];
 
@@ -289,7 +276,7 @@ module kp_csr #(
       .load_lo_write(global_write && (global_word == WORD_TIME_LOAD_LO)),
       .load_hi_write(global_write && (global_word == WORD_TIME_LOAD_HI)),
       .arm_write    (global_write && (global_word == WORD_TIME_CTRL) && wdata_reg[0]),
-      .time_lo_read ((state_reg == STATE_RESPOND) && time_lo_reg),
+      .time_lo_read (own_read && (page_reg == PAGE_GLOBAL) && (global_word == WORD_TIME_LO)),
       .wdata        (wdata_reg),
       .load_lo      (load_lo),
       .load_hi      (load_hi),
@@ -344,6 +331,7 @@ module kp_csr #(
       WORD_ROB_STATUS: global_rdata = {25'd0, rob_occupancy};
       WORD_IRQ_STATUS: global_rdata = {{(32 - IRQ_W) {1'b0}}, irq_status_reg};
       WORD_IRQ_ENABLE: global_rdata = {{(32 - IRQ_W) {1'b0}}, irq_enable_reg};
+      WORD_TIME_LO: global_rdata = time_now[31:0];
       WORD_TIME_HI: global_rdata = {16'd0, time_hi_hold};
       WORD_TIME_LOAD_LO: global_rdata = load_lo;
       WORD_TIME_LOAD_HI: global_rdata = {16'd0, load_hi};
@@ -360,14 +348,13 @@ module kp_csr #(
     endcase
   end
 
-  // APB response. TIME_LO is read at the completing edge itself.
+  // APB response
   assign s_apb_pready = rst_n && ((state_reg == STATE_RESPOND) ||
       ((state_reg == STATE_TREE) && m_tree_reg_ready) ||
       ((state_reg == STATE_DMA) && m_dma_reg_ready));
 
   assign s_apb_prdata = (state_reg == STATE_TREE) ? m_tree_reg_rdata :
-      (state_reg == STATE_DMA) ? m_dma_reg_rdata :
-      time_lo_reg ? time_now[31:0] : rdata_reg;
+      (state_reg == STATE_DMA) ? m_dma_reg_rdata : own_rdata;
 
   assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_TREE) ? m_tree_reg_error :
       (state_reg == STATE_DMA) ? m_dma_reg_error : error_reg);

@@ -2,7 +2,6 @@
 #include <array>
 #include <deque>
 #include <functional>
-#include <set>
 
 #include "../../../include/kp_regs.h"
 #include "Vdut.h"
@@ -147,7 +146,6 @@ struct Transfer {
   uint32_t wdata = 0;
   uint32_t strb = 0xF;
   bool crossed_reset = false;
-  std::set<uint32_t> allowed;
 };
 
 struct Result {
@@ -362,10 +360,7 @@ class CsrBench {
     bench_.check(!dut_.s_apb_pready, "pready high in reset");
     bench_.check(!dut_.m_tree_reg_valid && !dut_.m_dma_reg_valid, "unit request in reset");
     model_.reset();
-    if (transfer_.active) {
-      transfer_.crossed_reset = true;
-      transfer_.allowed.clear();
-    }
+    if (transfer_.active) transfer_.crossed_reset = true;
   }
 
   uint32_t lane_status(int ch) const { return status_[ch] & kLaneFields; }
@@ -481,7 +476,6 @@ class CsrBench {
       bench_.check(dut_.s_apb_pready == (dut_.m_dma_reg_valid && dut_.m_dma_reg_ready),
                    "pready does not follow the DMA port");
     }
-    if (t.active && !t.write) t.allowed.insert(expected_read(t.addr));
 
     // Writes that complete here
     uint32_t w1c = 0;
@@ -510,16 +504,11 @@ class CsrBench {
         bench_.check(dut_.s_apb_pslverr == refuse, "pslverr %d at %05x (write %d, strobes %x)",
                      dut_.s_apb_pslverr, t.addr, t.write, t.strb);
       }
+      // Reads give the value at the completing edge
       if (!t.write && !refuse && space != Space::kTree && space != Space::kDma) {
-        if (t.addr == KP_TIME_LO) {
-          bench_.check(dut_.s_apb_prdata == static_cast<uint32_t>(now),
-                       "TIME_LO %08x, expected %08x at the completing edge", dut_.s_apb_prdata,
-                       static_cast<uint32_t>(now));
-        } else {
-          bench_.check(t.allowed.count(dut_.s_apb_prdata) != 0,
-                       "read of %05x gave %08x, expected %08x", t.addr, dut_.s_apb_prdata,
-                       expected_read(t.addr));
-        }
+        const uint32_t expected = expected_read(t.addr);
+        bench_.check(dut_.s_apb_prdata == expected, "read of %05x gave %08x, expected %08x", t.addr,
+                     dut_.s_apb_prdata, expected);
       }
       if (t.write && !refuse) {
         if (space == Space::kGlobal) {
