@@ -525,6 +525,9 @@ class RobTest {
     bench_.check(data == expected, "record of channel %d: got %s, expected %s", channel,
                  kp::hex(data).c_str(), kp::hex(expected).c_str());
     bench_.check(now > event.close, "record before its close");
+    if (std::max({event.tree_at, event.shift_at, event.late_at}) <= event.close) {
+      fastest_record_ = std::min(fastest_record_, now - event.close);
+    }
     pending_.pop_front();
     ++retired_;
     ++records_;
@@ -592,6 +595,8 @@ class RobTest {
         kProfile.name, records_, drops_matched_, releases_, early_results_, max_burst_,
         full_cycles_, resets_ - 1, clears_);
     bench_.check(records_ >= kProfile.min_records, "only %u records", records_);
+    std::printf("%s: fastest record %" PRIu64 " cycles after its close\n", kProfile.name,
+                fastest_record_);
     const uint64_t rate = traffic_records_ * 1000 / kProfile.cycles;
     std::printf("%s: %" PRIu64 " records per 1,000 cycles of traffic\n", kProfile.name, rate);
     bench_.check(rate >= kProfile.min_records_per_1k, "retire rate below %u per 1,000 cycles",
@@ -631,6 +636,7 @@ class RobTest {
   unsigned possibly_ = 0;
   unsigned records_ = 0;
   uint64_t traffic_records_ = 0;
+  uint64_t fastest_record_ = UINT64_MAX;
   unsigned drops_matched_ = 0;
   unsigned releases_ = 0;
   unsigned early_results_ = 0;
