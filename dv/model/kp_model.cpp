@@ -83,7 +83,7 @@ int slot_release_bound(const ChannelConfig& config, const BuildOptions& build) {
 
 void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
     const int32_t tail = feature[2 + std::min(tail_sel, 2)];
-    const uint64_t stamp = uint64_t(t) & ((uint64_t{1} << 48) - 1);
+    const uint64_t stamp = timestamp & ((uint64_t{1} << 48) - 1);
     record[0] = uint32_t(stamp);
     record[1] = uint32_t(stamp >> 32) | uint32_t(fine & 0x3F) << 16 | uint32_t(channel & 0xF) << 22 |
                 uint32_t(cls & 3) << 26 | uint32_t(bank & 1) << 28 | uint32_t(captured) << 29 |
@@ -128,7 +128,7 @@ bool ChannelModel::slot_free(int64_t n, bool& uncertain) const {
 }
 
 void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_bank,
-                        const ForestBank* const banks[2], std::vector<Event>& done) {
+                        const ForestBank* const banks[2], uint64_t previous_time, std::vector<Event>& done) {
     // Commit at the first index outside any event
     bool inside = armed_ || n <= event_end_;
     if (commit_pending && !inside) take_config();
@@ -187,6 +187,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.arm = arm_index_;
         event.trigger_edge = n;
         event.t = n - 1;
+        event.timestamp = previous_time;
         event.close = event.t + config.close_offset();
         event.bank = active_bank;
         event.tail_sel = config.tail_sel;
@@ -360,13 +361,29 @@ void BlockModel::reset() {
     index_ = 0;
     table_faults_ = 0;
     done_.clear();
+    time_ = previous_time_ = time_load_ = 0;
+    time_armed_ = false;
+    std::fill(std::begin(pps_), std::end(pps_), false);
 }
 
-void BlockModel::step(const LaneSample lanes[kNumChannels]) {
+// A PPS edge at k (low at k-1, high at k and k+1) loads C at k+2 when armed before k+2
+void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
+    const bool pps_edge = !pps_[0] && pps_[1] && pps_[2];
+    if (pps_edge && time_armed_) {
+        time_ = time_load_;
+        time_armed_ = false;
+    } else if (index_ > 0) {
+        time_ = (time_ + 1) & ((uint64_t{1} << 48) - 1);
+    }
+    pps_[0] = pps_[1];
+    pps_[1] = pps_[2];
+    pps_[2] = pps;
+
     const ForestBank* const banks[2] = {&tree_[0].table, &tree_[1].table};
     const size_t before = done_.size();
     for (int c = 0; c < kNumChannels; c++)
-        channel_[c].step(index_, lanes[c], run_, active_bank_, banks, done_);
+        channel_[c].step(index_, lanes[c], run_, active_bank_, banks, previous_time_, done_);
+    previous_time_ = time_;
 
     // Late fields of the events that just finished
     for (size_t i = before; i < done_.size(); i++) {
@@ -425,6 +442,11 @@ int BlockModel::bank_held(int bank) const {
 
 // Register writes that change what the model predicts; the result is false for a refused write
 bool BlockModel::apb_write(uint32_t address, uint32_t data) {
+    if (address == 0x038) time_load_ = (time_load_ & ~uint64_t(0xFFFFFFFF)) | data;
+    if (address == 0x03C) time_load_ = (time_load_ & 0xFFFFFFFF) | uint64_t(data & 0xFFFF) << 32;
+
+    // An arm written at the load edge itself waits for the next PPS edge
+    if (address == 0x040 && (data & 1)) time_armed_ = true;
     if (address == 0x008) {
         run_ = data & 1;
         return true;

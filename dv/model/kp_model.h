@@ -85,6 +85,7 @@ struct Event {
     int64_t arm = 0;
     int64_t trigger_edge = 0;
     int64_t t = 0;
+    uint64_t timestamp = 0;
     int64_t close = 0;
     int fine = 0;
     int bank = 0;
@@ -119,7 +120,7 @@ class ChannelModel {
   public:
     void reset(int channel, const BuildOptions& build);
     void step(int64_t n, const LaneSample& lane, bool run, int active_bank, const ForestBank* const banks[2],
-              std::vector<Event>& done);
+              uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
 
@@ -190,13 +191,16 @@ class BlockModel {
     explicit BlockModel(const BuildOptions& build = {});
 
     void reset();
-    void step(const LaneSample lanes[kNumChannels]);
+    void step(const LaneSample lanes[kNumChannels], bool pps = false);
     bool apb_write(uint32_t address, uint32_t data);
 
     int64_t index() const { return index_; }
+    uint64_t time() const { return time_; }
+    bool time_armed() const { return time_armed_; }
     bool run() const { return run_; }
     int active_bank() const { return active_bank_; }
     bool bank_valid(int bank) const { return tree_[bank].valid; }
+    bool bank_failed(int bank) const { return tree_[bank].failed; }
     int bank_held(int bank) const;
     const ChannelModel& channel(int c) const { return channel_[c]; }
 
@@ -228,6 +232,13 @@ class BlockModel {
     bool run_ = false;
     int64_t index_ = 0;
     uint64_t table_faults_ = 0;
+
+    // Time base: C of the current edge, the load value and PPS at the last three edges
+    uint64_t time_ = 0;
+    uint64_t previous_time_ = 0;
+    uint64_t time_load_ = 0;
+    bool time_armed_ = false;
+    bool pps_[3] = {};
     std::vector<Event> done_;
 };
 

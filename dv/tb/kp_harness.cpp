@@ -136,7 +136,10 @@ void Harness::drive() {
     d.m_axi_bvalid = out.bvalid;
     d.m_axi_bid = out.bid;
     d.m_axi_bresp = out.bresp;
-    d.pps = 0;
+    pps_now_ = false;
+    for (const auto& pulse : pps_pulses)
+        pps_now_ |= model.index() >= pulse.first && model.index() < pulse.first + pulse.second;
+    d.pps = pps_now_;
 }
 
 void Harness::observe_and_clock() {
@@ -176,7 +179,7 @@ void Harness::observe_and_clock() {
     }
 
     // Edge seen by the model, then the register writes completed at it
-    model.step(lane_now_);
+    model.step(lane_now_, pps_now_);
     axi.edge(m, bench.cycle());
     if (apb_current_ && apb_access_phase_ && pready) {
         ApbAccess& a = *apb_current_;
@@ -219,6 +222,7 @@ void Harness::reset(int cycles, bool with_fabric) {
     ring_tail = 0;
     ring_read_.reset();
     ring_write_.reset();
+    pps_pulses.clear();
     for (Lane& lane : lanes)
         lane.restart();
 }
@@ -253,6 +257,14 @@ void Harness::expect_write(uint32_t address, uint32_t data, bool refused, const 
     const ApbAccess a = write(address, data);
     bench.check(a.slverr == refused, "%s: write 0x%05x <- 0x%08x %s, expected %s", what, address, data,
                 a.slverr ? "refused" : "accepted", refused ? "refused" : "accepted");
+}
+
+// The model decides whether the write is refused
+bool Harness::model_write(uint32_t address, uint32_t data, const char* what) {
+    const ApbAccess a = write(address, data);
+    bench.check(a.slverr != a.model_accepts, "%s: write 0x%05x <- 0x%08x %s, model %s", what, address, data,
+                a.slverr ? "refused" : "accepted", a.model_accepts ? "accepts" : "refuses");
+    return a.model_accepts;
 }
 
 // Set-up
@@ -384,7 +396,7 @@ void Harness::check_records(const CheckOptions& options) {
         record_fields(record.data(), seen);
         size_t match = next;
         while (match < expected.size() &&
-               !(expected[match].channel == seen[2] && (long long)expected[match].t == seen[0]))
+               !(expected[match].channel == seen[2] && (long long)expected[match].timestamp == seen[0]))
             match++;
         if (match == expected.size()) {
             bench.check(false, "record of channel %lld at %lld matches no event of the model", seen[2], seen[0]);

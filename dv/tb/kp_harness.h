@@ -81,6 +81,7 @@ class Harness {
     ApbAccess write(uint32_t address, uint32_t data);
     uint32_t read(uint32_t address, bool* slverr = nullptr);
     void expect_write(uint32_t address, uint32_t data, bool refused, const char* what);
+    bool model_write(uint32_t address, uint32_t data, const char* what);
 
     // Set-up
     void configure_channel(int channel, const ChannelSetup& setup);
@@ -112,6 +113,9 @@ class Harness {
     uint32_t ring_tail = 0;
     std::vector<std::array<uint32_t, kRecordWords>> received;
 
+    // PPS high from an index for a number of cycles
+    std::vector<std::pair<int64_t, int>> pps_pulses;
+
     // Measured figures
     uint64_t records_checked = 0;
     bool rst_n() const { return rst_n_; }
@@ -124,6 +128,7 @@ class Harness {
     bool rst_n_ = false;
     bool reset_fabric_ = true;
     bool invalid_lanes_ = false;
+    bool pps_now_ = false;
     std::deque<std::shared_ptr<ApbAccess>> apb_queue_;
     std::shared_ptr<ApbAccess> apb_current_;
     bool apb_access_phase_ = false;

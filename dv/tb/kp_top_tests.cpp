@@ -372,6 +372,124 @@ void fault_undershoot(Harness& h) {
     expect_corner(h, negative >= 4, "tail integrals driven negative");
 }
 
+// TIME_LOAD taken at a PPS edge, timestamps on both sides of it, and TIME_LO/TIME_HI
+void time_load(Harness& h) {
+    start(h);
+    const uint64_t load = 0x123456789ABCull;
+    h.expect_write(KP_TIME_LOAD_LO, uint32_t(load), false, "TIME_LOAD_LO");
+    h.expect_write(KP_TIME_LOAD_HI, uint32_t(load >> 32), false, "TIME_LOAD_HI");
+    h.expect_write(KP_TIME_CTRL, KP_TIME_CTRL_ARM, false, "TIME_CTRL");
+    h.bench.check(h.read(KP_TIME_CTRL) & KP_TIME_CTRL_ARM, "TIME_CTRL not armed");
+
+    const int64_t edge = h.model.index() + 300;
+    h.pps_pulses.push_back({edge, 3});
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].add_pulse(make_pulse(double(edge - 200 + 30 * c), 1200, c & 1));
+    h.run(1200);
+    h.bench.check(!(h.read(KP_TIME_CTRL) & KP_TIME_CTRL_ARM), "TIME_CTRL still armed after the PPS edge");
+    const uint32_t irq = h.read(KP_IRQ_STATUS);
+    h.bench.check((irq & KP_IRQ_PPS) && (irq & KP_IRQ_TIME_LOADED), "IRQ_STATUS 0x%03x without PPS and TIME_LOADED",
+                  irq);
+
+    // An edge with no arm changes nothing
+    h.pps_pulses.push_back({h.model.index() + 50, 2});
+    h.run(200);
+
+    // TIME_HI holds the upper bits of the TIME_LO read
+    auto low = h.post(KP_TIME_LO, 0, false);
+    while (!low->done)
+        h.cycle();
+    const uint64_t at_read = h.model.time() - uint64_t(h.model.index() - 1 - low->index);
+    const uint32_t high = h.read(KP_TIME_HI);
+    h.bench.check(low->rdata == uint32_t(at_read) && high == uint32_t(at_read >> 32) & 0xFFFF,
+                  "TIME 0x%04x%08x, model 0x%llx", high, low->rdata, (unsigned long long)at_read);
+
+    finish_checks(h);
+    bool before = false, after = false;
+    for (const Event& event : h.model.events()) {
+        before |= event.timestamp < load;
+        after |= event.timestamp >= load;
+    }
+    expect_corner(h, before && after, "triggers on both sides of the load");
+}
+
+// Table load rules: refused writes, the failed flag, VALIDATE, CLEAR and SWAP
+void tree_load_rules(Harness& h) {
+    h.reset();
+    auto status = [&](const char* when) {
+        uint32_t want = uint32_t(h.model.active_bank());
+        for (int b = 0; b < 2; b++) {
+            want |= h.model.bank_valid(b) ? KP_TREE_STATUS_VALID(b) : 0;
+            want |= h.model.bank_failed(b) ? KP_TREE_STATUS_FAILED(b) : 0;
+        }
+        const uint32_t seen = h.read(KP_TREE_STATUS) & 0x7F;
+        h.bench.check(seen == want, "%s: TREE_STATUS 0x%02x, model 0x%02x", when, seen, want);
+    };
+    auto node = [&](int bank, int tree, int index, uint64_t word, bool accepted, const char* what) {
+        h.write(KP_TREE_NODE_LO(bank, tree, index), uint32_t(word));
+        const bool model = h.model_write(KP_TREE_NODE_HI(bank, tree, index), uint32_t(word >> 32), what);
+        h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
+    };
+    auto command = [&](uint32_t value, bool accepted, const char* what) {
+        const bool model = h.model_write(KP_TREE_CTRL, value, what);
+        h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
+    };
+    const uint64_t root = node_threshold(5, 1000, child_node(1), child_leaf(-3));
+    const uint64_t second = node_ratio(2, 0, 100, 45, child_leaf(4), child_leaf(-4));
+    status("after reset");
+
+    // Bank 0 is active after reset
+    node(0, 0, 0, root, false, "node of the active bank");
+
+    // Refusals on bank 1 set its failed flag, which only CLEAR removes
+    h.bench.check(!h.model_write(KP_TREE_BANK_TREES(1), 0, "tree count 0"), "tree count 0 accepted by the model");
+    status("after a refused count");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE with the failed flag");
+    command(KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1), true, "CLEAR");
+    status("after CLEAR");
+    h.model_write(KP_TREE_BANK_TREES(1), 9, "tree count 9");
+    command(KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1), true, "CLEAR");
+    node(1, 0, 31, root, false, "node index 31");
+    node(1, 0, 3, node_threshold(1, 0, child_node(2), child_leaf(1)), false, "child not above its node");
+    node(1, 0, 3, node_threshold(1, 0, child_node(31), child_leaf(1)), false, "child index 31");
+    node(1, 0, 3, root | (uint64_t(3) << 62), false, "TYPE 3");
+    node(1, 0, 3, node_threshold(1, 0, uint16_t(3u << 8), child_leaf(1)), false, "child kind 3");
+    command(KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1), true, "CLEAR");
+
+    // A referenced node must be written before VALIDATE
+    h.model_write(KP_TREE_BANK_TREES(1), 2, "tree count 2");
+    h.model_write(KP_TREE_BANK_NEUTRON(1), 4, "neutron threshold");
+    h.model_write(KP_TREE_BANK_GAMMA(1), uint32_t(-4) & 0xFFFF, "gamma threshold");
+    node(1, 0, 0, root, true, "root of tree 0");
+    node(1, 1, 0, node_leaf(child_leaf(2)), true, "leaf root of tree 1");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE with node 1 missing");
+    node(1, 0, 1, second, true, "node 1 of tree 0");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), true, "VALIDATE");
+    status("bank 1 valid");
+    const uint32_t low = h.read(KP_TREE_NODE_LO(1, 0, 1));
+    const uint32_t high = h.read(KP_TREE_NODE_HI(1, 0, 1));
+    h.bench.check((uint64_t(high) << 32 | low) == second, "node read back 0x%08x%08x", high, low);
+
+    // After the swap bank 1 is active: no writes, no reads, no CLEAR or VALIDATE
+    command(KP_TREE_CMD_SWAP, true, "SWAP to bank 1");
+    status("bank 1 active");
+    node(1, 0, 2, second, false, "node of the active bank");
+    bool refused = false;
+    h.read(KP_TREE_NODE_LO(1, 0, 1), &refused);
+    h.bench.check(refused, "read of the active bank answered");
+    command(KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1), false, "CLEAR of the active bank");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE of the active bank");
+    command(KP_TREE_CMD_SWAP, false, "SWAP to a loading bank");
+
+    // An accepted write makes a valid bank loading again
+    h.model_write(KP_TREE_BANK_TREES(0), 1, "tree count");
+    node(0, 0, 0, node_leaf(child_leaf(-9)), true, "leaf root");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(0), true, "VALIDATE bank 0");
+    h.model_write(KP_TREE_BANK_GAMMA(0), 0, "threshold of a valid bank");
+    status("bank 0 loading again");
+    command(KP_TREE_CMD_SWAP, false, "SWAP after the bank became loading");
+}
+
 // CH_BASELINE against the restorer of the model, read back to back through commits and pulses
 void baseline_commit(Harness& h) {
     h.reset();
@@ -529,6 +647,8 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"register_reset", {register_reset, 100000}},
         {"baseline_commit", {baseline_commit, 100000}},
         {"fault_undershoot", {fault_undershoot, 300000}},
+        {"tree_load_rules", {tree_load_rules, 100000}},
+        {"time_load", {time_load, 100000}},
         {"minimal_refused", {minimal_refused, 50000}},
     };
     return table;

@@ -29,11 +29,12 @@ $(foreach test,$(TOP_CI),$(eval $(test).rtl := -f $$(RTL_LIST.$(if $(findstring 
 # Every test on a shared model per build; name:build:seed
 TOP_ALL := single_pulse:full:1 register_reset:full:1 poisson:full:2 bank_swap:full:7 \
     single_pulse:minimal:1 register_reset:minimal:1 minimal_refused:minimal:1 \
-    baseline_commit:minimal:1 poisson:minimal:2 close_two:minimal:3 close_six:minimal:3 close_all:minimal:3 \
-    pulse_pairs:minimal:4 axi_backpressure:minimal:8 ring_full:minimal:9 \
+    baseline_commit:minimal:1 poisson:minimal:2 close_two:minimal:3 close_six:minimal:3 \
+    close_all:minimal:3 pulse_pairs:minimal:4 axi_backpressure:minimal:8 ring_full:minimal:9 \
     ring_disabled:minimal:10 axi_slverr:minimal:5 axi_decerr:minimal:11 \
     stray_response:minimal:12 reset_mid_traffic:minimal:6 drain_then_reset:minimal:13 \
-    bank_swap:minimal:7 fault_undershoot:minimal:14
+    bank_swap:minimal:7 fault_undershoot:minimal:14 tree_load_rules:minimal:1 \
+    time_load:minimal:15
 TOP_LONG := use_case_rate:minimal:21
 
 top_name = top_$(word 1,$(subst :, ,$(1)))_$(word 2,$(subst :, ,$(1)))
