@@ -38,6 +38,18 @@ int main(int argc, char** argv) {
   tb.run(2000);
   const double run_rate = measure(tb, 400000);
 
+  // With the address channel stalled the staging buffer holds two bursts
+  tb.drain();
+  tb.aw_pattern.kind = dma::ReadyPattern::kNever;
+  const uint64_t offered = tb.ref(kRecord).offered;
+  tb.sources_on = true;
+  tb.run(2000);
+  tb.sources_on = false;
+  const uint64_t staged = tb.ref(kRecord).offered - offered;
+  tb.bench().check(staged == 16, "%" PRIu64 " records taken with the address channel stalled, "
+                   "expected 16", staged);
+  tb.aw_pattern.kind = dma::ReadyPattern::kAlways;
+
   std::printf("records per cycle: %.3f with AXI ready, %.3f at random half ready, %.3f with "
               "ready in runs of up to 1,000 cycles\n",
               full_rate, half_rate, run_rate);
