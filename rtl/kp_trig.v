@@ -64,6 +64,9 @@ module kp_trig (
   localparam [TIMEOUT_W-1:0] TIMEOUT_ONE = 1;
   localparam [SPAN_W-1:0] SPAN_ONE = 1;
   localparam [SETTLE_W-1:0] SETTLE_ONE = 1;
+  localparam PENDING_W = 2;
+  localparam [PENDING_W-1:0] PENDING_READY = 3;
+  localparam [PENDING_W-1:0] PENDING_ONE = 1;
   localparam [FINE_W-1:0] FINE_ONE = 1;
   localparam [SPAN_W-1:0] PRE_TRIGGER = `KP_PRE_TRIGGER;
 
@@ -228,7 +231,11 @@ module kp_trig (
   // A slot stays counted as free until the integrators see the trigger
   wire slot_open = slot_free & !trigger & !(|stage_valid_reg);
 
-  wire take = cfg_pending & idle;
+  // A commit whose write completes at edge w reaches the arm stage with index
+  // w - 2, and the set applies from index w + 1 at the earliest: it waits here
+  // for three cycles of pending, counted again after each take.
+  reg [PENDING_W-1:0] pending_age_reg;
+  wire take = cfg_pending & (pending_age_reg == PENDING_READY) & idle;
   wire                 available = enable & run & valid_reg & idle & slot_open & !take &
                                    (settle_reg == {SETTLE_W{1'b0}});
   wire arm = available & !over_prev_reg & level_over;
@@ -243,12 +250,13 @@ module kp_trig (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      pend_reg       <= 1'b0;
-      pend_left_reg  <= {TIMEOUT_W{1'b0}};
-      event_left_reg <= {SPAN_W{1'b0}};
-      settle_reg     <= SETTLE_AFTER_RESET;
-      busy_reg       <= 1'b1;
-      live_reg       <= 1'b0;
+      pend_reg        <= 1'b0;
+      pend_left_reg   <= {TIMEOUT_W{1'b0}};
+      event_left_reg  <= {SPAN_W{1'b0}};
+      settle_reg      <= SETTLE_AFTER_RESET;
+      pending_age_reg <= {PENDING_W{1'b0}};
+      busy_reg        <= 1'b1;
+      live_reg        <= 1'b0;
     end else begin
       pend_reg <= pend_stays | arm;
       if (arm) begin
@@ -260,6 +268,12 @@ module kp_trig (
       event_left_reg <= event_in ? event_left - SPAN_ONE : {SPAN_W{1'b0}};
 
       settle_reg <= (take && (settle_count < SETTLE_AFTER_TAKE)) ? SETTLE_AFTER_TAKE : settle_count;
+
+      if (!cfg_pending || take) begin
+        pending_age_reg <= {PENDING_W{1'b0}};
+      end else if (pending_age_reg != PENDING_READY) begin
+        pending_age_reg <= pending_age_reg + PENDING_ONE;
+      end
 
       busy_reg <= !idle | arm;
       live_reg <= available & !arm;

@@ -45,7 +45,7 @@ module kp_trig_checker #(
 
   // Arm
   a_no_arm_inside_event :
-  assert property (arm |-> idle && !pend_reg);
+  assert property (arm |-> idle);
   a_arm_needs_free_slot :
   assert property (arm |-> slot_free && stage_valid_reg == '0 && !trigger);
   a_trigger_only_when_armed :

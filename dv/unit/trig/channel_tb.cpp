@@ -17,6 +17,7 @@ struct Record {
   bool run = false;
   bool slot_free = false;
   bool pending = false;
+  int64_t commit_edge = 0;
   size_t shadow = 0;
   bool take = false;
   bool live = false;
@@ -76,6 +77,7 @@ int main(int argc, char** argv) {
     std::vector<std::pair<int64_t, int>> trigger_slots;  // cycle of slot_trigger, slot
     std::vector<kp::Bits> metas(static_cast<size_t>(kCycles) + 2);
     bool pending = false;
+    int64_t commit_edge = 0;
     int64_t release_at[2] = {-100, -100};
     std::vector<bool> clears(static_cast<size_t>(kCycles) + 2, false);
     int seen_triggers = 0;
@@ -119,6 +121,7 @@ int main(int argc, char** argv) {
         record.run = true;
         record.slot_free = (dut.slot_busy & 3u) != 3u;
         record.pending = pending;
+        record.commit_edge = commit_edge;
         record.shadow = shadows.size() - 1;
         record.take = take;
       }
@@ -131,7 +134,9 @@ int main(int argc, char** argv) {
           release_at[slot] = cycle + 1 + static_cast<int64_t>(rng() % 300);
         }
       }
-      pending = (pending && !take) || commit;
+      const bool still_pending = pending && !take;
+      if (commit && !still_pending) commit_edge = k;
+      pending = still_pending || commit;
       if (commit) shadows.push_back(make_config());
 
       bench.tick();
@@ -152,6 +157,7 @@ int main(int argc, char** argv) {
       in.run = at_arm.run;
       in.slot_free = at_arm.slot_free;
       in.pending = at_arm.pending;
+      in.commit_edge = at_arm.commit_edge;
       in.shadow = shadows[at_arm.shadow];
       const kp::IndexOutputs out = model.step(n, in);
       bench.check(records[static_cast<size_t>(n)].conditioned.baseline == model.fe().baseline_at(n),

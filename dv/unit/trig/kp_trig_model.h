@@ -13,7 +13,8 @@ namespace kp {
 constexpr int kArmLag = 2;    // the arm stage handles index n in cycle n + 2
 constexpr int kLiveLag = 3;   // live and busy for index n in cycle n + 3
 constexpr int kTimeLag = 10;  // trigger for sample t in cycle t + 10
-constexpr int kSettle = 2;    // after a take at n, no arm at n + 1 and n + 2
+constexpr int kSettle = 2;    // after a take at n, no arm at n + 1 and n + 2, and the set
+                              // applies from n + 1
 constexpr int kFlightFirst = 2;  // no arm at t + 2 .. t + 8 while the trigger is in flight
 constexpr int kFlightLast = 8;
 
@@ -32,6 +33,7 @@ struct IndexInputs {
   bool run = false;
   bool slot_free = false;
   bool pending = false;
+  int64_t commit_edge = 0;  // edge w at which the pending commit's write completed
   ChannelConfig shadow;
 };
 
@@ -54,14 +56,6 @@ class ChannelModel {
     return -1;
   }
 
-  // The arm stage sees two cycles after reset before index 0 reaches it. The
-  // channel is idle there, so a pending set is taken and governs from index 0.
-  bool before_first(const IndexInputs& in) {
-    if (!in.pending) return false;
-    config_ = in.shadow;
-    return true;
-  }
-
   IndexOutputs step(int64_t n, const IndexInputs& in) {
     const ChannelConfig& cfg = config_;
     fe_.condition(n, in.sample, cfg);
@@ -76,7 +70,7 @@ class ChannelModel {
     const bool idle = !searching && !in_event;
 
     IndexOutputs out;
-    out.take = in.pending && idle;
+    out.take = in.pending && n >= in.commit_edge + 1 && idle;
     const bool settling = n <= kSettle || out.take || (n - last_take_) <= kSettle;
     bool in_flight = false;
     for (const TriggerEvent& trigger : triggers_recent_) {

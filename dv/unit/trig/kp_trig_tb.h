@@ -16,6 +16,7 @@ struct CycleRecord : Conditioned {
   bool run = false;
   bool slot_free = false;
   bool pending = false;
+  int64_t commit_edge = 0;
   size_t shadow = 0;
   bool take = false;
   bool busy = false;
@@ -85,6 +86,7 @@ class TrigBench {
     ChannelConfig shadow = scenario.next_config(rng_);
     shadows.push_back(shadow);
     bool pending = false;
+    int64_t commit_edge = 0;
     const int64_t first_commit = static_cast<int64_t>(rng_() % 8) - 1;
     bool run = true;
     bool hold_forever = scenario.hold_forever;
@@ -119,6 +121,7 @@ class TrigBench {
         record.run = run;
         record.slot_free = slot_free;
         record.pending = pending;
+        record.commit_edge = commit_edge;
         record.shadow = shadows.size() - 1;
         record.take = take;
         record.level_over = dut.level_over;
@@ -126,7 +129,9 @@ class TrigBench {
 
       // Channel register and commit behaviour at edge k
       if (take) active = shadow;
-      pending = (pending && !take) || commit;
+      const bool still_pending = pending && !take;
+      if (commit && !still_pending) commit_edge = k;
+      pending = still_pending || commit;
       if (commit || rng_unit() < scenario.shadow_write_rate) {
         shadow = scenario.next_config(rng_);
         shadows.push_back(shadow);
@@ -166,13 +171,8 @@ class TrigBench {
     // Reference run over the indices whose outputs were all seen
     const int64_t last_index = scenario.cycles - kLiveLag - 1;
     for (int64_t cycle = 0; cycle < kArmLag; ++cycle) {
-      const CycleRecord& record = result.records[static_cast<size_t>(cycle)];
-      IndexInputs in;
-      in.pending = record.pending;
-      in.shadow = shadows[record.shadow];
-      const bool take = result.model.before_first(in);
-      bench.check(record.take == take, "take in cycle %" PRId64 " after reset is %d, expected %d",
-                  cycle, record.take, take);
+      bench.check(!result.records[static_cast<size_t>(cycle)].take, "take in cycle %" PRId64 " after reset",
+                  cycle);
     }
     for (int64_t n = 0; n <= last_index; ++n) {
       const CycleRecord& at_arm = result.records[static_cast<size_t>(n + kArmLag)];
@@ -181,6 +181,7 @@ class TrigBench {
       in.run = at_arm.run;
       in.slot_free = at_arm.slot_free;
       in.pending = at_arm.pending;
+      in.commit_edge = at_arm.commit_edge;
       in.shadow = shadows[at_arm.shadow];
       const IndexOutputs out = result.model.step(n, in);
       compare(n, result, out);
