@@ -100,6 +100,7 @@ SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 channel_random.rtl := rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v rtl/kp_channel.v
+SIM_TESTS += trig_events fe_freeze channel_random
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
