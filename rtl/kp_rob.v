@@ -143,6 +143,10 @@ module kp_rob #(
     if ((DEPTH < 2) || (DEPTH != (1 << ENTRY_IDX_W))) begin : g_bad_depth
       kp_rob_depth_not_power_of_two u_error ();
     end
+    // The close queue holds NUM_SLOTS masks, and a channel index needs a bit
+    if ((NUM_SLOTS < 4) || (NUM_SLOTS != (1 << SLOT_IDX_W))) begin : g_bad_slots
+      kp_rob_slots_not_power_of_two u_error ();
+    end
   endgenerate
 
   // Admission
