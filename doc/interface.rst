@@ -145,8 +145,11 @@ the arm bit clears. An arm write that completes at edge ``k+2`` itself waits for
 the next PPS edge. Every PPS edge, armed or not, sets ``IRQ_STATUS.PPS``, and a
 load also sets ``IRQ_STATUS.TIME_LOADED``.
 
-Reading ``TIME_LO`` returns ``C[31:0]`` at the edge that completes the read and
-holds ``C[47:32]`` for the next read of ``TIME_HI``.
+A register read returns the register's value at the edge that completes the
+transfer, and a write takes effect at that edge. Reading ``TIME_LO`` also holds
+``C[47:32]`` for the next read of ``TIME_HI``. ``pps`` counts as low at every
+edge at which ``rst_n`` is low. A ``TIME_LOAD`` write that completes at the load
+edge takes effect after the load.
 
 Channel processing
 ------------------
@@ -738,7 +741,10 @@ Register map
 
 Every register is 32 bits and word aligned. APB writes must have all four
 strobes set. Unless a row says otherwise, an address inside a page that names no
-register reads 0 and ignores writes. Access types: RW read-write, RO read-only,
+register reads 0 and ignores writes, and bits that no field names read 0 and
+ignore writes. Channel pages end at ``0x017FF``, the DMA page at ``0x020FF``,
+the counter pages at ``0x043FF`` and the tree tables at ``0x12FFF``; the rest of
+each region answers PSLVERR. Access types: RW read-write, RO read-only,
 W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
 
 .. list-table:: Address regions
@@ -780,7 +786,9 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
 
 Any other address, and the whole space of a unit that is not built, answers
-with PSLVERR.
+with PSLVERR. Waveform capture, coincidence, the histograms, the PSD
+boundaries and the rate unit's latched counters are not built yet, so their
+spaces answer PSLVERR in every build for now.
 
 Global registers
 ~~~~~~~~~~~~~~~~
