@@ -56,5 +56,24 @@ int main(int argc, char** argv) {
   tb.drain();
   tb.check_all();
   tb.expect_read(dma::ring_reg(kRecord, KP_RING_STATUS), KP_RING_STATUS_IDLE, "record RING_STATUS");
+
+  // The smallest rings, one segment each, wrap on every burst
+  tb.pause_host();
+  for (int ring = 0; ring < dma::kRings; ++ring) {
+    tb.expect_write(dma::ring_reg(ring, KP_RING_CTRL), 0, true);
+    tb.expect_write(dma::ring_reg(ring, KP_RING_SIZE), 256, true);
+    tb.expect_write(dma::ring_reg(ring, KP_RING_CTRL), KP_RING_CTRL_ENABLE, true);
+  }
+  tb.clear_stats();
+  tb.consume = true;
+  tb.consume_gap_max = 100;
+  tb.trc_percent = 5;
+  tb.trc_samples_max = 60;
+  tb.sources_on = true;
+  tb.run(100000);
+  tb.drain();
+  tb.require(tb.stats(kRecord).wraps > 100, "wraps of a 256-byte record ring");
+  tb.require(tb.stats(kTrace).wraps > 10, "wraps of a 256-byte trace ring");
+  tb.check_all();
   return tb.finish();
 }
