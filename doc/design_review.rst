@@ -37,7 +37,8 @@ of the plan added findings R1 to R6.
      - A slot completes only after its admission is resolved. The map is
        written at admission and cleared at release. A checker asserts no
        completion for an unmapped slot.
-     - ``rob_random`` (six closes in one cycle, early results) and the bound
+     - ``rob_burst`` and ``rob_random`` (up to 16 closes in one cycle,
+       results before admission, post-gate windows 0 and 2) and the bound
        reorder-buffer checker.
    * - DR3
      - high
@@ -106,7 +107,8 @@ of the plan added findings R1 to R6.
      - Long ready-low runs filled the reorder buffer in use case 1.
      - Ready-low runs of at most 1,000 cycles in the use case; 16 staged
        records plus 64 entries cover the 58 needed.
-     - ``top_poisson`` with back-pressure, zero drops.
+     - ``top_poisson`` with back-pressure, zero drops; ``rob_full`` for drops
+       counted under longer stalls.
    * - R1
      - high
      - A baseline ramp that starts 20 samples after the trigger adds 1,629 to

@@ -530,6 +530,9 @@ burst of up to seven closes.
 
 ``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
 the last gate's final sample is integrated to the cycle the class is known.
+Every event counts, including events dropped at the reorder buffer. A class
+already known when the last gate ends counts 0. A write discards the latencies
+of classes known up to and including the cycle of the write.
 
 Class
 ~~~~~
@@ -545,9 +548,11 @@ Event order and drops
 Records leave in close order. Events that close at the same edge leave in
 channel order, lowest first. Two slots of one channel never close together.
 
-The reorder buffer holds 64 events. An event that closes while it is full is
-dropped, counted in ``ROB_DROP`` of its channel and ``IRQ_STATUS.ROB_DROP`` is
-set. The converters are never stalled. Every trigger yields exactly one record
+The reorder buffer holds 64 events. Events are admitted one a cycle, in
+close order, a few cycles after they close. An event admitted while the buffer
+holds 64 events is dropped, counted in ``ROB_DROP`` of its channel, and
+``IRQ_STATUS.ROB_DROP`` is set. The record stream carries at most one record
+every two cycles. The converters are never stalled. Every trigger yields exactly one record
 on the record stream or one counted drop (ROB, or a ring drop below).
 
 List-mode record
@@ -1231,6 +1236,10 @@ Requests that meet
      - The arm waits for the next PPS edge.
    * - Two channels closing in one cycle
      - Admitted in channel order, lowest first, in successive cycles.
+   * - Record retired in the cycle an event is admitted to a full buffer
+     - The event is dropped. The freed entry is available from the next cycle.
+   * - ``CLASS_LATENCY_MAX`` write in the cycle a class becomes known
+     - That latency is discarded.
    * - Completion before admission
      - A slot completes only after its admission is resolved.
    * - Error response while later bursts of the same ring are in flight
