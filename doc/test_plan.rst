@@ -1,0 +1,328 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``kp_top`` through its ports only and checks
+what comes out against one transaction-level model written from the interface
+specification. It runs on Verilator (for coverage) and is plain C++17, so the
+same harness builds under the team's simulator.
+
+How the testbench works
+-----------------------
+
+Every cycle the harness drives the sixteen converter lanes, the APB master and
+the AXI slave, clocks the design, and then steps the model with the same
+samples. A register write that completes at edge ``w`` is applied to the model
+after the model has taken sample ``w``, which is how the specification times
+COMMIT, CTRL.RUN and SWAP.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Piece
+     - What it does
+   * - ``dv/model/kp_forest``
+     - Forest traversal from section Classification: THRESHOLD and RATIO tests,
+       reject leaves, the sixth-test table fault, score sum and thresholds. It
+       also reports the tests taken and the features read per tree, for the
+       forest's unit testbench.
+   * - ``dv/model/kp_model``
+     - Per channel, sample by sample: restorer with its 16-sample guard, block
+       average, level freeze and the ``n + 4`` rule; conditioned signal; arm;
+       CFD trigger and fine time; arm timeout; event end, live and dead;
+       gates, peak, rise and ToT; close-time reasons; the forest on the bank
+       latched at the trigger; close order; record encoding with SEQUENCE;
+       table load rules, VALIDATE, CLEAR and SWAP; the time base and its PPS
+       load.
+   * - ``dv/tb/kp_stimulus``
+     - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
+       5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
+       a per-lane offset, Poisson arrivals, and fault windows (valid gaps,
+       over-range runs, stuck bits, baseline ramps, undershoot). Every lane
+       draws from a seed named after the lane and the test seed.
+   * - ``dv/tb/kp_axi_slave``
+     - Host memory behind an AXI4 write slave. AWREADY and WREADY can be low
+       half the time in runs of up to 1,000 cycles. B responses are delayed at
+       random and interleaved across IDs, in order within an ID. SLVERR or
+       DECERR is injected by burst number, and stray responses by cycle. It
+       checks the master's side: burst shape, 256-byte boundaries, at most
+       eight bursts in flight, valid held until ready, and WLAST.
+   * - ``dv/tb/kp_harness``
+     - APB driver (an access can start in the first cycle after reset), host
+       ring consumer (reads HEAD, copies the records from the tail, writes
+       TAIL), record checker and counter checks, and a cycle watchdog.
+
+The record checker walks the host's records in ring order against the model's
+events in close order. Every field is compared, SEQUENCE included, except the
+SHIFT late field, whose pre-gate level the specification does not define.
+FOREST and TABLE are ignored when a cancelling reason is set, because the
+specification leaves it to timing whether the forest finished first. At the
+end of a test every channel's TRIGGERS must equal the model's triggers, and
+WRITTEN plus DROP_FULL, DROP_ERROR, DROP_DISABLED and every channel's ROB_DROP
+must equal the total, so each trigger gives exactly one record or one counted
+drop.
+
+Slot release
+~~~~~~~~~~~~
+
+A slot is held from its trigger until its record is complete, and the cycle it
+is freed is internal to the design. The model therefore holds a slot surely
+until its close and possibly for a bounded time after it (the largest of 48
+cycles, the post-gate window plus 16 and the coincidence window, plus 48). A pulse that would
+arm only if such a slot were free makes the stimulus ambiguous. The model
+counts those cases and a test fails on any unless it says it expects them. An
+event lasts at least 65 samples past its close, so random stimulus reaches
+this case only with post-gate or coincidence windows far longer than the
+tests use.
+
+Commits under a valid gap
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness makes every lane invalid from 20 cycles before a COMMIT write until
+two edges after it. The restorer then begins its first window at the first
+valid candidate after the gap, whichever cycle the channel took its set in.
+This keeps the other tests independent of the commit timing of the restorer,
+which ``baseline_commit`` checks on its own with plain commits.
+
+Standard settings
+~~~~~~~~~~~~~~~~~
+
+Unless a test says otherwise, every channel runs with a 64-sample baseline
+window, arm threshold 40 LSB, freeze timeout 256, CFD fraction 16/64 and delay
+3, arm timeout 32, holdoff 64, total gate [-8, 199], short [-8, 12], tail
+gates from 13, 30 and 60 to 199, peak window [-4, 20] and ToT threshold 40 LSB.
+BL_REF is the lane offset and DRIFT_DIST 40 LSB. The pile-up threshold,
+DRIFT_SLOPE and SHIFT_LIMIT are at their top values, so these flags only
+appear in the tests written for them. Bank 1 holds eight trees that split on
+peak and then test ``100*tail1 >= b*total``, and the run starts on bank 1
+because bank 0 is active after reset and cannot be loaded.
+
+Running the tests
+-----------------
+
+``make test`` runs the CI set below, each test on its own model as the
+registry builds it. ``make top-all`` runs every test on two shared models, one
+per shipped build, and ``make top-long`` runs the long use-case run. A test
+prints its seed, ``PASS`` or ``FAIL``, and exits non-zero on failure.
+
+Tests
+-----
+
+The build column gives the shipped builds a test runs on in ``make top-all``.
+The CI set is ``forest_model``, ``top_single_pulse`` and ``top_register_reset``
+on the full build, and ``top_poisson_min``, ``top_close_six_min``,
+``top_pulse_pairs_min``, ``top_axi_slverr_min``, ``top_reset_mid_traffic_min``
+and ``top_bank_swap_min`` on the minimal build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``forest_model``
+     - none
+     - Hand-worked forests: leaf root, threshold and ratio paths with
+       equality, non-positive denominator, five tests and a sixth, 48-bit
+       products, eight trees with a reject leaf and a shorter tree count.
+     - Classification
+     - passing
+   * - ``single_pulse``
+     - both
+     - One pulse per channel, gamma-like and neutron-like in turn, every
+       record field and counter.
+     - Channel processing, List-mode record
+     - minimal passing; full failing (MULT, coincidence not built)
+   * - ``poisson``
+     - both
+     - Poisson pulses on all sixteen channels at 1 Mcps each for 60,000
+       cycles, pile-up included; every record, every counter, and
+       CLASS_LATENCY_MAX at most 40.
+     - Event order and drops, Classification; DR1, DR3
+     - minimal passing; full failing (MULT)
+   * - ``use_case_rate``
+     - minimal
+     - Use case 1: 1 Mcps per channel for 2,000,000 cycles, 200-sample long
+       gate, AWREADY and WREADY low half the time in runs of up to 1,000
+       cycles, zero ROB and ring drops, CLASS_LATENCY_MAX at most 40. Not in
+       CI (``make top-long``).
+     - Use case 1; DR1, DR11
+     - failing (same known issue as ``axi_backpressure``, after 196,000
+       cycles)
+   * - ``close_two``
+     - minimal
+     - Identical noise-free pulses on channel pairs, so two gates close in
+       one cycle; records in channel order. A second round with a post-gate
+       window of 2.
+     - Event order and drops, Requests that meet
+     - passing
+   * - ``close_six``
+     - minimal
+     - Six channels closing in one cycle, three groups, post-gate windows 0
+       and 2.
+     - Requests that meet; DR2
+     - passing
+   * - ``close_all``
+     - minimal
+     - All sixteen channels closing in one cycle, twice, beyond the seven
+       closes the use-case latency is given for; records in channel order.
+     - Requests that meet; DR1, DR2
+     - passing
+   * - ``pulse_pairs``
+     - minimal
+     - Pairs spaced 8 to 330 samples, across the holdoff (64) and the event
+       end (t + 264), channels staggered by 37 samples: one trigger per
+       accepted pulse, exact integrals with the second pulse inside or outside
+       the gate.
+     - Events and live time; DR4
+     - passing
+   * - ``axi_backpressure``
+     - minimal
+     - The Poisson run with ready low half the time in runs of up to 1,000
+       cycles and B responses delayed up to 300 cycles; no drops.
+     - Host rings; DR11
+     - failing (known issue: the trigger's checker sees an arm outside idle
+       on channel 14, a pulse after one that fell inside an event)
+   * - ``ring_full``
+     - minimal
+     - A 1 KiB ring the host does not read: exactly 31 records written, the
+       rest DROP_FULL, RING_STATUS.FULL and IRQ RING_DROP set; then the host
+       reads, and SEQUENCE gaps match the drops.
+     - Host rings, Interrupts
+     - passing
+   * - ``ring_disabled``
+     - minimal
+     - A disabled record ring: every record counted in DROP_DISABLED, no
+       burst issued, the ROB drains.
+     - Host rings
+     - passing
+   * - ``axi_slverr``, ``axi_decerr``
+     - minimal
+     - An error response on the fourth record burst with others in flight:
+       ring stopped, ENABLE clear, ERR_ADDR equal to the head, response code,
+       REC_ERROR; records plus drops equal triggers; re-enable after idle.
+     - Host rings, Error outcomes; DR9
+     - passing
+   * - ``stray_response``
+     - minimal
+     - Two write responses for no burst in flight (IDs 0 and 1):
+       DMA_PROTOCOL_ERRORS counts them and traffic is unaffected.
+     - Reset, Error outcomes; DR7
+     - passing
+   * - ``reset_mid_traffic``
+     - minimal
+     - Reset while a burst and an APB access are open, with the AXI slave
+       reset too; an ID read in the first cycle after reset; then a full
+       checked run.
+     - Reset; DR7
+     - passing
+   * - ``drain_then_reset``
+     - minimal
+     - RUN cleared, ring disabled, IDLE awaited, then the block reset alone
+       with the slave left running; a checked run after it and no protocol
+       error.
+     - Reset; DR7
+     - passing
+   * - ``bank_swap``
+     - both
+     - Bank 0 loaded with an inverted forest while bank 1 is active; SWAP
+       completing among triggers one cycle apart; BANK and CLASS of every
+       record; a trigger in the swap cycle and one in the cycle after.
+     - Bank use, Requests that meet; use case 4
+     - failing (known issue: triggers up to four cycles before the swap
+       take the new bank)
+   * - ``baseline_commit``
+     - minimal
+     - CH_BASELINE read back to back against the model at reset settings,
+       through plain commits and through pulses.
+     - Baseline restorer, Configuration and commit
+     - failing (known issue: windows after a commit start two samples early)
+   * - ``register_reset``
+     - both
+     - Reset value of every global, channel, ring, counter and tree register;
+       TIME_LO at the edge of the read; CH_BASELINE; an access in the first
+       cycle after reset; a partial-strobe write refused; unmapped regions
+       refused; in the full build, the wave, coincidence and map pages
+       answer.
+     - Register map, Reset
+     - minimal passing; full failing (wave, coincidence and map pages not
+       built)
+   * - ``tree_load_rules``
+     - minimal
+     - Every load rule against the model: the active bank refused, count 0
+       and 9, node 31, TYPE 3, child kind 3, backward and out-of-range
+       children, the failed flag until CLEAR, VALIDATE with a referenced node
+       missing, reads of the active bank refused, SWAP to a loading bank, and
+       a write making a valid bank loading again; TREE_STATUS after each step.
+     - Load rules, Bank use
+     - passing
+   * - ``time_load``
+     - minimal
+     - TIME_LOAD taken two edges after a PPS edge, timestamps of triggers on
+       both sides of it, TIME_CTRL clearing, PPS and TIME_LOADED status, an
+       unarmed PPS edge, and a TIME_LO and TIME_HI pair.
+     - Time base
+     - passing
+   * - ``fault_undershoot``
+     - minimal
+     - Undershoot after a neutron-like pulse drives late tail gates negative:
+       NEG_TAIL and REJECT in the records, never NEUTRON.
+     - Close-time flags; use case 2
+     - passing
+   * - ``minimal_refused``
+     - minimal
+     - Reads and writes in the wave, coincidence and PSD boundary pages are
+       refused with PSLVERR. The map part of the histogram window is not
+       tried, because the specification gives the window no layout.
+     - Register map
+     - passing
+
+Not built yet
+-------------
+
+These need units that are not in the design yet (pile-up inspector, input
+fault detectors, coincidence, histograms, capture) or rules the specification
+does not yet give. The stimulus hooks exist in ``kp_stimulus``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it will check
+     - Waits for
+   * - ``fault_stuck_bit``
+     - A stuck bit within an event, and a stuck high-order bit under small
+       pulses whose range never spans twice its weight, caught by the
+       higher-order rule: STUCK reason, CH_LANE_STATUS.STUCK, LANE_FAULT, no
+       NEUTRON.
+     - input fault detectors; lane window rule
+   * - ``fault_ramp``
+     - A +/-200 LSB baseline ramp, fast and slow, one starting after the
+       trigger: SHIFT set, never NEUTRON; a ramp before the trigger sets
+       DRIFT.
+     - pile-up inspector (SHIFT); drift slope formula
+   * - ``fault_gap_overrange``
+     - Valid gaps of 1 to 100 cycles and saturated 40-sample muon pulses: GAP
+       and OVERRANGE reasons, GAP_SEEN, OVR_FAULT after a long run.
+     - input fault detectors
+   * - ``pileup``
+     - A second pulse in the pre-gate window, in the gate after the peak and
+       in the post-gate window: PU_PRE, PU_IN, PU_POST, class fixed at close.
+     - pile-up inspector and its exact rules; DR8
+   * - ``coincidence``
+     - Multiplicity within the window and a paddle veto; MULT and VETO.
+     - coincidence unit and its registers
+   * - ``histograms``
+     - Spectra and PSD map bins against the model, snapshot and clear.
+     - histogram unit and its register layout
+   * - ``capture``
+     - Captured traces equal the stimulus bit for bit; CAPTURED bit.
+     - capture unit; use case 5
+   * - ``live_time``
+     - Live and dead cycles per channel against the harness's own count
+       (use case 3).
+     - the rate unit's register layout
