@@ -84,6 +84,7 @@ module kp_channel (
       .s_adc_valid    (s_adc_valid),
       .s_adc_overrange(s_adc_overrange),
       .cfg            (cfg_reg),
+      .cfg_shadow     (cfg_shadow),
       .cfg_take       (take),
       .event_busy     (event_busy),
       .cond_y         (cond_y),

@@ -17,9 +17,11 @@ module kp_fe (
     input wire                    s_adc_valid,
     input wire                    s_adc_overrange,
 
-    // Active configuration; the fault detectors of the lane read the rest
+    // Active configuration and the shadow it takes; the fault detectors of
+    // the lane read the rest
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`KP_CH_CFG_W-1:0] cfg,
+    input wire [`KP_CH_CFG_W-1:0] cfg_shadow,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                    cfg_take,
     input wire                    event_busy,
@@ -77,17 +79,22 @@ module kp_fe (
   localparam [LOG2_W-1:0] LOG2_HIGH = LOG2_MAX;
   localparam [THR_W-1:0] THR_ONE = 1;
 
-  // Configuration fields
-  wire [    THR_W-1:0] arm_thr = cfg[`KP_CFG_ARM_THR_LSB+:THR_W];
-  wire [ FREEZE_W-1:0] freeze_timeout = cfg[`KP_CFG_FREEZE_LSB+:FREEZE_W];
-  wire [HOLDOFF_W-1:0] holdoff = cfg[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W];
-  wire [   LOG2_W-1:0] bl_log2 = cfg[`KP_CFG_BL_LOG2_LSB+:LOG2_W];
+  // Configuration fields of the index in the level stage. A set taken there
+  // governs that index already, although the register loads at the next edge.
+  wire [    THR_W-1:0] arm_thr = cfg_take ? cfg_shadow[`KP_CFG_ARM_THR_LSB+:THR_W] :
+                                 cfg[`KP_CFG_ARM_THR_LSB+:THR_W];
+  wire [ FREEZE_W-1:0] freeze_timeout = cfg_take ? cfg_shadow[`KP_CFG_FREEZE_LSB+:FREEZE_W] :
+                                        cfg[`KP_CFG_FREEZE_LSB+:FREEZE_W];
+  wire [HOLDOFF_W-1:0] holdoff = cfg_take ? cfg_shadow[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W] :
+                                 cfg[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W];
+  wire [   LOG2_W-1:0] bl_log2 = cfg_take ? cfg_shadow[`KP_CFG_BL_LOG2_LSB+:LOG2_W] :
+                                 cfg[`KP_CFG_BL_LOG2_LSB+:LOG2_W];
 
   // Lane register
-  reg  [ SAMPLE_W-1:0] lane_data_reg;
-  reg                  lane_valid_reg;
-  reg                  lane_ovr_reg;
-  reg                  lane_taken_reg;
+  reg [SAMPLE_W-1:0] lane_data_reg;
+  reg lane_valid_reg;
+  reg lane_ovr_reg;
+  reg lane_taken_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -189,8 +196,8 @@ module kp_fe (
     history_reg <= {history_reg[(HISTORY_DEPTH-1)*SAMPLE_W-1:0], lane_data_reg};
   end
 
-  // Restorer. The block size and the restart follow the arm stage one cycle
-  // late, so that a new set governs the restorer from the same index as the arm.
+  // Restorer, one index behind the level stage. A take restarts the sum before
+  // the candidate of its own index.
   reg [LOG2_W-1:0] log2_reg;
   reg restart_reg;
   reg [QUIET_W-1:0] quiet_reg;
@@ -201,9 +208,11 @@ module kp_fe (
                                      (bl_log2 > LOG2_HIGH) ? LOG2_HIGH : bl_log2;
   wire busy = quiet_block_reg | event_busy;
   wire add = !busy & (quiet_reg == QUIET_FULL);
-  wire [SUM_W-1:0] sum_next = sum_reg + {{(SUM_W - SAMPLE_W) {candidate[SAMPLE_W-1]}}, candidate};
+  wire [SUM_W-1:0] sum_base = restart_reg ? {SUM_W{1'b0}} : sum_reg;
+  wire [COUNT_W-1:0] count_base = restart_reg ? {COUNT_W{1'b0}} : count_reg;
+  wire [SUM_W-1:0] sum_next = sum_base + {{(SUM_W - SAMPLE_W) {candidate[SAMPLE_W-1]}}, candidate};
   wire [COUNT_W-1:0] count_last = (COUNT_ONE << log2_reg) - COUNT_ONE;
-  wire block_done = add & (count_reg == count_last);
+  wire block_done = add & (count_base == count_last);
   wire [SCALED_W-1:0] sum_scaled = {sum_next, {FRAC_W{1'b0}}};
   // The average fits the baseline width; the bits above it are sign copies
   /* verilator lint_off UNUSEDSIGNAL */
@@ -228,12 +237,15 @@ module kp_fe (
         quiet_reg <= quiet_reg + QUIET_ONE;
       end
 
-      if (restart_reg || block_done) begin
+      if (block_done) begin
         sum_reg   <= {SUM_W{1'b0}};
         count_reg <= {COUNT_W{1'b0}};
       end else if (add) begin
         sum_reg   <= sum_next;
-        count_reg <= count_reg + COUNT_ONE;
+        count_reg <= count_base + COUNT_ONE;
+      end else begin
+        sum_reg   <= sum_base;
+        count_reg <= count_base;
       end
 
       if (block_done) begin

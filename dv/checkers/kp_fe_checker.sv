@@ -15,6 +15,7 @@ module kp_fe_checker #(
     input logic                  restart_reg,
     input logic [   QUIET_W-1:0] quiet_reg,
     input logic [   COUNT_W-1:0] count_reg,
+    input logic [   COUNT_W-1:0] count_base,
     input logic [   COUNT_W-1:0] count_last,
     input logic [BASELINE_W-1:0] baseline_reg,
     input logic [       Y_W-1:0] y_reg,
@@ -40,11 +41,11 @@ module kp_fe_checker #(
   a_add_only_quiet :
   assert property (add |-> !busy && quiet_reg == 5'd16);
   a_count_in_block :
-  assert property (count_reg <= count_last);
+  assert property (count_base <= count_last);
   a_baseline_holds :
   assert property (!block_done |=> $stable(baseline_reg));
   a_restart_empties :
-  assert property (restart_reg |=> count_reg == '0);
+  assert property (restart_reg |-> count_base == '0);
 
   // No level freeze without a timeout
   a_no_freeze_without_timeout :
@@ -63,6 +64,7 @@ bind kp_fe kp_fe_checker u_kp_fe_checker (
     .restart_reg   (restart_reg),
     .quiet_reg     (quiet_reg),
     .count_reg     (count_reg),
+    .count_base    (count_base),
     .count_last    (count_last),
     .baseline_reg  (baseline_reg),
     .y_reg         (y_reg),

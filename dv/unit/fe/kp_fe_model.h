@@ -107,8 +107,14 @@ class FeModel {
     baseline_at_.push_back(b);
   }
 
-  // Second half: the busy verdict and the restorer step
-  void restore(int64_t n, bool inside_event, const ChannelConfig& config, bool restart_after) {
+  // Second half: the busy verdict and the restorer step, after a restart when
+  // the index takes a new set
+  void restore(int64_t n, bool inside_event, const ChannelConfig& config, bool restart) {
+    if (restart) {
+      sum_ = 0;
+      count_ = 0;
+    }
+
     // Level freeze: some index in [n - HOLDOFF, n] over the threshold
     const bool condition = last_over_ >= 0 && last_over_ >= n - static_cast<int64_t>(config.holdoff);
     freeze_run_ = condition ? freeze_run_ + 1 : 0;
@@ -133,10 +139,6 @@ class FeModel {
           ++blocks_;
         }
       }
-    }
-    if (restart_after) {
-      sum_ = 0;
-      count_ = 0;
     }
   }
 

@@ -37,6 +37,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
   dut.cfg_take = 0;
   dut.event_busy = 0;
   put(dut.cfg, first.pack());
+  put(dut.cfg_shadow, first.pack());
   for (int i = 0; i < reset_cycles; ++i) {
     dut.s_adc_data = static_cast<uint16_t>(rng() & 0x3fff);
     dut.s_adc_valid = rng() & 1;
@@ -44,13 +45,14 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     bench.tick();
   }
 
-  // The configuration in effect per index: a take at n governs from n + 1
+  // The configuration in effect per index: a take at n governs n already
   std::vector<ChannelConfig> config_at(static_cast<size_t>(length));
   ChannelConfig active = first;
   for (int64_t n = 0; n < length; ++n) {
-    config_at[static_cast<size_t>(n)] = active;
     if (stimulus[static_cast<size_t>(n)].take) active = stimulus[static_cast<size_t>(n)].next;
+    config_at[static_cast<size_t>(n)] = active;
   }
+  const ChannelConfig decoy = random_config(rng);
 
   run.records.assign(static_cast<size_t>(length) + 8, Conditioned());
   active = first;
@@ -67,6 +69,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     dut.cfg_take = take;
     dut.event_busy = inside_index >= 0 && inside_index < length && stimulus[static_cast<size_t>(inside_index)].inside;
     put(dut.cfg, active.pack());
+    put(dut.cfg_shadow, take ? stimulus[static_cast<size_t>(take_index)].next.pack() : decoy.pack());
     bench.settle();
     if (cycle >= 0) run.records[static_cast<size_t>(cycle)].level_over = dut.level_over;
     if (take) active = stimulus[static_cast<size_t>(take_index)].next;

@@ -13,8 +13,7 @@ namespace kp {
 constexpr int kArmLag = 2;    // the arm stage handles index n in cycle n + 2
 constexpr int kLiveLag = 3;   // live and busy for index n in cycle n + 3
 constexpr int kTimeLag = 10;  // trigger for sample t in cycle t + 10
-constexpr int kSettle = 2;    // after a take at n, no arm at n + 1 and n + 2, and the set
-                              // applies from n + 1
+constexpr int kSettle = 2;    // no arm at a take index n nor at n + 1 and n + 2
 constexpr int kFlightFirst = 2;  // no arm at t + 2 .. t + 8 while the trigger is in flight
 constexpr int kFlightLast = 8;
 
@@ -57,6 +56,19 @@ class ChannelModel {
   }
 
   IndexOutputs step(int64_t n, const IndexInputs& in) {
+    // Where the channel stands at n, from events armed before it
+    const bool searching = phase_ == Phase::kSearch;
+    const bool in_event = phase_ == Phase::kEvent && n <= end_;
+    const bool idle = !searching && !in_event;
+
+    // A set taken at n governs n already
+    IndexOutputs out;
+    out.take = in.pending && n >= in.commit_edge + 1 && idle;
+    if (out.take) {
+      config_ = in.shadow;
+      last_take_ = n;
+      takes_.push_back(n);
+    }
     const ChannelConfig& cfg = config_;
     fe_.condition(n, in.sample, cfg);
 
@@ -64,14 +76,7 @@ class ChannelModel {
     const int64_t delayed = fe_.y(n - cfg.cfd_delay());
     s_.push_back(64 * delayed - static_cast<int64_t>(cfg.cfd_fraction) * fe_.y(n));
 
-    // Where the channel stands at n, from events armed before it
-    const bool searching = phase_ == Phase::kSearch;
-    const bool in_event = phase_ == Phase::kEvent && n <= end_;
-    const bool idle = !searching && !in_event;
-
-    IndexOutputs out;
-    out.take = in.pending && n >= in.commit_edge + 1 && idle;
-    const bool settling = n <= kSettle || out.take || (n - last_take_) <= kSettle;
+    const bool settling = n <= kSettle || (n - last_take_) <= kSettle;
     bool in_flight = false;
     for (const TriggerEvent& trigger : triggers_recent_) {
       in_flight = in_flight || (n >= trigger.t + kFlightFirst && n <= trigger.t + kFlightLast);
@@ -113,12 +118,6 @@ class ChannelModel {
     }
 
     fe_.restore(n, out.inside, cfg, out.take);
-
-    if (out.take) {
-      config_ = in.shadow;
-      last_take_ = n;
-      takes_.push_back(n);
-    }
     return out;
   }
 

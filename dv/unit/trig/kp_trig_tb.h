@@ -71,6 +71,7 @@ class TrigBench {
     dut.rst_n = 0;
     dut.cfg_pending = 0;
     put(dut.cfg, reset_config().pack());
+    put(dut.cfg_shadow, reset_config().pack());
     for (int i = 0; i < reset_cycles; ++i) {
       dut.s_adc_data = static_cast<uint16_t>(rng_() & 0x3fff);
       dut.s_adc_valid = rng_() & 1;
@@ -109,6 +110,7 @@ class TrigBench {
       if (rng_unit() < scenario.run_toggle_rate) run = !run;
       const bool slot_free = releases.size() < 2;
       put(dut.cfg, active.pack());
+      put(dut.cfg_shadow, shadow.pack());
       dut.cfg_pending = pending;
       dut.run = run;
       dut.slot_free = slot_free;
