@@ -199,6 +199,7 @@ class Testbench {
   unsigned rec_percent = 50;
   unsigned trc_percent = 0;
   uint32_t trc_samples_max = 100;
+  unsigned trc_overlong_percent = 0;
   bool consume = true;
   uint64_t consume_gap_max = 200;
   bool consume_all = true;
@@ -570,6 +571,15 @@ class Testbench {
         }
       }
       trace_beats_.push_back(value);
+    }
+    // A faulty source may send more slots than its header counts
+    if (trc_overlong_percent != 0 && bench_.chance(trc_overlong_percent)) {
+      const uint64_t extra = 2 * (1 + bench_.below(4));
+      for (uint64_t beat = 0; beat < extra; ++beat) {
+        Beat value{};
+        for (auto& word : value) word = static_cast<uint32_t>(bench_.random());
+        trace_beats_.push_back(value);
+      }
     }
   }
 

@@ -69,6 +69,7 @@ int main(int argc, char** argv) {
   tb.consume_gap_max = 100;
   tb.trc_percent = 5;
   tb.trc_samples_max = 60;
+  tb.trc_overlong_percent = 20;
   tb.sources_on = true;
   tb.run(100000);
   tb.drain();
