@@ -77,8 +77,9 @@ of the plan added findings R1 to R6.
      - ``rst_n`` resets the interconnect port too. Resetting the block alone
        needs disable and drain first. A response for no burst in flight is
        ignored and counted.
-     - ``top_reset`` (mid-traffic, mid-burst, mid-APB, first-cycle access),
-       ``dma_stray_b`` and ``top_stray_b``.
+     - ``dma_reset`` and ``dma_error`` (resets in mid-traffic with the slave
+       reset too, first-cycle access, disable and drain, left-over and stray
+       responses counted) and the top-level reset tests.
    * - DR8
      - high
      - Post-gate pile-up and coincidence veto forced REJECT long after close,
@@ -93,8 +94,9 @@ of the plan added findings R1 to R6.
        flight were counted by class but neither written nor dropped.
      - Every record of the failed burst and of the ring's later bursts in
        flight is an error drop. Re-enable only with nothing in flight.
-     - ``dma_error`` and ``top_axi_error`` (records plus drops equal
-       triggers).
+     - ``dma_error`` (SLVERR and DECERR with up to eight bursts behind them,
+       records plus drops equal records offered) and the top-level error
+       test.
    * - DR10
      - medium
      - Live time counted the arm-to-trigger interval as live, a 0.4% error
@@ -108,7 +110,8 @@ of the plan added findings R1 to R6.
      - Ready-low runs of at most 1,000 cycles in the use case; 16 staged
        records plus 64 entries cover the 58 needed.
      - ``top_poisson`` with back-pressure, zero drops; ``rob_full`` for drops
-       counted under longer stalls.
+       counted under longer stalls; ``dma_rate`` (16 records staged while
+       the address channel stalls).
    * - R1
      - high
      - A baseline ramp that starts 20 samples after the trigger adds 1,629 to
@@ -150,7 +153,7 @@ of the plan added findings R1 to R6.
        no defined outcome.
      - A disabled ring accepts, discards and counts every record. Staged
        records not yet in a burst are counted at disable or error.
-     - ``dma_disabled`` and ``top_ring_disabled``.
+     - ``dma_disable`` and the top-level disabled-ring test.
    * - R6
      - high
      - Writes to a bank that no slot held were accepted, then a trigger

@@ -638,7 +638,11 @@ A trace is a 32-byte header followed by its samples, each 16 bits
 low bits, padded with zero to a multiple of 32 bytes. The header holds the
 trigger timestamp in ``[47:0]``, the channel in ``[51:48]``, the sample count in
 ``[75:64]``, the pre-trigger count in ``[86:80]`` and the trace sequence number
-in ``[111:96]``; other bits are 0.
+in ``[111:96]``; other bits are 0. A trace takes ``1 + ceil(samples/16)``
+32-byte slots counting its header, and its fit is checked at the header. It is
+counted in ``WRITTEN`` when the burst holding its last slot is OKAY. A trace cut
+by clearing ``ENABLE``, by an error or by a full ring is counted once, when its
+last beat arrives.
 
 Host rings
 ----------
@@ -674,7 +678,8 @@ When ``ENABLE`` is clear the ring takes no new burst. Records offered to a
 disabled ring are accepted, discarded and counted in ``DROP_DISABLED``, so
 histograms and rates keep running without a record ring. Clearing ``ENABLE``
 counts the staged records that are not yet in a burst as ``DROP_DISABLED`` and
-lets the bursts in flight finish. Setting ``ENABLE`` starts writing at the head.
+lets the bursts in flight finish. Setting ``ENABLE`` starts writing at the head. If bursts from before the ring
+was disabled are still in flight, writing continues after them.
 ``BASE`` and ``SIZE`` can be written only while the ring is disabled and idle,
 and writing either sets head, write offset and tail to 0.
 
@@ -687,7 +692,12 @@ again is refused with PSLVERR while the ring has a burst in flight. Once
 accepted it clears ``STOPPED`` and writing restarts at the head.
 
 The threshold interrupt of a ring is set while ``head - tail`` (modulo size) is
-at least ``IRQ_THRESHOLD``, when that register is not 0.
+at least ``IRQ_THRESHOLD``, when that register is not 0. The level follows head
+and tail within 4 cycles. ``SIZE`` is refused when bits ``[31:8]`` of the
+written word are 0 or above ``0x10000``. ``TAIL`` is refused unless the whole
+word is a multiple of 32 below ``SIZE``. A ring enabled with ``SIZE`` 0 drops
+every record as full. ``FULL`` shows whether the last record offered was
+dropped as full.
 
 Interrupts
 ----------
@@ -1246,5 +1256,11 @@ Requests that meet
      - All their records are error drops, whatever their responses.
    * - ENABLE set while the ring has bursts in flight after an error
      - Refused with PSLVERR.
+   * - Ring register write in the cycle of that ring's error response
+     - The write takes effect first, then the error. A write that clears
+       ``ENABLE`` counts the staged records as ``DROP_DISABLED``, and an
+       ``ENABLE`` write leaves the ring stopped.
+   * - Write response in the cycle of its own address handshake
+     - It matches no burst and is counted in ``DMA_PROTOCOL_ERRORS``.
    * - Write responses of both rings in one order or the other
      - Free. Each ring's head follows its own issue order.
