@@ -67,7 +67,8 @@ int main(int argc, char** argv) {
   kp::run_fe(bench, rng, freeze_config(kTimeout), pulses_then_step(seed, false), held);
   const int64_t held_off = deviation(held, kWarmup, kLength, kLevel);
   std::printf("with the freeze, the baseline strays %lld/64 LSB\n", static_cast<long long>(held_off));
-  bench.check(held_off <= kTolerance, "baseline strays %lld/64 LSB with the freeze", static_cast<long long>(held_off));
+  bench.check(held_off <= kTolerance, "baseline strays %lld/64 LSB with the freeze",
+              static_cast<long long>(held_off));
 
   // Without it the same pulses pull the baseline far off
   kp::FeRun open;

@@ -29,14 +29,16 @@ int main(int argc, char** argv) {
       }
     }
     const int level = static_cast<int>(shape.level) + 30 + static_cast<int>(rng() % 200);
-    kp::draw_events(rng, stimulus, level, static_cast<unsigned>(rng() % 101), 1, 1 + static_cast<int>(rng() % 2000));
+    kp::draw_events(rng, stimulus, level, static_cast<unsigned>(rng() % 101), 1,
+                    1 + static_cast<int>(rng() % 2000));
 
     kp::FeRun run;
     kp::run_fe(bench, rng, kp::random_config(rng), stimulus, run);
     blocks += run.model.blocks();
   }
 
-  std::printf("baseline updates %lld, takes %lld\n", static_cast<long long>(blocks), static_cast<long long>(takes));
+  std::printf("baseline updates %lld, takes %lld\n", static_cast<long long>(blocks),
+              static_cast<long long>(takes));
   bench.check(blocks > 1000, "only %lld baseline updates", static_cast<long long>(blocks));
   return bench.finish();
 }

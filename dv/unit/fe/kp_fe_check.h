@@ -35,8 +35,9 @@ void check_conditioned(BenchType& bench, const FeModel& model, int64_t n, const 
   bench.check(at_output.cond_valid == sample.valid && at_output.cond_gap == !sample.valid &&
                   at_output.cond_ovr == (sample.valid && sample.overrange),
               "valid, gap, over-range of index %" PRId64, n);
-  bench.check(at_sample.baseline == model.baseline_at(n), "baseline for sample %" PRId64 " is %" PRId64
-              ", expected %d", n, at_sample.baseline, model.baseline_at(n));
+  bench.check(at_sample.baseline == model.baseline_at(n),
+              "baseline for sample %" PRId64 " is %" PRId64 ", expected %d", n, at_sample.baseline,
+              model.baseline_at(n));
   bench.check(at_level.level_over == model.over(n), "level of index %" PRId64, n);
 }
 

@@ -65,9 +65,11 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     dut.s_adc_overrange = sample.overrange;
     const int64_t take_index = cycle - kTakeLag;
     const int64_t inside_index = cycle - kInsideLag;
-    const bool take = take_index >= 0 && take_index < length && stimulus[static_cast<size_t>(take_index)].take;
+    const bool take =
+        take_index >= 0 && take_index < length && stimulus[static_cast<size_t>(take_index)].take;
     dut.cfg_take = take;
-    dut.event_busy = inside_index >= 0 && inside_index < length && stimulus[static_cast<size_t>(inside_index)].inside;
+    dut.event_busy =
+        inside_index >= 0 && inside_index < length && stimulus[static_cast<size_t>(inside_index)].inside;
     put(dut.cfg, active.pack());
     put(dut.cfg_shadow, take ? stimulus[static_cast<size_t>(take_index)].next.pack() : decoy.pack());
     bench.settle();
@@ -86,7 +88,8 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     run.model.restore(n, in.inside, config, in.take);
 
     check_conditioned(bench, run.model, n, run.records[static_cast<size_t>(n)],
-                      run.records[static_cast<size_t>(n + 1)], run.records[static_cast<size_t>(n + kTakeLag)]);
+                      run.records[static_cast<size_t>(n + 1)],
+                      run.records[static_cast<size_t>(n + kTakeLag)]);
     run.expected_baseline.push_back(run.model.baseline_at(n));
     if (bench.errors() > 20) bench.fatal("too many mismatches");
   }

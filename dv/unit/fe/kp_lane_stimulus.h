@@ -73,8 +73,8 @@ class Stream {
         continue;
       }
       if (age > 0) {
-        value += pulses_[i].amplitude *
-                 (std::exp(-age / pulses_[i].decay) - std::exp(-age / pulses_[i].rise));
+        value +=
+            pulses_[i].amplitude * (std::exp(-age / pulses_[i].decay) - std::exp(-age / pulses_[i].rise));
       }
       ++i;
     }
@@ -130,17 +130,29 @@ inline ChannelConfig random_config(std::mt19937_64& rng) {
   config.bl_log2 = pick(16);
   config.arm_thr = pick(20) == 0 ? 0 : 30 + pick(600);
   switch (pick(3)) {
-    case 0: config.freeze_timeout = 0; break;
-    case 1: config.freeze_timeout = 1 + pick(300); break;
-    default: config.freeze_timeout = pick(4096); break;
+    case 0:
+      config.freeze_timeout = 0;
+      break;
+    case 1:
+      config.freeze_timeout = 1 + pick(300);
+      break;
+    default:
+      config.freeze_timeout = pick(4096);
+      break;
   }
   const unsigned corners[] = {0, 1, 32, 63};
   config.cfd_fraction = pick(3) == 0 ? corners[pick(4)] : pick(64);
   config.cfd_delay_field = pick(32);
   switch (pick(4)) {
-    case 0: config.arm_timeout = pick(6); break;
-    case 1: config.arm_timeout = pick(40); break;
-    default: config.arm_timeout = pick(1024); break;
+    case 0:
+      config.arm_timeout = pick(6);
+      break;
+    case 1:
+      config.arm_timeout = pick(40);
+      break;
+    default:
+      config.arm_timeout = pick(1024);
+      break;
   }
   config.holdoff = pick(2) == 0 ? pick(100) : pick(2048);
   const int style = static_cast<int>(pick(6));
@@ -158,7 +170,8 @@ inline ChannelConfig random_config(std::mt19937_64& rng) {
       config.gate_start[window] = static_cast<int>(pick(200)) - 64;
       const int reach = pick(3) == 0 ? 1023 : 300;
       config.gate_end[window] =
-          config.gate_start[window] + static_cast<int>(pick(static_cast<uint64_t>(reach - config.gate_start[window]) + 1));
+          config.gate_start[window] +
+          static_cast<int>(pick(static_cast<uint64_t>(reach - config.gate_start[window]) + 1));
     }
   }
   return config;

@@ -162,8 +162,10 @@ int main(int argc, char** argv) {
       const kp::IndexOutputs out = model.step(n, in);
       bench.check(records[static_cast<size_t>(n)].conditioned.baseline == model.fe().baseline_at(n),
                   "baseline for sample %" PRId64, n);
-      bench.check(at_arm.take == out.take, "take at index %" PRId64 " is %d, expected %d", n, at_arm.take, out.take);
-      bench.check(records[static_cast<size_t>(n + kp::kLiveLag)].live == out.live, "live at index %" PRId64, n);
+      bench.check(at_arm.take == out.take, "take at index %" PRId64 " is %d, expected %d", n, at_arm.take,
+                  out.take);
+      bench.check(records[static_cast<size_t>(n + kp::kLiveLag)].live == out.live, "live at index %" PRId64,
+                  n);
 
       if (bench.errors() > 20) bench.fatal("too many mismatches");
     }
@@ -186,11 +188,12 @@ int main(int argc, char** argv) {
       const int64_t cycle = trigger_slots[matched].first;
       const int slot = trigger_slots[matched].second;
       ++matched;
-      bench.check(cycle == want.t + kp::kTimeLag, "slot trigger in cycle %" PRId64 " for sample %" PRId64, cycle,
-                  want.t);
+      bench.check(cycle == want.t + kp::kTimeLag, "slot trigger in cycle %" PRId64 " for sample %" PRId64,
+                  cycle, want.t);
       const kp::Bits& meta = metas[static_cast<size_t>(cycle + 1)];
       const uint64_t want_time = (time_base + static_cast<uint64_t>(want.t)) & kp::kTimeMask;
-      bench.check(meta_field(meta, slot, kMetaTime, 48) == want_time, "slot time for sample %" PRId64, want.t);
+      bench.check(meta_field(meta, slot, kMetaTime, 48) == want_time, "slot time for sample %" PRId64,
+                  want.t);
       bench.check(static_cast<int>(meta_field(meta, slot, kMetaFine, 6)) == want.fine,
                   "slot fine time for sample %" PRId64, want.t);
     }

@@ -10,10 +10,10 @@
 namespace kp {
 
 // Channel pipeline as the design documents it
-constexpr int kArmLag = 2;    // the arm stage handles index n in cycle n + 2
-constexpr int kLiveLag = 3;   // live and busy for index n in cycle n + 3
-constexpr int kTimeLag = 10;  // trigger for sample t in cycle t + 10
-constexpr int kSettle = 2;    // no arm at a take index n nor at n + 1 and n + 2
+constexpr int kArmLag = 2;       // the arm stage handles index n in cycle n + 2
+constexpr int kLiveLag = 3;      // live and busy for index n in cycle n + 3
+constexpr int kTimeLag = 10;     // trigger for sample t in cycle t + 10
+constexpr int kSettle = 2;       // no arm at a take index n nor at n + 1 and n + 2
 constexpr int kFlightFirst = 2;  // no arm at t + 2 .. t + 8 while the trigger is in flight
 constexpr int kFlightLast = 8;
 
@@ -81,8 +81,8 @@ class ChannelModel {
     for (const TriggerEvent& trigger : triggers_recent_) {
       in_flight = in_flight || (n >= trigger.t + kFlightFirst && n <= trigger.t + kFlightLast);
     }
-    const bool available = cfg.enable && in.run && in.sample.valid && idle && in.slot_free &&
-                           !in_flight && !settling;
+    const bool available =
+        cfg.enable && in.run && in.sample.valid && idle && in.slot_free && !in_flight && !settling;
     const int64_t level = int64_t{64} * cfg.threshold();
     out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
     out.live = available && !out.arm;

@@ -153,7 +153,8 @@ class TrigBench {
       // trigger, free again from the cycle after the release
       if (trigger_before) {
         const int span = scenario.hold_max - scenario.hold_min + 1;
-        releases.push_back(k + scenario.hold_min + static_cast<int64_t>(rng_() % static_cast<uint64_t>(span)));
+        releases.push_back(k + scenario.hold_min +
+                           static_cast<int64_t>(rng_() % static_cast<uint64_t>(span)));
       }
       for (size_t i = 0; i < releases.size();) {
         if (releases[i] < k && !hold_forever) {
@@ -211,8 +212,8 @@ class TrigBench {
                   record.trig_fine, t, want.fine);
       const uint64_t want_time = (time_base + static_cast<uint64_t>(want.t)) & kTimeMask;
       bench.check(record.trig_time == want_time,
-                  "timestamp 0x%" PRIx64 " for sample %" PRId64 ", expected 0x%" PRIx64,
-                  record.trig_time, t, want_time);
+                  "timestamp 0x%" PRIx64 " for sample %" PRId64 ", expected 0x%" PRIx64, record.trig_time, t,
+                  want_time);
     }
     bench.check(seen == expected.size(), "%zu triggers seen, %zu expected", seen, expected.size());
 
@@ -249,8 +250,8 @@ class TrigBench {
     const CycleRecord& arm_cycle = result.records[static_cast<size_t>(n + kArmLag)];
     const CycleRecord& live_cycle = result.records[static_cast<size_t>(n + kLiveLag)];
     check_conditioned(bench, fe, n, result.records[static_cast<size_t>(n)], out_cycle, arm_cycle);
-    bench.check(arm_cycle.take == out.take, "take at index %" PRId64 " is %d, expected %d", n,
-                arm_cycle.take, out.take);
+    bench.check(arm_cycle.take == out.take, "take at index %" PRId64 " is %d, expected %d", n, arm_cycle.take,
+                out.take);
     bench.check(live_cycle.live == out.live, "live at index %" PRId64 " is %d, expected %d", n,
                 live_cycle.live, out.live);
     bench.check(live_cycle.busy == out.inside, "inside at index %" PRId64 " is %d, expected %d", n,

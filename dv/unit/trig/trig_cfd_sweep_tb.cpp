@@ -42,7 +42,9 @@ int main(int argc, char** argv) {
   scenario.hold_min = 1;
   scenario.hold_max = 100;
   size_t next = 0;
-  scenario.next_config = [&](std::mt19937_64&) { return sweep[next < sweep.size() ? next++ : sweep.size() - 1]; };
+  scenario.next_config = [&](std::mt19937_64&) {
+    return sweep[next < sweep.size() ? next++ : sweep.size() - 1];
+  };
   scenario.steer = [&](int64_t cycle, kp::Stream&, bool& commit, bool&) {
     commit = commit || (cycle > 0 && cycle % kCyclesPerConfig == 0);
   };
@@ -54,7 +56,8 @@ int main(int argc, char** argv) {
   for (size_t i = 1; i < sweep.size(); ++i) {
     const kp::ChannelConfig& config = sweep[i];
     const int seen = count[{config.cfd_delay(), config.cfd_fraction}];
-    tb.bench.check(seen >= 3, "delay %d fraction %u: %d triggers", config.cfd_delay(), config.cfd_fraction, seen);
+    tb.bench.check(seen >= 3, "delay %d fraction %u: %d triggers", config.cfd_delay(), config.cfd_fraction,
+                   seen);
   }
   tb.print_totals();
   return tb.bench.finish();

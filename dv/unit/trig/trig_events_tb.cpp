@@ -1,5 +1,8 @@
 // Directed cases of arm, arm timeout, holdoff, event end and commits at the end
 // of an event, each checked against the model and against the end rule itself
+#include <algorithm>
+#include <cstdlib>
+
 #include "kp_trig_tb.h"
 
 namespace {
@@ -38,10 +41,12 @@ void check_event_ends(kp::TrigBench& tb, const kp::SegmentResult& result, const 
     const bool inside_end = result.records[static_cast<size_t>(end + kp::kLiveLag)].busy;
     const bool inside_after = result.records[static_cast<size_t>(end + 1 + kp::kLiveLag)].busy;
     bool arm_after = false;
-    for (const kp::TriggerEvent& trigger : result.model.triggers()) arm_after = arm_after || trigger.arm == end + 1;
-    tb.bench.check(inside_end, "index %" PRId64 " ends the event of sample %" PRId64 " but is not inside", end, t);
-    tb.bench.check(!inside_after || arm_after, "index %" PRId64 " is after the event of sample %" PRId64
-                   " but inside", end + 1, t);
+    for (const kp::TriggerEvent& trigger : result.model.triggers())
+      arm_after = arm_after || trigger.arm == end + 1;
+    tb.bench.check(inside_end, "index %" PRId64 " ends the event of sample %" PRId64 " but is not inside",
+                   end, t);
+    tb.bench.check(!inside_after || arm_after,
+                   "index %" PRId64 " is after the event of sample %" PRId64 " but inside", end + 1, t);
     ++checked;
   }
   tb.bench.check(checked >= 10, "only %d event ends checked", checked);
@@ -51,7 +56,7 @@ void check_event_ends(kp::TrigBench& tb, const kp::SegmentResult& result, const 
 
 int main(int argc, char** argv) {
   constexpr int64_t kCycles = 60000;
-  kp::TrigBench tb(argc, argv, "trig_events", 8 * (kCycles + 20));
+  kp::TrigBench tb(argc, argv, "trig_events", 9 * (kCycles + 20));
   const int64_t last_index = kCycles - kp::kLiveLag - 1;
 
   // Arm timeout: the crossing comes long after an arm window of 1 to 3 samples
@@ -150,6 +155,65 @@ int main(int argc, char** argv) {
     }
   }
 
+  // Both slots held by the first two pulses: later pulses cannot arm, and the
+  // level freeze keeps them out of the baseline, while a real step of the
+  // baseline gets through once FREEZE_TIMEOUT has run out
+  {
+    constexpr int kLevel = -300;
+    constexpr int kStep = 250;
+    constexpr int64_t kStepAt = 40000;
+    constexpr unsigned kTimeout = 800;
+    constexpr int64_t kTolerance = 2 * 64;
+    kp::Scenario scenario;
+    scenario.cycles = kCycles;
+    scenario.shape.pulse_rate = 0;
+    scenario.shape.level = kLevel;
+    scenario.shape.noise = 2;
+    scenario.shape.decay_min = 10;
+    scenario.shape.decay_max = 60;
+    scenario.hold_forever = true;
+    scenario.next_config = [](std::mt19937_64& rng) {
+      kp::ChannelConfig config = base_config(rng);
+      config.bl_log2 = 6;
+      config.arm_thr = 50;
+      config.holdoff = 300;
+      config.freeze_timeout = kTimeout;
+      config.gate_start[0] = -10;
+      config.gate_end[0] = 200;
+      return config;
+    };
+    int64_t next_pulse = 2000;
+    scenario.steer = [&](int64_t cycle, kp::Stream& stream, bool&, bool&) {
+      const int64_t sample = cycle + 1;
+      if (sample == next_pulse && sample < kStepAt - 2000) {
+        stream.add_pulse(0.5, 800 + static_cast<double>(tb.rng()() % 2200));
+        next_pulse += 800 + static_cast<int64_t>(tb.rng()() % 200);
+      }
+      if (sample == kStepAt) stream.step_level(kStep);
+    };
+    const kp::SegmentResult result = tb.run_segment(scenario);
+    tb.bench.check(result.model.triggers().size() == 2, "%zu triggers with both slots held",
+                   result.model.triggers().size());
+    if (result.model.triggers().size() == 2) {
+      const int64_t quiet_from = result.model.triggers()[1].end + 1000;
+      const int64_t settled_from = kStepAt + kTimeout + 16 + 2 * 64 + 4;
+      int64_t held_off = 0;
+      int64_t stepped_off = 0;
+      for (int64_t n = quiet_from; n <= last_index; ++n) {
+        const int64_t baseline = result.records[static_cast<size_t>(n)].baseline;
+        if (n < kStepAt) held_off = std::max<int64_t>(held_off, std::llabs(baseline - int64_t{64} * kLevel));
+        if (n >= settled_from)
+          stepped_off = std::max<int64_t>(stepped_off, std::llabs(baseline - int64_t{64} * (kLevel + kStep)));
+      }
+      std::printf("slots held: baseline within %lld/64 LSB under the pulses, %lld/64 LSB after the step\n",
+                  static_cast<long long>(held_off), static_cast<long long>(stepped_off));
+      tb.bench.check(held_off <= kTolerance, "pulses that cannot arm moved the baseline by %lld/64 LSB",
+                     static_cast<long long>(held_off));
+      tb.bench.check(stepped_off <= kTolerance, "the baseline missed the step by %lld/64 LSB",
+                     static_cast<long long>(stepped_off));
+    }
+  }
+
   // A noisy channel that arms again as soon as each event ends: every commit
   // made inside an event is taken at the index after it, before the next arm
   {
@@ -175,7 +239,8 @@ int main(int argc, char** argv) {
     int64_t next_commit = 10;
     scenario.steer = [&](int64_t cycle, kp::Stream&, bool& commit, bool&) {
       // A trigger leaves long before its event ends
-      if (cycle > next_commit && cycle < kCycles - 2000 && tb.bench.dut->trig_valid && !tb.bench.dut->cfg_pending) {
+      if (cycle > next_commit && cycle < kCycles - 2000 && tb.bench.dut->trig_valid &&
+          !tb.bench.dut->cfg_pending) {
         commit = true;
         ++commits;
         next_commit = cycle + 900;
