@@ -49,12 +49,16 @@ TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_
 TREE_MODEL := dv/model/kp_forest.cpp
 $(call add_test,tree_load,kp_tree,dv/unit/tree/tree_load_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_wake,kp_tree,dv/unit/tree/tree_wake_tb.cpp $(TREE_MODEL),,1)
+$(call add_test,tree_overrun,kp_tree,dv/unit/tree/tree_overrun_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_latency,kp_tree,dv/unit/tree/tree_latency_tb.cpp $(TREE_MODEL),,1)
+$(call add_test,tree_rate,kp_tree,dv/unit/tree/tree_rate_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_random,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_random_seed2,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,2)
 tree_load.rtl := $(TREE_RTL)
 tree_wake.rtl := $(TREE_RTL)
+tree_overrun.rtl := $(TREE_RTL)
 tree_latency.rtl := $(TREE_RTL)
+tree_rate.rtl := $(TREE_RTL)
 tree_random.rtl := $(TREE_RTL)
 tree_random_seed2.rtl := $(TREE_RTL)
 

@@ -200,6 +200,10 @@ module kp_tree #(
   genvar e;
   generate
     for (e = 0; e < NUM_EVAL; e = e + 1) begin : g_eval
+      wire [NODE_W-1:0] eval_rd_data;
+
+      assign table_rd_data[e*NODE_W+:NODE_W] = eval_rd_data;
+
       kp_tree_eval #(
           .NUM_SLOTS   (NUM_SLOTS),
           .SLOT_W      (SLOT_W),
@@ -220,7 +224,7 @@ module kp_tree #(
           .host_rd_req    (host_rd_req[e]),
           .host_rd_addr   (host_rd_addr),
           .host_rd_grant  (host_rd_grant[e]),
-          .table_rd_data  (table_rd_data[e*NODE_W+:NODE_W]),
+          .table_rd_data  (eval_rd_data),
           .result_valid   (result_valid[e]),
           .result_slot    (result_slot[e*SLOT_W+:SLOT_W]),
           .result_high    (result_high[e]),

@@ -258,29 +258,30 @@ module kp_tree_table #(
         end
         PORT_READ: if (|host_rd_grant) port_state_reg <= PORT_DATA;
         PORT_DATA: port_state_reg <= PORT_RESPOND;
-        default:   if (s_reg_valid) port_state_reg <= PORT_IDLE;
+        default:   port_state_reg <= PORT_IDLE;
       endcase
     end
   end
 
-  // Capture and read data
+  // Capture and read data. Registers read their value in the response
+  // cycle, so that a read returns it as of the completing edge.
+  wire read_refused;
   reg [31:0] read_value;
-  reg read_refused;
+
+  assign read_refused = (decoded_kind == REG_BAD) | (node_page & node_locked);
 
   always @(*) begin
-    read_value   = 32'd0;
-    read_refused = 1'b0;
-    case (decoded_kind)
-      REG_BAD: read_refused = 1'b1;
-      REG_NODE_LOW, REG_NODE_HIGH: read_refused = node_locked;
+    read_value = 32'd0;
+    case (access_kind_reg)
+      REG_NODE_LOW, REG_NODE_HIGH: read_value = rdata_reg;
       REG_STATUS: read_value = {25'd0, failed_reg, bank_held, valid_reg, active_reg};
       REG_FAULTS: read_value = faults_reg;
       REG_TREES:
       read_value = {
-        {(32 - TREE_COUNT_W) {1'b0}}, trees_reg[decoded_bank*TREE_COUNT_W+:TREE_COUNT_W]
+        {(32 - TREE_COUNT_W) {1'b0}}, trees_reg[access_bank_reg*TREE_COUNT_W+:TREE_COUNT_W]
       };
-      REG_NEUTRON: read_value = {16'd0, neutron_reg[decoded_bank*16+:16]};
-      REG_GAMMA: read_value = {16'd0, gamma_reg[decoded_bank*16+:16]};
+      REG_NEUTRON: read_value = {16'd0, neutron_reg[access_bank_reg*16+:16]};
+      REG_GAMMA: read_value = {16'd0, gamma_reg[access_bank_reg*16+:16]};
       default: ;
     endcase
   end
@@ -302,7 +303,7 @@ module kp_tree_table #(
       access_tree_reg  <= s_reg_addr[10:8];
       access_node_reg  <= s_reg_addr[7:3];
       access_wdata_reg <= s_reg_wdata;
-      rdata_reg        <= s_reg_write ? 32'd0 : read_value;
+      rdata_reg        <= 32'd0;
       read_error_reg   <= ~s_reg_write & read_refused;
     end else if (port_state_reg == PORT_DATA) begin
       rdata_reg <= access_kind_reg == REG_NODE_HIGH ?
@@ -395,7 +396,7 @@ module kp_tree_table #(
   assign host_rd_addr     = access_table_addr;
 
   assign s_reg_ready      = responding;
-  assign s_reg_rdata      = rdata_reg;
+  assign s_reg_rdata      = access_write_reg ? 32'd0 : read_value;
   assign s_reg_error      = access_write_reg ? write_error : read_error_reg;
 
   assign active_bank      = active_reg;

@@ -189,10 +189,13 @@ class TreeBench {
     for (int i = 0; i < cycles; ++i) step();
   }
 
-  // Register access, held until ready. The hook runs before the completing edge.
+  // Register access, held until ready. The hooks run before the first edge of
+  // the access and before the completing edge.
   Access access(bool write, uint32_t address, uint32_t data,
-                const std::function<void()>& at_completion = nullptr) {
+                const std::function<void()>& at_completion = nullptr,
+                const std::function<void()>& at_start = nullptr) {
     Access result;
+    if (at_start) at_start();
     dut->s_reg_valid = 1;
     dut->s_reg_write = write;
     dut->s_reg_addr = address;
@@ -309,6 +312,9 @@ class TreeBench {
   uint64_t faults_max = 0;
   uint64_t fault_pulses = 0;
   uint64_t class_count[4] = {};
+  uint64_t latency_max = 0;
+  uint64_t latency_sum = 0;
+  uint64_t latency_count = 0;
   std::function<void()> traffic;
 
  private:
@@ -349,6 +355,12 @@ class TreeBench {
     faults_min += uint64_t(slot.faults);
     faults_max += uint64_t(slot.faults);
     ++class_count[slot.cls];
+    if (slot.closed) {
+      const uint64_t latency = slot.done_cycle - slot.close_cycle;
+      latency_max = std::max(latency_max, latency);
+      latency_sum += latency;
+      ++latency_count;
+    }
     int expect_class = kClassReject;
     int expect_reason = 1;
     uint8_t needed = 0;

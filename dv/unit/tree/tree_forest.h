@@ -38,6 +38,17 @@ class ForestMaker {
       out[i] = bench_.chance(4) ? -int32_t(bench_.below(2)) : value() & INT32_MAX;
   }
 
+  // Eight complete trees of five tests, 31 words each
+  kp::ForestBank full_forest() {
+    kp::ForestBank bank = forest(false);
+    bank.trees = kp::kNumTrees;
+    for (int tree = 0; tree < bank.trees; ++tree) {
+      int next = 0;
+      build(bank.node[tree], next, kp::kMaxTests, true);
+    }
+    return bank;
+  }
+
   kp::ForestBank forest(bool allow_overrun) {
     kp::ForestBank bank{};
     bank.trees = 1 + int(bench_.below(kp::kNumTrees));
@@ -52,7 +63,7 @@ class ForestMaker {
       } else if (bench_.chance(5)) {
         bank.node[tree][0] = kp::node_leaf(leaf());
       } else {
-        build(bank.node[tree], next, 1 + int(bench_.below(kp::kMaxTests)));
+        build(bank.node[tree], next, 1 + int(bench_.below(kp::kMaxTests)), false);
       }
     }
     return bank;
@@ -60,12 +71,12 @@ class ForestMaker {
 
  private:
   // Preorder indices, so every child is above its parent
-  int build(uint64_t* nodes, int& next, int depth) {
+  int build(uint64_t* nodes, int& next, int depth, bool full) {
     const int index = next++;
     uint16_t children[2];
     for (auto& child : children) {
-      if (depth > 1 && next < kp::kTreeNodes && bench_.chance(70))
-        child = kp::child_node(build(nodes, next, depth - 1));
+      if (depth > 1 && next < kp::kTreeNodes && (full || bench_.chance(70)))
+        child = kp::child_node(build(nodes, next, depth - 1, full));
       else
         child = leaf();
     }
@@ -99,16 +110,26 @@ class Traffic {
     kp::Bench<Vdut>& bench = tb_.bench;
     const uint64_t now = bench.cycle();
     uint32_t closing = 0;
+    // With a period, one trigger on average every period cycles on a free slot
+    int chosen = -1;
+    if (period != 0 && bench.below(period) == 0) {
+      int free[kSlots];
+      int count = 0;
+      for (int s = 0; s < kSlots; ++s)
+        if (!tb_.slots[s].busy && !(plans_[s].started && !plans_[s].released)) free[count++] = s;
+      if (count > 0) chosen = free[bench.below(uint64_t(count))];
+    }
     for (int s = 0; s < kSlots; ++s) {
       Slot& slot = tb_.slots[s];
       Plan& plan = plans_[s];
       if (!slot.busy) {
         if (plan.started && !plan.released) continue;
-        if (triggers_left > 0 && bench.chance(rate)) {
+        const bool start = period == 0 ? bench.chance(rate) : s == chosen;
+        if (triggers_left > 0 && start) {
           int32_t features[kFeatures];
           maker_.features(features);
           tb_.trigger(s, features);
-          const uint64_t length = bench.below(max_length + 1);
+          const uint64_t length = min_length + bench.below(max_length - min_length + 1);
           for (auto& at : plan.final_at) at = now + 1 + bench.below(length + 1);
           plan.close_at = now + 1 + length;
           for (auto at : plan.final_at) plan.close_at = std::max(plan.close_at, at);
@@ -149,6 +170,8 @@ class Traffic {
 
   int triggers_left = 0;
   unsigned rate = 5;
+  uint64_t period = 0;
+  uint64_t min_length = 0;
   uint64_t max_length = 60;
   unsigned cancel_percent = 10;
   uint64_t events = 0;

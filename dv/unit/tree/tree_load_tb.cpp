@@ -218,6 +218,21 @@ class LoadTest {
     finish_slot(5);
     tb_.bench.check(tb_.slots[5].cls == kp::kNeutron, "slot 5 class %d", tb_.slots[5].cls);
 
+    // A read returns the status as of its completing edge
+    const uint32_t idle_status = status_valid(0) | status_valid(1);
+    const tree::Access late = tb_.access(false, tree::kStatus, 0, [this]() {
+      tb_.trigger(10, features_);
+    });
+    tb_.bench.check(late.rdata == idle_status,
+                    "status read with a trigger at its completing edge: %02x", late.rdata);
+    finish_slot(10);
+    const tree::Access early = tb_.access(false, tree::kStatus, 0, nullptr, [this]() {
+      tb_.trigger(10, features_);
+    });
+    tb_.bench.check(early.waits > 0 && early.rdata == (idle_status | status_held(0)),
+                    "status read with a trigger at its first edge: %02x", early.rdata);
+    finish_slot(10);
+
     // Released, the old bank is free again
     tb_.bench.check(status() == (status_valid(0) | status_valid(1)), "status after release");
     tb_.expect_write(tree::neutron_address(1), 2, false, "write after release");
