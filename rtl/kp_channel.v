@@ -142,7 +142,8 @@ module kp_channel (
       .slot_release (slot_release)
   );
 
-  // Lane status: GAP_SEEN is sticky, and a gap in the clearing cycle wins
+  // Lane status. GAP_SEEN counts samples as the port takes them, so that a
+  // clear at an edge covers every sample before it; a gap at that edge wins.
   reg gap_seen_reg;
   reg ovr_fault_reg;
 
@@ -151,7 +152,7 @@ module kp_channel (
       gap_seen_reg  <= 1'b0;
       ovr_fault_reg <= 1'b0;
     end else begin
-      gap_seen_reg  <= cond_gap | (gap_seen_reg & !status_clear[`KP_STATUS_GAP_SEEN]);
+      gap_seen_reg  <= !s_adc_valid | (gap_seen_reg & !status_clear[`KP_STATUS_GAP_SEEN]);
       ovr_fault_reg <= fault_ovr_run | (ovr_fault_reg & !status_clear[`KP_STATUS_OVR_FAULT]);
     end
   end

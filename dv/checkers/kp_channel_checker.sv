@@ -11,7 +11,7 @@ module kp_channel_checker #(
     input logic             live,
     input logic             slot_free,
     input logic             trig_valid,
-    input logic             cond_gap,
+    input logic             lane_valid,
     input logic             gap_seen
 );
 
@@ -42,7 +42,7 @@ module kp_channel_checker #(
 
   // A gap is seen in the lane status
   a_gap_seen :
-  assert property (cond_gap |=> gap_seen);
+  assert property (!lane_valid |=> gap_seen);
 
 endmodule
 
@@ -56,6 +56,6 @@ bind kp_channel kp_channel_checker u_kp_channel_checker (
     .live       (live),
     .slot_free  (slot_free),
     .trig_valid (trig_valid),
-    .cond_gap   (cond_gap),
+    .lane_valid (s_adc_valid),
     .gap_seen   (gap_seen_reg)
 );

@@ -170,14 +170,14 @@ int main(int argc, char** argv) {
       if (bench.errors() > 20) bench.fatal("too many mismatches");
     }
 
-    // GAP_SEEN follows the gap flag of cycle c in cycle c + 1, and a clear in
-    // the cycle of a gap loses to it
+    // GAP_SEEN takes the gap of the sample taken at an edge, and a clear at
+    // the same edge loses to it
     bool gap_seen = false;
     for (int64_t cycle = 0; cycle < kCycles; ++cycle) {
+      const bool cleared = cycle >= 1 && clears[static_cast<size_t>(cycle - 1)];
+      gap_seen = !samples[static_cast<size_t>(cycle)].valid || (gap_seen && !cleared);
       bench.check(((records[static_cast<size_t>(cycle)].status >> kGapSeen) & 1u) == gap_seen,
                   "GAP_SEEN in cycle %" PRId64 " is not %d", cycle, gap_seen);
-      const bool gap = cycle >= 1 && !samples[static_cast<size_t>(cycle - 1)].valid;
-      gap_seen = gap || (gap_seen && !clears[static_cast<size_t>(cycle)]);
     }
 
     // Each slot holds the time and fine time of its trigger
