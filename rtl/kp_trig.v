@@ -194,17 +194,21 @@ module kp_trig (
     cfd_prev_reg <= cfd_reg;
   end
 
-  // Arm stage inputs for index n
-  reg valid_reg;
-  reg over_prev_reg;
+  // Arm stage inputs for index n. RUN is delayed to the index taken at the
+  // edge where its write lands.
+  reg       valid_reg;
+  reg       over_prev_reg;
+  reg [1:0] run_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg     <= 1'b0;
       over_prev_reg <= 1'b1;
+      run_reg       <= 2'b00;
     end else begin
       valid_reg     <= cond_valid;
       over_prev_reg <= level_over;
+      run_reg       <= {run_reg[0], run};
     end
   end
 
@@ -236,7 +240,7 @@ module kp_trig (
   // for three cycles of pending, counted again after each take.
   reg [PENDING_W-1:0] pending_age_reg;
   wire take = cfg_pending & (pending_age_reg == PENDING_READY) & idle;
-  wire                 available = enable & run & valid_reg & idle & slot_open & !take &
+  wire                 available = enable & run_reg[1] & valid_reg & idle & slot_open & !take &
                                    (settle_reg == {SETTLE_W{1'b0}});
   wire arm = available & !over_prev_reg & level_over;
   wire [TIMEOUT_W-1:0] timeout_used = (arm_timeout == {TIMEOUT_W{1'b0}}) ? TIMEOUT_ONE :

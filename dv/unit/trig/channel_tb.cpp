@@ -154,7 +154,7 @@ int main(int argc, char** argv) {
       const Record& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
       kp::IndexInputs in;
       in.sample = samples[static_cast<size_t>(n)];
-      in.run = at_arm.run;
+      in.run = records[static_cast<size_t>(n)].run;
       in.slot_free = at_arm.slot_free;
       in.pending = at_arm.pending;
       in.commit_edge = at_arm.commit_edge;

@@ -26,7 +26,8 @@ struct TriggerEvent {
   unsigned fraction = 0;
 };
 
-// What the channel sees at index n from outside the sample lane
+// What the channel sees at index n from outside the sample lane: RUN as it
+// stands in cycle n, the rest as the arm stage sees it in cycle n + 2
 struct IndexInputs {
   Sample sample;
   bool run = false;

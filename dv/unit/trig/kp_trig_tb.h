@@ -181,7 +181,7 @@ class TrigBench {
       const CycleRecord& at_arm = result.records[static_cast<size_t>(n + kArmLag)];
       IndexInputs in;
       in.sample = samples[static_cast<size_t>(n)];
-      in.run = at_arm.run;
+      in.run = result.records[static_cast<size_t>(n)].run;
       in.slot_free = at_arm.slot_free;
       in.pending = at_arm.pending;
       in.commit_edge = at_arm.commit_edge;
