@@ -61,6 +61,7 @@ tree_latency.rtl := $(TREE_RTL)
 tree_rate.rtl := $(TREE_RTL)
 tree_random.rtl := $(TREE_RTL)
 tree_random_seed2.rtl := $(TREE_RTL)
+SIM_TESTS += tree_load tree_wake
 
 # Channel conditioning and baseline restorer
 $(call add_test,fe_random,kp_fe,dv/unit/fe/fe_random_tb.cpp,,1)
