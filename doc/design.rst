@@ -121,8 +121,12 @@ Features
   10-90% rise time come from the last 32 samples of the peak window, and time
   over threshold counts samples in the total gate. Each feature is written into
   the slot with a final bit in the cycle it becomes exact. The slot closes a
-  fixed number of cycles after the event's last sample, once every feature is
-  final.
+  fixed number of cycles after the event's last sample, five cycles after that
+  sample is integrated, by which time every feature is final. Integrals, peak
+  and time over threshold are final one cycle after their last sample, and the
+  rise time five cycles after the end of the peak window. The gate settings are
+  latched at the trigger, because a commit can land while the last samples of an
+  event are still in the delay line.
 
 Forest
   The forest starts on an event at its trigger. Its contexts walk the trees

@@ -232,7 +232,7 @@ Events and live time
 
 An event starts at its arm ``a``. Its end ``e`` is
 ``max(t + HOLDOFF, t + Emax + 65)``, where ``Emax`` is the largest end offset of
-the enabled gates and the enabled peak window. After ``e`` a new gate, which may
+the enabled gates and the enabled peak window, or -64 when none is enabled. After ``e`` a new gate, which may
 open 64 samples before its trigger, cannot overlap this event's gates. The
 channel is inside the event for every index in ``[a, e]``.
 
@@ -247,7 +247,9 @@ Gates and features
 A gate is a pair of offsets ``[start, end]`` from the trigger sample, each in
 -64..1023, held as 12-bit two's complement in the gate registers. It covers
 samples ``t + start`` through ``t + end``. A gate with ``end < start`` is
-disabled and its feature is 0. The features, in feature-index order, are:
+disabled and its feature is 0. Offsets outside -64..1023 are not supported and
+give undefined features. Sample indices before 0 count as not valid
+(``y = 0``). The features, in feature-index order, are:
 
 .. list-table::
    :header-rows: 1
@@ -297,7 +299,7 @@ closes a fixed number of cycles after its last sample ``t + Eclose``, where
 ``Eclose`` is the largest end offset of the enabled gates and the enabled peak
 window. That number is the same for every event and every configuration, so
 events close in the order of ``t + Eclose``, and all features are final at
-close.
+close. A slot's final mask may complete before its close.
 
 Close-time flags
 ~~~~~~~~~~~~~~~~
@@ -958,7 +960,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_TOT
      - RW
      - 0
-     - ``[13:0]`` TOT_THR (LSB).
+     - ``[13:0]`` TOT_THR (LSB, unsigned).
    * - ``0x2C``
      - CH_PILEUP
      - RW
