@@ -150,8 +150,9 @@ and ``top_bank_swap_min`` on the minimal build.
        cycles, zero ROB and ring drops, CLASS_LATENCY_MAX at most 40. Not in
        CI (``make top-long``).
      - Use case 1; DR1, DR11
-     - failing (same known issue as ``axi_backpressure``, after 196,000
-       cycles)
+     - failing on REASONS only (DRIFT as in ``axi_backpressure``, and STUCK
+       on ten clean events, see the stuck-bit rule question); zero drops and
+       CLASS_LATENCY_MAX 19 over 41,625 records
    * - ``close_two``
      - minimal
      - Identical noise-free pulses on channel pairs, so two gates close in
@@ -184,8 +185,9 @@ and ``top_bank_swap_min`` on the minimal build.
      - The Poisson run with ready low half the time in runs of up to 1,000
        cycles and B responses delayed up to 300 cycles; no drops.
      - Host rings; DR11
-     - failing (known issue: the trigger's checker sees an arm outside idle
-       on channel 14, a pulse after one that fell inside an event)
+     - failing (known issue: DRIFT missing when the baseline is far from
+       BL_REF after a long pile-up train; one SHIFT, pile-up inspector not
+       built)
    * - ``ring_full``
      - minimal
      - A 1 KiB ring the host does not read: exactly 31 records written, the
