@@ -467,7 +467,7 @@ void Harness::check_counters(const CheckOptions& options) {
     bench.check(options.allow_ambiguous || model.ambiguous() == 0,
                 "stimulus met a slot that may or may not be free (%llu times)",
                 (unsigned long long)model.ambiguous());
-    bench.check(model.triggers() > 0 || !options.expect_no_drops, "no trigger at all");
+    bench.check(model.triggers() > 0, "no trigger at all");
 }
 
 int Harness::finish() {

@@ -174,6 +174,16 @@ void ring_full(Harness& h) {
     h.bench.check(h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS)) & KP_RING_STATUS_FULL, "FULL status clear");
     h.bench.check(h.read(KP_IRQ_STATUS) & KP_IRQ_RING_DROP, "RING_DROP interrupt status clear");
 
+    // The irq output follows status and enable; no drop happens while the pulses are over
+    h.bench.check(!h.bench.dut->irq, "irq high with no interrupt enabled");
+    h.expect_write(KP_IRQ_ENABLE, KP_IRQ_RING_DROP, false, "IRQ_ENABLE");
+    h.run(2);
+    h.bench.check(h.bench.dut->irq, "irq low with RING_DROP set and enabled");
+    h.expect_write(KP_IRQ_STATUS, KP_IRQ_RING_DROP, false, "IRQ_STATUS clear");
+    h.run(2);
+    h.bench.check(!h.bench.dut->irq, "irq still high after RING_DROP was cleared");
+    h.bench.check(!(h.read(KP_IRQ_STATUS) & KP_IRQ_RING_DROP), "RING_DROP not cleared by writing 1");
+
     h.consume = true;
     h.drain();
     h.check_records(CheckOptions{false, false});
