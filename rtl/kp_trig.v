@@ -240,6 +240,10 @@ module kp_trig (
   // for three cycles of pending, counted again after each take.
   reg [PENDING_W-1:0] pending_age_reg;
   wire take = cfg_pending & (pending_age_reg == PENDING_READY) & idle;
+
+  // The CFD stages take a new fraction and delay two indices after the take,
+  // so the channel does not arm at the take index or the two after it. After
+  // reset the same wait covers the event length stages.
   wire                 available = enable & run_reg[1] & valid_reg & idle & slot_open & !take &
                                    (settle_reg == {SETTLE_W{1'b0}});
   wire arm = available & !over_prev_reg & level_over;
