@@ -4,8 +4,10 @@
 # parameters of the module as NAME=VALUE (the testbench sees TB_NAME) and the
 # random seed. The module's RTL is rtl/TOP.v unless NAME.rtl lists other files
 # or -f lists; macro models and every bound checker are always added. NAME.wall
-# overrides the wall-clock limit in seconds. "make test-NAME" builds in
-# build/NAME and runs the test alone.
+# overrides the wall-clock limit in seconds, and NAME.args adds run-time
+# arguments. Tests that differ only in seed and arguments share one model, so
+# a testbench with several profiles builds once if a plusarg picks the
+# profile. "make test-NAME" runs the test alone in build/NAME.
 
 COMMON_TB := dv/unit/common
 

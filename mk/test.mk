@@ -23,7 +23,7 @@ test_model_flags = --top-module $(call test_top,$(1)) \
     -CFLAGS "-I$(abspath dv/common) $(addprefix -DTB_,$($(1).params))" \
     $(call test_sources,$(1))
 test_run_args = +seed=$(call test_seed,$(1)) +verilator+seed+$(call test_seed,$(1)) \
-    +verilator+rand+reset+2
+    +verilator+rand+reset+2 $($(1).args)
 
 # add_test name, top, testbench, parameters, seed
 define add_test_entry
@@ -55,22 +55,41 @@ $(4): $(2)/status
 	@test "$$$$(cat $$<)" = pass || { tail -n 20 $(2)/*.log; exit 1; }
 endef
 
-# Verilator model: the tool skips an unchanged verilation, and make recompiles
-# only what changed
+# Tests with the same module, sources, testbench and parameters share one
+# Verilator model in build/model_TOP_KEY, built once a run; each test runs it
+# through a link in its own folder, so a testbench still finds its test's name
+# in its path. The tool skips an unchanged verilation, and make recompiles only
+# what changed.
+model_key = $(shell printf '%s' '$(call test_model_flags,$(1))' | md5sum | cut -c1-10)
+model_dir = $(BUILD_DIR)/model_$(call test_top,$(1))_$(call model_key,$(1))
+
+# A model that fails to build loses its binary, and its tests report nobuild
+define MODEL_RULES
+.PHONY: build-$(notdir $(2))
+
+build-$(notdir $(2)):
+	@mkdir -p $(2)
+	-@$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(2)/obj $(call test_model_flags,$(1)) \
+	    > $(2)/build.log 2>&1 && \
+	  $(MAKE) --no-print-directory -C $(2)/obj -f Vdut.mk $(VERILATOR_MAKE_VARS) \
+	    >> $(2)/build.log 2>&1 || \
+	  { rm -f $(2)/obj/Vdut; echo "model $(notdir $(2)) did not build, see $(2)/build.log"; }
+endef
+
 define TEST_RULES
+$(if $(defined_$(2)),,$(eval $(call MODEL_RULES,$(1),$(2)))$(eval defined_$(2) := 1))
 .PHONY: build-$(1)
 
-build-$(1):
-	@mkdir -p $(BUILD_DIR)/$(1)
-	$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(BUILD_DIR)/$(1)/obj $(call test_model_flags,$(1))
-	$(MAKE) --no-print-directory -C $(BUILD_DIR)/$(1)/obj -f Vdut.mk $(VERILATOR_MAKE_VARS)
+build-$(1): build-$(notdir $(2))
 
-$(call STATUS_RULES,$(1),$(BUILD_DIR)/$(1),$(MAKE) --no-print-directory build-$(1),test-$(1))
+$(BUILD_DIR)/$(1)/status: build-$(notdir $(2))
+
+$(call STATUS_RULES,$(1),$(BUILD_DIR)/$(1),rm -rf $(BUILD_DIR)/$(1)/obj && ln -sfn $(abspath $(2))/build.log $(BUILD_DIR)/$(1)/model.log && test -x $(2)/obj/Vdut && ln -sfn $(abspath $(2))/obj $(BUILD_DIR)/$(1)/obj,test-$(1))
 endef
 
 include dv/tests.mk
 
-$(foreach test,$(TESTS),$(eval $(call TEST_RULES,$(test))))
+$(foreach test,$(TESTS),$(eval $(call TEST_RULES,$(test),$(call model_dir,$(test)))))
 
 .PHONY: test FORCE
 FORCE:
