@@ -5,7 +5,8 @@
 // to 128 words); any other shape stops elaboration. A read returns its word on
 // rd_data in the next cycle, and rd_data holds until the next read. When a read
 // and a write meet on one address in the same cycle, the read returns the old
-// data.
+// data. Addresses from DEPTH up are not allowed, and a read there returns an
+// undefined word.
 module kp_ram_1r1w #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 64,

@@ -5,7 +5,8 @@
 // deeper arrays up to 2,048 words take columns of fakeram7_2048x39; any other
 // shape stops elaboration. An enabled cycle reads the word at addr as it was
 // before any write in that cycle, and rdata shows it from the next cycle until
-// the next enabled cycle.
+// the next enabled cycle. Addresses from DEPTH up are not allowed, and a read
+// there returns an undefined word.
 module kp_ram_sp #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 32,
