@@ -100,19 +100,17 @@ because bank 0 is active after reset and cannot be loaded.
 Running the tests
 -----------------
 
-``make test`` runs the CI set below, each test on its own model as the
-registry builds it. ``make top-all`` runs every test on two shared models, one
-per shipped build, and ``make top-long`` runs the long use-case run. A test
-prints its seed, ``PASS`` or ``FAIL``, and exits non-zero on failure.
+``make test`` runs every test below except ``use_case_rate``, which
+``make top-long`` runs on a model of its own. The tests of one build share a
+model. A test is registered as ``top_NAME`` on the full build and
+``top_NAME_min`` on the minimal build, takes its name from its folder, and
+has a fixed seed in the registry. It prints the seed, ``PASS`` or ``FAIL``,
+and exits non-zero on failure.
 
 Tests
 -----
 
-The build column gives the shipped builds a test runs on in ``make top-all``.
-The CI set is ``forest_model``, ``top_single_pulse`` and ``top_register_reset``
-on the full build, and ``top_poisson_min``, ``top_close_six_min``,
-``top_pulse_pairs_min``, ``top_axi_slverr_min``, ``top_reset_mid_traffic_min``
-and ``top_bank_swap_min`` on the minimal build.
+The build column gives the shipped builds a test runs on.
 
 .. list-table::
    :header-rows: 1
