@@ -190,7 +190,9 @@ the baseline through.
 
 After reset ``B = 0``, ``S = 0`` and ``N = 0``. When a channel takes a new
 configuration (a commit) ``S`` and ``N`` restart and ``B`` keeps its value.
-``CH_BASELINE`` reads the current ``B``.
+``CH_BASELINE`` read at edge ``e`` returns the baseline in effect for sample
+``e - 1``. A ``GAP_SEEN`` clear at edge ``e`` covers every sample taken before
+``e``.
 
 Conditioned signal
 ~~~~~~~~~~~~~~~~~~
@@ -205,7 +207,12 @@ Arm
 
 The channel is available at ``n`` when ``ENABLE``, ``CTRL.RUN`` and ``v[n]``
 are set, it is not inside an event, no arm is pending and one of its two slots
-is free. It arms at ``n`` when it is available and
+is free. A ``CTRL.RUN`` write that completes at edge ``w`` governs arming from
+index ``w``. The slots are seen as they stand two cycles after index ``n`` is
+taken. A trigger for sample ``t`` holds a slot from index ``t + 2``, so the
+channel does not arm at ``t + 2`` to ``t + 8`` while the trigger travels to the
+integrators (this matters only when ``max(HOLDOFF, Emax + 65)`` is at most 7).
+Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
 ``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
 
 Constant-fraction trigger
@@ -402,7 +409,11 @@ whole shadow set at its next index that is outside any event and has no arm
 pending. For a ``COMMIT`` write that completes at edge ``w`` that is the first
 such index ``j >= w + 1``. The new set applies to index ``j`` and later, and the
 restorer's ``S`` and ``N`` restart before the candidate of index ``j``
-(sample ``j - 16``) is considered. That is the end of the current event at the latest, before the channel
+(sample ``j - 16``) is considered. The channel does not arm at ``j``, ``j + 1``
+or ``j + 2``, and these indices are dead, because the CFD signal up to index
+``j + 1`` is still formed with the old fraction and delay. A shadow write that
+completes at edge ``j + 2`` or earlier is part of the set taken at index
+``j``. That is the end of the current event at the latest, before the channel
 can arm again, even while its slots are still held. Open slots keep what they
 latched at their trigger. ``COMMIT`` reads back the channels that have not yet
 taken the set. A shadow written after ``COMMIT`` and before the channel takes the
