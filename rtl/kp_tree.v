@@ -8,7 +8,9 @@
 `include "kp_defs.vh"
 
 module kp_tree #(
-    parameter NUM_SLOTS = `KP_NUM_SLOTS
+    parameter NUM_SLOTS   = `KP_NUM_SLOTS,
+    // Edges from a trigger's edge (sample t + 1 at the port) to its slot_trigger
+    parameter TRIGGER_LAG = `KP_TRIG_LAG + 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -48,6 +50,10 @@ module kp_tree #(
   localparam TREE_COUNT_W = 4;
   localparam TABLE_ADDR_W = 7;
   localparam NODE_W = `KP_NODE_W;
+  // Cycles the old bank stays held after a swap, a power of two
+  localparam SWAP_HOLD = 32;
+  localparam HOLD_W = $clog2(SWAP_HOLD);
+  localparam [HOLD_W-1:0] HOLD_LAST = {HOLD_W{1'b1}};
 
   integer s;
   integer t;
@@ -98,6 +104,39 @@ module kp_tree #(
       .table_rd_data   (table_rd_data)
   );
 
+  // A trigger reaches us TRIGGER_LAG edges after its own edge, so it latches
+  // the bank that was active then. The old bank stays held for SWAP_HOLD cycles
+  // after a swap, which covers that lag, so the bank a late trigger latches is
+  // never written under it.
+  reg [TRIGGER_LAG-1:0] active_history_reg;
+  reg [HOLD_W-1:0] swap_hold_reg;
+  wire trigger_bank;
+  wire swapped;
+  wire [1:0] swap_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_history_reg <= {TRIGGER_LAG{1'b0}};
+    end else begin
+      active_history_reg <= {active_history_reg[TRIGGER_LAG-2:0], active_bank};
+    end
+  end
+
+  assign trigger_bank = active_history_reg[TRIGGER_LAG-1];
+  assign swapped = active_bank != active_history_reg[0];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      swap_hold_reg <= {HOLD_W{1'b0}};
+    end else if (swapped) begin
+      swap_hold_reg <= HOLD_LAST;
+    end else if (swap_hold_reg != 0) begin
+      swap_hold_reg <= swap_hold_reg - 1'b1;
+    end
+  end
+
+  assign swap_held[0] = active_bank & (swapped | (swap_hold_reg != 0));
+  assign swap_held[1] = ~active_bank & (swapped | (swap_hold_reg != 0));
   // Slot state
   reg [NUM_SLOTS*NUM_FEAT-1:0] final_reg;
   reg [NUM_SLOTS-1:0] busy_reg;
@@ -128,7 +167,7 @@ module kp_tree #(
       for (s = 0; s < NUM_SLOTS; s = s + 1) begin
         if (slot_trigger[s]) begin
           busy_reg[s] <= 1'b1;
-          bank_reg[s] <= active_bank;
+          bank_reg[s] <= trigger_bank;
         end else if (slot_release[s]) begin
           busy_reg[s] <= 1'b0;
         end
@@ -162,21 +201,21 @@ module kp_tree #(
     end
   end
 
-  assign bank_held[0] = |(busy_reg & ~bank_reg);
-  assign bank_held[1] = |(busy_reg & bank_reg);
+  assign bank_held[0] = swap_held[0] | (|(busy_reg & ~bank_reg));
+  assign bank_held[1] = swap_held[1] | (|(busy_reg & bank_reg));
 
-  // Contexts to start. Until the first swap no bank is active and an event
-  // has no trees; it is classed REJECT with the forest reason.
-  wire [TREE_COUNT_W-1:0] active_trees;
-  wire active_valid;
+  // Contexts to start. Before the first swap the latched bank is not valid,
+  // and the event is REJECT with the forest and table reasons.
+  wire [TREE_COUNT_W-1:0] trigger_trees;
+  wire trigger_valid;
   reg [NUM_TREES-1:0] start_trees;
 
-  assign active_trees = bank_trees[active_bank*TREE_COUNT_W+:TREE_COUNT_W];
-  assign active_valid = bank_valid[active_bank];
+  assign trigger_trees = bank_trees[trigger_bank*TREE_COUNT_W+:TREE_COUNT_W];
+  assign trigger_valid = bank_valid[trigger_bank];
 
   always @(*) begin
     for (t = 0; t < NUM_TREES; t = t + 1) begin
-      start_trees[t] = active_valid & (t < active_trees);
+      start_trees[t] = trigger_valid & (t < trigger_trees);
     end
   end
 
@@ -340,8 +379,8 @@ module kp_tree #(
       for (s = 0; s < NUM_SLOTS; s = s + 1) begin
         if (slot_trigger[s]) begin
           pending_reg[s*NUM_TREES+:NUM_TREES] <= start_trees;
-          reject_reg[s]  <= ~active_valid;
-          fault_reg[s]   <= 1'b0;
+          reject_reg[s]  <= ~trigger_valid;
+          fault_reg[s]   <= ~trigger_valid;
           running_reg[s] <= 1'b1;
           summed_reg[s]  <= 1'b0;
           done_reg[s]    <= 1'b0;

@@ -20,6 +20,11 @@ constexpr uint32_t kValidate = 2;
 constexpr uint32_t kClear = 3;
 constexpr int kClassReject = 3;
 
+// Edges from a trigger's own edge to its slot_trigger pulse, and the cycles
+// the old bank stays held after a swap
+constexpr uint64_t kTriggerLag = 10;
+constexpr uint64_t kSwapHold = 32;
+
 // Bound from close to done with at most 16 slots waiting: 180 cycles for 16
 // closes of a k = 5 forest, plus 25 for contexts of open events that still
 // hold the five barrel positions at close
@@ -93,6 +98,8 @@ class TreeBench {
     for (auto& slot : slots) slot = Slot{};
     active = 0;
     valid[0] = valid[1] = false;
+    for (auto& bank : active_before) bank = 0;
+    last_swap = 0;
     faults_min = faults_max = 0;
   }
 
@@ -109,6 +116,7 @@ class TreeBench {
   void release(int slot) { next_release |= 1u << slot; }
 
   bool held(int bank) const {
+    if (bank != active && bench.cycle() < last_swap + kSwapHold) return true;
     for (const auto& slot : slots)
       if (slot.busy && slot.bank == bank) return true;
     return false;
@@ -119,20 +127,23 @@ class TreeBench {
     if (traffic) traffic();
     const bool in_reset = dut->rst_n == 0;
 
-    // Triggers latch the bank that is active before this edge
+    // Triggers latch the bank that was active before their own edge
+    const uint64_t edge = bench.cycle() + 1;
+    active_before[edge % kHistory] = active;
+    const int trigger_bank = edge > kTriggerLag ? active_before[(edge - kTriggerLag) % kHistory] : 0;
     for (int s = 0; s < kSlots; ++s) {
       if (!(next_trigger >> s & 1) || in_reset) continue;
       Slot& slot = slots[s];
       bench.check(!slot.busy, "slot %d triggered while busy", s);
       slot = Slot{};
       slot.busy = true;
-      slot.bank = active;
-      slot.table = valid[active];
+      slot.bank = trigger_bank;
+      slot.table = valid[trigger_bank];
       slot.trigger_cycle = bench.cycle() + 1;
       for (int i = 0; i < kFeatures; ++i) slot.feat[i] = pending_feat[s][i];
       if (slot.table) {
-        slot.expect = kp::forest_eval(image[active], slot.feat);
-        slot.faults = tree_faults(image[active], slot.feat);
+        slot.expect = kp::forest_eval(image[trigger_bank], slot.feat);
+        slot.faults = tree_faults(image[trigger_bank], slot.feat);
       }
     }
     int waiting = 0;
@@ -254,6 +265,7 @@ class TreeBench {
 
   // Loads, validates and records a whole bank; the bank must be free
   void load_bank(int bank, const kp::ForestBank& forest) {
+    while (held(bank)) step();
     bool error = false;
     error |= write(kCtrl, command(kClear, bank)).error;
     error |= write(trees_address(bank), uint32_t(forest.trees)).error;
@@ -276,7 +288,10 @@ class TreeBench {
     const Access result = write(kCtrl, command(kSwap, 0), at_completion);
     bench.check(result.error == expect_error, "SWAP: PSLVERR %d, expected %d", result.error,
                 expect_error);
-    if (!result.error) active ^= 1;
+    if (!result.error) {
+      active ^= 1;
+      last_swap = bench.cycle();
+    }
     return !result.error;
   }
 
@@ -362,7 +377,7 @@ class TreeBench {
       ++latency_count;
     }
     int expect_class = kClassReject;
-    int expect_reason = 1;
+    int expect_reason = 3;
     uint8_t needed = 0;
     if (slot.table) {
       expect_class = slot.expect.cls;
@@ -377,6 +392,9 @@ class TreeBench {
                 slot.final_mask);
   }
 
+  static constexpr uint64_t kHistory = 64;
+  int active_before[kHistory] = {};
+  uint64_t last_swap = 0;
   uint32_t next_trigger = 0;
   uint32_t next_close = 0;
   uint32_t next_cancel = 0;

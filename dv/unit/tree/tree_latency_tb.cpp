@@ -39,6 +39,7 @@ int main(int argc, char** argv) {
   for (int k = 1; k <= kMaxK; ++k) {
     tb.load_bank(tb.active ^ 1, chain_forest(k));
     tb.swap();
+    tb.idle(int(tree::kTriggerLag));
     for (int closes = 1; closes <= kMaxBurst; ++closes) {
       // Triggers on distinct channels, parked well before the close
       for (int i = 0; i < closes; ++i) {

@@ -188,7 +188,11 @@ class LoadTest {
 
   void swap_rules() {
     tb_.bench.check(tb_.swap(), "SWAP to a valid bank");
-    tb_.bench.check(status() == (kStatusActive | status_valid(1)), "status after SWAP");
+    tb_.bench.check(status() == (kStatusActive | status_valid(1) | status_held(0)),
+                    "status after SWAP");
+    tb_.expect_write(tree::neutron_address(0), 3, true, "write to the old bank after SWAP");
+    tb_.idle(int(tree::kSwapHold));
+    tb_.bench.check(status() == (kStatusActive | status_valid(1)), "status after the hold");
     locked(1, "active bank");
     tb_.load_bank(0, small_forest());
     tb_.bench.check(status() == (kStatusActive | status_valid(0) | status_valid(1)),
@@ -219,6 +223,7 @@ class LoadTest {
     tb_.bench.check(tb_.slots[5].cls == kp::kNeutron, "slot 5 class %d", tb_.slots[5].cls);
 
     // A read returns the status as of its completing edge
+    tb_.idle(int(tree::kSwapHold));
     const uint32_t idle_status = status_valid(0) | status_valid(1);
     const tree::Access late = tb_.access(false, tree::kStatus, 0, [this]() {
       tb_.trigger(10, features_);
@@ -241,9 +246,13 @@ class LoadTest {
   }
 
   void swap_at_trigger() {
-    // Slot 6 triggers at the edge of the SWAP, slot 7 at the next edge
+    // The slot triggers of slots 6 and 7 stand for triggers at the edge of
+    // the SWAP and at the edge after it
     const int old_bank = tb_.active;
-    tb_.swap([this]() { tb_.trigger(6, features_); });
+    tb_.swap();
+    tb_.idle(int(tree::kTriggerLag) - 1);
+    tb_.trigger(6, features_);
+    tb_.step();
     tb_.trigger(7, features_);
     tb_.step();
     tb_.bench.check(int(tb_.dut->tree_bank >> 6 & 1) == old_bank, "trigger at the SWAP edge");
@@ -251,6 +260,7 @@ class LoadTest {
 
     // A write to the inactive bank in the cycle a trigger latches the active one
     finish_slot(6);
+    tb_.idle(int(tree::kSwapHold));
     const int inactive = tb_.active ^ 1;
     const tree::Access result =
         tb_.write(tree::gamma_address(inactive), 5, [this]() { tb_.trigger(8, features_); });

@@ -45,6 +45,7 @@ int main(int argc, char** argv) {
     const kp::ForestBank bank = chain(entry.tests, entry.last);
     tb.load_bank(tb.active ^ 1, bank);
     tb.swap();
+    tb.idle(int(tree::kTriggerLag));
     tb.trigger(0, features);
     tb.finalize(0, 0xFF);
     tb.step();

@@ -47,6 +47,7 @@ int main(int argc, char** argv) {
   // trigger and the rest e cycles later, with the close
   tb.load_bank(1, two_level_forest());
   tb.swap();
+  tb.idle(int(tree::kTriggerLag));
   int runs = 0;
   for (int d = 0; d < 16; ++d)
     for (int e = 0; e < 10; ++e) {
@@ -79,6 +80,7 @@ int main(int argc, char** argv) {
   // A forest on a feature that is final long before close ends before close
   tb.load_bank(0, one_level_forest());
   tb.swap();
+  tb.idle(int(tree::kTriggerLag));
   for (int d = 0; d < 12; ++d) {
     features[kFirst] = 60 * d;
     tb.trigger(3, features);
