@@ -324,8 +324,7 @@ enabled. The peak window is not part of the span.
      - Set when
    * - 0
      - STUCK
-     - A converter bit is judged stuck within the event or its lane window
-       (section Input faults).
+     - A converter bit of the lane is judged stuck (section Input faults).
    * - 1
      - GAP
      - Some sample in the span is not valid.
@@ -370,26 +369,37 @@ clear.
 Input faults
 ~~~~~~~~~~~~
 
-These detectors belong to the input conditioning and are specified here so
-that the reason bits and status registers are fixed. The conditioning datapath
-already carries their flags.
+The lane detectors run on the raw samples of the channel, whether or not it is
+enabled. Each setting of 0 turns its detector off, so after reset they are all
+off.
 
-* Stuck bit. Within an event, or within a lane window of ``STUCK_WINDOW``
-  valid samples, bit ``i`` is stuck when it keeps one value over every valid
-  sample while the range of ``x`` spans more than twice its weight, or while any
-  higher-order bit changes. A stuck bit flags the event and sets its bit in
-  ``CH_LANE_STATUS.STUCK``.
-* Over-range run. A run of more than ``OVR_RUN_LIMIT`` consecutive valid
-  over-range samples is a lane fault and sets ``CH_LANE_STATUS.OVR_FAULT``.
-* Drift. At the trigger, the event is flagged when ``|B - BL_REF|`` exceeds
-  ``DRIFT_DIST`` or when the baseline's change over its last eight updates,
-  scaled to the event's length, exceeds ``DRIFT_SLOPE``.
-* Shift. See reason SHIFT.
-
-Until these detectors and the pile-up inspector are built, reasons STUCK,
-DRIFT, PU_PRE, PU_IN and SHIFT are always 0, and so are the record fields
-SHIFT and PU_POST. The shift measured between the pre-gate and the
+* Stuck bit. The lane is cut into windows of ``STUCK_WINDOW`` consecutive
+  valid samples (invalid samples are skipped and do not end a window). At the
+  end of a window, bit ``i`` of ``x`` (0 to 12) is stuck when it had one value
+  over the whole window while either the window's range ``max(x) - min(x)``
+  exceeded ``2^(i+1)``, or some higher-order bit (``i+1`` to 13) changed. A
+  stuck bit sets its bit in ``CH_LANE_STATUS.STUCK``, which stays set until it
+  is cleared. An event whose trigger index sees any ``STUCK`` status bit set
+  gets reason STUCK. The windows restart when the channel takes a commit.
+* Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
+  samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run.
+* Drift. At the trigger the event gets reason DRIFT when
+  ``|B - BL_REF| > DRIFT_DIST`` (with ``DRIFT_DIST`` not 0), or when the
+  baseline moved too fast: with ``dB`` the change of ``B`` over its last eight
+  updates and ``L`` the length of the event's span in samples,
+  ``floor(|dB| * L / 2^(k+3)) > DRIFT_SLOPE`` (with ``DRIFT_SLOPE`` not 0). The
+  slope term needs eight updates since reset or the last commit and is off
+  before that. ``B``, ``BL_REF``, ``DRIFT_DIST`` and ``DRIFT_SLOPE`` are all in
+  1/64 LSB. When ``CH_BL_REF[31]`` is set, ``BL_REF`` takes the value of ``B``
+  at the index at which ``CTRL.RUN`` rises.
+* Shift. See reason SHIFT. The shift measured between the pre-gate and the
   post-gate quiet levels is also written into the record as a late field.
+
+Any ``STUCK`` or ``OVR_FAULT`` status bit sets ``IRQ_STATUS.LANE_FAULT`` while
+it is set.
+
+The pile-up inspector is not built yet, so reasons PU_PRE, PU_IN and SHIFT are
+always 0, and so are the record fields SHIFT and PU_POST.
 
 Late fields
 ~~~~~~~~~~~
