@@ -218,6 +218,16 @@ module kp_top #(
     end
   endgenerate
 
+  // Lane faults: any stuck bit or over-range run
+  wire [NUM_CH-1:0] lane_fault;
+  generate
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_lane_fault
+      assign lane_fault[ch] =
+          (|ch_status[ch*`KP_CH_STATUS_W+`KP_STATUS_STUCK_LSB+:`KP_SAMPLE_W]) |
+          ch_status[ch*`KP_CH_STATUS_W+`KP_STATUS_OVR_FAULT];
+    end
+  endgenerate
+
   // Close-time rejects cancel their forest work
   genvar sl;
   generate
@@ -334,7 +344,7 @@ module kp_top #(
   assign irq_set[`KP_IRQ_TRC_ERROR]     = dma_irq[3];
   assign irq_set[`KP_IRQ_ALARM]         = 1'b0;
   assign irq_set[`KP_IRQ_PPS]           = pps_pulse;
-  assign irq_set[`KP_IRQ_LANE_FAULT]    = 1'b0;
+  assign irq_set[`KP_IRQ_LANE_FAULT]    = |lane_fault;
   assign irq_set[`KP_IRQ_ROB_DROP]      = |rob_drop;
   assign irq_set[`KP_IRQ_RING_DROP]     = dma_irq[4];
   assign irq_set[`KP_IRQ_TABLE_FAULT]   = table_fault;
