@@ -26,7 +26,9 @@ of the plan added findings R1 to R6.
        with one failed pass per park, cancelled REJECT work. Latency is a
        table of post-close tests and burst size. The use-case forest keeps
        ratio tests in its last two levels.
-     - ``tree_latency`` (forest unit test, k = 1 to 5, bursts of 1 to 8).
+     - ``tree_latency`` (k = 1 to 5 exact, bursts of 1 to 16 against the
+       bound) and ``tree_rate`` (one event per 31.5 cycles on eight full
+       trees).
        Use case 1 latency maximum: ``top_poisson`` reads
        ``CLASS_LATENCY_MAX``.
    * - DR2
@@ -60,8 +62,8 @@ of the plan added findings R1 to R6.
      - Lost wake-up. A parked context read the old mask in the cycle the final
        bit was written, parked again and was never woken.
      - Readiness is a level on the bits the context keeps.
-     - ``tree_readiness`` (final bits at every stage offset) and the forest
-       checker's bound after close.
+     - ``tree_wake`` (final bits at every stage offset of parked contexts)
+       and the forest checker's bound after close.
    * - DR6
      - high
      - A 0.1 LSB per cycle ramp under a frozen restorer added thousands of
@@ -162,4 +164,5 @@ of the plan added findings R1 to R6.
      - The active bank never takes writes. A write invalidates a bank, which
        is validated only after a complete load with no refused node. A swap
        to an invalid bank is refused.
-     - ``tree_load_rules``.
+     - ``tree_load`` (every refusal rule, VALIDATE, CLEAR and SWAP, the
+       swap hold).

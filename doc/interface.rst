@@ -364,7 +364,8 @@ enabled. The peak window is not part of the span.
 
 An event with any reason set is REJECT. Bits 0 to 8 and 11 cancel the event's
 forest work, so an event rejected before its forest finishes has bits 9 and 10
-clear.
+clear. A node read from the host waits at most 7 cycles plus one pass of its
+evaluator.
 
 Input faults
 ~~~~~~~~~~~~
@@ -503,9 +504,14 @@ flag. An accepted write to a valid bank makes it loading. An accepted node write
 sets the node in the written mask and its node children in the referenced mask
 (the referenced mask only grows until CLEAR).
 
-VALIDATE makes a loading bank valid when its failed flag is clear and, for every
+One low-word register serves the whole table, and an accepted low-word write
+counts as a table write, so it makes a valid bank loading. VALIDATE is refused
+while the tree count is 0, its reset value. VALIDATE makes a loading bank valid
+when its failed flag is clear and, for every
 tree below the tree count, the root is written and every referenced node is
-written. Otherwise VALIDATE is refused with PSLVERR and the bank stays loading.
+written. Otherwise VALIDATE is refused with PSLVERR and the bank keeps its state (a
+valid bank whose failed flag was set by a refused write stays valid, because
+that write changed nothing).
 A CLEAR or VALIDATE of the active bank or a held bank is refused.
 
 Bank use
@@ -528,7 +534,8 @@ A THRESHOLD node tests ``X >= T`` on signed 32-bit values. A RATIO node ends its
 tree in a reject leaf when ``Y <= 0``, and otherwise tests ``a*X >= b*Y``
 exactly (signed 49-bit products). The chosen child is followed. A tree ends at a
 leaf or a reject leaf. A tree that would take a sixth test ends in a reject leaf
-and counts a table fault (reason TABLE and ``TREE_FAULTS``). A LEAF word ends the
+and counts a table fault (reason TABLE and ``TREE_FAULTS``, one per tree,
+saturating; faults counted before a cancel stay counted). A LEAF word ends the
 tree with its TRUE child (a leaf or a reject leaf) without a test; its FALSE
 field is ignored and not checked. A RATIO node that ends in a reject leaf
 because ``Y <= 0`` counts as a test. A tree visits at most five node words, a
@@ -546,10 +553,54 @@ Nodes fire as soon as their features are final, so the class is usually known a
 few passes after close. With ``k`` tests after close on the longest path, an
 event alone is classed ``7 + 5k`` cycles after its last gate ends: 12, 17, 22,
 27 and 32 cycles for ``k`` = 1 to 5. Events that close together share the four
-evaluators, and each eight-tree event puts two contexts on every evaluator. The
-bound for a burst of events closing in the same cycle is the table of the forest
-unit test. The use-case forest keeps ``k <= 2``, which holds 40 cycles for a
-burst of up to seven closes.
+evaluators, and each eight-tree event puts two contexts on every evaluator.
+With ``c`` eight-tree events closing in the same cycle and every feature final
+at close, the class is known ``8 + 2c + 5(k-1)*ceil(2c/5)`` cycles after close:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 16 16 16 16
+
+   * - Closes
+     - k = 1
+     - k = 2
+     - k = 3
+     - k = 4
+     - k = 5
+   * - 1
+     - 10
+     - 15
+     - 20
+     - 25
+     - 30
+   * - 2
+     - 12
+     - 17
+     - 22
+     - 27
+     - 32
+   * - 4
+     - 16
+     - 26
+     - 36
+     - 46
+     - 56
+   * - 7
+     - 22
+     - 37
+     - 52
+     - 67
+     - 82
+   * - 8
+     - 24
+     - 44
+     - 64
+     - 84
+     - 104
+
+The close comes five cycles after the last gate's final sample is integrated,
+and the integrals are final one cycle after it, so nodes on them fire up to four
+cycles before close. The use-case forest keeps ``k <= 2``.
 
 ``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
 the last gate's final sample is integrated to the cycle the class is known.
