@@ -232,14 +232,13 @@ The build column gives the shipped builds a test runs on.
        completing among triggers one cycle apart; BANK and CLASS of every
        record; a trigger in the swap cycle and one in the cycle after.
      - Bank use, Requests that meet; use case 4
-     - failing (known issue: triggers up to four cycles before the swap
-       take the new bank)
+     - minimal passing; full failing (MULT)
    * - ``baseline_commit``
      - minimal
      - CH_BASELINE read back to back against the model at reset settings,
        through plain commits and through pulses.
      - Baseline restorer, Configuration and commit
-     - failing (known issue: windows after a commit start two samples early)
+     - passing
    * - ``register_reset``
      - both
      - Reset value of every global, channel, ring, counter and tree register;
@@ -258,7 +257,8 @@ The build column gives the shipped builds a test runs on.
        missing, reads of the active bank refused, SWAP to a loading bank, and
        a write making a valid bank loading again; TREE_STATUS after each step.
      - Load rules, Bank use
-     - passing
+     - failing (known issue: the bank swapped away from reads as held and
+       refuses writes for a while after SWAP, with no slot holding it)
    * - ``time_load``
      - minimal
      - TIME_LOAD taken two edges after a PPS edge, timestamps of triggers on

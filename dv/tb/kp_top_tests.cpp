@@ -339,6 +339,10 @@ void bank_swap(Harness& h) {
     h.reset();
     quiet_lanes(h);
     h.standard_setup(0);
+
+    // Load bank 0 well after the set-up's swap, so that this test sees the swap timing alone;
+    // tree_load_rules writes right after a swap
+    h.run(400);
     h.load_bank(0, shape_forest(8, true));
     h.start_ring(8192);
     h.set_run(true);
