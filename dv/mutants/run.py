@@ -3,8 +3,8 @@
 
 A row is killed only when its test fails (mismatch, assertion or the
 testbench's cycle watchdog). A copy that does not build, a wall-clock
-time-out or a line that is no longer in the file is reported apart and is
-never a kill. With --record the status column of the table is updated.
+time-out, a line that is no longer in the file or a test listed as a known
+issue is reported apart and is never a kill. With --record the status column of the table is updated.
 """
 import argparse
 import concurrent.futures
@@ -17,6 +17,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.rst"
+KNOWN_ISSUES = ROOT / "dv/known_issues.txt"
 WORK = ROOT / "build/mutants"
 LINKED = ["Makefile", "mk", "tools", "dv", "lint", "syn"]
 OUTCOME = {"fail": "killed", "pass": "survived", "nobuild": "no build", "timeout": "time-out"}
@@ -46,7 +47,19 @@ def apply(row, tree):
     return True
 
 
+def known_failing():
+    names = set()
+    for line in KNOWN_ISSUES.read_text().splitlines():
+        words = line.split()
+        if words and not words[0].startswith("#"):
+            names.add(words[0])
+    return names
+
+
 def run(row, wall, make_jobs):
+    # A test that fails without the fault cannot judge it
+    if row["test"] in known_failing():
+        return row, "test known to fail"
     tree = WORK / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
