@@ -156,10 +156,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     bool uncertain = false;
     const bool has_slot = slot_free(n, uncertain);
     const bool available = config.enable && run && lane.valid && !inside && has_slot;
-    if (config.enable && run && lane.valid && !inside && !has_slot && uncertain) {
-        ambiguous++;
-        last_ambiguous = n;
-    }
+    if (config.enable && run && lane.valid && !inside && !has_slot && uncertain) ambiguous++;
     const bool arm = available && y_at(n - 1) < level && level <= now.y;
     if (arm) {
         armed_ = true;

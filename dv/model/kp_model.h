@@ -132,7 +132,6 @@ class ChannelModel {
     uint64_t live = 0;
     uint64_t dead = 0;
     uint64_t ambiguous = 0;
-    int64_t last_ambiguous = -1;
     int64_t last_trigger_edge = -1;
 
     struct Slot {
@@ -196,8 +195,6 @@ class BlockModel {
 
     int64_t index() const { return index_; }
     uint64_t time() const { return time_; }
-    bool time_armed() const { return time_armed_; }
-    bool run() const { return run_; }
     int active_bank() const { return active_bank_; }
     bool bank_valid(int bank) const { return tree_[bank].valid; }
     bool bank_failed(int bank) const { return tree_[bank].failed; }

@@ -462,6 +462,8 @@ void Harness::check_counters(const CheckOptions& options) {
     if (options.expect_no_drops)
         bench.check(accounted == r.written, "drops where none were expected: full %u error %u disabled %u ROB %llu",
                     r.drop_full, r.drop_error, r.drop_disabled, (unsigned long long)rob_drops);
+    bench.check(read(KP_TREE_FAULTS) == model.table_faults(), "TREE_FAULTS against %llu table faults of the model",
+                (unsigned long long)model.table_faults());
     bench.check(read(KP_DMA_PROTOCOL_ERRORS) == axi.stray_sent(), "DMA_PROTOCOL_ERRORS against %llu stray responses",
                 (unsigned long long)axi.stray_sent());
     bench.check(options.allow_ambiguous || model.ambiguous() == 0,

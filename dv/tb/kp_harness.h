@@ -74,7 +74,6 @@ class Harness {
     void cycle();
     void run(uint64_t cycles);
     void reset(int cycles = 8, bool with_fabric = true);
-    void hold_reset(bool low) { rst_n_ = !low; }
 
     // APB
     std::shared_ptr<ApbAccess> post(uint32_t address, uint32_t data, bool write);

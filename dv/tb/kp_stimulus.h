@@ -59,7 +59,6 @@ class Lane {
     }
 
     int offset() const { return offset_; }
-    const std::vector<Pulse>& pulses() const { return pulses_; }
 
   private:
     double gaussian();
