@@ -11,128 +11,128 @@ module kp_top #(
     parameter ENABLE_PSD_MAP = 1,
     parameter ENABLE_COINC   = 1
 ) (
-    input  wire                                 clk,
-    input  wire                                 rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // Converter lanes
-    input  wire [`KP_NUM_CH*`KP_SAMPLE_W-1:0]   s_adc_data,
-    input  wire [`KP_NUM_CH-1:0]                s_adc_valid,
-    input  wire [`KP_NUM_CH-1:0]                s_adc_overrange,
+    input wire [`KP_NUM_CH*`KP_SAMPLE_W-1:0] s_adc_data,
+    input wire [             `KP_NUM_CH-1:0] s_adc_valid,
+    input wire [             `KP_NUM_CH-1:0] s_adc_overrange,
 
     // APB4 slave
-    input  wire [`KP_APB_ADDR_W-1:0]            s_apb_paddr,
-    input  wire                                 s_apb_psel,
-    input  wire                                 s_apb_penable,
-    input  wire                                 s_apb_pwrite,
-    input  wire [31:0]                          s_apb_pwdata,
-    input  wire [3:0]                           s_apb_pstrb,
-    input  wire [2:0]                           s_apb_pprot,
-    output wire                                 s_apb_pready,
-    output wire [31:0]                          s_apb_prdata,
-    output wire                                 s_apb_pslverr,
+    input  wire [`KP_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [              31:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire                      s_apb_pready,
+    output wire [              31:0] s_apb_prdata,
+    output wire                      s_apb_pslverr,
 
     // AXI4 write master
-    output wire [`KP_AXI_ID_W-1:0]              m_axi_awid,
-    output wire [`KP_AXI_ADDR_W-1:0]            m_axi_awaddr,
-    output wire [7:0]                           m_axi_awlen,
-    output wire [2:0]                           m_axi_awsize,
-    output wire [1:0]                           m_axi_awburst,
-    output wire                                 m_axi_awlock,
-    output wire [3:0]                           m_axi_awcache,
-    output wire [2:0]                           m_axi_awprot,
-    output wire [3:0]                           m_axi_awqos,
-    output wire                                 m_axi_awvalid,
-    input  wire                                 m_axi_awready,
-    output wire [`KP_AXI_DATA_W-1:0]            m_axi_wdata,
-    output wire [`KP_AXI_STRB_W-1:0]            m_axi_wstrb,
-    output wire                                 m_axi_wlast,
-    output wire                                 m_axi_wvalid,
-    input  wire                                 m_axi_wready,
-    input  wire [`KP_AXI_ID_W-1:0]              m_axi_bid,
-    input  wire [1:0]                           m_axi_bresp,
-    input  wire                                 m_axi_bvalid,
-    output wire                                 m_axi_bready,
+    output wire [  `KP_AXI_ID_W-1:0] m_axi_awid,
+    output wire [`KP_AXI_ADDR_W-1:0] m_axi_awaddr,
+    output wire [               7:0] m_axi_awlen,
+    output wire [               2:0] m_axi_awsize,
+    output wire [               1:0] m_axi_awburst,
+    output wire                      m_axi_awlock,
+    output wire [               3:0] m_axi_awcache,
+    output wire [               2:0] m_axi_awprot,
+    output wire [               3:0] m_axi_awqos,
+    output wire                      m_axi_awvalid,
+    input  wire                      m_axi_awready,
+    output wire [`KP_AXI_DATA_W-1:0] m_axi_wdata,
+    output wire [`KP_AXI_STRB_W-1:0] m_axi_wstrb,
+    output wire                      m_axi_wlast,
+    output wire                      m_axi_wvalid,
+    input  wire                      m_axi_wready,
+    input  wire [  `KP_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [               1:0] m_axi_bresp,
+    input  wire                      m_axi_bvalid,
+    output wire                      m_axi_bready,
 
     // Time and interrupt
-    input  wire                                 pps,
-    output wire                                 irq
+    input  wire pps,
+    output wire irq
 );
 
-  localparam NUM_CH    = `KP_NUM_CH;
+  localparam NUM_CH = `KP_NUM_CH;
   localparam NUM_SLOTS = `KP_NUM_SLOTS;
 
   // Time base and configuration
-  wire [`KP_TIME_W-1:0]                   time_now;
-  wire [`KP_TIME_W-1:0]                   time_lagged;
-  wire                                    pps_pulse;
-  wire                                    run;
-  wire [NUM_CH*`KP_CH_CFG_W-1:0]          ch_cfg_shadow;
-  wire [NUM_CH-1:0]                       ch_cfg_pending;
-  wire [NUM_CH-1:0]                       ch_cfg_take;
-  wire [NUM_CH*`KP_CH_STATUS_W-1:0]       ch_status;
-  wire [NUM_CH*`KP_CH_STATUS_W-1:0]       ch_status_clear;
-  wire [NUM_CH*`KP_BASELINE_W-1:0]        ch_baseline;
-  wire [NUM_CH-1:0]                       ch_live;
-  wire [NUM_CH-1:0]                       ch_trigger;
+  wire [               `KP_TIME_W-1:0] time_now;
+  wire [               `KP_TIME_W-1:0] time_lagged;
+  wire                                 pps_pulse;
+  wire                                 run;
+  wire [      NUM_CH*`KP_CH_CFG_W-1:0] ch_cfg_shadow;
+  wire [                   NUM_CH-1:0] ch_cfg_pending;
+  wire [                   NUM_CH-1:0] ch_cfg_take;
+  wire [   NUM_CH*`KP_CH_STATUS_W-1:0] ch_status;
+  wire [   NUM_CH*`KP_CH_STATUS_W-1:0] ch_status_clear;
+  wire [    NUM_CH*`KP_BASELINE_W-1:0] ch_baseline;
+  wire [                   NUM_CH-1:0] ch_live;
+  wire [                   NUM_CH-1:0] ch_trigger;
 
   // Slot buses
-  wire [NUM_SLOTS-1:0]                    slot_busy;
-  wire [NUM_SLOTS-1:0]                    slot_trigger;
-  wire [NUM_SLOTS-1:0]                    slot_gate_end;
-  wire [NUM_SLOTS-1:0]                    slot_close;
-  wire [NUM_SLOTS-1:0]                    slot_release;
-  wire [NUM_SLOTS-1:0]                    slot_cancel;
-  wire [NUM_SLOTS*`KP_NUM_FEAT-1:0]       slot_final;
-  wire [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0]    slot_feat;
-  wire [NUM_SLOTS*`KP_META_W-1:0]         slot_meta;
+  wire [                NUM_SLOTS-1:0] slot_busy;
+  wire [                NUM_SLOTS-1:0] slot_trigger;
+  wire [                NUM_SLOTS-1:0] slot_gate_end;
+  wire [                NUM_SLOTS-1:0] slot_close;
+  wire [                NUM_SLOTS-1:0] slot_release;
+  wire [                NUM_SLOTS-1:0] slot_cancel;
+  wire [   NUM_SLOTS*`KP_NUM_FEAT-1:0] slot_final;
+  wire [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat;
+  wire [     NUM_SLOTS*`KP_META_W-1:0] slot_meta;
 
   // Forest results
-  wire [NUM_SLOTS-1:0]                    tree_done;
-  wire [NUM_SLOTS*`KP_CLASS_W-1:0]        tree_class;
-  wire [NUM_SLOTS*2-1:0]                  tree_reason;
-  wire [NUM_SLOTS-1:0]                    tree_bank;
-  wire                                    table_fault;
+  wire [                NUM_SLOTS-1:0] tree_done;
+  wire [    NUM_SLOTS*`KP_CLASS_W-1:0] tree_class;
+  wire [              NUM_SLOTS*2-1:0] tree_reason;
+  wire [                NUM_SLOTS-1:0] tree_bank;
+  wire                                 table_fault;
 
   // Late fields
-  wire [NUM_SLOTS-1:0]                    shift_valid;
-  wire [NUM_SLOTS-1:0]                    shift_reject;
-  wire [NUM_SLOTS-1:0]                    late_valid;
-  wire [NUM_SLOTS*`KP_LATE_W-1:0]         slot_late;
+  wire [                NUM_SLOTS-1:0] shift_valid;
+  wire [                NUM_SLOTS-1:0] shift_reject;
+  wire [                NUM_SLOTS-1:0] late_valid;
+  wire [     NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
 
   // Retire stream
-  wire                                    rec_valid;
-  wire                                    rec_ready;
-  wire [`KP_REC_W-1:0]                    rec_data;
-  wire [NUM_CH-1:0]                       rob_drop;
-  wire [7:0]                              class_latency_max;
-  wire                                    class_latency_clear;
-  wire [6:0]                              rob_occupancy;
+  wire                                 rec_valid;
+  wire                                 rec_ready;
+  wire [                `KP_REC_W-1:0] rec_data;
+  wire [                   NUM_CH-1:0] rob_drop;
+  wire [                          7:0] class_latency_max;
+  wire                                 class_latency_clear;
+  wire [                          6:0] rob_occupancy;
 
   // Trace stream
-  wire                                    trc_valid;
-  wire                                    trc_ready;
-  wire [`KP_AXI_DATA_W-1:0]               trc_data;
-  wire                                    trc_last;
+  wire                                 trc_valid;
+  wire                                 trc_ready;
+  wire [           `KP_AXI_DATA_W-1:0] trc_data;
+  wire                                 trc_last;
 
   // Unit register ports
-  wire                                    tree_reg_valid;
-  wire                                    tree_reg_write;
-  wire [`KP_REG_ADDR_W-1:0]               tree_reg_addr;
-  wire [31:0]                             tree_reg_wdata;
-  wire                                    tree_reg_ready;
-  wire [31:0]                             tree_reg_rdata;
-  wire                                    tree_reg_error;
-  wire                                    dma_reg_valid;
-  wire                                    dma_reg_write;
-  wire [`KP_REG_ADDR_W-1:0]               dma_reg_addr;
-  wire [31:0]                             dma_reg_wdata;
-  wire                                    dma_reg_ready;
-  wire [31:0]                             dma_reg_rdata;
-  wire                                    dma_reg_error;
-  wire [4:0]                              dma_irq;
+  wire                                 tree_reg_valid;
+  wire                                 tree_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] tree_reg_addr;
+  wire [                         31:0] tree_reg_wdata;
+  wire                                 tree_reg_ready;
+  wire [                         31:0] tree_reg_rdata;
+  wire                                 tree_reg_error;
+  wire                                 dma_reg_valid;
+  wire                                 dma_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] dma_reg_addr;
+  wire [                         31:0] dma_reg_wdata;
+  wire                                 dma_reg_ready;
+  wire [                         31:0] dma_reg_rdata;
+  wire                                 dma_reg_error;
+  wire [                          4:0] dma_irq;
 
   // Interrupt sources
-  wire [`KP_IRQ_W-1:0]                    irq_set;
+  wire [                `KP_IRQ_W-1:0] irq_set;
 
   kp_csr #(
       .ENABLE_WAVE   (ENABLE_WAVE),
@@ -191,28 +191,28 @@ module kp_top #(
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_channel
       kp_channel u_channel (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .s_adc_data       (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
-          .s_adc_valid      (s_adc_valid[ch]),
-          .s_adc_overrange  (s_adc_overrange[ch]),
-          .cfg_shadow       (ch_cfg_shadow[ch*`KP_CH_CFG_W+:`KP_CH_CFG_W]),
-          .cfg_pending      (ch_cfg_pending[ch]),
-          .cfg_take         (ch_cfg_take[ch]),
-          .run              (run),
-          .time_lagged      (time_lagged),
-          .status           (ch_status[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
-          .status_clear     (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
-          .baseline         (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
-          .live             (ch_live[ch]),
-          .slot_busy        (slot_busy[ch*2+:2]),
-          .slot_trigger     (slot_trigger[ch*2+:2]),
-          .slot_gate_end    (slot_gate_end[ch*2+:2]),
-          .slot_close       (slot_close[ch*2+:2]),
-          .slot_final       (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
-          .slot_feat        (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
-          .slot_meta        (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
-          .slot_release     (slot_release[ch*2+:2])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_adc_data     (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
+          .s_adc_valid    (s_adc_valid[ch]),
+          .s_adc_overrange(s_adc_overrange[ch]),
+          .cfg_shadow     (ch_cfg_shadow[ch*`KP_CH_CFG_W+:`KP_CH_CFG_W]),
+          .cfg_pending    (ch_cfg_pending[ch]),
+          .cfg_take       (ch_cfg_take[ch]),
+          .run            (run),
+          .time_lagged    (time_lagged),
+          .status         (ch_status[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
+          .status_clear   (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
+          .baseline       (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
+          .live           (ch_live[ch]),
+          .slot_busy      (slot_busy[ch*2+:2]),
+          .slot_trigger   (slot_trigger[ch*2+:2]),
+          .slot_gate_end  (slot_gate_end[ch*2+:2]),
+          .slot_close     (slot_close[ch*2+:2]),
+          .slot_final     (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
+          .slot_feat      (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
+          .slot_meta      (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
+          .slot_release   (slot_release[ch*2+:2])
       );
       assign ch_trigger[ch] = |slot_trigger[ch*2+:2];
     end
@@ -238,26 +238,26 @@ module kp_top #(
   endgenerate
 
   kp_tree u_tree (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .slot_trigger (slot_trigger),
-      .slot_close   (slot_close),
-      .slot_cancel  (slot_cancel),
-      .slot_release (slot_release),
-      .slot_final   (slot_final),
-      .slot_feat    (slot_feat),
-      .tree_done    (tree_done),
-      .tree_class   (tree_class),
-      .tree_reason  (tree_reason),
-      .tree_bank    (tree_bank),
-      .table_fault  (table_fault),
-      .s_reg_valid  (tree_reg_valid),
-      .s_reg_write  (tree_reg_write),
-      .s_reg_addr   (tree_reg_addr),
-      .s_reg_wdata  (tree_reg_wdata),
-      .s_reg_ready  (tree_reg_ready),
-      .s_reg_rdata  (tree_reg_rdata),
-      .s_reg_error  (tree_reg_error)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slot_trigger(slot_trigger),
+      .slot_close  (slot_close),
+      .slot_cancel (slot_cancel),
+      .slot_release(slot_release),
+      .slot_final  (slot_final),
+      .slot_feat   (slot_feat),
+      .tree_done   (tree_done),
+      .tree_class  (tree_class),
+      .tree_reason (tree_reason),
+      .tree_bank   (tree_bank),
+      .table_fault (table_fault),
+      .s_reg_valid (tree_reg_valid),
+      .s_reg_write (tree_reg_write),
+      .s_reg_addr  (tree_reg_addr),
+      .s_reg_wdata (tree_reg_wdata),
+      .s_reg_ready (tree_reg_ready),
+      .s_reg_rdata (tree_reg_rdata),
+      .s_reg_error (tree_reg_error)
   );
 
   // Pile-up and coincidence are not built yet: their results are ready with
@@ -298,43 +298,43 @@ module kp_top #(
   assign trc_last  = 1'b0;
 
   kp_dma u_dma (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_rec_valid   (rec_valid),
-      .s_rec_ready   (rec_ready),
-      .s_rec_data    (rec_data),
-      .s_trc_valid   (trc_valid),
-      .s_trc_ready   (trc_ready),
-      .s_trc_data    (trc_data),
-      .s_trc_last    (trc_last),
-      .s_reg_valid   (dma_reg_valid),
-      .s_reg_write   (dma_reg_write),
-      .s_reg_addr    (dma_reg_addr),
-      .s_reg_wdata   (dma_reg_wdata),
-      .s_reg_ready   (dma_reg_ready),
-      .s_reg_rdata   (dma_reg_rdata),
-      .s_reg_error   (dma_reg_error),
-      .irq_event     (dma_irq),
-      .m_axi_awid    (m_axi_awid),
-      .m_axi_awaddr  (m_axi_awaddr),
-      .m_axi_awlen   (m_axi_awlen),
-      .m_axi_awsize  (m_axi_awsize),
-      .m_axi_awburst (m_axi_awburst),
-      .m_axi_awlock  (m_axi_awlock),
-      .m_axi_awcache (m_axi_awcache),
-      .m_axi_awprot  (m_axi_awprot),
-      .m_axi_awqos   (m_axi_awqos),
-      .m_axi_awvalid (m_axi_awvalid),
-      .m_axi_awready (m_axi_awready),
-      .m_axi_wdata   (m_axi_wdata),
-      .m_axi_wstrb   (m_axi_wstrb),
-      .m_axi_wlast   (m_axi_wlast),
-      .m_axi_wvalid  (m_axi_wvalid),
-      .m_axi_wready  (m_axi_wready),
-      .m_axi_bid     (m_axi_bid),
-      .m_axi_bresp   (m_axi_bresp),
-      .m_axi_bvalid  (m_axi_bvalid),
-      .m_axi_bready  (m_axi_bready)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_rec_valid  (rec_valid),
+      .s_rec_ready  (rec_ready),
+      .s_rec_data   (rec_data),
+      .s_trc_valid  (trc_valid),
+      .s_trc_ready  (trc_ready),
+      .s_trc_data   (trc_data),
+      .s_trc_last   (trc_last),
+      .s_reg_valid  (dma_reg_valid),
+      .s_reg_write  (dma_reg_write),
+      .s_reg_addr   (dma_reg_addr),
+      .s_reg_wdata  (dma_reg_wdata),
+      .s_reg_ready  (dma_reg_ready),
+      .s_reg_rdata  (dma_reg_rdata),
+      .s_reg_error  (dma_reg_error),
+      .irq_event    (dma_irq),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock (m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_awqos  (m_axi_awqos),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready)
   );
 
   // Interrupt sources
