@@ -1,9 +1,10 @@
 // Three-stage signed 32 x unsigned 16 multiplier
 //
-// The first stage forms the four products of a with the 4-bit digits of b,
-// the second adds them in pairs, and the third adds the two halves. Each stage
-// then holds one carry-propagate add of at most 48 bits. The tag travels with
-// its operands, and valid is the only reset state.
+// The first stage reduces the sixteen rows of a, one for each bit of b, to a
+// sum and a carry word through a tree of carry-save adders, so that it holds
+// no carry-propagate add. The second stage adds the low halves of the two
+// words and the third adds the high halves with that carry. The tag travels
+// with its operands, and valid is the only reset state.
 module kp_mul32x16 #(
     parameter TAG_W = 1
 ) (
@@ -19,82 +20,78 @@ module kp_mul32x16 #(
 );
 
   localparam A_W = 32;
-  localparam DIGIT_W = 4;
-  localparam DIGIT_PRODUCT_W = A_W + DIGIT_W;
-  localparam PAIR_W = DIGIT_PRODUCT_W + DIGIT_W;
+  localparam B_W = 16;
   localparam PRODUCT_W = 48;
+  localparam HALF_W = PRODUCT_W / 2;
+  // Each adder takes three words and leaves two, so 16 rows take 14 adders
+  localparam NUM_ADDERS = B_W - 2;
+  localparam NUM_TERMS = B_W + 2 * NUM_ADDERS;
 
-  // Stage 1: digit products
-  wire signed [DIGIT_PRODUCT_W-1:0] a_wide;
-  wire signed [DIGIT_PRODUCT_W-1:0] digit_0;
-  wire signed [DIGIT_PRODUCT_W-1:0] digit_1;
-  wire signed [DIGIT_PRODUCT_W-1:0] digit_2;
-  wire signed [DIGIT_PRODUCT_W-1:0] digit_3;
-  reg signed [DIGIT_PRODUCT_W-1:0] product_0_reg;
-  reg signed [DIGIT_PRODUCT_W-1:0] product_1_reg;
-  reg signed [DIGIT_PRODUCT_W-1:0] product_2_reg;
-  reg signed [DIGIT_PRODUCT_W-1:0] product_3_reg;
+  integer i;
+
+  // Stage 1: rows and carry-save tree
+  wire [PRODUCT_W-1:0] a_wide;
+  reg [PRODUCT_W-1:0] term[0:NUM_TERMS-1];
+  reg [PRODUCT_W-1:0] sum_1_reg;
+  reg [PRODUCT_W-1:0] carry_1_reg;
   reg [TAG_W-1:0] tag_1_reg;
   reg valid_1_reg;
 
-  assign a_wide  = $signed({{DIGIT_W{in_a[A_W-1]}}, in_a});
-  assign digit_0 = $signed({{(DIGIT_PRODUCT_W - DIGIT_W) {1'b0}}, in_b[3:0]});
-  assign digit_1 = $signed({{(DIGIT_PRODUCT_W - DIGIT_W) {1'b0}}, in_b[7:4]});
-  assign digit_2 = $signed({{(DIGIT_PRODUCT_W - DIGIT_W) {1'b0}}, in_b[11:8]});
-  assign digit_3 = $signed({{(DIGIT_PRODUCT_W - DIGIT_W) {1'b0}}, in_b[15:12]});
+  assign a_wide = {{(PRODUCT_W - A_W) {in_a[A_W-1]}}, in_a};
 
-  always @(posedge clk) begin
-    if (in_valid) begin
-      product_0_reg <= a_wide * digit_0;
-      product_1_reg <= a_wide * digit_1;
-      product_2_reg <= a_wide * digit_2;
-      product_3_reg <= a_wide * digit_3;
-      tag_1_reg <= in_tag;
+  // Adder k takes terms 3k to 3k+2 and writes terms 16+2k and 17+2k, which
+  // gives a tree of six adder levels.
+  always @(*) begin
+    for (i = 0; i < B_W; i = i + 1) begin
+      term[i] = in_b[i] ? (a_wide << i) : {PRODUCT_W{1'b0}};
+    end
+    for (i = 0; i < NUM_ADDERS; i = i + 1) begin
+      term[B_W+2*i] = term[3*i] ^ term[3*i+1] ^ term[3*i+2];
+      term[B_W+2*i+1] = ((term[3*i] & term[3*i+1]) | (term[3*i] & term[3*i+2])
+          | (term[3*i+1] & term[3*i+2])) << 1;
     end
   end
 
-  // Stage 2: pair sums
-  wire signed [PAIR_W-1:0] pair_low;
-  wire signed [PAIR_W-1:0] pair_high;
-  reg signed [PAIR_W-1:0] pair_low_reg;
-  reg signed [PAIR_W-1:0] pair_high_reg;
+  always @(posedge clk) begin
+    if (in_valid) begin
+      sum_1_reg   <= term[NUM_TERMS-2];
+      carry_1_reg <= term[NUM_TERMS-1];
+      tag_1_reg   <= in_tag;
+    end
+  end
+
+  // Stage 2: low half
+  wire [HALF_W:0] low_sum;
+  reg [HALF_W-1:0] low_2_reg;
+  reg low_carry_2_reg;
+  reg [HALF_W-1:0] high_sum_2_reg;
+  reg [HALF_W-1:0] high_carry_2_reg;
   reg [TAG_W-1:0] tag_2_reg;
   reg valid_2_reg;
 
-  assign pair_low = $signed(
-      {{DIGIT_W{product_0_reg[DIGIT_PRODUCT_W-1]}}, product_0_reg}
-  ) + $signed(
-      {product_1_reg, {DIGIT_W{1'b0}}}
-  );
-  assign pair_high = $signed(
-      {{DIGIT_W{product_2_reg[DIGIT_PRODUCT_W-1]}}, product_2_reg}
-  ) + $signed(
-      {product_3_reg, {DIGIT_W{1'b0}}}
-  );
+  assign low_sum = {1'b0, sum_1_reg[HALF_W-1:0]} + {1'b0, carry_1_reg[HALF_W-1:0]};
 
   always @(posedge clk) begin
     if (valid_1_reg) begin
-      pair_low_reg <= pair_low;
-      pair_high_reg <= pair_high;
+      low_2_reg <= low_sum[HALF_W-1:0];
+      low_carry_2_reg <= low_sum[HALF_W];
+      high_sum_2_reg <= sum_1_reg[PRODUCT_W-1:HALF_W];
+      high_carry_2_reg <= carry_1_reg[PRODUCT_W-1:HALF_W];
       tag_2_reg <= tag_1_reg;
     end
   end
 
-  // Stage 3: final sum
-  wire signed [PRODUCT_W-1:0] product;
-  reg signed [PRODUCT_W-1:0] product_reg;
+  // Stage 3: high half
+  wire [HALF_W-1:0] high_sum;
+  reg [PRODUCT_W-1:0] product_reg;
   reg [TAG_W-1:0] tag_3_reg;
   reg valid_3_reg;
 
-  assign product = $signed(
-      {{(PRODUCT_W - PAIR_W) {pair_low_reg[PAIR_W-1]}}, pair_low_reg}
-  ) + $signed(
-      {pair_high_reg, {(2 * DIGIT_W) {1'b0}}}
-  );
+  assign high_sum = high_sum_2_reg + high_carry_2_reg + {{(HALF_W - 1) {1'b0}}, low_carry_2_reg};
 
   always @(posedge clk) begin
     if (valid_2_reg) begin
-      product_reg <= product;
+      product_reg <= {high_sum, low_2_reg};
       tag_3_reg   <= tag_2_reg;
     end
   end
@@ -113,7 +110,7 @@ module kp_mul32x16 #(
   end
 
   assign out_valid = valid_3_reg;
-  assign out_product = product_reg;
+  assign out_product = $signed(product_reg);
   assign out_tag = tag_3_reg;
 
 endmodule
