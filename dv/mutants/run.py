@@ -26,6 +26,9 @@ ROW = re.compile(
     r"     - ``(.*)``\n     - (\S+)\n     - (.*)$", re.MULTILINE)
 
 
+WAIVED = "survived, waived"
+
+
 def rows():
     return [dict(zip(("id", "unit", "file", "line", "old", "new", "test", "status"), match))
             for match in ROW.findall(TABLE.read_text())]
@@ -110,13 +113,19 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
         results = list(pool.map(lambda row: run(row, arguments.wall, make_jobs), chosen))
 
+    # A waived row is expected to survive and keeps its reason in the table
+    judged = []
     for row, outcome in results:
+        if row["status"].startswith(WAIVED) and outcome == "survived":
+            outcome = row["status"]
+        judged.append((row, outcome))
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {outcome}")
-    killed = sum(outcome == "killed" for _, outcome in results)
-    print(f"{killed} killed, {len(results) - killed} not killed")
+    killed = sum(outcome == "killed" for _, outcome in judged)
+    waived = sum(outcome.startswith(WAIVED) for _, outcome in judged)
+    print(f"{killed} killed, {waived} waived, {len(judged) - killed - waived} not killed")
     if arguments.record:
-        record(results)
-    return 0 if killed == len(results) else 1
+        record(judged)
+    return 0 if killed + waived == len(judged) else 1
 
 
 if __name__ == "__main__":
