@@ -148,9 +148,9 @@ The build column gives the shipped builds a test runs on.
        cycles, zero ROB and ring drops, CLASS_LATENCY_MAX at most 40. Not in
        CI (``make top-long``).
      - Use case 1; DR1, DR11
-     - failing on REASONS only (DRIFT as in ``axi_backpressure``, and STUCK
-       on ten clean events, see the stuck-bit rule question); zero drops and
-       CLASS_LATENCY_MAX 19 over 41,625 records
+     - failing on ten events only, where the stuck-bit rule read literally
+       sets STUCK on clean fast pulses and the design does not; zero drops
+       and CLASS_LATENCY_MAX 19 over 41,625 records
    * - ``close_two``
      - minimal
      - Identical noise-free pulses on channel pairs, so two gates close in
@@ -183,8 +183,7 @@ The build column gives the shipped builds a test runs on.
      - The Poisson run with ready low half the time in runs of up to 1,000
        cycles and B responses delayed up to 300 cycles; no drops.
      - Host rings; DR11
-     - failing (known issue: DRIFT missing when the baseline is far from
-       BL_REF after a long pile-up train; one SHIFT, pile-up inspector not
+     - failing (one event expects SHIFT, and the pile-up inspector is not
        built)
    * - ``ring_full``
      - minimal
