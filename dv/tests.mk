@@ -69,9 +69,15 @@ SIM_TESTS += tree_load tree_wake
 $(call add_test,fe_random,kp_fe,dv/unit/fe/fe_random_tb.cpp,,1)
 $(call add_test,fe_blocks,kp_fe,dv/unit/fe/fe_blocks_tb.cpp,,1)
 $(call add_test,fe_freeze,kp_fe,dv/unit/fe/fe_freeze_tb.cpp,,1)
+$(call add_test,fe_faults,kp_fe,dv/unit/fe/fe_faults_tb.cpp,,1)
+FE_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v
+fe_random.rtl := $(FE_RTL)
+fe_blocks.rtl := $(FE_RTL)
+fe_freeze.rtl := $(FE_RTL)
+fe_faults.rtl := $(FE_RTL)
 
 # Channel conditioning and trigger
-TRIG_RTL := rtl/kp_fe.v rtl/kp_trig.v dv/unit/trig/kp_trig_bench.v
+TRIG_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v dv/unit/trig/kp_trig_bench.v
 $(call add_test,trig_random,kp_trig_bench,dv/unit/trig/trig_random_tb.cpp,,1)
 $(call add_test,trig_random_seed2,kp_trig_bench,dv/unit/trig/trig_random_tb.cpp,,2)
 $(call add_test,trig_cfd_sweep,kp_trig_bench,dv/unit/trig/trig_cfd_sweep_tb.cpp,,1)
@@ -106,7 +112,10 @@ gate_checker.rtl := $(GATE_RTL)
 SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
-channel_random.rtl := rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v rtl/kp_channel.v
+CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v rtl/kp_channel.v
+channel_random.rtl := $(CHANNEL_RTL)
+$(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
+trig_drift.rtl := $(CHANNEL_RTL)
 SIM_TESTS += trig_events fe_freeze channel_random
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)

@@ -63,6 +63,7 @@ module kp_channel (
   assign cfg_take = take;
 
   // Conditioning and trigger
+  reg  [  SAMPLE_W-1:0] stuck_reg;
   wire [   `KP_Y_W-1:0] cond_y;
   wire                  cond_valid;
   wire                  cond_gap;
@@ -87,6 +88,7 @@ module kp_channel (
       .cfg_shadow     (cfg_shadow),
       .cfg_take       (take),
       .event_busy     (event_busy),
+      .run            (run),
       .cond_y         (cond_y),
       .cond_valid     (cond_valid),
       .cond_gap       (cond_gap),
@@ -117,6 +119,21 @@ module kp_channel (
       .trig_fine  (trig_fine)
   );
 
+  // STUCK status as it stands at the trigger index, carried to where the
+  // trigger reaches the slots
+  localparam STUCK_LAG = `KP_TRIG_LAG;
+
+  reg  [STUCK_LAG-1:0] stuck_seen_reg;
+  wire                 stuck_seen = stuck_seen_reg[STUCK_LAG-1];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck_seen_reg <= {STUCK_LAG{1'b0}};
+    end else begin
+      stuck_seen_reg <= {stuck_seen_reg[STUCK_LAG-2:0], |stuck_reg};
+    end
+  end
+
   // Integrators and slots
   kp_gate #(
       .TRIG_LAG(`KP_TRIG_LAG)
@@ -130,7 +147,7 @@ module kp_channel (
       .trig_valid   (trig_valid),
       .trig_time    (trig_time),
       .trig_fine    (trig_fine),
-      .trig_flags   ({fault_drift, |fault_stuck}),
+      .trig_flags   ({fault_drift, stuck_seen}),
       .slot_free    (slot_free),
       .slot_busy    (slot_busy),
       .slot_trigger (slot_trigger),
@@ -156,8 +173,6 @@ module kp_channel (
       ovr_fault_reg <= fault_ovr_run | (ovr_fault_reg & !status_clear[`KP_STATUS_OVR_FAULT]);
     end
   end
-
-  reg [SAMPLE_W-1:0] stuck_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -12,7 +12,11 @@ module kp_channel_checker #(
     input logic             slot_free,
     input logic             trig_valid,
     input logic             lane_valid,
-    input logic             gap_seen
+    input logic             gap_seen,
+    input logic [     13:0] stuck,
+    input logic             ovr_fault,
+    input logic [     13:0] stuck_clear,
+    input logic             ovr_clear
 );
 
   logic history_valid;
@@ -44,6 +48,12 @@ module kp_channel_checker #(
   a_gap_seen :
   assert property (!lane_valid |=> gap_seen);
 
+  // STUCK and OVR_FAULT stay set until cleared
+  a_stuck_sticky :
+  assert property (history_valid |-> ($past(stuck & ~stuck_clear) & ~stuck) == '0);
+  a_ovr_fault_sticky :
+  assert property (history_valid && $past(ovr_fault && !ovr_clear) |-> ovr_fault);
+
 endmodule
 
 bind kp_channel kp_channel_checker u_kp_channel_checker (
@@ -57,5 +67,9 @@ bind kp_channel kp_channel_checker u_kp_channel_checker (
     .slot_free  (slot_free),
     .trig_valid (trig_valid),
     .lane_valid (s_adc_valid),
-    .gap_seen   (gap_seen_reg)
+    .gap_seen   (gap_seen_reg),
+    .stuck      (stuck_reg),
+    .ovr_fault  (ovr_fault_reg),
+    .stuck_clear(status_clear[13:0]),
+    .ovr_clear  (status_clear[16])
 );

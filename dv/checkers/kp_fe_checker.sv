@@ -20,7 +20,13 @@ module kp_fe_checker #(
     input logic [       Y_W-1:0] y_reg,
     input logic                  valid_reg,
     input logic                  gap_reg,
-    input logic                  ovr_reg
+    input logic                  ovr_reg,
+    input logic [          15:0] stuck_window,
+    input logic [          15:0] window_base,
+    input logic                  verdict_reg,
+    input logic                  level_ovr_reg,
+    input logic [          13:0] fault_stuck,
+    input logic                  fault_ovr_run
 );
 
   default clocking @(posedge clk);
@@ -46,6 +52,16 @@ module kp_fe_checker #(
   a_restart_empties :
   assert property (restart_reg |-> count_base == '0);
 
+  // Lane faults: whole windows, no verdict on the top bit, runs of over-range
+  a_window_in_range :
+  assert property (stuck_window != '0 |-> window_base < stuck_window);
+  a_stuck_after_window :
+  assert property (fault_stuck != '0 |-> $past(verdict_reg));
+  a_top_bit_not_judged :
+  assert property (!fault_stuck[13]);
+  a_run_after_over_range :
+  assert property (fault_ovr_run |-> $past(level_ovr_reg));
+
   // No level freeze without a timeout
   a_no_freeze_without_timeout :
   assert property (freeze_timeout == '0 |-> !freeze_on);
@@ -68,5 +84,11 @@ bind kp_fe kp_fe_checker u_kp_fe_checker (
     .y_reg         (y_reg),
     .valid_reg     (valid_reg),
     .gap_reg       (gap_reg),
-    .ovr_reg       (ovr_reg)
+    .ovr_reg       (ovr_reg),
+    .stuck_window  (stuck_window),
+    .window_base   (window_base),
+    .verdict_reg   (verdict_reg),
+    .level_ovr_reg (level_ovr_reg),
+    .fault_stuck   (fault_stuck),
+    .fault_ovr_run (fault_ovr_run)
 );

@@ -89,6 +89,7 @@ class FeModel {
   // Baseline in effect for sample n, and the conditioned value
   int baseline_for(int64_t n) {
     while (!updates_.empty() && updates_.front().first <= n) {
+      replaced_.push_back(baseline_);
       baseline_ = updates_.front().second;
       updates_.pop_front();
     }
@@ -148,11 +149,15 @@ class FeModel {
   bool freeze(int64_t n) const { return freeze_[n]; }
   int baseline_at(int64_t n) const { return baseline_at_[n]; }
   const Sample& sample(int64_t n) const { return samples_[n]; }
+  // Updates in effect so far and the baselines they replaced, in order
+  int64_t applied() const { return static_cast<int64_t>(replaced_.size()); }
+  const std::vector<int>& replaced() const { return replaced_; }
   int64_t blocks() const { return blocks_; }
 
  private:
   int baseline_ = 0;
   std::deque<std::pair<int64_t, int>> updates_;
+  std::vector<int> replaced_;
   int64_t sum_ = 0;
   int64_t count_ = 0;
   int64_t freeze_run_ = 0;

@@ -3,6 +3,7 @@
 #pragma once
 
 #include "Vdut.h"
+#include "kp_fault_model.h"
 #include "kp_fe_check.h"
 #include "kp_tb.h"
 
@@ -14,13 +15,30 @@ struct FeStimulus {
   Sample sample;
   bool inside = false;
   bool take = false;
+  bool run = false;
   ChannelConfig next;  // the set taken, when take is set
+};
+
+// Lane fault outputs per cycle, and how often each fault was expected
+struct FaultRecord {
+  unsigned stuck = 0;
+  bool over_range_run = false;
+  bool drift = false;
+};
+
+struct FaultCounts {
+  int64_t stuck_windows = 0;
+  int64_t over_range_runs = 0;
+  int64_t drifts = 0;
+  int64_t drift_checks = 0;
 };
 
 struct FeRun {
   FeModel model;
   std::vector<Conditioned> records;
   std::vector<int> expected_baseline;
+  std::vector<FaultRecord> faults;
+  FaultCounts counts;
 };
 
 // Drives one run from reset with the given first configuration and checks every
@@ -31,11 +49,15 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
   const int64_t length = static_cast<int64_t>(stimulus.size());
   constexpr int kTakeLag = 2;    // a take for index n is driven in cycle n + 2
   constexpr int kInsideLag = 3;  // the trigger's busy flag for index n in cycle n + 3
+  constexpr int kStuckLag = 5;
+  constexpr int kOverRangeLag = 3;
+  constexpr int kDriftLag = 9;
 
   const int reset_cycles = 1 + static_cast<int>(rng() % 6);
   dut.rst_n = 0;
   dut.cfg_take = 0;
   dut.event_busy = 0;
+  dut.run = 0;
   put(dut.cfg, first.pack());
   put(dut.cfg_shadow, first.pack());
   for (int i = 0; i < reset_cycles; ++i) {
@@ -54,10 +76,11 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
   }
   const ChannelConfig decoy = random_config(rng);
 
-  run.records.assign(static_cast<size_t>(length) + 8, Conditioned());
+  run.records.assign(static_cast<size_t>(length) + kDriftLag + 4, Conditioned());
+  run.faults.assign(static_cast<size_t>(length) + kDriftLag + 4, FaultRecord());
   active = first;
   dut.rst_n = 1;
-  for (int64_t k = 0; k < length + 4; ++k) {
+  for (int64_t k = 0; k < length + kDriftLag + 2; ++k) {
     const int64_t cycle = k - 1;
     const Sample sample = k < length ? stimulus[static_cast<size_t>(k)].sample : Sample();
     dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
@@ -70,6 +93,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     dut.cfg_take = take;
     dut.event_busy =
         inside_index >= 0 && inside_index < length && stimulus[static_cast<size_t>(inside_index)].inside;
+    dut.run = cycle >= 0 && cycle < length && stimulus[static_cast<size_t>(cycle)].run;
     put(dut.cfg, active.pack());
     put(dut.cfg_shadow, take ? stimulus[static_cast<size_t>(take_index)].next.pack() : decoy.pack());
     bench.settle();
@@ -78,19 +102,59 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
 
     bench.tick();
     capture_conditioned(dut, run.records[static_cast<size_t>(k)]);
+    FaultRecord& fault = run.faults[static_cast<size_t>(k)];
+    fault.stuck = dut.fault_stuck;
+    fault.over_range_run = dut.fault_ovr_run;
+    fault.drift = dut.fault_drift;
   }
 
   // Reference, index by index
+  LaneFaultModel lane;
+  DriftInputs drift_in;
   for (int64_t n = 0; n < length; ++n) {
     const FeStimulus& in = stimulus[static_cast<size_t>(n)];
     const ChannelConfig& config = config_at[static_cast<size_t>(n)];
     run.model.condition(n, in.sample, config);
     run.model.restore(n, in.inside, config, in.take);
 
+    const FaultConfig fault = FaultConfig::of(config);
+    const unsigned stuck = lane.stuck(in.sample, fault, in.take);
+    const bool over_range_run = lane.over_range_run(in.sample, fault);
+    const FaultRecord& seen_stuck = run.faults[static_cast<size_t>(n + kStuckLag)];
+    const FaultRecord& seen_over = run.faults[static_cast<size_t>(n + kOverRangeLag)];
+    bench.check(seen_stuck.stuck == stuck, "stuck bits %04x after sample %" PRId64 ", expected %04x",
+                seen_stuck.stuck, n, stuck);
+    bench.check(seen_over.over_range_run == over_range_run, "over-range run at sample %" PRId64, n);
+    if (stuck != 0) ++run.counts.stuck_windows;
+    if (over_range_run) ++run.counts.over_range_runs;
+    drift_in.baseline.push_back(run.model.baseline_at(n));
+    drift_in.applied.push_back(run.model.applied());
+    drift_in.run.push_back(in.run);
+
     check_conditioned(bench, run.model, n, run.records[static_cast<size_t>(n)],
                       run.records[static_cast<size_t>(n + 1)],
                       run.records[static_cast<size_t>(n + kTakeLag)]);
     run.expected_baseline.push_back(run.model.baseline_at(n));
+    if (bench.errors() > 20) bench.fatal("too many mismatches");
+  }
+
+  // Drift, for every index a trigger could have: none where a take lands in
+  // the two indices before it or at the index itself
+  drift_in.replaced = run.model.replaced();
+  int64_t last_take = -1;
+  for (int64_t n = 0; n < length; ++n) {
+    if (stimulus[static_cast<size_t>(n)].take) last_take = n;
+    bool settled = true;
+    for (int64_t j = n - 2; j <= n; ++j) {
+      if (j >= 0 && j < length && stimulus[static_cast<size_t>(j)].take) settled = false;
+    }
+    if (!settled || n + 3 >= length) continue;
+    const bool expected = drift(drift_in, n, last_take, config_at[static_cast<size_t>(n)]);
+    bench.check(run.faults[static_cast<size_t>(n + kDriftLag)].drift == expected,
+                "drift for index %" PRId64 " is %d, expected %d", n,
+                run.faults[static_cast<size_t>(n + kDriftLag)].drift, expected);
+    ++run.counts.drift_checks;
+    if (expected) ++run.counts.drifts;
     if (bench.errors() > 20) bench.fatal("too many mismatches");
   }
 }

@@ -2,14 +2,12 @@
 // the testbench releases after close, lane status, and the trigger in each slot
 #include "../fe/kp_fe_check.h"
 #include "Vdut.h"
+#include "kp_slot_meta.h"
 #include "kp_tb.h"
 #include "kp_trig_model.h"
 
 namespace {
 
-constexpr int kMetaWidth = 68;
-constexpr int kMetaTime = 0;
-constexpr int kMetaFine = 48;
 constexpr int kGapSeen = 17;
 
 struct Record {
@@ -23,15 +21,6 @@ struct Record {
   bool live = false;
   uint32_t status = 0;
 };
-
-uint64_t meta_field(const kp::Bits& meta, int slot, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int at = slot * kMetaWidth + lsb + bit;
-    value |= static_cast<uint64_t>((meta[static_cast<size_t>(at / 32)] >> (at % 32)) & 1u) << bit;
-  }
-  return value;
-}
 
 }  // namespace
 
@@ -144,7 +133,7 @@ int main(int argc, char** argv) {
       now.conditioned.baseline = kp::sign_extend(dut.baseline, kp::kBaselineWidth);
       now.live = dut.live;
       now.status = dut.status;
-      metas[static_cast<size_t>(k)] = kp::get(dut.slot_meta, 2 * kMetaWidth);
+      metas[static_cast<size_t>(k)] = kp::get(dut.slot_meta, 2 * kp::kMetaWidth);
     }
 
     // Reference: the first commit comes inside the index range
@@ -192,9 +181,9 @@ int main(int argc, char** argv) {
                   cycle, want.t);
       const kp::Bits& meta = metas[static_cast<size_t>(cycle + 1)];
       const uint64_t want_time = (time_base + static_cast<uint64_t>(want.t)) & kp::kTimeMask;
-      bench.check(meta_field(meta, slot, kMetaTime, 48) == want_time, "slot time for sample %" PRId64,
+      bench.check(kp::meta_field(meta, slot, kp::kMetaTime, 48) == want_time, "slot time for sample %" PRId64,
                   want.t);
-      bench.check(static_cast<int>(meta_field(meta, slot, kMetaFine, 6)) == want.fine,
+      bench.check(static_cast<int>(kp::meta_field(meta, slot, kp::kMetaFine, 6)) == want.fine,
                   "slot fine time for sample %" PRId64, want.t);
     }
     triggers += static_cast<int64_t>(matched);

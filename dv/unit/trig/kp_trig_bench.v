@@ -41,6 +41,7 @@ module kp_trig_bench (
       .cfg_shadow     (cfg_shadow),
       .cfg_take       (cfg_take),
       .event_busy     (event_busy),
+      .run            (run),
       .cond_y         (cond_y),
       .cond_valid     (cond_valid),
       .cond_gap       (cond_gap),
