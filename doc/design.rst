@@ -52,8 +52,8 @@ Units
    * - Unit
      - Job
    * - ``kp_fe``
-     - Lane register, gap handling, baseline restorer, baseline subtraction.
-       Later also the stuck-bit, over-range and drift detectors.
+     - Lane register, gap handling, baseline restorer, baseline subtraction,
+       and the stuck-bit, over-range and drift detectors.
    * - ``kp_trig``
      - Leading-edge arm, constant-fraction trigger, six-step fine time,
        holdoff, event end, live and dead per cycle.
@@ -158,6 +158,19 @@ Record ring
   and the 16-record staging buffer together absorb the use case's ready-low
   runs.
 
+Lane faults
+-----------
+
+The front end also watches the raw lane. A stuck converter bit is found over
+windows of valid samples: a bit that never changes while the signal's range is
+wider than twice its weight, or while a higher-order bit changes, is stuck. The
+second test catches a stuck high bit under small pulses, where the range alone
+is too small. A stuck bit sets a sticky status bit, and every later event on the
+lane is rejected. Long over-range runs set a sticky fault too. Drift is judged
+at the trigger from the baseline's distance to a reference and from its recent
+slope scaled to the event's length, so a slow ramp under a frozen restorer
+cannot turn a gamma into a neutron.
+
 Class rules
 -----------
 
@@ -201,7 +214,8 @@ Memories
      - fakeram7_2048x39
    * - Trace buffers (later)
      - 2 x 1024 x 16
-     - one-port macro
+     - 2 x 4 x fakeram7_256x32 stacked in depth (smaller than one
+       fakeram7_2048x39)
 
 Arrays of at most 4,096 bits are flops. All memories sit behind the wrappers
 ``kp_ram_sp`` and ``kp_ram_1r1w``.
