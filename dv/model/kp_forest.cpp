@@ -21,7 +21,8 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
     TreeResult result;
     int index = 0;
 
-    while (true) {
+    // A tree visits at most five node words, LEAF words included
+    for (int visited = 1;; visited++) {
         const uint64_t word = nodes[index];
         const unsigned type = field(word, 62, 2);
         const unsigned x = field(word, 59, 3);
@@ -30,11 +31,6 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
 
         // Test
         if (type == kThreshold || type == kRatio) {
-            if (result.tests == kMaxTests) {
-                result.reject = true;
-                result.table_fault = true;
-                return result;
-            }
             result.tests++;
             result.needed |= uint8_t(1u << x);
 
@@ -56,7 +52,7 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
             return result;
         }
 
-        // Child
+        // Child; a LEAF word's FALSE field is never looked at
         const unsigned child = field(word, taken ? 42 : 32, 10);
         const unsigned kind = child >> 8;
         const unsigned payload = child & 0xFF;
@@ -64,6 +60,18 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
             result.score = static_cast<int8_t>(payload);
             return result;
         }
+        if (kind == kChildReject || type == kLeaf) {
+            result.reject = true;
+            return result;
+        }
+
+        // Following a node child from the fifth word is the sixth test
+        if (visited == kMaxTests) {
+            result.reject = true;
+            result.table_fault = true;
+            return result;
+        }
+
         // Loading refuses a backward child or index 31, so they only reach us from a unit test
         const int next = int(payload & 0x1F);
         if (kind != kChildNode || next >= kTreeNodes || next <= index) {
@@ -116,7 +124,6 @@ uint64_t node_ratio(int x, int y, uint16_t a, uint16_t b, uint16_t if_true, uint
            uint64_t(if_true & 0x3FF) << 42 | uint64_t(if_false & 0x3FF) << 32 | uint64_t(a) << 16 | b;
 }
 
-// FALSE repeats TRUE because loading applies the child-index rule to both fields
 uint64_t node_leaf(uint16_t child) {
     return uint64_t(kLeaf) << 62 | uint64_t(child & 0x3FF) << 42 | uint64_t(child & 0x3FF) << 32;
 }

@@ -104,6 +104,26 @@ void depth_limit() {
     r = forest_eval(bank, features);
     expect(r.cls == kReject && r.forest_reject && r.table_fault, "depth_limit", "sixth test");
     expect(r.tests[0] == 5 && r.needed[0] == 0x20, "depth_limit", "the sixth node is not read");
+
+    // A LEAF word counts as a visited word: fifth is fine, sixth is a fault
+    bank.node[0][4] = node_leaf(child_leaf(7));
+    r = forest_eval(bank, features);
+    expect(r.cls == kNeutron && r.tests[0] == 4 && !r.table_fault, "depth_limit", "LEAF as the fifth word");
+    bank.node[0][4] = node_threshold(5, 4, child_node(9), child_leaf(-1));
+    bank.node[0][9] = node_leaf(child_leaf(7));
+    r = forest_eval(bank, features);
+    expect(r.cls == kReject && r.table_fault && r.tests[0] == 5, "depth_limit", "LEAF as the sixth word");
+
+    // A RATIO ending on Y <= 0 as the fifth test is no fault
+    bank.node[0][4] = node_ratio(5, 7, 1, 1, child_node(9), child_node(9));
+    r = forest_eval(bank, features);
+    expect(r.cls == kReject && r.forest_reject && !r.table_fault && r.tests[0] == 5, "depth_limit",
+           "fifth test a RATIO on Y = 0");
+
+    // The FALSE field of a LEAF word is ignored
+    bank.node[0][0] = node_leaf(child_leaf(3)) | uint64_t(3u << 8) << 32;
+    r = forest_eval(bank, features);
+    expect(r.cls == kNeutron && r.score_sum == 3, "depth_limit", "LEAF word with FALSE kind 3");
 }
 
 void wide_products() {
