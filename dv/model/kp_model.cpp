@@ -48,6 +48,8 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.bl_ref = sign_extend(words[13], 20);
     config.bl_ref_capture = words[13] >> 31;
     config.shift_limit = int(bits(words[14], 0, 16));
+    config.ovr_run_limit = int(bits(words[15], 0, 8));
+    config.stuck_window = int(bits(words[15], 8, 16));
     return config;
 }
 
@@ -57,6 +59,11 @@ int ChannelConfig::close_offset() const {
         if (g.enabled()) end = std::max(end, g.end);
     if (peak.enabled()) end = std::max(end, peak.end);
     return end == INT_MIN ? 0 : end;
+}
+
+int ChannelConfig::span_length() const {
+    const int end = last_gate_end();
+    return end == INT_MIN ? 0 : end - first_gate_start() + 1;
 }
 
 int ChannelConfig::last_gate_end() const {
@@ -105,19 +112,103 @@ void ChannelModel::reset(int channel, const BuildOptions& build) {
     build_ = build;
     shadow[0] = 0x40;
     config = ChannelConfig::decode(shadow);
+    updates_.emplace_back(INT64_MIN / 2, 0);
+    std::fill(std::begin(status_first_), std::end(status_first_), INT64_MAX);
+    std::fill(std::begin(status_last_), std::end(status_last_), INT64_MIN / 2);
 }
 
-void ChannelModel::take_config() {
+// Restorer sums, drift history and stuck windows restart; B keeps its value
+void ChannelModel::take_config(int64_t n) {
     config = ChannelConfig::decode(shadow);
     commit_pending = false;
     sum_ = 0;
     count_ = 0;
+    updates_.clear();
+    updates_.emplace_back(n, baseline);
+    update_count_ = 0;
+    bl_ref_ = config.bl_ref;
+    window_count_ = 0;
+    take_index_ = n;
+}
+
+// A shadow write completing by edge j + 2 still joins the set taken at j
+void ChannelModel::late_shadow_write(int64_t edge) {
+    if (edge > take_index_ + 2) return;
+    config = ChannelConfig::decode(shadow);
+    bl_ref_ = config.bl_ref;
+}
+
+void ChannelModel::set_lane_status(int bit, int64_t n) {
+    if (status_first_[bit] == INT64_MAX) status_first_[bit] = n;
+    status_last_[bit] = n;
+}
+
+uint32_t ChannelModel::lane_status(int64_t index) const {
+    uint32_t status = 0;
+    for (int bit = 0; bit < kLaneStatusBits; bit++)
+        if (status_first_[bit] <= index) status |= 1u << bit;
+    return status;
+}
+
+// A clear at edge e covers what was set by samples before e
+void ChannelModel::clear_lane_status(int64_t edge, uint32_t bits) {
+    for (int bit = 0; bit < kLaneStatusBits; bit++)
+        if ((bits >> bit) & 1) status_first_[bit] = status_last_[bit] >= edge ? status_last_[bit] : INT64_MAX;
+}
+
+// Stuck-bit windows, over-range runs and GAP_SEEN on the raw lane
+void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
+    if (!lane.valid) {
+        set_lane_status(kLaneGapBit, n);
+        overrange_run_ = 0;
+        return;
+    }
+
+    overrange_run_ = lane.overrange ? overrange_run_ + 1 : 0;
+    if (config.ovr_run_limit != 0 && overrange_run_ > config.ovr_run_limit) set_lane_status(kLaneOverrangeBit, n);
+
+    if (config.stuck_window == 0) return;
+    const uint32_t raw = uint32_t(uint16_t(lane.x)) & 0x3FFF;
+    if (window_count_ == 0) {
+        window_ones_ = window_zeros_ = 0;
+        window_min_ = window_max_ = lane.x;
+    }
+    window_ones_ |= raw;
+    window_zeros_ |= ~raw & 0x3FFF;
+    window_min_ = std::min(window_min_, int(lane.x));
+    window_max_ = std::max(window_max_, int(lane.x));
+    if (++window_count_ < config.stuck_window) return;
+
+    window_count_ = 0;
+    const uint32_t changed = window_ones_ & window_zeros_;
+    for (int bit = 0; bit <= 12; bit++) {
+        const bool constant = !((changed >> bit) & 1);
+        const bool higher_changed = (changed >> (bit + 1)) != 0;
+        if (constant && (window_max_ - window_min_ > (1 << (bit + 1)) || higher_changed)) {
+            set_lane_status(bit, n);
+            if (first_stuck_ < 0) first_stuck_ = n;
+        }
+    }
+}
+
+// Change of B over its last eight updates in effect at t, scaled to the span
+bool ChannelModel::drift_slope_exceeded(int64_t t) const {
+    if (config.drift_slope == 0) return false;
+    int last = -1;
+    for (int i = 0; i < int(updates_.size()); i++)
+        if (i == 0 || updates_[size_t(i)].first <= t) last = i;
+    const int count = update_count_ - (int(updates_.size()) - 1 - last);
+    if (count < 8 || last < 8) return false;
+    const int64_t change = std::llabs(int64_t(updates_[size_t(last)].second) - updates_[size_t(last - 8)].second);
+    const int64_t scaled = change * config.span_length() >> (config.window_log2() + 3);
+    return scaled > config.drift_slope;
 }
 
 int64_t ChannelModel::cfd(int64_t index) const {
     return 64 * int64_t(y_at(index - config.cfd_delay)) - int64_t(config.cfd_fraction) * y_at(index);
 }
 
+// Slots as they stand at index n
 bool ChannelModel::slot_free(int64_t n, bool& uncertain) const {
     uncertain = false;
     for (const Slot& s : slot) {
@@ -131,13 +222,21 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
                         const ForestBank* const banks[2], uint64_t previous_time, std::vector<Event>& done) {
     // Commit at the first index outside any event
     bool inside = armed_ || n <= event_end_;
-    if (commit_pending && !inside) take_config();
+    if (commit_pending && !inside) take_config(n);
 
     // Baseline in effect and conditioned sample
     while (!pending_baseline_.empty() && pending_baseline_.front().first <= n) {
         baseline = pending_baseline_.front().second;
         pending_baseline_.pop_front();
+        updates_.emplace_back(n, baseline);
+        update_count_++;
+        if (updates_.size() > 12) updates_.pop_front();
     }
+
+    // BL_REF capture as RUN rises
+    if (run && !run_before_ && config.bl_ref_capture) bl_ref_ = baseline;
+    run_before_ = run;
+    lane_detectors(n, lane);
     Past& now = history_[size_t(n & (kHistory - 1))];
     now.x = lane.x;
     now.valid = lane.valid;
@@ -152,11 +251,14 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     freeze_run_ = freeze_condition ? freeze_run_ + 1 : 0;
     const bool freeze = config.freeze_timeout > 0 && freeze_condition && freeze_run_ <= config.freeze_timeout;
 
-    // Arm
+    // Arm, with the slots seen two cycles on; no arm just after reset, a take or a trigger
     bool uncertain = false;
-    const bool has_slot = slot_free(n, uncertain);
-    const bool available = config.enable && run && lane.valid && !inside && has_slot;
-    if (config.enable && run && lane.valid && !inside && !has_slot && uncertain) ambiguous++;
+    const bool has_slot = slot_free(n + 2, uncertain);
+    const bool blocked =
+        n <= 2 || (n >= take_index_ && n <= take_index_ + 2) || (n >= last_t_ + 2 && n <= last_t_ + 8);
+    const bool open = config.enable && run && lane.valid && !inside && !blocked;
+    const bool available = open && has_slot;
+    if (open && !has_slot && uncertain) ambiguous++;
     const bool arm = available && y_at(n - 1) < level && level <= now.y;
     if (arm) {
         armed_ = true;
@@ -189,6 +291,11 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.bank = active_bank;
         event.tail_sel = config.tail_sel;
         event.baseline = at(event.t).baseline;
+        event.drift_distance =
+            config.drift_dist != 0 && std::llabs(int64_t(event.baseline) - bl_ref_) > config.drift_dist;
+        event.drift_slope = drift_slope_exceeded(event.t);
+        for (int bit = 0; bit <= 12; bit++)
+            if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
         const int64_t s0 = cfd(event.t);
         const int64_t s1 = cfd(n);
         for (int f = 63; f >= 0; f--)
@@ -204,8 +311,10 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         free_slot->bank = active_bank;
         free_slot->held_until = event.close;
         free_slot->maybe_until = event.close + slot_release_bound(config, build_);
-        event_end_ = std::max(event.t + config.holdoff, event.t + config.close_offset() + 65);
+        const bool any_gate = config.last_gate_end() != INT_MIN || config.peak.enabled();
+        event_end_ = std::max(event.t + config.holdoff, event.t + (any_gate ? config.close_offset() : -64) + 65);
         last_trigger_edge = n;
+        last_t_ = event.t;
         triggers++;
     } else if (armed_ && n >= arm_index_ + std::max(config.arm_timeout, 1)) {
         armed_ = false;
@@ -288,34 +397,18 @@ void ChannelModel::close_event(Event& event, const ForestBank* const banks[2]) {
         }
     }
 
-    // Input faults over the span
+    // Input faults over the span; indices before 0 count as not valid
     const int first_start = config.first_gate_start();
     const int last_end = config.last_gate_end();
-    if (last_end != INT_MIN) {
-        int min_x = INT_MAX, max_x = INT_MIN;
-        uint32_t ones = 0, zeros = 0;
+    if (last_end != INT_MIN)
         for (int64_t j = t + first_start; j <= t + last_end; j++) {
-            const Past& p = at(j);
-            if (!p.valid) {
+            if (j < 0 || !at(j).valid)
                 reasons |= 1u << kGap;
-                continue;
-            }
-            if (p.overrange) reasons |= 1u << kOverrange;
-            min_x = std::min(min_x, int(p.x));
-            max_x = std::max(max_x, int(p.x));
-            const uint32_t raw = uint32_t(uint16_t(p.x)) & 0x3FFF;
-            ones |= raw;
-            zeros |= ~raw & 0x3FFF;
+            else if (at(j).overrange)
+                reasons |= 1u << kOverrange;
         }
-        const uint32_t toggled = ones & zeros;
-        if (min_x <= max_x)
-            for (int bit = 0; bit < 14; bit++) {
-                const bool constant = !((toggled >> bit) & 1);
-                const bool higher_moved = (toggled >> (bit + 1)) != 0;
-                if (constant && (max_x - min_x > 2 * (1 << bit) || higher_moved)) reasons |= 1u << kStuck;
-            }
-    }
-    if (std::abs(int64_t(event.baseline) - config.bl_ref) > config.drift_dist) reasons |= 1u << kDrift;
+    if (event.reasons & (1u << kStuck)) reasons |= 1u << kStuck;
+    if (event.drift_distance || event.drift_slope) reasons |= 1u << kDrift;
     if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
     for (int g = 2; g < 5; g++)
         if (config.gate[g].enabled() && event.feature[g] < 0) reasons |= 1u << kNegativeTail;
@@ -333,15 +426,13 @@ void ChannelModel::close_event(Event& event, const ForestBank* const banks[2]) {
 // Mean of the 16 samples after the last gate against the baseline frozen at the trigger
 void ChannelModel::measure_shift(Event& event) const {
     const int last_end = config.last_gate_end();
-    if (last_end == INT_MIN) return;
+    if (!build_.pileup || last_end == INT_MIN) return;
     int64_t sum = 0;
     for (int64_t j = event.t + last_end + 1; j <= event.t + last_end + kGuard; j++) {
         const Past& p = at(j);
         if (p.valid) sum += 64 * int64_t(p.x) - event.baseline;
     }
     if (std::llabs(sum) > int64_t(kGuard) * config.shift_limit) event.reasons |= 1u << kShift;
-    const int64_t mean = sum >= 0 ? sum / kGuard : -((-sum + kGuard - 1) / kGuard);
-    event.shift = int(std::clamp<int64_t>(mean, INT16_MIN, INT16_MAX));
 }
 
 // Block
@@ -357,6 +448,7 @@ void BlockModel::reset() {
     run_ = false;
     index_ = 0;
     table_faults_ = 0;
+    swap_edge_ = INT64_MIN / 2;
     done_.clear();
     time_ = previous_time_ = time_load_ = 0;
     time_armed_ = false;
@@ -425,8 +517,10 @@ uint64_t BlockModel::ambiguous() const {
     return total;
 }
 
-// 0 not held, 1 held, 2 may be held
+// 0 not held, 1 held, 2 may be held; the old bank is held for 32 cycles after a swap
 int BlockModel::bank_held(int bank) const {
+    const int64_t edge = index_ - 1;
+    if (bank != active_bank_ && edge > swap_edge_ && edge <= swap_edge_ + 32) return 1;
     int held = 0;
     for (const ChannelModel& c : channel_)
         for (const ChannelModel::Slot& s : c.slot)
@@ -457,7 +551,11 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
     if (address >= 0x01000 && address < 0x01800) {
         const int c = int((address - 0x01000) >> 7);
         const uint32_t offset = address & 0x7F;
-        if (offset <= 0x3C) channel_[c].shadow[offset >> 2] = data;
+        if (offset <= 0x3C) {
+            channel_[c].shadow[offset >> 2] = data;
+            channel_[c].late_shadow_write(index_ - 1);
+        }
+        if (offset == 0x60) channel_[c].clear_lane_status(index_ - 1, data);
         return true;
     }
     if (address >= 0x10000 && address < 0x12000) return tree_write(address, data);
@@ -502,17 +600,20 @@ bool BlockModel::tree_write(uint32_t address, uint32_t data) {
     if (tree >= kNumTrees) return refuse();
     if ((address & 4) == 0) {
         b.low_word[tree][node] = data;
-        return true;
+        return accept();
     }
     if (node == kTreeNodes) return refuse();
     const uint64_t word = uint64_t(data) << 32 | b.low_word[tree][node];
     if ((word >> 62) == 3) return refuse();
     uint32_t children = 0;
+    const bool leaf_word = (word >> 62) == kLeaf;
     for (int lsb : {42, 32}) {
+        if (leaf_word && lsb == 32) break;
         const unsigned child = unsigned(word >> lsb) & 0x3FF;
         const unsigned kind = child >> 8;
         const int index = int(child & 0x1F);
         if (kind == 3) return refuse();
+        if (kind == kChildNode && leaf_word) return refuse();
         if (kind == kChildNode) {
             if (index <= node || index > 30) return refuse();
             children |= 1u << index;
@@ -538,6 +639,7 @@ bool BlockModel::tree_command(uint32_t data) {
     if (command == 1) {
         if (!tree_[1 - active_bank_].valid) return false;
         active_bank_ = 1 - active_bank_;
+        swap_edge_ = index_ - 1;
         return true;
     }
     if (command == 0) return true;

@@ -65,11 +65,14 @@ struct ChannelConfig {
     int32_t bl_ref = 0;
     bool bl_ref_capture = false;
     int shift_limit = 0;
+    int ovr_run_limit = 0;
+    int stuck_window = 0;
 
     static ChannelConfig decode(const uint32_t words[16]);
     int arm_level() const { return 64 * (arm_thr == 0 ? 1 : arm_thr); }
     int window_log2() const { return bl_log2 < 4 ? 4 : (bl_log2 > 10 ? 10 : bl_log2); }
     int close_offset() const;
+    int span_length() const;
     int last_gate_end() const;
     int first_gate_start() const;
 };
@@ -99,6 +102,8 @@ struct Event {
     bool veto = false;
     bool captured = false;
     bool pu_post = false;
+    bool drift_distance = false;
+    bool drift_slope = false;
     ForestResult forest{};
 
     bool before(const Event& other) const {
@@ -107,11 +112,17 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
+// Coincidence and the pile-up inspector are not in the design yet, so both are off by default
 struct BuildOptions {
-    bool coinc = true;
-    // Coincidence window after reset; the specification does not give it
+    bool coinc = false;
     int coinc_window = 0;
+    bool pileup = false;
 };
+
+// CH_LANE_STATUS bits
+constexpr int kLaneOverrangeBit = 16;
+constexpr int kLaneGapBit = 17;
+constexpr int kLaneStatusBits = 18;
 
 // A slot is surely held up to its close and may be held up to this many cycles later
 int slot_release_bound(const ChannelConfig& config, const BuildOptions& build);
@@ -123,6 +134,10 @@ class ChannelModel {
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
+    uint32_t lane_status(int64_t index) const;
+    void clear_lane_status(int64_t edge, uint32_t bits);
+    void late_shadow_write(int64_t edge);
+    int64_t first_stuck_index() const { return first_stuck_; }
 
     ChannelConfig config;
     uint32_t shadow[16] = {};
@@ -157,7 +172,10 @@ class ChannelModel {
     int32_t y_at(int64_t index) const { return index < 0 ? 0 : at(index).y; }
     int64_t cfd(int64_t index) const;
     bool slot_free(int64_t n, bool& uncertain) const;
-    void take_config();
+    void take_config(int64_t n);
+    void lane_detectors(int64_t n, const LaneSample& lane);
+    void set_lane_status(int bit, int64_t n);
+    bool drift_slope_exceeded(int64_t t) const;
     void close_event(Event& event, const ForestBank* const banks[2]);
     void measure_shift(Event& event) const;
 
@@ -172,6 +190,27 @@ class ChannelModel {
     int64_t last_busy_ = -1;
     int64_t last_over_ = INT64_MIN / 2;
     int freeze_run_ = 0;
+
+    // Baseline updates since reset or the last commit, the first entry being the value before them
+    std::deque<std::pair<int64_t, int32_t>> updates_;
+    int update_count_ = 0;
+    int32_t bl_ref_ = 0;
+    bool run_before_ = false;
+
+    // Lane detectors and CH_LANE_STATUS
+    int window_count_ = 0;
+    uint32_t window_ones_ = 0;
+    uint32_t window_zeros_ = 0;
+    int window_min_ = 0;
+    int window_max_ = 0;
+    int overrange_run_ = 0;
+    int64_t status_first_[kLaneStatusBits] = {};
+    int64_t status_last_[kLaneStatusBits] = {};
+    int64_t first_stuck_ = -1;
+
+    // Indices at which the channel cannot arm
+    int64_t take_index_ = INT64_MIN / 2;
+    int64_t last_t_ = INT64_MIN / 2;
 
     // Arm and event
     bool armed_ = false;
@@ -222,6 +261,7 @@ class BlockModel {
     bool tree_write(uint32_t address, uint32_t data);
     bool tree_command(uint32_t data);
     void clear_bank(int bank);
+    int64_t swap_edge_ = INT64_MIN / 2;
 
     ChannelModel channel_[kNumChannels];
     TreeBank tree_[2];

@@ -7,11 +7,12 @@ namespace kp {
 
 namespace {
 
-const char* const kFieldNames[] = {"TIMESTAMP", "FINE",  "CHANNEL", "CLASS", "BANK", "CAPTURED", "VETO",
-                                   "PU_POST",   "TOTAL", "SHORT",   "TAIL",  "PEAK", "RISE",     "TOT",
-                                   "MULT",      "REASONS", "SEQUENCE"};
+constexpr int kFields = 18;
+const char* const kFieldNames[kFields] = {"TIMESTAMP", "FINE",    "CHANNEL",  "CLASS", "BANK", "CAPTURED",
+                                          "VETO",      "PU_POST", "TOTAL",    "SHORT", "TAIL", "PEAK",
+                                          "RISE",      "TOT",     "MULT",     "REASONS", "SEQUENCE", "SHIFT"};
 
-void record_fields(const uint32_t* w, long long field[17]) {
+void record_fields(const uint32_t* w, long long field[kFields]) {
     field[0] = (long long)KP_REC_TIMESTAMP(w);
     field[1] = KP_REC_FINE(w);
     field[2] = KP_REC_CHANNEL(w);
@@ -29,6 +30,7 @@ void record_fields(const uint32_t* w, long long field[17]) {
     field[14] = KP_REC_MULT(w);
     field[15] = KP_REC_REASONS(w);
     field[16] = KP_REC_SEQUENCE(w);
+    field[17] = (w[6] >> 28) | (w[7] & 0xFFF) << 4;
 }
 
 }  // namespace
@@ -51,7 +53,8 @@ ChannelSetup standard_channel(int offset_lsb, int long_gate) {
 
     // Pile-up threshold at its top so that only fault tests see pile-up
     s.word[11] = 0x3FFFu << 16;
-    s.word[12] = uint32_t(40 * 64) | 0xFFFFu << 16;
+    // Drift, stuck-bit and over-range detectors off; the fault tests turn them on
+    s.word[12] = 0;
     s.word[13] = uint32_t(offset_lsb * 64) & 0xFFFFF;
 
     // SHIFT only where a test aims at it: a pulse just after the gate would set it otherwise
@@ -81,7 +84,6 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     : bench(argc, argv, name, max_cycles), axi(0) {
     seed = bench.random();
     axi = AxiSlave(named_seed("axi", seed));
-    build.coinc = TB_ENABLE_COINC != 0;
     model = BlockModel(build);
     for (int c = 0; c < kNumChannels; c++)
         lanes.emplace_back(named_seed("lane" + std::to_string(c), seed), 100 + 7 * c, 3.0);
@@ -178,16 +180,20 @@ void Harness::observe_and_clock() {
         return;
     }
 
-    // Edge seen by the model, then the register writes completed at it
+    // Edge seen by the model, then the register writes completed at it. CTRL.RUN governs arming
+    // from its own edge, so the model takes that write first.
+    const bool completes = apb_current_ && apb_access_phase_ && pready;
+    const bool run_write = completes && apb_current_->write && apb_current_->address == KP_CTRL;
+    if (run_write) apb_current_->model_accepts = model.apb_write(KP_CTRL, apb_current_->data);
     model.step(lane_now_, pps_now_);
     axi.edge(m, bench.cycle());
-    if (apb_current_ && apb_access_phase_ && pready) {
+    if (completes) {
         ApbAccess& a = *apb_current_;
         a.done = true;
         a.rdata = prdata;
         a.slverr = pslverr;
         a.index = model.index() - 1;
-        if (a.write) a.model_accepts = model.apb_write(a.address, a.data);
+        if (a.write && !run_write) a.model_accepts = model.apb_write(a.address, a.data);
         apb_current_.reset();
         apb_access_phase_ = false;
     } else if (apb_current_) {
@@ -386,13 +392,13 @@ RingCounters Harness::ring_counters() {
 // Records in ring order against the model's events in close order
 void Harness::check_records(const CheckOptions& options) {
     const std::vector<Event> expected = model.events();
-    uint64_t differ[17] = {};
+    uint64_t differ[kFields] = {};
     size_t next = 0;
     long long last_sequence = -1;
     int reported = 0;
 
     for (const auto& record : received) {
-        long long seen[17];
+        long long seen[kFields];
         record_fields(record.data(), seen);
         size_t match = next;
         while (match < expected.size() &&
@@ -409,7 +415,7 @@ void Harness::check_records(const CheckOptions& options) {
         uint32_t words[kRecordWords];
         const Event& event = expected[match];
         event.encode(words, uint32_t(match));
-        long long want[17];
+        long long want[kFields];
         record_fields(words, want);
 
         // The forest bits are free once a close-time reason cancels the forest
@@ -424,7 +430,10 @@ void Harness::check_records(const CheckOptions& options) {
             want[16] = seen[16];
         }
         last_sequence = seen[16];
-        for (int f = 0; f < 17; f++) {
+
+        // The measured shift has no exact rule yet; it is 0 while the pile-up inspector is not built
+        if (build.pileup) want[17] = seen[17];
+        for (int f = 0; f < kFields; f++) {
             if (want[f] == seen[f]) continue;
             differ[f]++;
             if (reported++ < 20)
@@ -434,7 +443,7 @@ void Harness::check_records(const CheckOptions& options) {
         records_checked++;
         next = match + 1;
     }
-    for (int f = 0; f < 17; f++)
+    for (int f = 0; f < kFields; f++)
         bench.check(differ[f] == 0, "%s differs in %llu records", kFieldNames[f], (unsigned long long)differ[f]);
     if (options.expect_no_drops)
         bench.check(received.size() == expected.size(), "%zu records for %zu triggers of the model",

@@ -69,6 +69,7 @@ LaneSample Lane::sample(int64_t n) {
     lane.valid = true;
     bool overrange = false;
     for (const Fault& f : faults_) {
+        if (f.kind == Fault::kRamp && n > f.last) value += f.slope * double(f.last - f.first);
         if (n < f.first || n > f.last) continue;
         switch (f.kind) {
         case Fault::kRamp:

@@ -30,7 +30,7 @@ struct Pulse {
     bool neutron = false;
 };
 
-// Fault windows, in sample indices counted from the end of reset
+// Fault windows, in sample indices counted from the end of reset; a ramp holds its last level
 struct Fault {
     enum Kind { kValidGap, kOverrange, kStuckBit, kRamp, kUndershoot } kind;
     int64_t first = 0;

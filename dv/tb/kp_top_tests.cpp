@@ -1,4 +1,5 @@
 // Top-level tests of kp_top; +test=NAME picks one, else the name of the build folder does
+#include <cmath>
 #include <functional>
 #include <map>
 
@@ -431,12 +432,13 @@ void time_load(Harness& h) {
 void tree_load_rules(Harness& h) {
     h.reset();
     auto status = [&](const char* when) {
+        const uint32_t seen = h.read(KP_TREE_STATUS) & 0x7F;
         uint32_t want = uint32_t(h.model.active_bank());
         for (int b = 0; b < 2; b++) {
             want |= h.model.bank_valid(b) ? KP_TREE_STATUS_VALID(b) : 0;
+            want |= h.model.bank_held(b) ? KP_TREE_STATUS_HELD(b) : 0;
             want |= h.model.bank_failed(b) ? KP_TREE_STATUS_FAILED(b) : 0;
         }
-        const uint32_t seen = h.read(KP_TREE_STATUS) & 0x7F;
         h.bench.check(seen == want, "%s: TREE_STATUS 0x%02x, model 0x%02x", when, seen, want);
     };
     auto node = [&](int bank, int tree, int index, uint64_t word, bool accepted, const char* what) {
@@ -468,6 +470,7 @@ void tree_load_rules(Harness& h) {
     node(1, 0, 3, node_threshold(1, 0, child_node(31), child_leaf(1)), false, "child index 31");
     node(1, 0, 3, root | (uint64_t(3) << 62), false, "TYPE 3");
     node(1, 0, 3, node_threshold(1, 0, uint16_t(3u << 8), child_leaf(1)), false, "child kind 3");
+    node(1, 0, 3, node_leaf(child_node(5)), false, "LEAF word with a node as TRUE");
     command(KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1), true, "CLEAR");
 
     // A referenced node must be written before VALIDATE
@@ -475,7 +478,7 @@ void tree_load_rules(Harness& h) {
     h.model_write(KP_TREE_BANK_NEUTRON(1), 4, "neutron threshold");
     h.model_write(KP_TREE_BANK_GAMMA(1), uint32_t(-4) & 0xFFFF, "gamma threshold");
     node(1, 0, 0, root, true, "root of tree 0");
-    node(1, 1, 0, node_leaf(child_leaf(2)), true, "leaf root of tree 1");
+    node(1, 1, 0, node_leaf(child_leaf(2)) | uint64_t(0x300) << 32, true, "leaf root of tree 1, FALSE kind 3");
     command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE with node 1 missing");
     node(1, 0, 1, second, true, "node 1 of tree 0");
     command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), true, "VALIDATE");
@@ -484,9 +487,16 @@ void tree_load_rules(Harness& h) {
     const uint32_t high = h.read(KP_TREE_NODE_HI(1, 0, 1));
     h.bench.check((uint64_t(high) << 32 | low) == second, "node read back 0x%08x%08x", high, low);
 
-    // After the swap bank 1 is active: no writes, no reads, no CLEAR or VALIDATE
+    // After the swap bank 1 is active, and bank 0 is held for 32 cycles although no slot holds it
     command(KP_TREE_CMD_SWAP, true, "SWAP to bank 1");
-    status("bank 1 active");
+    const int64_t swapped = h.model.index() - 1;
+    status("bank 1 active, bank 0 held");
+    h.bench.check(!h.model_write(KP_TREE_BANK_TREES(0), 1, "tree count inside the hold"),
+                  "model accepts a write inside the hold");
+    command(KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(0), false, "CLEAR inside the hold");
+    h.bench.check(h.model.index() - 1 <= swapped + 24, "the hold checks ran late, at %lld cycles after SWAP",
+                  (long long)(h.model.index() - 1 - swapped));
+    status("bank 0 held, failed flag clear");
     node(1, 0, 2, second, false, "node of the active bank");
     bool refused = false;
     h.read(KP_TREE_NODE_LO(1, 0, 1), &refused);
@@ -495,8 +505,11 @@ void tree_load_rules(Harness& h) {
     command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE of the active bank");
     command(KP_TREE_CMD_SWAP, false, "SWAP to a loading bank");
 
-    // An accepted write makes a valid bank loading again
-    h.model_write(KP_TREE_BANK_TREES(0), 1, "tree count");
+    // Past the hold; an accepted write makes a valid bank loading again
+    while (h.model.index() - 1 <= swapped + 40)
+        h.cycle();
+    status("bank 0 no longer held");
+    h.bench.check(h.model_write(KP_TREE_BANK_TREES(0), 1, "tree count"), "model refuses bank 0 after the hold");
     node(0, 0, 0, node_leaf(child_leaf(-9)), true, "leaf root");
     command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(0), true, "VALIDATE bank 0");
     h.model_write(KP_TREE_BANK_GAMMA(0), 0, "threshold of a valid bank");
@@ -513,14 +526,11 @@ void baseline_commit(Harness& h) {
             auto access = h.post(KP_CH_ADDR(channel, KP_CH_BASELINE), 0, false);
             while (!access->done)
                 h.cycle();
-            // The specification gives no edge for "current", so the last three edges are accepted
-            bool match = false;
-            for (int64_t edge = access->index - 2; edge <= access->index; edge++)
-                match |= access->rdata == (uint32_t(h.model.channel(channel).baseline_at(edge)) & 0xFFFFF);
-            if (!match && mismatches++ < 5)
+            // A read at edge e returns the baseline of sample e - 1
+            const uint32_t want = uint32_t(h.model.channel(channel).baseline_at(access->index - 1)) & 0xFFFFF;
+            if (access->rdata != want && mismatches++ < 5)
                 h.bench.check(false, "channel %d CH_BASELINE 0x%05x at edge %lld, model 0x%05x", channel,
-                              access->rdata, (long long)access->index,
-                              uint32_t(h.model.channel(channel).baseline_at(access->index)) & 0xFFFFF);
+                              access->rdata, (long long)access->index, want);
         }
     };
     compare(0, 200);
@@ -542,6 +552,9 @@ void baseline_commit(Harness& h) {
     compare(0, 1000);
     h.bench.check(mismatches == 0, "%d baseline reads differ from the model", mismatches);
 }
+
+// Waveform capture, coincidence, histograms, PSD boundaries and the rate unit's latched counters
+const uint32_t kUnbuilt[] = {0x03000u, 0x05000u, 0x08000u, 0x0C000u, 0x80000u, 0x04000u, 0x0401Cu, 0x043C0u};
 
 // Reset values of the specification's register tables
 void register_reset(Harness& h) {
@@ -603,9 +616,9 @@ void register_reset(Harness& h) {
     auto baseline = h.post(KP_CH_ADDR(5, KP_CH_BASELINE), 0, false);
     while (!baseline->done)
         h.cycle();
-    h.bench.check(baseline->rdata == (uint32_t(h.model.channel(5).baseline) & 0xFFFFF),
-                  "CH_BASELINE 0x%05x, model 0x%05x", baseline->rdata,
-                  uint32_t(h.model.channel(5).baseline) & 0xFFFFF);
+    const uint32_t want_baseline = uint32_t(h.model.channel(5).baseline_at(baseline->index - 1)) & 0xFFFFF;
+    h.bench.check(baseline->rdata == want_baseline, "CH_BASELINE 0x%05x, model 0x%05x", baseline->rdata,
+                  want_baseline);
 
     // Spaces: a partial strobe and an unmapped region are refused; a gap in a page reads 0
     auto partial = h.post(KP_IRQ_ENABLE, 0xFFF, true);
@@ -619,11 +632,11 @@ void register_reset(Harness& h) {
     h.bench.check(slverr, "0x06000 outside every region answered without PSLVERR");
     h.read(0x40000, &slverr);
     h.bench.check(slverr, "0x40000 outside every region answered without PSLVERR");
-    if (kFullBuild) {
-        for (uint32_t address : {0x03000u, 0x05000u, 0x0C000u}) {
-            h.read(address, &slverr);
-            h.bench.check(!slverr, "0x%05x refused in the full build", address);
-        }
+
+    // Units not built yet answer PSLVERR in every build
+    for (uint32_t address : kUnbuilt) {
+        h.read(address, &slverr);
+        h.bench.check(slverr, "0x%05x of a unit not built answered without PSLVERR", address);
     }
 }
 
@@ -632,12 +645,253 @@ void minimal_refused(Harness& h) {
     h.reset();
     for (uint32_t address : {0x03000u, 0x03004u, 0x05000u, 0x05010u, 0x0C000u, 0x0C1FCu}) {
         bool slverr = false;
-        const uint32_t value = h.read(address, &slverr);
-        h.bench.check(slverr == !kFullBuild, "read 0x%05x %s", address, slverr ? "refused" : "accepted");
+        h.read(address, &slverr);
+        h.bench.check(slverr, "read 0x%05x accepted", address);
         const ApbAccess w = h.write(address, 0x1);
-        h.bench.check(w.slverr == !kFullBuild, "write 0x%05x %s", address, w.slverr ? "refused" : "accepted");
+        h.bench.check(w.slverr, "write 0x%05x accepted", address);
     }
     h.bench.check(!kFullBuild, "minimal_refused runs on the minimal build only");
+}
+
+// Fault tests
+
+// Standard set-up with changes per channel, then the run
+void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change) {
+    for (int c = 0; c < kNumChannels; c++) {
+        ChannelSetup setup = standard_channel(h.lanes[c].offset());
+        change(c, setup);
+        h.configure_channel(c, setup);
+    }
+    h.commit();
+    h.load_bank(1, shape_forest(8, false));
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
+    h.start_ring(16384);
+    h.set_run(true);
+}
+
+uint32_t fault_word(int overrange_run_limit, int stuck_window) {
+    return uint32_t(overrange_run_limit & 0xFF) | uint32_t(stuck_window & 0xFFFF) << 8;
+}
+
+// A status bit set within the last few edges may or may not show yet
+void check_lane_status(Harness& h, int channel, const char* when) {
+    const uint32_t mask = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
+    auto access = h.post(KP_CH_ADDR(channel, KP_CH_LANE_STATUS), 0, false);
+    while (!access->done)
+        h.cycle();
+    const uint32_t now = h.model.channel(channel).lane_status(access->index) & mask;
+    const uint32_t earlier = h.model.channel(channel).lane_status(access->index - 4) & mask;
+    const uint32_t seen = access->rdata & mask;
+    h.bench.check(seen == now || seen == earlier, "%s: channel %d CH_LANE_STATUS 0x%05x, model 0x%05x", when, channel,
+                  seen, now);
+}
+
+void check_lane_fault_irq(Harness& h, bool expected, const char* when) {
+    const bool seen = h.read(KP_IRQ_STATUS) & KP_IRQ_LANE_FAULT;
+    h.bench.check(seen == expected, "%s: LANE_FAULT %s, expected %s", when, seen ? "set" : "clear",
+                  expected ? "set" : "clear");
+}
+
+// Records of one channel from the host ring
+std::vector<std::array<uint32_t, kRecordWords>> records_of(const Harness& h, int channel) {
+    std::vector<std::array<uint32_t, kRecordWords>> out;
+    for (const auto& record : h.received)
+        if (int(KP_REC_CHANNEL(record.data())) == channel) out.push_back(record);
+    return out;
+}
+
+// Stuck bits found by the lane windows: by the range rule on a normal lane, and by the
+// higher-order rule on a lane at -70 LSB whose bit 12 is stuck at 1 under 900 LSB pulses
+void fault_stuck_bit(Harness& h) {
+    constexpr int kWindow = 256;
+    constexpr int kNegative = 3, kRange = 5, kClean = 7, kOff = 9;
+    h.reset();
+    h.lanes[kNegative] = Lane(named_seed("lane_negative", h.seed), -70, 3.0);
+    start_with(h, [](int c, ChannelSetup& s) {
+        if (c == kNegative || c == kRange || c == kClean) s.word[15] = fault_word(0, kWindow);
+    });
+
+    const int64_t base = h.model.index() + 400;
+    const int64_t fault_start = base + 2000;
+    const int64_t fault_end = base + 7000;
+    h.lanes[kNegative].add_fault(Fault{Fault::kStuckBit, fault_start, fault_end, 12, 1, 0, 0});
+    h.lanes[kRange].add_fault(Fault{Fault::kStuckBit, fault_start, fault_end, 3, 0, 0, 0});
+    h.lanes[kOff].add_fault(Fault{Fault::kStuckBit, fault_start, fault_end, 3, 0, 0, 0});
+    for (int c = 0; c < kNumChannels; c++)
+        for (int k = 0; k < 10; k++) {
+            const double at = double(base) + 700.0 * k + 23.0 * c + 0.37 * k;
+            h.lanes[c].add_pulse(make_pulse(at, c == kNegative ? 900 : 1500, (k + c) & 1));
+        }
+    h.run(7400);
+    for (int c : {kNegative, kRange, kClean, kOff})
+        check_lane_status(h, c, "after the stuck window");
+    check_lane_fault_irq(h, true, "stuck bits set");
+
+    // Once the fault is gone a clear holds, and later pulses are clean
+    for (int c : {kNegative, kRange})
+        h.expect_write(KP_CH_ADDR(c, KP_CH_LANE_STATUS), KP_LANE_STUCK_MASK, false, "CH_LANE_STATUS clear");
+    h.expect_write(KP_IRQ_STATUS, KP_IRQ_LANE_FAULT, false, "LANE_FAULT clear");
+    h.run(3 * kWindow);
+    for (int c : {kNegative, kRange})
+        check_lane_status(h, c, "after the clear");
+    check_lane_fault_irq(h, false, "stuck bits cleared");
+    const double later = double(h.model.index()) + 200;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].add_pulse(make_pulse(later + 23.0 * c, c == kNegative ? 900 : 1500, c & 1));
+    h.run(1200);
+    finish_checks(h);
+
+    // The design's records after the first window that saw bit 12 stuck
+    const int64_t flagged = h.model.channel(kNegative).first_stuck_index();
+    expect_corner(h, flagged > fault_start && flagged <= fault_start + 2 * kWindow, "bit 12 seen stuck");
+    expect_corner(h, h.model.channel(kRange).first_stuck_index() > 0, "bit 3 seen stuck");
+    expect_corner(h, h.model.channel(kClean).first_stuck_index() < 0 && h.model.channel(kOff).first_stuck_index() < 0,
+                  "no stuck bit on the clean lane or with the window off");
+    int stuck_records = 0;
+    for (const auto& record : records_of(h, kNegative)) {
+        const int64_t t = int64_t(KP_REC_TIMESTAMP(record.data()));
+        if (t <= flagged || t > fault_end) continue;
+        const bool stuck = KP_REC_REASONS(record.data()) & KP_REASON_STUCK;
+        h.bench.check(stuck && KP_REC_CLASS(record.data()) == KP_CLASS_REJECT,
+                      "channel %d event at %lld after the stuck window: class %u reasons 0x%03x", kNegative,
+                      (long long)t, KP_REC_CLASS(record.data()), KP_REC_REASONS(record.data()));
+        stuck_records += stuck;
+    }
+    for (const auto& record : h.received)
+        if (KP_REC_REASONS(record.data()) & KP_REASON_STUCK)
+            h.bench.check(KP_REC_CLASS(record.data()) != KP_CLASS_NEUTRON, "STUCK record classed NEUTRON");
+    expect_corner(h, stuck_records >= 3, "records with STUCK after bit 12 stuck");
+
+    // A trigger right at a flagging window end would make the stimulus ambiguous
+    for (const Event& event : h.model.events())
+        for (int c : {kNegative, kRange})
+            if (event.channel == c && std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_index()) <= 4)
+                h.bench.check(false, "trigger of channel %d at edge %lld next to its first stuck window end", c,
+                              (long long)event.trigger_edge);
+}
+
+// Over-range runs against OVR_RUN_LIMIT 20: at the limit, past it, split by a gap, and with the detector off
+void fault_overrange_run(Harness& h) {
+    constexpr int kLimit = 20;
+    h.reset();
+    start_with(h, [](int c, ChannelSetup& s) { s.word[15] = fault_word(c == 6 ? 0 : kLimit, 0); });
+
+    const int64_t base = h.model.index() + 400;
+    struct Run {
+        int channel;
+        int length;
+        int gap_at;
+    };
+    const Run runs[] = {{0, 20, -1}, {1, 21, -1}, {2, 31, 15}, {3, 40, -1}, {4, 8, -1}, {6, 100, -1}};
+    for (const Run& run : runs) {
+        const int64_t first = base + 300 * run.channel;
+        h.lanes[run.channel].add_fault(Fault{Fault::kOverrange, first, first + run.length - 1, 0, 0, 0, 0});
+        if (run.gap_at >= 0)
+            h.lanes[run.channel].add_fault(
+                Fault{Fault::kValidGap, first + run.gap_at, first + run.gap_at, 0, 0, 0, 0});
+
+        // A muon-like pulse under every run, so that some events carry OVERRANGE
+        h.lanes[run.channel].add_pulse(make_pulse(double(first) + 2.4, 3000, false));
+    }
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].add_pulse(make_pulse(double(base) + 2400 + 31.0 * c, 1500, c & 1));
+    h.run(3400);
+    uint32_t faulted = 0;
+    for (int c = 0; c < 8; c++) {
+        faulted |= ((h.model.channel(c).lane_status(h.model.index()) >> kLaneOverrangeBit) & 1) << c;
+        check_lane_status(h, c, "after the over-range runs");
+    }
+    expect_corner(h, faulted == 0x0A, "OVR_FAULT on the runs of 21 and 40 samples only");
+    check_lane_fault_irq(h, true, "over-range fault set");
+
+    // Clearing every lane ends the level, so LANE_FAULT clears too
+    for (int c = 0; c < kNumChannels; c++)
+        h.expect_write(KP_CH_ADDR(c, KP_CH_LANE_STATUS), KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN, false,
+                       "CH_LANE_STATUS clear");
+    h.run(8);
+    h.expect_write(KP_IRQ_STATUS, KP_IRQ_LANE_FAULT, false, "LANE_FAULT clear");
+    h.run(8);
+    check_lane_fault_irq(h, false, "over-range faults cleared");
+    for (int c = 0; c < 8; c++)
+        check_lane_status(h, c, "after the clear");
+    finish_checks(h);
+
+    int faults = 0, overrange_events = 0;
+    for (int c = 0; c < kNumChannels; c++)
+        faults += (h.model.channel(c).lane_status(h.model.index()) >> kLaneOverrangeBit) & 1;
+    for (const Event& event : h.model.events())
+        overrange_events += (event.reasons >> kOverrange) & 1;
+    expect_corner(h, overrange_events >= 4, "events with OVERRANGE");
+    expect_corner(h, faults == 0, "every OVR_FAULT cleared");
+}
+
+// Baseline ramps of +/-200 LSB, slow (0.01 LSB a sample) and fast (0.1 LSB a sample), with DRIFT_DIST
+// 40 LSB and DRIFT_SLOPE 5 LSB; half the channels capture BL_REF as RUN rises
+void fault_drift(Harness& h) {
+    h.reset();
+    start_with(h, [](int c, ChannelSetup& s) {
+        s.word[12] = uint32_t(40 * 64) | uint32_t(5 * 64) << 16;
+        if (c & 1) s.word[13] = 1u << 31;
+    });
+
+    const int64_t base = h.model.index() + 600;
+    const double slopes[8] = {0.01, 0.01, -0.01, -0.01, 0.1, 0.1, -0.1, -0.1};
+    for (int c = 0; c < 8; c++) {
+        const int64_t length = int64_t(std::lround(200.0 / std::fabs(slopes[c])));
+        h.lanes[c].add_fault(Fault{Fault::kRamp, base + 500, base + 500 + length, 0, 0, slopes[c], 0});
+    }
+    constexpr int kPulses = 32;
+    for (int c = 0; c < kNumChannels; c++)
+        for (int k = 0; k < kPulses; k++)
+            h.lanes[c].add_pulse(make_pulse(double(base) + 700.0 * k + 29.0 * c + 0.41 * k, 1500, (k + c) & 1));
+    h.run(700 * kPulses + 600);
+    finish_checks(h);
+
+    int by_distance = 0, by_slope_only = 0, control = 0;
+    for (const Event& event : h.model.events()) {
+        if (event.channel >= 8) control += (event.reasons >> kDrift) & 1;
+        by_distance += event.drift_distance;
+        by_slope_only += event.drift_slope && !event.drift_distance;
+    }
+    for (const auto& record : h.received)
+        if (KP_REC_REASONS(record.data()) & KP_REASON_DRIFT)
+            h.bench.check(KP_REC_CLASS(record.data()) != KP_CLASS_NEUTRON, "DRIFT record classed NEUTRON");
+    std::printf("DRIFT by distance %d, by slope alone %d\n", by_distance, by_slope_only);
+    expect_corner(h, by_distance >= 8, "events beyond DRIFT_DIST");
+    expect_corner(h, by_slope_only >= 2, "events flagged by the slope alone");
+    expect_corner(h, control == 0, "no DRIFT on the channels without a ramp");
+}
+
+// A gamma with a 200-sample gate and a 200 LSB ramp at 0.1 LSB a sample from 20 samples after the
+// trigger: the tail integrals look neutron-like, and only the post-gate SHIFT check rejects it
+void fault_baseline_ramp_after_trigger(Harness& h) {
+    h.build.pileup = true;
+    h.model.build = h.build;
+    h.reset();
+    start_with(h, [](int, ChannelSetup& s) { s.word[14] = 5 * 64; });
+
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++) {
+        const double at = base + 700.0 * c;
+        h.lanes[c].add_pulse(make_pulse(at, 1500, false));
+        if (c < 8) {
+            const int64_t first = int64_t(at) + 22;
+            h.lanes[c].add_fault(Fault{Fault::kRamp, first, first + 2000, 0, 0, 0.1, 0});
+        }
+    }
+    h.run(700 * kNumChannels + 1000);
+    finish_checks(h);
+
+    int shifted = 0;
+    for (const Event& event : h.model.events())
+        if (event.channel < 8) shifted += (event.reasons >> kShift) & 1;
+    expect_corner(h, shifted == 8, "SHIFT on every ramp channel in the model");
+    for (int c = 0; c < 8; c++)
+        for (const auto& record : records_of(h, c)) {
+            h.bench.check(KP_REC_CLASS(record.data()) != KP_CLASS_NEUTRON, "channel %d ramp event classed NEUTRON",
+                          c);
+            h.bench.check(KP_REC_REASONS(record.data()) & KP_REASON_SHIFT, "channel %d ramp event without SHIFT", c);
+        }
 }
 
 const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>& tests() {
@@ -664,6 +918,10 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"tree_load_rules", {tree_load_rules, 100000}},
         {"time_load", {time_load, 100000}},
         {"minimal_refused", {minimal_refused, 50000}},
+        {"fault_stuck_bit", {fault_stuck_bit, 200000}},
+        {"fault_overrange_run", {fault_overrange_run, 200000}},
+        {"fault_drift", {fault_drift, 200000}},
+        {"fault_baseline_ramp_after_trigger", {fault_baseline_ramp_after_trigger, 200000}},
     };
     return table;
 }

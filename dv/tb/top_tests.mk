@@ -19,7 +19,8 @@ TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit
     poisson:2 close_two:3 close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 \
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
     reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
-    tree_load_rules:1 time_load:15
+    tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
+    fault_baseline_ramp_after_trigger:19
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
