@@ -875,7 +875,7 @@ void fault_baseline_ramp_after_trigger(Harness& h) {
         const double at = base + 700.0 * c;
         h.lanes[c].add_pulse(make_pulse(at, 1500, false));
         if (c < 8) {
-            const int64_t first = int64_t(at) + 22;
+            const int64_t first = int64_t(at) + 21;
             h.lanes[c].add_fault(Fault{Fault::kRamp, first, first + 2000, 0, 0, 0.1, 0});
         }
     }
