@@ -117,7 +117,15 @@ void close_together(Harness& h, const std::vector<std::vector<int>>& groups, siz
         h.run(500 * groups.size() + 800);
     }
     finish_checks(h);
-    expect_corner(h, largest_close_group(h.model.events()) >= want, "gates closing in one cycle");
+    const size_t group = largest_close_group(h.model.events());
+    expect_corner(h, group >= want, "gates closing in one cycle");
+
+    // Burst bound with two tests on the longest path, plus the five cycles from the last gate to close
+    const int closes = int(group);
+    const uint32_t bound = uint32_t(5 + 8 + 2 * closes + 5 * ((2 * closes + 4) / 5));
+    const uint32_t latency = h.read(KP_CLASS_LATENCY_MAX) & 0xFF;
+    std::printf("class latency max %u cycles, bound %u for %d closes together\n", latency, bound, closes);
+    h.bench.check(latency <= bound, "CLASS_LATENCY_MAX %u above %u for %d closes", latency, bound, closes);
 }
 
 void close_two(Harness& h) { close_together(h, {{3, 9}, {0, 15}, {7, 8}, {1, 2}}, 2); }
