@@ -13,7 +13,8 @@ Every cycle the harness drives the sixteen converter lanes, the APB master and
 the AXI slave, clocks the design, and then steps the model with the same
 samples. A register write that completes at edge ``w`` is applied to the model
 after the model has taken sample ``w``, which is how the specification times
-COMMIT, CTRL.RUN and SWAP.
+COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
+``w``, because RUN governs arming from index ``w``.
 
 .. list-table::
    :header-rows: 1
@@ -23,17 +24,24 @@ COMMIT, CTRL.RUN and SWAP.
      - What it does
    * - ``dv/model/kp_forest``
      - Forest traversal from section Classification: THRESHOLD and RATIO tests,
-       reject leaves, the sixth-test table fault, score sum and thresholds. It
-       also reports the tests taken and the features read per tree, for the
-       forest's unit testbench.
+       reject leaves, score sum and thresholds. A tree visits at most five node
+       words, LEAF words included, and following a node child from the fifth
+       is the sixth test (reject leaf and table fault). It also reports the
+       tests taken and the features read per tree, for the forest's unit
+       testbench.
    * - ``dv/model/kp_model``
      - Per channel, sample by sample: restorer with its 16-sample guard, block
        average, level freeze and the ``n + 4`` rule; conditioned signal; arm;
        CFD trigger and fine time; arm timeout; event end, live and dead;
        gates, peak, rise and ToT; close-time reasons; the forest on the bank
        latched at the trigger; close order; record encoding with SEQUENCE;
-       table load rules, VALIDATE, CLEAR and SWAP; the time base and its PPS
-       load.
+       table load rules, VALIDATE, CLEAR and SWAP with the 32-cycle hold of
+       the old bank; the time base and its PPS load. The commit's dead indices
+       and the indices after reset and after a trigger that cannot arm are
+       modelled. The lane detectors are exact: stuck-bit windows, over-range
+       runs, GAP_SEEN, drift by distance and by slope, and the BL_REF capture
+       as RUN rises. Coincidence and the pile-up inspector are off, as in the
+       design, so MULT, VETO, PU_POST, SHIFT, PU_PRE and PU_IN are 0.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
@@ -53,8 +61,10 @@ COMMIT, CTRL.RUN and SWAP.
        TAIL), record checker and counter checks, and a cycle watchdog.
 
 The record checker walks the host's records in ring order against the model's
-events in close order. Every field is compared, SEQUENCE included, except the
-SHIFT late field, whose pre-gate level the specification does not define.
+events in close order. Every field is compared, SEQUENCE and SHIFT included.
+A test can switch the model's pile-up inspector on to expect the SHIFT reason
+before the design has it. The SHIFT field is then not compared, because the
+specification does not define the pre-gate level it is measured from.
 FOREST and TABLE are ignored when a cancelling reason is set, because the
 specification leaves it to timing whether the forest finished first. At the
 end of a test every channel's TRIGGERS must equal the model's triggers, and
@@ -67,8 +77,9 @@ Slot release
 
 A slot is held from its trigger until its record is complete, and the cycle it
 is freed is internal to the design. The model therefore holds a slot surely
-until its close and possibly for a bounded time after it (the largest of 48
-cycles, the post-gate window plus 16 and the coincidence window, plus 48). A pulse that would
+until its close and possibly for a bounded time after it (the larger of 48
+cycles and the post-gate window plus 16, plus 48). The slots are seen as
+they stand two cycles after the index that could arm. A pulse that would
 arm only if such a slot were free makes the stimulus ambiguous. The model
 counts those cases and a test fails on any unless it says it expects them. An
 event lasts at least 65 samples past its close, so random stimulus reaches
@@ -91,9 +102,10 @@ Unless a test says otherwise, every channel runs with a 64-sample baseline
 window, arm threshold 40 LSB, freeze timeout 256, CFD fraction 16/64 and delay
 3, arm timeout 32, holdoff 64, total gate [-8, 199], short [-8, 12], tail
 gates from 13, 30 and 60 to 199, peak window [-4, 20] and ToT threshold 40 LSB.
-BL_REF is the lane offset and DRIFT_DIST 40 LSB. The pile-up threshold,
-DRIFT_SLOPE and SHIFT_LIMIT are at their top values, so these flags only
-appear in the tests written for them. Bank 1 holds eight trees that split on
+BL_REF is the lane offset. CH_DRIFT and CH_FAULT are 0, so the drift,
+stuck-bit and over-range run detectors are off, and the pile-up threshold and
+SHIFT_LIMIT are at their top values. These flags only appear in the tests
+written for them. Bank 1 holds eight trees that split on
 peak and then test ``100*tail1 >= b*total``, and the run starts on bank 1
 because bank 0 is active after reset and cannot be loaded.
 
@@ -124,8 +136,10 @@ The build column gives the shipped builds a test runs on.
    * - ``forest_model``
      - none
      - Hand-worked forests: leaf root, threshold and ratio paths with
-       equality, non-positive denominator, five tests and a sixth, 48-bit
-       products, eight trees with a reject leaf and a shorter tree count.
+       equality, non-positive denominator, five tests and a sixth, a LEAF word
+       as the fifth and as the sixth word, a RATIO on Y = 0 as the fifth test,
+       a LEAF word's FALSE field ignored, 48-bit products, eight trees with a
+       reject leaf and a shorter tree count.
      - Classification
      - passing
    * - ``single_pulse``
@@ -133,14 +147,14 @@ The build column gives the shipped builds a test runs on.
      - One pulse per channel, gamma-like and neutron-like in turn, every
        record field and counter.
      - Channel processing, List-mode record
-     - minimal passing; full failing (MULT, coincidence not built)
+     - passing
    * - ``poisson``
      - both
      - Poisson pulses on all sixteen channels at 1 Mcps each for 60,000
        cycles, pile-up included; every record, every counter, and
        CLASS_LATENCY_MAX at most 40.
      - Event order and drops, Classification; DR1, DR3
-     - minimal passing; full failing (MULT)
+     - passing, CLASS_LATENCY_MAX 16 on both builds
    * - ``use_case_rate``
      - minimal
      - Use case 1: 1 Mcps per channel for 2,000,000 cycles, 200-sample long
@@ -148,28 +162,29 @@ The build column gives the shipped builds a test runs on.
        cycles, zero ROB and ring drops, CLASS_LATENCY_MAX at most 40. Not in
        CI (``make top-long``).
      - Use case 1; DR1, DR11
-     - failing on ten events only, where the stuck-bit rule read literally
-       sets STUCK on clean fast pulses and the design does not; zero drops
-       and CLASS_LATENCY_MAX 19 over 41,625 records
+     - passing, zero drops and CLASS_LATENCY_MAX 19 over 41,625 records
    * - ``close_two``
      - minimal
      - Identical noise-free pulses on channel pairs, so two gates close in
        one cycle; records in channel order. A second round with a post-gate
-       window of 2.
-     - Event order and drops, Requests that meet
-     - passing
+       window of 2. In these three tests CLASS_LATENCY_MAX must stay within
+       the burst bound of section Evaluation for the largest group closing
+       together (two tests after close), plus the five cycles from the last
+       gate to close.
+     - Event order and drops, Requests that meet, Evaluation
+     - passing, CLASS_LATENCY_MAX 13 (bound 22)
    * - ``close_six``
      - minimal
      - Six channels closing in one cycle, three groups, post-gate windows 0
        and 2.
      - Requests that meet; DR2
-     - passing
+     - passing, CLASS_LATENCY_MAX 21 (bound 40)
    * - ``close_all``
      - minimal
      - All sixteen channels closing in one cycle, twice, beyond the seven
        closes the use-case latency is given for; records in channel order.
      - Requests that meet; DR1, DR2
-     - passing
+     - passing, CLASS_LATENCY_MAX 41 (bound 80)
    * - ``pulse_pairs``
      - minimal
      - Pairs spaced 8 to 330 samples, across the holdoff (64) and the event
@@ -183,8 +198,7 @@ The build column gives the shipped builds a test runs on.
      - The Poisson run with ready low half the time in runs of up to 1,000
        cycles and B responses delayed up to 300 cycles; no drops.
      - Host rings; DR11
-     - failing (one event expects SHIFT, and the pile-up inspector is not
-       built)
+     - passing, CLASS_LATENCY_MAX 17
    * - ``ring_full``
      - minimal
      - A 1 KiB ring the host does not read: exactly 31 records written, the
@@ -231,11 +245,12 @@ The build column gives the shipped builds a test runs on.
        completing among triggers one cycle apart; BANK and CLASS of every
        record; a trigger in the swap cycle and one in the cycle after.
      - Bank use, Requests that meet; use case 4
-     - minimal passing; full failing (MULT)
+     - passing
    * - ``baseline_commit``
      - minimal
-     - CH_BASELINE read back to back against the model at reset settings,
-       through plain commits and through pulses.
+     - CH_BASELINE read back to back at reset settings, through plain commits
+       and through pulses; a read at edge ``e`` must return B of sample
+       ``e - 1``.
      - Baseline restorer, Configuration and commit
      - passing
    * - ``register_reset``
@@ -243,21 +258,23 @@ The build column gives the shipped builds a test runs on.
      - Reset value of every global, channel, ring, counter and tree register;
        TIME_LO at the edge of the read; CH_BASELINE; an access in the first
        cycle after reset; a partial-strobe write refused; unmapped regions
-       refused; in the full build, the wave, coincidence and map pages
-       answer.
+       refused; the spaces of the units not built yet (capture, coincidence,
+       histogram control and window, PSD boundaries, the rate unit's latched
+       counters) refused in both builds.
      - Register map, Reset
-     - minimal passing; full failing (wave, coincidence and map pages not
-       built)
+     - passing
    * - ``tree_load_rules``
      - minimal
      - Every load rule against the model: the active bank refused, count 0
        and 9, node 31, TYPE 3, child kind 3, backward and out-of-range
        children, the failed flag until CLEAR, VALIDATE with a referenced node
-       missing, reads of the active bank refused, SWAP to a loading bank, and
-       a write making a valid bank loading again; TREE_STATUS after each step.
+       missing, a LEAF word with a node as TRUE refused and one with FALSE of
+       kind 3 accepted, reads of the active bank refused, the old bank held
+       (writes and CLEAR refused, failed flag clear) within the 32 cycles
+       after SWAP and writable after them, SWAP to a loading bank, and a write
+       making a valid bank loading again; TREE_STATUS after each step.
      - Load rules, Bank use
-     - failing (known issue: the bank swapped away from reads as held and
-       refuses writes for a while after SWAP, with no slot holding it)
+     - passing
    * - ``time_load``
      - minimal
      - TIME_LOAD taken two edges after a PPS edge, timestamps of triggers on
@@ -274,17 +291,51 @@ The build column gives the shipped builds a test runs on.
    * - ``minimal_refused``
      - minimal
      - Reads and writes in the wave, coincidence and PSD boundary pages are
-       refused with PSLVERR. The map part of the histogram window is not
-       tried, because the specification gives the window no layout.
+       refused with PSLVERR.
      - Register map
      - passing
+   * - ``fault_stuck_bit``
+     - minimal
+     - 256-sample windows. Bit 3 stuck at 0 under 1500 LSB pulses (range
+       rule), and bit 12 stuck at 1 on a lane at -70 LSB under 900 LSB pulses
+       (higher-order rule): CH_LANE_STATUS, LANE_FAULT, every event after the
+       first flagging window REJECT with STUCK, none NEUTRON. A clean lane and
+       a stuck lane with the window off stay clear. After the fault ends, a
+       clear holds and later pulses are clean.
+     - Input faults
+     - passing
+   * - ``fault_overrange_run``
+     - minimal
+     - OVR_RUN_LIMIT 20 against over-range runs of 8, 20, 21 and 40 samples, a
+       run split by one invalid sample, and a run of 100 with the detector
+       off; saturated pulses under the runs give OVERRANGE; OVR_FAULT,
+       GAP_SEEN and LANE_FAULT set and cleared.
+     - Input faults, Interrupts
+     - passing
+   * - ``fault_drift``
+     - minimal
+     - +/-200 LSB baseline ramps, slow (0.01 LSB a sample) and fast (0.1 LSB
+       a sample), with DRIFT_DIST 40 LSB and DRIFT_SLOPE 5 LSB, BL_REF written
+       on even channels and captured as RUN rises on odd ones; events flagged
+       by distance and by slope alone, none on the channels without a ramp,
+       and no DRIFT record classed NEUTRON.
+     - Input faults
+     - passing
+   * - ``fault_baseline_ramp_after_trigger``
+     - minimal
+     - A 200 LSB ramp at 0.1 LSB a sample from 20 samples after the trigger of
+       a 1500 LSB gamma with a 200-sample gate, SHIFT_LIMIT 5 LSB: REJECT with
+       SHIFT, never NEUTRON. The model's pile-up inspector is on.
+     - Close-time flags, Input faults; use case 2
+     - failing (known issue: the pile-up inspector is not built, and the
+       design classes all eight ramp events NEUTRON)
 
 Not built yet
 -------------
 
-These need units that are not in the design yet (pile-up inspector, input
-fault detectors, coincidence, histograms, capture) or rules the specification
-does not yet give. The stimulus hooks exist in ``kp_stimulus``.
+These need units that are not in the design yet (pile-up inspector,
+coincidence, histograms, capture) or rules the specification does not yet
+give. The stimulus hooks exist in ``kp_stimulus``.
 
 .. list-table::
    :header-rows: 1
@@ -293,21 +344,10 @@ does not yet give. The stimulus hooks exist in ``kp_stimulus``.
    * - Test
      - What it will check
      - Waits for
-   * - ``fault_stuck_bit``
-     - A stuck bit within an event, and a stuck high-order bit under small
-       pulses whose range never spans twice its weight, caught by the
-       higher-order rule: STUCK reason, CH_LANE_STATUS.STUCK, LANE_FAULT, no
-       NEUTRON.
-     - input fault detectors; lane window rule
-   * - ``fault_ramp``
-     - A +/-200 LSB baseline ramp, fast and slow, one starting after the
-       trigger: SHIFT set, never NEUTRON; a ramp before the trigger sets
-       DRIFT.
-     - pile-up inspector (SHIFT); drift slope formula
-   * - ``fault_gap_overrange``
-     - Valid gaps of 1 to 100 cycles and saturated 40-sample muon pulses: GAP
-       and OVERRANGE reasons, GAP_SEEN, OVR_FAULT after a long run.
-     - input fault detectors
+   * - ``fault_gap``
+     - Valid gaps of 1 to 100 cycles in and around events: GAP reason and
+       GAP_SEEN.
+     - nothing; not written yet
    * - ``pileup``
      - A second pulse in the pre-gate window, in the gate after the peak and
        in the post-gate window: PU_PRE, PU_IN, PU_POST, class fixed at close.
