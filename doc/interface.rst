@@ -380,19 +380,29 @@ off.
   over the whole window while either the window's range ``max(x) - min(x)``
   exceeded ``2^(i+1)``, or some higher-order bit (``i+1`` to 13) changed. A
   stuck bit sets its bit in ``CH_LANE_STATUS.STUCK``, which stays set until it
-  is cleared. An event whose trigger index sees any ``STUCK`` status bit set
-  gets reason STUCK. The windows restart when the channel takes a commit.
+  is cleared. The trigger index is ``t + 1``, and an event gets reason STUCK
+  when a ``STUCK`` bit is set in ``CH_LANE_STATUS`` as it stands after edge
+  ``t + 1``. A window that ends with sample ``w`` sets its bits at edge
+  ``w + 6``. A commit taken at index ``j`` restarts the window with sample
+  ``j`` and the new ``STUCK_WINDOW``. Bit 13 is never judged.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
-  samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run.
+  samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
+  the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
+  at edge ``e`` clears what was set before ``e``, and a bit set at ``e`` stays
+  set.
 * Drift. At the trigger the event gets reason DRIFT when
   ``|B - BL_REF| > DRIFT_DIST`` (with ``DRIFT_DIST`` not 0), or when the
   baseline moved too fast: with ``dB`` the change of ``B`` over its last eight
   updates and ``L`` the length of the event's span in samples,
-  ``floor(|dB| * L / 2^(k+3)) > DRIFT_SLOPE`` (with ``DRIFT_SLOPE`` not 0). The
-  slope term needs eight updates since reset or the last commit and is off
-  before that. ``B``, ``BL_REF``, ``DRIFT_DIST`` and ``DRIFT_SLOPE`` are all in
-  1/64 LSB. When ``CH_BL_REF[31]`` is set, ``BL_REF`` takes the value of ``B``
-  at the index at which ``CTRL.RUN`` rises.
+  ``floor(|dB| * L / 2^(k+3)) > DRIFT_SLOPE`` (with ``DRIFT_SLOPE`` not 0). Both
+  terms use the ``B`` in effect for the trigger index ``t + 1``, and ``dB`` is
+  that ``B`` minus the baseline that the eighth-latest update replaced. The
+  slope term needs eight updates made at or after the index of the last commit
+  (or reset) and is off before that. ``L`` is 0 when no gate is enabled.
+  ``B``, ``BL_REF``, ``DRIFT_DIST`` and ``DRIFT_SLOPE`` are all in 1/64 LSB.
+  ``B`` is captured at every index at which ``CTRL.RUN`` rises, and when
+  ``CH_BL_REF[31]`` is set the last captured value (0 if ``RUN`` has not risen
+  since reset) is the reference instead of the programmed ``BL_REF``.
 * Shift. See reason SHIFT. The shift measured between the pre-gate and the
   post-gate quiet levels is also written into the record as a late field.
 
