@@ -70,8 +70,9 @@ of the plan added findings R1 to R6.
        LSB-samples to a 200-sample tail and turned gammas into neutrons.
      - Drift judged at the trigger from distance to a reference and from
        slope. Shift across the event is a late field. See also R1.
-     - Not built yet: the drift detector and its use case 2 ramp test come
-       with the fault detectors.
+     - ``fe_faults`` (slow and fast ramps of +/-200 LSB against distance and
+       slope), ``trig_drift`` (DRIFT reason in the slots) and the top-level
+       ``fault_drift`` test. The ramp that starts after the trigger is R1.
    * - DR7
      - high
      - Block reset with AXI open. Stale write responses after a reset wrapped
@@ -129,10 +130,14 @@ of the plan added findings R1 to R6.
      - With baseline -70, a stuck bit 12 reads 4,096 high on small positive
        samples. The range test needs 8,192 of range, so pulses below 4,096 LSB
        escape and a gamma's tail fraction rises to 22%.
-     - A bit is also stuck when it keeps one value while any higher-order
-       bit changes.
-     - Not built yet: specified in Input faults, test planned with the fault
-       detectors.
+     - A bit is also stuck when it keeps one value over a lane window while
+       any higher-order bit changes. A stuck bit is sticky and rejects every
+       later event of the lane.
+     - ``fe_faults`` (bit 12 stuck at 1 on a -70 LSB baseline under 900 LSB
+       pulses, where the range never exceeds 8,192, so only the new rule can
+       flag it) and the top-level ``fault_stuck_bit`` test. Events that
+       trigger before the first window that sees the bit ends are not
+       flagged.
    * - R3
      - high
      - Both slots held, a third pulse cannot arm and is averaged into the
@@ -140,14 +145,19 @@ of the plan added findings R1 to R6.
        gamma.
      - The restorer also freezes on any sample above the arm threshold, with
        a timeout so a real baseline step recovers.
-     - ``fe_level_freeze``.
+     - ``fe_freeze`` (the baseline moves at most 0.81 LSB with the freeze,
+       1,176 LSB without it) and ``trig_events`` (the same case on the real
+       trigger with both slots held, and a 250 LSB step tracked after the
+       timeout).
    * - R4
      - medium
      - A noisy channel always has an open slot, so a commit that waits for no
        open slot never applies, and the higher threshold never takes effect.
      - A channel takes the new set at the end of its current event, before it
        can arm again. Open slots keep what they latched.
-     - ``trig_commit_busy``.
+     - ``trig_events`` (with both slots held the commit is taken at the end of
+       the event; on a noisy channel every commit is taken at an event
+       end).
    * - R5
      - high
      - A disabled record ring held ready low once staging filled, stopping
