@@ -29,8 +29,8 @@ of the plan added findings R1 to R6.
      - ``tree_latency`` (k = 1 to 5 exact, bursts of 1 to 16 against the
        bound) and ``tree_rate`` (one event per 31.5 cycles on eight full
        trees).
-       Use case 1 latency maximum: ``top_poisson`` reads
-       ``CLASS_LATENCY_MAX``.
+       Use case 1 latency maximum: ``top_poisson_min`` and the use-case run
+       (``make top-long``) read ``CLASS_LATENCY_MAX``.
    * - DR2
      - high
      - Completion before admission. A forest done before close, with a short
@@ -48,15 +48,18 @@ of the plan added findings R1 to R6.
        records held pre-final integrals.
      - The close is the cycle the final mask becomes complete, and that cycle
        feeds the close-order FIFO.
-     - Every top-level record compared with the reference model; the gate
-       unit test checks close timing.
+     - Every top-level record compared with the reference model; ``gate_lag9``
+       checks that no final bit rises before its value is exact and that the
+       close follows the last final bit.
    * - DR4
      - high
      - One integrator set served two slots. A pulse after holdoff but inside
        the open gate's reach opened a second gate and corrupted one of them.
      - The channel stays dead until a new gate, opening up to 64 samples
        before its trigger, cannot overlap the open gate.
-     - ``top_pulse_pairs`` and the gate checker's one-open-gate assertion.
+     - ``top_pulse_pairs_min``, ``gate_lag4``, ``gate_lag9``, ``gate_lag12``
+       (spacing at the event-end limit) and the gate checker's one-open-gate
+       assertion, which ``gate_checker`` shows firing.
    * - DR5
      - high
      - Lost wake-up. A parked context read the old mask in the cycle the final
@@ -105,14 +108,16 @@ of the plan added findings R1 to R6.
      - Live time counted the arm-to-trigger interval as live, a 0.4% error
        at 2 Mcps against a 0.1% limit.
      - Dead from the arm through the end of the event.
-     - ``trig_live`` checks live and dead cycle by cycle. The use case 3
-       live-time run needs the rate unit (not built yet).
+     - ``trig_random`` checks live and dead at every index against the
+       reference. The use case 3 live-time run needs the rate unit (not built
+       yet).
    * - DR11
      - medium
      - Long ready-low runs filled the reorder buffer in use case 1.
      - Ready-low runs of at most 1,000 cycles in the use case; 16 staged
        records plus 64 entries cover the 58 needed.
-     - ``top_poisson`` with back-pressure, zero drops; ``rob_full`` for drops
+     - ``top_axi_backpressure_min`` and the use-case run (``make
+       top-long``), zero drops; ``rob_full`` for drops
        counted under longer stalls; ``dma_rate`` (16 records staged while
        the address channel stalls).
    * - R1
