@@ -301,7 +301,12 @@ The build column gives the shipped builds a test runs on.
        (higher-order rule): CH_LANE_STATUS, LANE_FAULT, every event after the
        first flagging window REJECT with STUCK, none NEUTRON. A clean lane and
        a stuck lane with the window off stay clear. After the fault ends, a
-       clear holds and later pulses are clean.
+       clear holds and later pulses are clean. Then a plain commit restarts
+       the windows, and CH_LANE_STATUS is polled across the first window end
+       of a new fault. The specification gives no delay from a window's last
+       sample to the status bit, so a read accepts the model's status of any
+       of the last eight indices (the design shows the bit 5 to 7 cycles
+       after the window's last sample).
      - Input faults
      - passing
    * - ``fault_overrange_run``

@@ -681,17 +681,21 @@ uint32_t fault_word(int overrange_run_limit, int stuck_window) {
     return uint32_t(overrange_run_limit & 0xFF) | uint32_t(stuck_window & 0xFFFF) << 8;
 }
 
-// A status bit set within the last few edges may or may not show yet
+// The specification gives no delay from a window's last sample to the status bit, and the
+// design shows it 5 to 7 cycles later, so a bit set within the last 8 indices may or may not show
+constexpr int kStatusSlack = 8;
+
 void check_lane_status(Harness& h, int channel, const char* when) {
     const uint32_t mask = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
     auto access = h.post(KP_CH_ADDR(channel, KP_CH_LANE_STATUS), 0, false);
     while (!access->done)
         h.cycle();
-    const uint32_t now = h.model.channel(channel).lane_status(access->index) & mask;
-    const uint32_t earlier = h.model.channel(channel).lane_status(access->index - 4) & mask;
     const uint32_t seen = access->rdata & mask;
-    h.bench.check(seen == now || seen == earlier, "%s: channel %d CH_LANE_STATUS 0x%05x, model 0x%05x", when, channel,
-                  seen, now);
+    bool match = false;
+    for (int64_t index = access->index - kStatusSlack; index <= access->index; index++)
+        match |= seen == (h.model.channel(channel).lane_status(index) & mask);
+    h.bench.check(match, "%s: channel %d CH_LANE_STATUS 0x%05x at edge %lld, model 0x%05x", when, channel, seen,
+                  (long long)access->index, h.model.channel(channel).lane_status(access->index) & mask);
 }
 
 void check_lane_fault_irq(Harness& h, bool expected, const char* when) {
@@ -747,6 +751,14 @@ void fault_stuck_bit(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[c].add_pulse(make_pulse(later + 23.0 * c, c == kNegative ? 900 : 1500, c & 1));
     h.run(1200);
+
+    // Windows restart where a plain commit is taken; polling shows where the first full window ends
+    h.commit(false);
+    const int64_t restart = h.model.index() + 50;
+    h.lanes[kRange].add_fault(Fault{Fault::kStuckBit, restart, restart + 2000, 1, 0, 0, 0});
+    while (h.model.index() < restart + 2 * kWindow + 100)
+        check_lane_status(h, kRange, "polled after the commit");
+    expect_corner(h, h.model.channel(kRange).lane_status(h.model.index()) & 2, "bit 1 seen stuck after the commit");
     finish_checks(h);
 
     // The design's records after the first window that saw bit 12 stuck
@@ -773,7 +785,8 @@ void fault_stuck_bit(Harness& h) {
     // A trigger right at a flagging window end would make the stimulus ambiguous
     for (const Event& event : h.model.events())
         for (int c : {kNegative, kRange})
-            if (event.channel == c && std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_index()) <= 4)
+            if (event.channel == c &&
+                std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_index()) <= kStatusSlack)
                 h.bench.check(false, "trigger of channel %d at edge %lld next to its first stuck window end", c,
                               (long long)event.trigger_edge);
 }
