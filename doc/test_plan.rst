@@ -309,6 +309,14 @@ The build column gives the shipped builds a test runs on.
        after the window's last sample).
      - Input faults
      - passing
+   * - ``fault_gap``
+     - minimal
+     - Valid gaps of 1 to 100 samples before, inside and after each channel's
+       event span, with a second pulse 350 samples on: GAP in the records,
+       triggers and integrals against the model, GAP_SEEN cleared and set
+       again.
+     - Input faults, Conditioned signal, Error outcomes
+     - passing
    * - ``fault_overrange_run``
      - minimal
      - OVR_RUN_LIMIT 20 against over-range runs of 8, 20, 21 and 40 samples, a
@@ -349,10 +357,6 @@ give. The stimulus hooks exist in ``kp_stimulus``.
    * - Test
      - What it will check
      - Waits for
-   * - ``fault_gap``
-     - Valid gaps of 1 to 100 cycles in and around events: GAP reason and
-       GAP_SEEN.
-     - nothing; not written yet
    * - ``pileup``
      - A second pulse in the pre-gate window, in the gate after the peak and
        in the post-gate window: PU_PRE, PU_IN, PU_POST, class fixed at close.

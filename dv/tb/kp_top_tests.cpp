@@ -791,6 +791,39 @@ void fault_stuck_bit(Harness& h) {
                               (long long)event.trigger_edge);
 }
 
+// Valid gaps of 1 to 100 samples before, inside and after each channel's event span
+void fault_gap(Harness& h) {
+    h.reset();
+    start_with(h, [](int, ChannelSetup&) {});
+    for (int c = 0; c < kNumChannels; c++)
+        h.expect_write(KP_CH_ADDR(c, KP_CH_LANE_STATUS), KP_LANE_GAP_SEEN, false, "GAP_SEEN clear");
+    h.run(20);
+    for (int c = 0; c < kNumChannels; c++)
+        check_lane_status(h, c, "after the GAP_SEEN clear");
+
+    const int lengths[kNumChannels] = {1, 2, 3, 5, 8, 13, 20, 30, 50, 100, 1, 4, 16, 40, 64, 100};
+    const int offsets[kNumChannels] = {-30, 0, 5, 40, 150, 195, -70, 120, 100, 230, 199, 200, -9, 60, 300, -120};
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++) {
+        const double at = base + 700.0 * c;
+        const int64_t first = int64_t(at) + offsets[c];
+        h.lanes[c].add_pulse(make_pulse(at, 1500, c & 1));
+        h.lanes[c].add_pulse(make_pulse(at + 350, 1200, !(c & 1)));
+        h.lanes[c].add_fault(Fault{Fault::kValidGap, first, first + lengths[c] - 1, 0, 0, 0, 0});
+    }
+    h.run(700 * kNumChannels + 800);
+    for (int c = 0; c < kNumChannels; c++)
+        check_lane_status(h, c, "after the gaps");
+    finish_checks(h);
+
+    int gap_events = 0, clean_events = 0;
+    for (const Event& event : h.model.events()) {
+        gap_events += (event.reasons >> kGap) & 1;
+        clean_events += event.reasons == 0;
+    }
+    expect_corner(h, gap_events >= 8 && clean_events >= 8, "events with and without GAP");
+}
+
 // Over-range runs against OVR_RUN_LIMIT 20: at the limit, past it, split by a gap, and with the detector off
 void fault_overrange_run(Harness& h) {
     constexpr int kLimit = 20;
@@ -941,6 +974,7 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"minimal_refused", {minimal_refused, 50000}},
         {"fault_stuck_bit", {fault_stuck_bit, 200000}},
         {"fault_overrange_run", {fault_overrange_run, 200000}},
+        {"fault_gap", {fault_gap, 200000}},
         {"fault_drift", {fault_drift, 200000}},
         {"fault_baseline_ramp_after_trigger", {fault_baseline_ramp_after_trigger, 200000}},
     };

@@ -20,7 +20,7 @@ TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
     reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
     tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
-    fault_baseline_ramp_after_trigger:19
+    fault_baseline_ramp_after_trigger:19 fault_gap:20
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
