@@ -74,8 +74,8 @@ of the plan added findings R1 to R6.
      - Drift judged at the trigger from distance to a reference and from
        slope. Shift across the event is a late field. See also R1.
      - ``fe_faults`` (slow and fast ramps of +/-200 LSB against distance and
-       slope), ``trig_drift`` (DRIFT reason in the slots) and the top-level
-       ``fault_drift`` test. The ramp that starts after the trigger is R1.
+       slope), ``trig_drift`` (DRIFT reason in the slots) and
+       ``top_fault_drift_min``. The ramp that starts after the trigger is R1.
    * - DR7
      - high
      - Block reset with AXI open. Stale write responses after a reset wrapped
@@ -128,8 +128,10 @@ of the plan added findings R1 to R6.
      - The mean of the first 16 post-gate samples is compared with the
        frozen baseline, and an excess is reason SHIFT, which makes the event
        REJECT before the class is fixed.
-     - Not built yet: specified (reason SHIFT), test planned with the
-       pile-up unit.
+     - Not built yet. The rule is specified (reason SHIFT) and the directed
+       test ``top_fault_baseline_ramp_after_trigger_min`` is written. It fails
+       today, because without the pile-up inspector all eight ramp events are
+       classed NEUTRON, and it stands in the known issues.
    * - R2
      - high
      - With baseline -70, a stuck bit 12 reads 4,096 high on small positive
@@ -140,7 +142,7 @@ of the plan added findings R1 to R6.
        later event of the lane.
      - ``fe_faults`` (bit 12 stuck at 1 on a -70 LSB baseline under 900 LSB
        pulses, where the range never exceeds 8,192, so only the new rule can
-       flag it) and the top-level ``fault_stuck_bit`` test. Events that
+       flag it) and ``top_fault_stuck_bit_min``. Events that
        trigger before the first window that sees the bit ends are not
        flagged.
    * - R3
