@@ -1,0 +1,138 @@
+# kieserite-PSD
+
+kieserite-PSD is a 16-channel neutron/gamma pulse-shape discrimination block
+for a fast-neutron multiplicity counter. Each channel takes a 14-bit sample
+every 2 ns (500 MHz). The block conditions the samples, triggers with a
+constant-fraction discriminator, integrates each pulse exactly over up to five
+gates, classifies the event with an eight-tree decision forest that compares
+ratios by cross-multiplication, and writes 32-byte list-mode records into a
+host ring over AXI4. Software controls it over APB4.
+
+The RTL is Verilog-2005 in `rtl/`, the testbenches are C++ on Verilator in
+`dv/`, and the specification is `doc/interface.rst`.
+
+```
+             per channel x16 (kp_channel)                       shared
+ samples -> kp_fe -> kp_trig ----------> kp_gate --features--> kp_tree --class--+
+              ^  baseline    | trigger     | 64-sample delay,     4 evaluators  |
+              |  freeze      v             | integrators, peak,                 v
+              +---------- kp_pu <----------+ rise, ToT, 2 slots    kp_rob (64 entries, close order)
+                          pile-up class      |                        | retire, 1 record / 2 clk
+                  kp_coinc <- trigger bus <--+                        +--> kp_hist (spectra, PSD map)
+                  kp_wave  <- raw delayed samples                     +--> kp_rate (live/dead, classes)
+                     |                                                +--> kp_dma record ring
+                     +------------------------------------------------------> kp_dma trace ring -> AXI
+ APB -> kp_csr: registers, shadows and commits, bank swaps, time base, PPS, IRQ
+```
+
+## Documents
+
+| Document | Contents |
+|---|---|
+| `doc/interface.rst` | Ports, reset, signal processing rules, record and table formats, rings, registers, error outcomes |
+| `doc/design.rst` | How the block works, for a new colleague |
+| `doc/design_review.rst` | Faults found in the plan, their fixes and covering tests |
+| `doc/test_plan.rst` | Every test, what it covers and its status |
+| `include/kp_regs.h` | Register map for software |
+| `tools/README.rst` | The synthesis, layout, simulation and equivalence tools and which step each runs |
+
+## Build and test
+
+Requirements: Verilator 5, slang, Verible, g++ and GNU make; synthesis and the
+second simulator for the targets that use them (see `tools/README.rst`).
+
+```
+make test        # every self-checking unit and top-level test, summary line at the end
+make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
+make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
+make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
+make ci          # lint, elab and test, as CI runs them (bash .ci/run)
+```
+
+`make test-NAME` runs one test. The full build is `kp_top` with its default
+parameters. The minimal build sets `ENABLE_WAVE`, `ENABLE_PSD_MAP` and
+`ENABLE_COINC` to 0.
+
+## What works
+
+This revision is the main event path with its final microarchitecture. Each
+line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
+
+- Channel front end (`kp_fe`, `kp_trig`, `kp_gate`, `kp_channel`): lane
+  register with gap handling, gated baseline restorer (2^4 to 2^10 samples,
+  14.6 fixed point) with a 16-sample guard, event and gap freeze, and a level
+  freeze with timeout for pulses that cannot arm; constant-fraction trigger
+  (fraction 0 to 63/64, delay 1 to 32) with leading-edge arm, arm timeout and
+  holdoff; fine time to 1/64 sample by a six-stage bisection; exact 48-bit
+  timestamps; live and dead per cycle; exact 32-bit integrals over five gates
+  from 64 samples before the trigger to 1,023 after, peak, 10-90% rise time and
+  time over threshold; two event slots per channel with final bits.
+- Decision forest (`kp_tree`): up to eight trees in two table banks with
+  hitless swaps, load checks that refuse a bad or partial table, and four
+  five-stage barrel evaluators that fire each node as soon as its features are
+  final.
+- Reorder buffer (`kp_rob`): 64 entries in gate-close order, drops counted when
+  full so the converters are never stalled, one record every two cycles.
+- Register file (`kp_csr`): APB4 with wait-state forwarding, configuration
+  shadows with a commit that each channel takes at the end of its event, a
+  48-bit time base loaded at PPS, interrupts, trigger and drop counters.
+- DMA (`kp_dma`): one AXI4 write master for the record and trace rings, bursts
+  of up to 16 beats that never cross 256 bytes, eight bursts in flight, flush
+  timeout, and every full, disabled and error drop counted.
+- Top level (`kp_top`): both builds lint clean and elaborate with no latch,
+  loop, undriven or multiply driven net, and run end to end under the
+  top-level testbench against the reference model.
+- Lane fault detectors: stuck converter bits over lane windows (including a
+  stuck high-order bit under small pulses), over-range runs and baseline drift
+  by distance and slope. Each sets a reject reason or sticky lane status and
+  raises the lane fault interrupt.
+
+Not built yet, and so not claimed: the pile-up inspector (`kp_pu`, reasons
+PU_PRE, PU_IN and SHIFT and the late fields SHIFT and PU_POST read 0),
+coincidence and veto (`kp_coinc`, MULT and VETO read 0), histograms
+(`kp_hist`), latched rates and live time (`kp_rate`) and waveform capture
+(`kp_wave`). Their register spaces answer PSLVERR in both builds, and the top
+level reports their late results as ready with no flag.
+
+## Results
+
+Each figure names the make target that measured it. Targets are those of the
+requirements.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Use case 1: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,625 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
+| Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
+| Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
+| Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
+| Forest load of one event per 31.5 cycles on eight five-test trees | class after close: mean 17.2, max 44 cycles | 16 Mcps sustained | `make test-tree_rate` |
+| Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
+| Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
+| Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
+| Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate | met, 50 ps | 0 ps or better | `make synth-full` |
+| CI (lint, elaboration, 60 tests, 30 mutant rows) on 8 cores | 432 s | 10 minutes | `bash .ci/run` |
+
+Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
+product unit `kp_mul32x16` so far (routed with 111 ps of setup slack, netlist
+equal to the RTL). At about 450,000 cells the whole design is far past the
+size one layout run takes, and the unit-by-unit layout of the block has not
+been run.
+
+## Known issues
+
+| Item | Reason |
+|---|---|
+| `top_fault_baseline_ramp_after_trigger_min` fails | The pile-up inspector is not built, so a baseline ramp that starts after the trigger sets no SHIFT reason and the gamma is classed NEUTRON. Listed in `dv/known_issues.txt`. |
+| Pile-up, coincidence, histograms, rates and live time, waveform capture | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
+| Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
+| Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
+| Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
+| Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger and restorer were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
+| Stuck bit before its first window | Events that trigger before the first lane window that sees a stuck bit ends are not flagged. |
+| Gate offsets outside -64..1023 | Not refused by the registers; the features are then undefined. |
+| Commit right after a trigger with every gate off | With every gate and the peak window disabled and a holdoff of at most 1, a commit can be taken before the trigger reaches the integrators, which then read the new enables and flags. |
+| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate. Paths from the channel configuration into the restorer's variable shifts are the deepest before buffering. |
+| Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
+
+The team's tools and which step each runs are listed in `tools/README.rst`.
