@@ -48,3 +48,6 @@ build-top-long:
 
 $(TOP_LONG_DIR)/status: build-top-long
 $(eval $(call STATUS_RULES,top_use_case_rate_min,$(TOP_LONG_DIR),test -x $(TOP_LONG_DIR)/model/Vdut && ln -sfn model $(TOP_LONG_DIR)/obj,top-long))
+
+# Top-level tests that also run under the second simulator (make sim)
+SIM_TESTS += top_single_pulse_min top_close_two_min

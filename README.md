@@ -49,7 +49,9 @@ make mutants     # deliberate test bugs applied to copies of the RTL, each run a
 make ci          # lint, elab and test, as CI runs them (bash .ci/run)
 ```
 
-`make test-NAME` runs one test. The full build is `kp_top` with its default
+`make test-NAME` runs one test, and `make sim-NAME` runs it under the second
+simulator (the tests listed in `SIM_TESTS` pass there, among them two
+top-level tests). The full build is `kp_top` with its default
 parameters. The minimal build sets `ENABLE_WAVE`, `ENABLE_PSD_MAP` and
 `ENABLE_COINC` to 0.
 
@@ -111,7 +113,8 @@ requirements.
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate | met, 50 ps | 0 ps or better | `make synth-full` |
-| CI (lint, elaboration, 60 tests, 30 mutant rows) on 8 cores | 432 s | 10 minutes | `bash .ci/run` |
+| CI (lint, elaboration, 82 tests of which one is a known failure, 30 mutant rows) on 8 cores | 384 s | 10 minutes | `bash .ci/run` |
+| Mutant rows (deliberate test bugs on copies of the RTL) | 27 killed, 2 waived, 1 known | 30 rows, at most 2 waived | `make mutants` |
 
 Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
 product unit `kp_mul32x16` so far (routed with 111 ps of setup slack, netlist
