@@ -4,7 +4,9 @@ Top-level test plan
 The top-level testbench drives ``kp_top`` through its ports only and checks
 what comes out against one transaction-level model written from the interface
 specification. It runs on Verilator (for coverage) and is plain C++17, so the
-same harness builds under the team's simulator.
+same harness builds under the second simulator, where ``top_single_pulse_min``
+and ``top_close_two_min`` pass (``make sim-NAME``). The other top-level tests
+have not been run there yet.
 
 How the testbench works
 -----------------------
