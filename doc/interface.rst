@@ -212,6 +212,8 @@ index ``w``. The slots are seen as they stand two cycles after index ``n`` is
 taken. A trigger for sample ``t`` holds a slot from index ``t + 2``, so the
 channel does not arm at ``t + 2`` to ``t + 8`` while the trigger travels to the
 integrators (this matters only when ``max(HOLDOFF, Emax + 65)`` is at most 7).
+It does not take a committed set at those indices either (section Configuration
+and commit).
 Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
 ``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
 
@@ -251,12 +253,14 @@ cycles are counted per channel.
 Gates and features
 ~~~~~~~~~~~~~~~~~~
 
-A gate is a pair of offsets ``[start, end]`` from the trigger sample, each in
--64..1023, held as 12-bit two's complement in the gate registers. It covers
-samples ``t + start`` through ``t + end``. A gate with ``end < start`` is
-disabled and its feature is 0. Offsets outside -64..1023 are not supported and
-give undefined features. Sample indices before 0 count as not valid
-(``y = 0``). The features, in feature-index order, are:
+A gate is a pair of offsets ``[start, end]`` from the trigger sample and an
+enable bit, all held in its gate register. An enabled gate covers samples
+``t + start`` through ``t + end``. Both offsets lie in -64..1023, and an enabled
+gate has ``end >= start``, so it covers 1 to 1,088 samples. The register refuses
+a word that breaks either rule (section Channel registers). A disabled gate
+covers no sample and its feature is 0, whatever its offsets. Sample indices
+before 0 count as not valid (``y = 0``). The features, in feature-index order,
+are:
 
 .. list-table::
    :header-rows: 1
@@ -324,7 +328,8 @@ enabled. The peak window is not part of the span.
      - Set when
    * - 0
      - STUCK
-     - A converter bit of the lane is judged stuck (section Input faults).
+     - A converter bit is judged stuck in a lane window or over the event's
+       span (section Input faults).
    * - 1
      - GAP
      - Some sample in the span is not valid.
@@ -385,6 +390,20 @@ off.
   ``t + 1``. A window that ends with sample ``w`` sets its bits at edge
   ``w + 6``. A commit taken at index ``j`` restarts the window with sample
   ``j`` and the new ``STUCK_WINDOW``. Bit 13 is never judged.
+
+  A window can end long after a bit sticks, so every event is also judged on
+  its own span (section Close-time flags). Over the raw samples ``x[j]`` of
+  the span with ``v[j] = 1``, bit ``i`` (0 to 12) is stuck for the event when
+  it had one value on all of them while either their range
+  ``max(x) - min(x)`` exceeded ``2^(i+1)``, or some higher-order bit (``i+1``
+  to 13) changed. ``x`` is taken as a signed 14-bit value here and in the
+  windows. A bit found this way gives the event reason STUCK, known at
+  close, and sets no bit of ``CH_LANE_STATUS``. It does not depend on
+  ``STUCK_WINDOW``, so it runs even when the windows are off. An event with
+  no enabled gate has no span and gets no verdict of its own. For example, with bit 3
+  stuck at 0 from before the span, a 100 LSB pulse gives a range above 16
+  while bit 3 stays 0, so its event is STUCK even though no window has
+  ended since the fault.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
   samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
   the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
@@ -426,16 +445,21 @@ Configuration and commit
 
 Every channel register of section Channel registers is a shadow. Writing it
 changes nothing until software writes ``COMMIT``. Each channel then takes the
-whole shadow set at its next index that is outside any event and has no arm
-pending. For a ``COMMIT`` write that completes at edge ``w`` that is the first
-such index ``j >= w + 1``. The new set applies to index ``j`` and later, and the
+whole shadow set at its next index that is outside any event, has no arm
+pending, and is not one of the indices ``t + 2`` to ``t + 8`` of a trigger
+``t``. For a ``COMMIT`` write that completes at edge ``w`` that is the first
+such index ``j >= w + 1``. The last rule matters only when
+``max(HOLDOFF, Emax + 65)`` is at most 7. It keeps the new set away from the
+integrators until the trigger has reached them, so every event uses the one
+set in effect from its arm through index ``t + 8``. The new set applies to index ``j`` and later, and the
 restorer's ``S`` and ``N`` restart before the candidate of index ``j``
 (sample ``j - 16``) is considered. The channel does not arm at ``j``, ``j + 1``
 or ``j + 2``, and these indices are dead, because the CFD signal up to index
 ``j + 1`` is still formed with the old fraction and delay. A shadow write that
 completes at edge ``j + 2`` or earlier is part of the set taken at index
-``j``. That is the end of the current event at the latest, before the channel
-can arm again, even while its slots are still held. Open slots keep what they
+``j``. That is the index after the current event at the latest (after
+``t + 8`` when the event ends sooner), before the channel can arm again, even
+while its slots are still held. Open slots keep what they
 latched at their trigger. ``COMMIT`` reads back the channels that have not yet
 taken the set. A shadow written after ``COMMIT`` and before the channel takes the
 set is taken with it. A ``COMMIT`` in the cycle a channel takes a set leaves the
@@ -1012,7 +1036,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - GATE_TOTAL
      - RW
      - 0
-     - ``[11:0]`` start, ``[27:16]`` end, 12-bit two's complement.
+     - ``[11:0]`` start, ``[27:16]`` end, 12-bit two's complement, ``[31]``
+       ENABLE.
    * - ``0x14``
      - GATE_SHORT
      - RW
@@ -1081,6 +1106,16 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - RO
      - 0
      - ``[19:0]`` current baseline, 14.6.
+
+A write to ``GATE_TOTAL`` through ``PEAK_WINDOW`` is refused with PSLVERR and
+leaves the shadow unchanged when start or end lies outside -64..1023 (the
+12-bit values ``0x400`` to ``0xFBF``), or when ENABLE is set and
+``end < start``. A disabled window may hold any offsets in range, and after
+reset every window is disabled. Every other channel register write is
+accepted, and the refusal does not depend on whether the channel is pending.
+For example, ``0x8014_0FF8`` (ENABLE, start -8, end 20) is accepted,
+``0x0000_0001`` (disabled, start 1, end 0) is accepted, and ``0x8000_0001``
+(ENABLE, start 1, end 0) and ``0x0400_0000`` (end 1024) are refused.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -1300,6 +1335,9 @@ Error outcomes
      - Ring stopped, ``ERR_ADDR``, ``DROP_ERROR``, REC_ERROR or TRC_ERROR.
    * - Write response for no burst in flight
      - Ignored, ``DMA_PROTOCOL_ERRORS``.
+   * - Gate or peak window written with an offset outside -64..1023, or
+       enabled with ``end < start``
+     - PSLVERR, shadow unchanged.
    * - Refused APB write
      - PSLVERR, no change.
 
