@@ -27,8 +27,8 @@ of the plan added findings R1 to R6.
        table of post-close tests and burst size. The use-case forest keeps
        ratio tests in its last two levels.
      - ``tree_latency`` (k = 1 to 5 exact, bursts of 1 to 16 against the
-       bound) and ``tree_rate`` (one event per 31.5 cycles on eight full
-       trees).
+       bound) and ``tree_rate`` (17.9 Mcps offered, one event per 28.2
+       cycles achieved on eight full trees).
        Use case 1 latency maximum: ``top_poisson_min`` and the use-case run
        (``make top-long``) read ``CLASS_LATENCY_MAX``.
    * - DR2

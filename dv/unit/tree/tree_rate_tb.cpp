@@ -1,4 +1,4 @@
-// Sustained event rate: one trigger every 31 cycles on average, eight trees of five tests
+// Sustained event rate: 17.9 Mcps offered, eight trees of five tests
 #include "tree_forest.h"
 
 int main(int argc, char** argv) {
@@ -11,7 +11,7 @@ int main(int argc, char** argv) {
   tb.swap();
 
   // Gates of 150 to 230 samples; features final at random points within them
-  traffic.period = 31;
+  traffic.period = 28;
   traffic.min_length = 150;
   traffic.max_length = 230;
   traffic.cancel_percent = 0;
@@ -29,6 +29,8 @@ int main(int argc, char** argv) {
   // Five tests after close, alone, take 30 cycles; allow a few closes together
   tb.bench.check(tb.latency_max <= 60, "class latency %" PRIu64 " cycles at 16 Mcps",
                  tb.latency_max);
-  tb.bench.check(double(cycles) / 4000.0 <= 33.0, "trigger rate below 16 Mcps");
+  // 16 Mcps is one event every 31.25 cycles
+  tb.bench.check(double(cycles) / 4000.0 <= 31.25, "trigger rate below 16 Mcps");
+  tb.bench.check(traffic.events == 4000, "%" PRIu64 " of 4000 events released", traffic.events);
   return tb.bench.finish();
 }
