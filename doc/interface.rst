@@ -348,15 +348,14 @@ enabled. The peak window is not part of the span.
      - An enabled tail integral is negative.
    * - 6
      - PU_PRE
-     - A second pulse was seen in the pre-gate quiet window.
+     - A pulse edge in the pre-gate window (section Pile-up inspector).
    * - 7
      - PU_IN
-     - A second rising edge was seen in the gate after the first peak.
+     - A pulse edge in the span after a peak (section Pile-up inspector).
    * - 8
      - SHIFT
-     - The mean of the first 16 samples after the event's last gate differs
-       from the frozen baseline by more than ``SHIFT_LIMIT``. Known 16 samples
-       after close plus a fixed latency, within the class latency budget.
+     - The level after the last gate is too far from the frozen baseline
+       (section Pile-up inspector). Known after close.
    * - 9
      - FOREST
      - A tree ended in a reject leaf.
@@ -367,9 +366,10 @@ enabled. The peak window is not part of the span.
      - PADDLE
      - The channel is a muon paddle (``CH_CTRL.PADDLE``).
 
-An event with any reason set is REJECT. Bits 0 to 8 and 11 cancel the event's
-forest work, so an event rejected before its forest finishes has bits 9 and 10
-clear. A node read from the host waits at most 7 cycles plus one pass of its
+An event with any reason set is REJECT. Bits 0 to 7 and 11 are known at close
+and cancel the event's forest work, so an event rejected by them has bits 9 and
+10 clear. SHIFT comes later and cancels nothing, so a SHIFT event still reports
+bits 9 and 10 of its forest. A node read from the host waits at most 7 cycles plus one pass of its
 evaluator.
 
 Input faults
@@ -422,21 +422,124 @@ off.
   ``B`` is captured at every index at which ``CTRL.RUN`` rises, and when
   ``CH_BL_REF[31]`` is set the last captured value (0 if ``RUN`` has not risen
   since reset) is the reference instead of the programmed ``BL_REF``.
-* Shift. See reason SHIFT. The shift measured between the pre-gate and the
-  post-gate quiet levels is also written into the record as a late field.
 
 Any ``STUCK`` or ``OVR_FAULT`` status bit sets ``IRQ_STATUS.LANE_FAULT`` while
 it is set.
 
-The pile-up inspector is not built yet, so reasons PU_PRE, PU_IN and SHIFT are
-always 0, and so are the record fields SHIFT and PU_POST.
+Pile-up inspector
+~~~~~~~~~~~~~~~~~
+
+The pile-up inspector looks for other pulses around each event and checks that
+the signal has come back to the frozen baseline after the event's last gate. It
+works on ``y[n]`` with the pile-up threshold ``T = 64*PU_THR``, where
+``PU_THR`` is ``CH_PILEUP[29:16]`` in LSB. Its windows are placed around the
+span ``[t + S, t + E]`` of section Close-time flags, where ``S`` is the
+smallest start and ``E`` the largest end offset of the enabled gates.
+
+**Edges and peaks.** Each channel has one edge detector, which runs on every
+index, inside and outside events. It is either rising, following a maximum, or
+falling, following a minimum, and it holds a reference level ``r``. After reset
+it is falling with ``r = 0``. At each index ``n`` with ``v[n] = 1``:
+
+* falling: when ``y[n] >= r + T`` there is an edge at ``n``, the detector
+  becomes rising and ``r = y[n]``. Otherwise ``r = max(0, min(r, y[n]))``.
+* rising: when ``y[n] <= r - T`` there is a peak at ``n``, the detector
+  becomes falling and ``r = max(0, y[n])``. Otherwise ``r = max(r, y[n])``.
+
+An index with ``v[n] = 0`` changes nothing and has neither edge nor peak. With
+``PU_THR = 0`` the detector stays falling with ``r = 0`` and finds nothing. It
+uses the ``PU_THR`` of the channel's active set, and a set taken at index ``j``
+reaches the detector at index ``j + 2``.
+
+A pulse rising from the baseline therefore gives its edge at the first sample
+at or above ``T``, and a pulse on the tail of another gives its edge once it
+stands ``T`` above the lowest point of that tail since the first one's peak.
+Because ``r`` stays at or above 0 while falling, the recovery from an undershoot
+is not an edge. A pulse clipped at full scale holds the detector rising through
+its flat top and gives one peak on its fall. Noise needs a swing of ``T`` to
+give an edge, so ``T`` should stand well clear of it. With 3 LSB rms noise and
+``PU_THR`` of 40 LSB, the value the top-level tests use for the arm
+threshold, no single pulse gives a second edge.
+
+**Windows.** Each event uses the ``PRE_WINDOW`` (``CH_PILEUP[7:0]``),
+``POST_WINDOW`` (``CH_PILEUP[15:8]``), gates and ``SHIFT_LIMIT`` it latched at
+its trigger, and whether its ``PU_THR`` was 0. A window of length 0 is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Result
+     - Indices
+     - Set when
+   * - PU_PRE
+     - ``t + S - PRE_WINDOW`` to ``t + S - 1``
+     - The detector finds an edge in the window.
+   * - PU_IN
+     - ``t + S`` to ``t + E``
+     - The detector finds an edge at ``n`` in the window and a peak at some
+       index from ``t + min(S, 0)`` to ``n - 1``.
+   * - PU_POST
+     - ``t + E + 1`` to ``t + E + POST_WINDOW``
+     - The detector finds an edge in the window.
+   * - SHIFT
+     - ``t + E + 1`` to ``t + E + 16``, and two guard samples to ``t + E + 18``
+     - Below.
+
+The pre-gate window can reach 319 samples before the trigger. A peak before the
+trigger only counts for PU_IN when it lies inside the span, so the event's own
+pulse, whose edge comes before its peak, never sets PU_IN by itself. The
+earliest gate has to open before the event's own edge, or that edge falls in
+the pre-gate window.
+
+**Baseline shift.** With ``M = floor(Q / 16)``, where ``Q`` is the sum of ``y``
+over ``t + E + 1`` to ``t + E + 16``, ``M`` is the mean level after the last
+gate minus the frozen baseline, in 1/64 LSB. The test abstains when any of
+these holds:
+
+* the ``PU_THR`` latched at the trigger is 0;
+* one of the 16 samples is not valid;
+* the detector finds an edge from ``t + E + 1`` to ``t + E + 18``.
+
+When the test abstains, the record field SHIFT reads ``0x8000`` and reason SHIFT
+is clear. Otherwise SHIFT reads ``M`` clamped to -32767..32767, and reason SHIFT
+is set when ``SHIFT_LIMIT`` is not 0 and ``M > SHIFT_LIMIT`` or
+``M < -SHIFT_LIMIT``. A later pulse that gives an edge in the 18 samples makes
+the test abstain, so it cannot turn a good event into a SHIFT reject. The guard
+samples catch a pulse that starts just before ``t + E + 16`` and reaches ``T``
+a sample or two later. A pulse too small to give an edge can still move ``M``,
+by up to about ``T/2`` for the pulse shapes of the use cases, so
+``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too.
+
+An event with no enabled gate has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
+are clear and its SHIFT field reads ``0x8000``.
+
+For example, with the total gate at [-8, 199], the other gates inside it and
+``CH_PILEUP = 0x0028_4020`` (``PU_THR`` 40 LSB, post-gate window 64, pre-gate
+window 32), an event with ``t = 1000`` has its pre-gate window at 960 to 991,
+its span at 992 to 1199, its shift samples at 1200 to 1215 with guards at 1216
+and 1217, and its post-gate window at 1200 to 1263.
+
+**Timing.** PU_PRE and PU_IN are known at close. The SHIFT verdict is known 17
+cycles after sample ``t + E`` is integrated, and PU_POST and the SHIFT field
+``max(17, POST_WINDOW + 1)`` cycles after it. The class waits for the SHIFT
+verdict (section Evaluation).
+
+**Reset and commit.** A reset puts the detector back to falling with ``r = 0``
+and clears every window. An event open at the reset is lost with its slot
+(section Reset), and no index before the reset holds an edge for a later event.
+A commit taken while a slot is open does not change that slot's windows,
+``SHIFT_LIMIT`` or ``PU_THR`` test. The detector itself follows the new
+``PU_THR`` from index ``j + 2``, also inside the post-gate window of an open
+slot. A channel takes a set only outside its events, so only pre-gate and
+post-gate windows can see such a change.
 
 Late fields
 ~~~~~~~~~~~
 
-After close, a slot still waits for its late fields: the post-gate pile-up
-verdict, the measured baseline shift, the coincidence multiplicity and veto, and
-the waveform-capture bit. They are written into the record and never change the
+After close, a slot still waits for its late fields: PU_POST and the SHIFT
+field of the pile-up inspector, the coincidence multiplicity and veto, and the
+waveform-capture bit. They are written into the record and never change the
 class. A unit that is left out of the build reports its late fields as ready
 with no flag, so multiplicity reads 0 without coincidence.
 
@@ -636,6 +739,12 @@ The close comes five cycles after the last gate's final sample is integrated,
 and the integrals are final one cycle after it, so nodes on them fire up to four
 cycles before close. The use-case forest keeps ``k <= 2``.
 
+The class also waits for the SHIFT verdict (section Pile-up inspector). It is
+known 17 cycles after the span's last sample is integrated, which is 12 cycles
+after close when the peak window ends inside the span. That raises the figure
+for an event alone with ``k = 1`` to 17 cycles and the table entry for one close
+with ``k = 1`` to 12, and leaves the other entries as they are.
+
 ``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
 the last gate's final sample is integrated to the cycle the class is known.
 Every event counts, including events dropped at the reorder buffer. A class
@@ -699,7 +808,7 @@ lower address. Bytes are little endian.
      - A paddle triggered within the coincidence window.
    * - ``[63]``
      - PU_POST
-     - Pile-up in the post-gate quiet window.
+     - A pulse edge in the post-gate window (section Pile-up inspector).
    * - ``[95:64]``
      - TOTAL
      - Feature total.
@@ -727,8 +836,9 @@ lower address. Bytes are little endian.
      - Reject reasons, section Close-time flags.
    * - ``[235:220]``
      - SHIFT
-     - Baseline shift across the event, signed 10.6 LSB, saturated; 0 until
-       measured.
+     - Level after the last gate minus the frozen baseline, signed 10.6 LSB,
+       clamped to -32767..32767; ``0x8000`` when the test abstained (section
+       Pile-up inspector).
    * - ``[239:236]``
      - reserved
      - 0.
@@ -1072,8 +1182,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_PILEUP
      - RW
      - 0
-     - ``[7:0]`` pre-gate window, ``[15:8]`` post-gate window (samples),
-       ``[29:16]`` pile-up threshold (LSB).
+     - ``[7:0]`` PRE_WINDOW, ``[15:8]`` POST_WINDOW (samples), ``[29:16]``
+       PU_THR (LSB, 0 turns the inspector off).
    * - ``0x30``
      - CH_DRIFT
      - RW
@@ -1089,7 +1199,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_SHIFT
      - RW
      - 0
-     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB).
+     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB, 0 turns reason SHIFT off).
    * - ``0x3C``
      - CH_FAULT
      - RW
