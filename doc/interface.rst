@@ -783,6 +783,129 @@ word is a multiple of 32 below ``SIZE``. A ring enabled with ``SIZE`` 0 drops
 every record as full. ``FULL`` shows whether the last record offered was
 dropped as full.
 
+Histograms
+----------
+
+The histogram unit watches the record stream and counts every record in an
+energy spectrum of its channel and class, and in the PSD map. A record is
+handed over at an edge at which the stream's valid and ready are both high,
+which is the edge at which it retires. The unit never holds the stream and
+keeps up with one record every two cycles. A record dropped later at a ring has
+been handed over and is counted. An event dropped at the reorder buffer never
+retires and is in no histogram.
+
+A record is counted when its ``CLASS`` is GAMMA, NEUTRON or AMBIGUOUS and its
+``VETO`` bit is clear. REJECT and vetoed records are left out of every
+histogram. The rate unit counts them by reason.
+
+Every bin is a 32-bit count that saturates at ``0xFFFFFFFF``. Two records that
+fall in one bin are both counted, however close together they are handed over.
+
+Banks
+~~~~~
+
+The histograms are held twice, in bank 0 and bank 1. One bank is live and
+counts records, and the other is frozen and is what the host reads. After reset
+bank 0 is live. Each bank holds 48 spectra (16 channels and 3 classes) of 2,048
+bins, and the PSD map of 256 x 128 bins when ``ENABLE_PSD_MAP = 1``. Reset
+does not clear the banks, so their contents are unknown after power-up.
+Software clears both before it counts: ``CLEAR``, ``SNAPSHOT``, then ``CLEAR``
+again.
+
+A record is counted in the bank that is live at the edge it is handed over.
+A ``SNAPSHOT`` command that completes at edge ``w`` swaps the banks, so records
+handed over at ``w`` or earlier are counted in the bank that becomes frozen
+and later records in the other one. Counting does not pause.
+``HIST_SNAP_SEQUENCE`` then holds the ``SEQUENCE`` field plus one (modulo
+2^16) of the last record handed over at or before ``w``, which is the sequence
+number of the first record that goes into the new live bank. It holds 0 when no
+record has been handed over since reset. The bank that becomes live keeps its
+contents, and counting adds to them.
+
+Records handed over before a snapshot reach their bins of the frozen bank up
+to 40 cycles after it. A window read and a ``CLEAR`` wait for them (with APB
+wait states), so a read always sees every record handed over before the latest
+snapshot.
+
+Spectra
+~~~~~~~
+
+The spectrum bin of a record is taken from its ``TOTAL`` field and the
+``SHIFT`` of its channel in ``HIST_SHIFT``:
+
+``b = min(floor(TOTAL / 2^SHIFT), 2047)``
+
+with ``TOTAL`` signed and a negative quotient taken as bin 0. A counted record
+always has a positive total, because a total of zero or below is REJECT
+(reason NONPOS). Bin 2047 therefore also collects every total above the range.
+For example, with ``SHIFT = 6`` the bin is the total in whole LSB-samples, and a
+total of 2048 LSB-samples or more lands in bin 2047. A ``HIST_SHIFT`` write
+that completes at edge ``w`` applies to records handed over after ``w``.
+
+PSD map
+~~~~~~~
+
+The map has 256 energy bins and 128 ratio bins. Its energy bin is
+``e = floor(b / 8)``, from the spectrum bin ``b`` of the record.
+
+The ratio bin ``r`` compares ``TAIL / TOTAL`` with 127 boundaries ``P[0]`` to
+``P[126]``, unsigned 16-bit fractions in units of 2^-16, by a seven-step
+search. It starts with ``r = 0``, and for each weight ``m`` of 64, 32, 16, 8,
+4, 2 and 1 in that order it adds ``m`` to ``r`` when
+
+``TAIL * 2^16 >= P[r + m - 1] * TOTAL``
+
+with ``TAIL`` and ``TOTAL`` the signed fields of the record and exact products.
+The result is 0 to 127. When the boundaries do not decrease, ``r`` is the
+number of boundaries at or below the ratio ``TAIL / TOTAL``. For example, with
+every boundary at ``0x8000`` a record whose tail is at least half its total
+lands in ratio bin 127, and any other in bin 0. Boundaries that decrease
+somewhere are allowed, and the search above still defines the bin.
+
+The boundaries come in two banks, and each record is searched with the bank
+that is active at the edge it is handed over, all seven steps with the same
+bank. A ``SWAP`` command that completes at edge ``w`` makes the other bank
+active for records handed over after ``w``. ``PSD_SWAP_SEQUENCE`` then holds
+the sequence number of the first record searched with the new bank, formed as
+for ``HIST_SNAP_SEQUENCE``. After reset bank 0 is active and every boundary of
+both banks is 0.
+
+Only the inactive bank can be written. A write to a boundary of the active bank
+is refused with PSLVERR. After a swap, the records handed over before it keep
+searching with the old bank for up to 40 cycles, and during that time the old
+bank shows as held in ``PSD_STATUS`` and a write to it waits. Boundaries of
+either bank can be read at any time.
+
+Snapshot and clear
+~~~~~~~~~~~~~~~~~~
+
+``CLEAR`` zeroes every bin of the frozen bank, spectra and map. When the
+command completes at edge ``w``, the clear runs at the 2,048 edges ``w + 1`` to
+``w + 2048``, and ``IRQ_STATUS.HIST_CLEARED`` is set at edge ``w + 2048``, when
+every bin of the bank reads 0. Counting goes on in the live bank throughout.
+
+The unit decides a request one cycle before the edge that completes it, and a
+window read two cycles before, when it reads the memory. A request decided at an
+edge at which the clear runs sees it:
+
+* ``SNAPSHOT`` and ``CLEAR`` are refused with PSLVERR and change nothing;
+* a window read is refused with PSLVERR and returns 0;
+* a read of ``HIST_STATUS`` shows ``CLEARING``.
+
+Every other histogram and boundary register stays accessible during a clear.
+
+Reset
+~~~~~
+
+Reset stops a clear. The frozen bank is then partly cleared, every bin either 0
+or its old count, and ``HIST_CLEARED`` is not set. Reset returns bank 0 to live,
+boundary bank 0 to active, every boundary and ``HIST_SHIFT`` to 0 and both
+sequence registers to 0. Records handed over up to 40 cycles before the reset
+edge may or may not reach their bins, and each bin of such a record is counted
+once or not at all. Every other bin keeps its count. A histogram access may
+start in the first cycle after reset. A window read then returns the count of
+bank 1, the frozen bank.
+
 Interrupts
 ----------
 
@@ -1269,6 +1392,83 @@ refused, because they would take table read cycles from the evaluators.
      - 0
      - As bank 0.
 
+Histogram registers
+~~~~~~~~~~~~~~~~~~~
+
+The histogram control page ends at ``0x080FF`` and the boundary registers at
+``0x0C4FF``. Within them an address that names no register reads 0 and ignores
+writes, and the rest of each region answers PSLVERR. The boundary region
+answers PSLVERR as a whole when ``ENABLE_PSD_MAP = 0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 8 52
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x08000``
+     - HIST_CTRL
+     - CMD
+     - 0
+     - Write ``[1:0]`` command: 0 none, 1 SNAPSHOT, 2 CLEAR. Command 3 is
+       refused. Reads 0.
+   * - ``0x08004``
+     - HIST_STATUS
+     - RO
+     - 0
+     - ``[0]`` LIVE_BANK, ``[1]`` CLEARING.
+   * - ``0x08008``
+     - HIST_SNAP_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` sequence number of the first record after the last
+       snapshot.
+   * - ``0x08040 + 4c``
+     - HIST_SHIFT
+     - RW
+     - 0
+     - ``[4:0]`` SHIFT of channel ``c``, 0 to 31.
+   * - ``0x0C000 + 0x200*p + 4i``
+     - PSD_BOUNDARY
+     - RW
+     - 0
+     - ``[15:0]`` boundary ``P[i]`` of bank ``p``, ``i`` from 0 to 126.
+       Offset ``0x1FC`` of a bank (``i = 127``) reads 0 and ignores writes.
+   * - ``0x0C400``
+     - PSD_CTRL
+     - CMD
+     - 0
+     - Write ``[0] = 1`` to SWAP the boundary banks. Reads 0.
+   * - ``0x0C404``
+     - PSD_STATUS
+     - RO
+     - 0
+     - ``[0]`` active bank, ``[2:1]`` bank held by records still searching.
+   * - ``0x0C408``
+     - PSD_SWAP_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` sequence number of the first record after the last swap.
+
+The histogram window at ``0x80000`` to ``0xFFFFF`` reads the frozen bank and
+is read-only. Every write to it is refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Address
+     - Bin
+   * - ``0x80000 + 0x2000*(3c + k) + 4b``
+     - Spectrum bin ``b`` of channel ``c`` and class ``k`` (0 GAMMA,
+       1 NEUTRON, 2 AMBIGUOUS).
+   * - ``0xE0000 + 0x200*e + 4r``
+     - Map bin of energy ``e`` and ratio ``r``. Refused when
+       ``ENABLE_PSD_MAP = 0``.
+
 Error outcomes
 --------------
 
@@ -1302,6 +1502,16 @@ Error outcomes
      - Ignored, ``DMA_PROTOCOL_ERRORS``.
    * - Refused APB write
      - PSLVERR, no change.
+   * - ``SNAPSHOT``, ``CLEAR`` or window read while a clear runs
+     - PSLVERR, no change. A refused read returns 0.
+   * - Boundary write to the active bank
+     - PSLVERR, no change.
+   * - Window write, ``HIST_CTRL`` command 3
+     - PSLVERR, no change.
+   * - Map window read with ``ENABLE_PSD_MAP = 0``
+     - PSLVERR, returns 0.
+   * - Count at ``0xFFFFFFFF``
+     - The bin stays at ``0xFFFFFFFF``.
 
 Requests that meet
 ------------------
@@ -1348,3 +1558,18 @@ Requests that meet
      - It matches no burst and is counted in ``DMA_PROTOCOL_ERRORS``.
    * - Write responses of both rings in one order or the other
      - Free. Each ring's head follows its own issue order.
+   * - Records in one histogram bin at any spacing
+     - Each is counted.
+   * - Record handed over at the edge a ``SNAPSHOT`` completes
+     - Counted in the bank that becomes frozen.
+   * - Record handed over at the edge a boundary ``SWAP`` completes
+     - Searched with the old boundary bank.
+   * - ``HIST_SHIFT`` write at the edge a record of that channel is handed over
+     - The record takes the old shift.
+   * - Window read or ``CLEAR`` while records from before the snapshot are
+       still being counted in the frozen bank
+     - Waits until they are counted, then reads or clears them too.
+   * - Boundary write to the inactive bank while records still search with it
+     - Waits until they are done, at most 40 cycles after the swap.
+   * - Records handed over while a clear runs
+     - Counted in the live bank. The clear touches only the frozen bank.

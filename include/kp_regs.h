@@ -125,6 +125,32 @@
 #define KP_CNT_TRIGGERS         0x20u
 #define KP_CNT_ROB_DROP         0x24u
 
+/* Histograms and PSD boundaries */
+#define KP_HIST_CTRL            0x08000u
+#define KP_HIST_STATUS          0x08004u
+#define KP_HIST_SNAP_SEQUENCE   0x08008u
+#define KP_HIST_SHIFT(c)        (0x08040u + 4u * (c))
+#define KP_PSD_BOUNDARY(p, i)   (KP_BOUNDARY_BASE + 0x200u * (p) + 4u * (i))
+#define KP_PSD_CTRL             0x0C400u
+#define KP_PSD_STATUS           0x0C404u
+#define KP_PSD_SWAP_SEQUENCE    0x0C408u
+
+#define KP_HIST_CMD_SNAPSHOT    1u
+#define KP_HIST_CMD_CLEAR       2u
+#define KP_HIST_STATUS_LIVE     (1u << 0)
+#define KP_HIST_STATUS_CLEARING (1u << 1)
+#define KP_PSD_CTRL_SWAP        (1u << 0)
+#define KP_PSD_STATUS_ACTIVE    (1u << 0)
+#define KP_PSD_STATUS_HELD(p)   (1u << (1 + (p)))
+#define KP_HIST_BINS            2048u
+#define KP_HIST_CLASSES         3u
+#define KP_PSD_BOUNDARIES       127u
+#define KP_PSD_ENERGY_BINS      256u
+#define KP_PSD_RATIO_BINS       128u
+#define KP_HIST_SPECTRUM(c, k, b) \
+  (KP_HIST_WINDOW_BASE + 0x2000u * (3u * (c) + (k)) + 4u * (b))
+#define KP_HIST_MAP(e, r)       (0xE0000u + 0x200u * (e) + 4u * (r))
+
 /* Tree tables and control */
 #define KP_TREE_NODE_LO(b, t, n) (KP_TREE_BASE + 0x1000u * (b) + 0x100u * (t) + 8u * (n))
 #define KP_TREE_NODE_HI(b, t, n) (KP_TREE_NODE_LO(b, t, n) + 4u)
