@@ -112,11 +112,27 @@ gate_checker.rtl := $(GATE_RTL)
 SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
-CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v rtl/kp_channel.v
+CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v \
+    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu.v rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
 SIM_TESTS += fe_faults trig_drift
+
+# Pile-up inspector, inside the channel
+PU_TB := dv/unit/pu/pu_tb.cpp
+$(call add_test,pu_windows,kp_channel,$(PU_TB),,1)
+$(call add_test,pu_random,kp_channel,$(PU_TB),,1)
+$(call add_test,pu_random_seed2,kp_channel,$(PU_TB),,2)
+$(call add_test,pu_noise,kp_channel,$(PU_TB),,1)
+pu_windows.rtl := $(CHANNEL_RTL)
+pu_random.rtl := $(CHANNEL_RTL)
+pu_random_seed2.rtl := $(CHANNEL_RTL)
+pu_noise.rtl := $(CHANNEL_RTL)
+pu_windows.args := +profile=windows
+pu_random.args := +profile=random
+pu_random_seed2.args := +profile=random
+pu_noise.args := +profile=noise
 SIM_TESTS += trig_events fe_freeze channel_random
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)

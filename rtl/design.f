@@ -10,6 +10,9 @@ rtl/kp_fe.v
 rtl/kp_trig.v
 rtl/kp_gate_peak.v
 rtl/kp_gate.v
+rtl/kp_pu_edge.v
+rtl/kp_pu_slot.v
+rtl/kp_pu.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
 rtl/kp_tree_eval.v

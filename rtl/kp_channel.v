@@ -38,7 +38,14 @@ module kp_channel (
     output wire [   `KP_SLOTS_PER_CH*`KP_NUM_FEAT-1:0] slot_final,
     output wire [`KP_SLOTS_PER_CH*`KP_SLOT_FEAT_W-1:0] slot_feat,
     output wire [     `KP_SLOTS_PER_CH*`KP_META_W-1:0] slot_meta,
-    input  wire [                `KP_SLOTS_PER_CH-1:0] slot_release
+    input  wire [                `KP_SLOTS_PER_CH-1:0] slot_release,
+
+    // Pile-up results, held from their verdict to the slot's next trigger
+    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_shift_valid,
+    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_shift_reject,
+    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_pu_valid,
+    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_pu_post,
+    output wire [`KP_SLOTS_PER_CH*`KP_LATE_SHIFT_W-1:0] slot_shift
 );
 
   localparam CFG_W = `KP_CH_CFG_W;
@@ -135,6 +142,11 @@ module kp_channel (
   end
 
   // Integrators and slots
+  wire [       `KP_Y_W-1:0] line_y;
+  wire                      line_valid;
+  wire [               4:0] gate_enable;
+  wire [2*`KP_REASON_W-1:0] pu_reason;
+
   kp_gate #(
       .TRIG_LAG(`KP_TRIG_LAG)
   ) u_gate (
@@ -156,7 +168,29 @@ module kp_channel (
       .slot_final   (slot_final),
       .slot_feat    (slot_feat),
       .slot_meta    (slot_meta),
-      .slot_release (slot_release)
+      .slot_release (slot_release),
+      .line_y       (line_y),
+      .line_valid   (line_valid),
+      .gate_enable  (gate_enable),
+      .pu_reason    (pu_reason)
+  );
+
+  kp_pu u_pu (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_reg),
+      .gate_enable (gate_enable),
+      .cond_y      (cond_y),
+      .cond_valid  (cond_valid),
+      .line_y      (line_y),
+      .line_valid  (line_valid),
+      .slot_trigger(slot_trigger),
+      .slot_reason (pu_reason),
+      .shift_valid (slot_shift_valid),
+      .shift_reject(slot_shift_reject),
+      .late_valid  (slot_pu_valid),
+      .pu_post     (slot_pu_post),
+      .shift_value (slot_shift)
   );
 
   // Lane status. GAP_SEEN counts samples as the port takes them, so that a

@@ -82,6 +82,7 @@
 `define KP_LATE_SHIFT_LSB    8
 `define KP_LATE_SHIFT_W      16
 `define KP_LATE_W            24
+`define KP_SHIFT_ABSTAIN     16'h8000
 
 // List-mode record, 32 bytes
 `define KP_REC_W             256
@@ -157,11 +158,14 @@
 `define KP_CFG_PU_PRE_LSB    352
 `define KP_CFG_PU_POST_LSB   360
 `define KP_CFG_PU_THR_LSB    368
+`define KP_PU_WINDOW_W       8
+`define KP_PU_THR_W          14
 `define KP_CFG_DRIFT_DIST_LSB  384
 `define KP_CFG_DRIFT_SLOPE_LSB 400
 `define KP_CFG_BL_REF_LSB    416
 `define KP_CFG_BL_REF_CAPTURE 447
 `define KP_CFG_SHIFT_LIM_LSB 448
+`define KP_SHIFT_LIMIT_W     16
 `define KP_CFG_OVR_RUN_LSB   480
 `define KP_CFG_STUCK_WIN_LSB 488
 

@@ -33,7 +33,12 @@ module kp_gate #(
     output wire [   2*`KP_NUM_FEAT-1:0] slot_final,
     output wire [2*`KP_SLOT_FEAT_W-1:0] slot_feat,
     output wire [     2*`KP_META_W-1:0] slot_meta,
-    input  wire [                  1:0] slot_release
+    input  wire [                  1:0] slot_release,
+    // Pile-up inspector: the delay-line stream, the gates it spans, its reasons
+    output wire [          `KP_Y_W-1:0] line_y,
+    output wire                         line_valid,
+    output wire [                  4:0] gate_enable,
+    input  wire [   2*`KP_REASON_W-1:0] pu_reason
 );
 
   // Sizes
@@ -151,7 +156,8 @@ module kp_gate #(
   assign line_rd_addr = (line_wr_addr_reg == LINE_LAST) ? {LINE_ADDR_W{1'b0}} :
       line_wr_addr_reg + LINE_ONE;
   assign line_rd_written = line_primed_reg || (line_wr_addr_reg == LINE_LAST);
-  assign line_rd_en = trig_valid || event_open_reg;
+  // The pile-up inspector reads the line outside events too
+  assign line_rd_en = 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -504,7 +510,7 @@ module kp_gate #(
         end else if (take[slot]) begin
           reason_reg[slot] <= cfg_reasons;
         end else begin
-          reason_reg[slot] <= reason_reg[slot] | reason_set;
+          reason_reg[slot] <= reason_reg[slot] | reason_set | pu_reason[slot*REASON_W+:REASON_W];
         end
       end
 
@@ -538,6 +544,10 @@ module kp_gate #(
   always @(posedge clk) begin
     close_slot_reg <= {close_slot_reg[CLOSE_LAG-2:0], s1_slot_reg};
   end
+
+  assign line_y = s0_y;
+  assign line_valid = !s0_gap;
+  assign gate_enable = cfg_enable[NUM_GATES-1:0];
 
   assign slot_gate_end = {s1_last_reg && s1_slot_reg, s1_last_reg && !s1_slot_reg};
   assign slot_close = {

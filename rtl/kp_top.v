@@ -62,77 +62,85 @@ module kp_top #(
   localparam NUM_SLOTS = `KP_NUM_SLOTS;
 
   // Time base and configuration
-  wire [               `KP_TIME_W-1:0] time_now;
-  wire [               `KP_TIME_W-1:0] time_lagged;
-  wire                                 pps_pulse;
-  wire                                 run;
-  wire [      NUM_CH*`KP_CH_CFG_W-1:0] ch_cfg_shadow;
-  wire [                   NUM_CH-1:0] ch_cfg_pending;
-  wire [                   NUM_CH-1:0] ch_cfg_take;
-  wire [   NUM_CH*`KP_CH_STATUS_W-1:0] ch_status;
-  wire [   NUM_CH*`KP_CH_STATUS_W-1:0] ch_status_clear;
-  wire [    NUM_CH*`KP_BASELINE_W-1:0] ch_baseline;
-  wire [                   NUM_CH-1:0] ch_live;
-  wire [                   NUM_CH-1:0] ch_trigger;
+  wire [                `KP_TIME_W-1:0] time_now;
+  wire [                `KP_TIME_W-1:0] time_lagged;
+  wire                                  pps_pulse;
+  wire                                  run;
+  wire [       NUM_CH*`KP_CH_CFG_W-1:0] ch_cfg_shadow;
+  wire [                    NUM_CH-1:0] ch_cfg_pending;
+  wire [                    NUM_CH-1:0] ch_cfg_take;
+  wire [    NUM_CH*`KP_CH_STATUS_W-1:0] ch_status;
+  wire [    NUM_CH*`KP_CH_STATUS_W-1:0] ch_status_clear;
+  wire [     NUM_CH*`KP_BASELINE_W-1:0] ch_baseline;
+  wire [                    NUM_CH-1:0] ch_live;
+  wire [                    NUM_CH-1:0] ch_trigger;
 
   // Slot buses
-  wire [                NUM_SLOTS-1:0] slot_busy;
-  wire [                NUM_SLOTS-1:0] slot_trigger;
-  wire [                NUM_SLOTS-1:0] slot_gate_end;
-  wire [                NUM_SLOTS-1:0] slot_close;
-  wire [                NUM_SLOTS-1:0] slot_release;
-  wire [                NUM_SLOTS-1:0] slot_cancel;
-  wire [   NUM_SLOTS*`KP_NUM_FEAT-1:0] slot_final;
-  wire [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat;
-  wire [     NUM_SLOTS*`KP_META_W-1:0] slot_meta;
+  wire [                 NUM_SLOTS-1:0] slot_busy;
+  wire [                 NUM_SLOTS-1:0] slot_trigger;
+  wire [                 NUM_SLOTS-1:0] slot_gate_end;
+  wire [                 NUM_SLOTS-1:0] slot_close;
+  wire [                 NUM_SLOTS-1:0] slot_release;
+  wire [                 NUM_SLOTS-1:0] slot_cancel;
+  wire [    NUM_SLOTS*`KP_NUM_FEAT-1:0] slot_final;
+  wire [ NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat;
+  wire [      NUM_SLOTS*`KP_META_W-1:0] slot_meta;
 
   // Forest results
-  wire [                NUM_SLOTS-1:0] tree_done;
-  wire [    NUM_SLOTS*`KP_CLASS_W-1:0] tree_class;
-  wire [              NUM_SLOTS*2-1:0] tree_reason;
-  wire [                NUM_SLOTS-1:0] tree_bank;
-  wire                                 table_fault;
+  wire [                 NUM_SLOTS-1:0] tree_done;
+  wire [     NUM_SLOTS*`KP_CLASS_W-1:0] tree_class;
+  wire [               NUM_SLOTS*2-1:0] tree_reason;
+  wire [                 NUM_SLOTS-1:0] tree_bank;
+  wire                                  table_fault;
 
-  // Late fields
-  wire [                NUM_SLOTS-1:0] shift_valid;
-  wire [                NUM_SLOTS-1:0] shift_reject;
-  wire [                NUM_SLOTS-1:0] late_valid;
-  wire [     NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
+  // Shift verdict and late fields, in parts per unit
+  wire [                 NUM_SLOTS-1:0] shift_valid;
+  wire [                 NUM_SLOTS-1:0] shift_reject;
+  wire [                 NUM_SLOTS-1:0] pu_valid;
+  wire [                 NUM_SLOTS-1:0] pu_post;
+  wire [NUM_SLOTS*`KP_LATE_SHIFT_W-1:0] pu_shift;
+  wire [                 NUM_SLOTS-1:0] coinc_valid;
+  wire [                 NUM_SLOTS-1:0] coinc_veto;
+  wire [ NUM_SLOTS*`KP_LATE_MULT_W-1:0] coinc_mult;
+  wire [                 NUM_SLOTS-1:0] capture_valid;
+  wire [                 NUM_SLOTS-1:0] capture_captured;
+  wire [                 NUM_SLOTS-1:0] late_valid;
+  wire [      NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
 
   // Retire stream
-  wire                                 rec_valid;
-  wire                                 rec_ready;
-  wire [                `KP_REC_W-1:0] rec_data;
-  wire [                   NUM_CH-1:0] rob_drop;
-  wire [                          7:0] class_latency_max;
-  wire                                 class_latency_clear;
-  wire [                          6:0] rob_occupancy;
+  wire                                  rec_valid;
+  wire                                  rec_ready;
+  wire [                 `KP_REC_W-1:0] rec_data;
+  wire [                    NUM_CH-1:0] rob_drop;
+  wire [                           7:0] class_latency_max;
+  wire                                  class_latency_clear;
+  wire [                           6:0] rob_occupancy;
 
   // Trace stream
-  wire                                 trc_valid;
-  wire                                 trc_ready;
-  wire [           `KP_AXI_DATA_W-1:0] trc_data;
-  wire                                 trc_last;
+  wire                                  trc_valid;
+  wire                                  trc_ready;
+  wire [            `KP_AXI_DATA_W-1:0] trc_data;
+  wire                                  trc_last;
 
   // Unit register ports
-  wire                                 tree_reg_valid;
-  wire                                 tree_reg_write;
-  wire [           `KP_REG_ADDR_W-1:0] tree_reg_addr;
-  wire [                         31:0] tree_reg_wdata;
-  wire                                 tree_reg_ready;
-  wire [                         31:0] tree_reg_rdata;
-  wire                                 tree_reg_error;
-  wire                                 dma_reg_valid;
-  wire                                 dma_reg_write;
-  wire [           `KP_REG_ADDR_W-1:0] dma_reg_addr;
-  wire [                         31:0] dma_reg_wdata;
-  wire                                 dma_reg_ready;
-  wire [                         31:0] dma_reg_rdata;
-  wire                                 dma_reg_error;
-  wire [                          4:0] dma_irq;
+  wire                                  tree_reg_valid;
+  wire                                  tree_reg_write;
+  wire [            `KP_REG_ADDR_W-1:0] tree_reg_addr;
+  wire [                          31:0] tree_reg_wdata;
+  wire                                  tree_reg_ready;
+  wire [                          31:0] tree_reg_rdata;
+  wire                                  tree_reg_error;
+  wire                                  dma_reg_valid;
+  wire                                  dma_reg_write;
+  wire [            `KP_REG_ADDR_W-1:0] dma_reg_addr;
+  wire [                          31:0] dma_reg_wdata;
+  wire                                  dma_reg_ready;
+  wire [                          31:0] dma_reg_rdata;
+  wire                                  dma_reg_error;
+  wire [                           4:0] dma_irq;
 
   // Interrupt sources
-  wire [                `KP_IRQ_W-1:0] irq_set;
+  wire [                 `KP_IRQ_W-1:0] irq_set;
 
   kp_csr #(
       .ENABLE_WAVE   (ENABLE_WAVE),
@@ -191,28 +199,33 @@ module kp_top #(
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_channel
       kp_channel u_channel (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .s_adc_data     (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
-          .s_adc_valid    (s_adc_valid[ch]),
-          .s_adc_overrange(s_adc_overrange[ch]),
-          .cfg_shadow     (ch_cfg_shadow[ch*`KP_CH_CFG_W+:`KP_CH_CFG_W]),
-          .cfg_pending    (ch_cfg_pending[ch]),
-          .cfg_take       (ch_cfg_take[ch]),
-          .run            (run),
-          .time_lagged    (time_lagged),
-          .status         (ch_status[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
-          .status_clear   (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
-          .baseline       (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
-          .live           (ch_live[ch]),
-          .slot_busy      (slot_busy[ch*2+:2]),
-          .slot_trigger   (slot_trigger[ch*2+:2]),
-          .slot_gate_end  (slot_gate_end[ch*2+:2]),
-          .slot_close     (slot_close[ch*2+:2]),
-          .slot_final     (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
-          .slot_feat      (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
-          .slot_meta      (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
-          .slot_release   (slot_release[ch*2+:2])
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .s_adc_data       (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
+          .s_adc_valid      (s_adc_valid[ch]),
+          .s_adc_overrange  (s_adc_overrange[ch]),
+          .cfg_shadow       (ch_cfg_shadow[ch*`KP_CH_CFG_W+:`KP_CH_CFG_W]),
+          .cfg_pending      (ch_cfg_pending[ch]),
+          .cfg_take         (ch_cfg_take[ch]),
+          .run              (run),
+          .time_lagged      (time_lagged),
+          .status           (ch_status[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
+          .status_clear     (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
+          .baseline         (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
+          .live             (ch_live[ch]),
+          .slot_busy        (slot_busy[ch*2+:2]),
+          .slot_trigger     (slot_trigger[ch*2+:2]),
+          .slot_gate_end    (slot_gate_end[ch*2+:2]),
+          .slot_close       (slot_close[ch*2+:2]),
+          .slot_final       (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
+          .slot_feat        (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
+          .slot_meta        (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
+          .slot_release     (slot_release[ch*2+:2]),
+          .slot_shift_valid (shift_valid[ch*2+:2]),
+          .slot_shift_reject(shift_reject[ch*2+:2]),
+          .slot_pu_valid    (pu_valid[ch*2+:2]),
+          .slot_pu_post     (pu_post[ch*2+:2]),
+          .slot_shift       (pu_shift[ch*2*`KP_LATE_SHIFT_W+:2*`KP_LATE_SHIFT_W])
       );
       assign ch_trigger[ch] = |slot_trigger[ch*2+:2];
     end
@@ -260,12 +273,31 @@ module kp_top #(
       .s_reg_error (tree_reg_error)
   );
 
-  // Pile-up and coincidence are not built yet: their results are ready with
-  // no flag, so a slot completes as soon as its class is known.
-  assign shift_valid  = {NUM_SLOTS{1'b1}};
-  assign shift_reject = {NUM_SLOTS{1'b0}};
-  assign late_valid   = {NUM_SLOTS{1'b1}};
-  assign slot_late    = {NUM_SLOTS * `KP_LATE_W{1'b0}};
+  // Coincidence and capture are not built yet: their parts are ready with no
+  // flag, so a slot completes as soon as the pile-up part is in
+  assign coinc_valid      = {NUM_SLOTS{1'b1}};
+  assign coinc_veto       = {NUM_SLOTS{1'b0}};
+  assign coinc_mult       = {NUM_SLOTS * `KP_LATE_MULT_W{1'b0}};
+  assign capture_valid    = {NUM_SLOTS{1'b1}};
+  assign capture_captured = {NUM_SLOTS{1'b0}};
+
+  // Late bus
+  assign late_valid       = pu_valid & coinc_valid & capture_valid;
+
+  generate
+    for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
+      wire [`KP_LATE_W-1:0] late;
+
+      assign late[`KP_LATE_PU_POST] = pu_post[sl];
+      assign late[`KP_LATE_VETO] = coinc_veto[sl];
+      assign late[`KP_LATE_CAPTURED] = capture_captured[sl];
+      assign late[`KP_LATE_MULT_LSB+:`KP_LATE_MULT_W] =
+          coinc_mult[sl*`KP_LATE_MULT_W+:`KP_LATE_MULT_W];
+      assign late[`KP_LATE_SHIFT_LSB+:`KP_LATE_SHIFT_W] =
+          pu_shift[sl*`KP_LATE_SHIFT_W+:`KP_LATE_SHIFT_W];
+      assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = late;
+    end
+  endgenerate
 
   kp_rob u_rob (
       .clk                (clk),

@@ -1,0 +1,652 @@
+// kp_channel's pile-up inspector against the reference of its section. The
+// trigger and conditioning models give y and the trigger samples; the slots
+// are released as the reorder buffer would, once every result is in.
+// +profile=windows|random|noise picks the stimulus.
+#include <functional>
+#include <string>
+
+#include "../fe/kp_lane_stimulus.h"
+#include "../trig/kp_slot_meta.h"
+#include "../trig/kp_trig_model.h"
+#include "Vdut.h"
+#include "kp_pu_model.h"
+#include "kp_tb.h"
+
+namespace {
+
+using kp::ChannelConfig;
+using kp::Sample;
+
+constexpr int kPileupWord = 11;
+constexpr int kShiftWord = 14;
+constexpr int kReasonPre = 6;
+constexpr int kReasonIn = 7;
+constexpr int kGateEndToShift = 17;
+constexpr int kGateEndToField = 18;
+
+struct Reference {
+  int64_t t = 0;
+  kp::PileupSettings settings;
+  kp::PileupResult result;
+  const kp::EdgeDetector* detector = nullptr;
+  int eclose = 0;
+
+  bool edge_at(int rel) const { return detector->edge(t + rel); }
+  bool peak_at(int rel) const { return detector->peak(t + rel); }
+};
+
+// A directed event: the arm index of its main pulse and the corner it must reach
+struct Corner {
+  int64_t arm = 0;
+  std::string label;
+  std::function<bool(const Reference&)> reached;
+};
+
+struct Plan {
+  std::vector<Sample> samples;
+  std::vector<std::pair<int64_t, ChannelConfig>> commits;  // iteration of the COMMIT, new set
+  std::vector<Corner> corners;
+};
+
+uint32_t pileup_word(unsigned pre, unsigned post, unsigned threshold) {
+  return (pre & 0xffu) | (post & 0xffu) << 8 | (threshold & 0x3fffu) << 16;
+}
+
+kp::PileupSettings settings_of(const ChannelConfig& config) {
+  kp::PileupSettings s;
+  for (int g = 0; g < 5; ++g) {
+    s.gate_enabled[g] = config.gate_end[g] >= config.gate_start[g];
+    s.gate_start[g] = config.gate_start[g];
+    s.gate_end[g] = config.gate_end[g];
+  }
+  const uint32_t pileup = config.other[kPileupWord];
+  s.pre_window = pileup & 0xffu;
+  s.post_window = (pileup >> 8) & 0xffu;
+  s.threshold = (pileup >> 16) & 0x3fffu;
+  s.shift_limit = config.other[kShiftWord] & 0xffffu;
+  return s;
+}
+
+// Directed stimulus
+
+// Rectangular pulses on a flat zero level. The main pulse arms at its first
+// sample and, with fraction 16 and delay 4, triggers three samples later.
+class Canvas {
+ public:
+  explicit Canvas(int64_t length) : samples_(static_cast<size_t>(length)) {
+    for (Sample& s : samples_) s.valid = true;
+  }
+
+  void block(int64_t first, int length, int level) {
+    for (int64_t n = first; n < first + length; ++n) at(n).x += level;
+  }
+  void gap(int64_t n) { at(n).valid = false; }
+  std::vector<Sample> take() { return std::move(samples_); }
+
+ private:
+  Sample& at(int64_t n) { return samples_[static_cast<size_t>(n)]; }
+  std::vector<Sample> samples_;
+};
+
+constexpr int kMain = 1000;
+constexpr int kMainLength = 10;
+constexpr int kSmall = 200;  // below the arm threshold, above the pile-up threshold
+constexpr int kTriggerAfterArm = 3;
+
+// Fraction 16 and delay 4, with the five gates and the peak window given
+ChannelConfig fixed_config(unsigned arm_thr, unsigned holdoff, const int (&starts)[6], const int (&ends)[6]) {
+  ChannelConfig c = kp::reset_config();
+  c.enable = true;
+  c.arm_thr = arm_thr;
+  c.cfd_fraction = 16;
+  c.cfd_delay_field = 3;
+  c.holdoff = holdoff;
+  for (int w = 0; w < 6; ++w) {
+    c.gate_start[w] = starts[w];
+    c.gate_end[w] = ends[w];
+  }
+  return c;
+}
+
+ChannelConfig directed_config() {
+  ChannelConfig c = fixed_config(300, 50, {-8, -8, 13, 1, 1, -4}, {99, 12, 99, 0, 0, 20});
+  c.bl_log2 = 10;
+  c.arm_timeout = 20;
+  c.other[kPileupWord] = pileup_word(32, 40, 100);
+  c.other[kShiftWord] = 640;
+  return c;
+}
+
+Plan windows_plan() {
+  Plan plan;
+  struct Case {
+    std::string label;
+    std::function<void(Canvas&, int64_t t)> draw;
+    std::function<bool(const Reference&)> reached;
+  };
+  struct Phase {
+    ChannelConfig config;
+    int spacing;
+    std::vector<Case> cases;
+  };
+  std::vector<Phase> phases;
+  auto flags = [](bool pre, bool in, bool post) {
+    return [=](const Reference& r) {
+      return r.result.pu_pre == pre && r.result.pu_in == in && r.result.pu_post == post;
+    };
+  };
+  auto small_at = [](int rel, int length) {
+    return [=](Canvas& canvas, int64_t t) { canvas.block(t + rel, length, kSmall); };
+  };
+
+  // Base settings: span -8..99, pre-gate window -40..-9, post-gate window 100..139
+  Phase base{directed_config(), 600, {}};
+  base.cases.push_back({"clean", [](Canvas&, int64_t) {},
+                        [](const Reference& r) { return !r.result.abstain && r.result.field == 0; }});
+  base.cases.push_back({"pre -41 outside", small_at(-41, 3),
+                        [=](const Reference& r) { return r.edge_at(-41) && flags(false, false, false)(r); }});
+  base.cases.push_back({"pre -40 first", small_at(-40, 3),
+                        [=](const Reference& r) { return r.edge_at(-40) && flags(true, false, false)(r); }});
+  base.cases.push_back({"pre -12, peak -9 before the span", small_at(-12, 3),
+                        [=](const Reference& r) { return r.peak_at(-9) && flags(true, false, false)(r); }});
+  base.cases.push_back({"pre -11, peak -8 first in span", small_at(-11, 3),
+                        [=](const Reference& r) { return r.peak_at(-8) && flags(true, true, false)(r); }});
+  base.cases.push_back({"pre -9 last", small_at(-9, 1),
+                        [=](const Reference& r) { return r.edge_at(-9) && r.result.pu_pre; }});
+  base.cases.push_back({"in -8 first", small_at(-8, 2),
+                        [=](const Reference& r) { return r.edge_at(-8) && flags(false, true, false)(r); }});
+  base.cases.push_back({"in 8 after peak", small_at(8, 3),
+                        [=](const Reference& r) { return r.edge_at(8) && flags(false, true, false)(r); }});
+  base.cases.push_back({"in 99 last", small_at(99, 1),
+                        [=](const Reference& r) { return r.edge_at(99) && r.result.pu_in; }});
+  for (int rel = 95; rel <= 120; ++rel) {
+    base.cases.push_back({"follow " + std::to_string(rel), small_at(rel, 3), [=](const Reference& r) {
+                            const bool in_guard = rel >= 100 && rel <= 117;
+                            return r.edge_at(rel) && r.result.abstain == in_guard;
+                          }});
+  }
+  base.cases.push_back({"post 139 last", small_at(139, 1),
+                        [=](const Reference& r) { return r.edge_at(139) && flags(false, false, true)(r); }});
+  base.cases.push_back({"post 140 outside", small_at(140, 1),
+                        [=](const Reference& r) { return r.edge_at(140) && flags(false, false, false)(r); }});
+  for (int level : {10, 11, -10, -11}) {
+    base.cases.push_back({"level " + std::to_string(level),
+                          [=](Canvas& canvas, int64_t t) { canvas.block(t + 100, 41, level); },
+                          [=](const Reference& r) {
+                            return !r.result.abstain && r.result.shift == (level == 11 || level == -11);
+                          }});
+  }
+  for (int rel : {99, 100, 107, 115, 116, 117}) {
+    base.cases.push_back({"gap " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) {
+                            canvas.block(t + 100, 30, 20);
+                            canvas.gap(t + rel);
+                          },
+                          [=](const Reference& r) { return r.result.abstain == (rel >= 100 && rel <= 115); }});
+  }
+  phases.push_back(base);
+
+  // A high threshold lets large levels through, and SHIFT_LIMIT 0 turns the reject off
+  Phase saturate{directed_config(), 600, {}};
+  saturate.config.other[kPileupWord] = pileup_word(32, 40, 2000);
+  saturate.config.other[kShiftWord] = 0;
+  for (int level : {511, 512, 600, -511, -512, -600}) {
+    saturate.cases.push_back({"saturate " + std::to_string(level),
+                              [=](Canvas& canvas, int64_t t) { canvas.block(t + 100, 20, level); },
+                              [=](const Reference& r) {
+                                const int clamped = level > 0 ? (level >= 512 ? 32767 : 64 * level)
+                                                              : (level <= -512 ? -32767 : 64 * level);
+                                return !r.result.abstain && !r.result.shift && r.result.field == clamped;
+                              }});
+  }
+  phases.push_back(saturate);
+
+  // Inspector off: the shift test abstains and nothing is found
+  Phase off{directed_config(), 600, {}};
+  off.config.other[kPileupWord] = pileup_word(32, 40, 0);
+  off.cases.push_back({"off, pile-up in span", small_at(30, 3),
+                       [=](const Reference& r) { return r.result.abstain && flags(false, false, false)(r); }});
+  off.cases.push_back({"off, level", [](Canvas& canvas, int64_t t) { canvas.block(t + 100, 41, 30); },
+                       [](const Reference& r) { return r.result.abstain && !r.result.shift; }});
+  phases.push_back(off);
+
+  // Widest windows: span -64..1023, pre-gate window -319..-65, post-gate window 1024..1278
+  Phase wide{directed_config(), 2400, {}};
+  wide.config.gate_start[0] = -64;
+  wide.config.gate_end[0] = 1023;
+  wide.config.other[kPileupWord] = pileup_word(255, 255, 100);
+  for (int rel : {-320, -319, -65, -64}) {
+    wide.cases.push_back({"wide pre " + std::to_string(rel), small_at(rel, 2), [=](const Reference& r) {
+                            return r.edge_at(rel) && r.result.pu_pre == (rel >= -319 && rel <= -65);
+                          }});
+  }
+  for (int rel : {1023, 1024, 1278, 1279}) {
+    wide.cases.push_back({"wide post " + std::to_string(rel), small_at(rel, 1), [=](const Reference& r) {
+                            return r.edge_at(rel) && r.result.pu_post == (rel >= 1024 && rel <= 1278) &&
+                                   r.result.pu_in == (rel == 1023);
+                          }});
+  }
+  phases.push_back(wide);
+
+  // Peak window past the gates: the verdicts come before the gate end
+  for (int peak_end : {70, 98}) {
+    Phase late_peak{directed_config(), 600, {}};
+    late_peak.config.gate_end[0] = 60;
+    late_peak.config.gate_end[2] = 60;
+    late_peak.config.gate_start[5] = -4;
+    late_peak.config.gate_end[5] = peak_end;
+    late_peak.cases.push_back({"peak window to " + std::to_string(peak_end), small_at(75, 2),
+                               [=](const Reference& r) {
+                                 return r.eclose == peak_end && r.result.span_last == 60 && r.result.abstain;
+                               }});
+    phases.push_back(late_peak);
+  }
+
+  // No enabled gate
+  Phase none{directed_config(), 600, {}};
+  for (int w = 0; w < 5; ++w) none.config.gate_end[w] = none.config.gate_start[w] - 1;
+  none.cases.push_back({"no gate", small_at(30, 3), [](const Reference& r) {
+                          return !r.result.has_span && r.result.field == -32768 && !r.result.pu_in;
+                        }});
+  phases.push_back(none);
+
+  // Commit while the slot is open: the new threshold hides a pulse in the post-gate window
+  Phase commit{directed_config(), 800, {}};
+  commit.config.other[kPileupWord] = pileup_word(32, 200, 100);
+  commit.cases.push_back({"commit in post-gate window", small_at(250, 3),
+                          [](const Reference& r) { return !r.edge_at(250) && !r.result.pu_post; }});
+  phases.push_back(commit);
+
+  // Lay out the phases, with a commit before each
+  int64_t length = 2000;
+  for (const Phase& phase : phases) length += 1000 + static_cast<int64_t>(phase.cases.size()) * phase.spacing;
+  Canvas canvas(length + 3000);
+  int64_t at = 200;
+  for (const Phase& phase : phases) {
+    plan.commits.push_back({at, phase.config});
+    at += 800;
+    for (const Case& c : phase.cases) {
+      const int64_t arm = at + (phase.config.gate_start[0] < -300 ? 400 : 100);
+      canvas.block(arm, kMainLength, kMain);
+      c.draw(canvas, arm + kTriggerAfterArm);
+      plan.corners.push_back({arm, c.label, c.reached});
+      if (c.label == "commit in post-gate window") {
+        ChannelConfig quiet = phase.config;
+        quiet.other[kPileupWord] = pileup_word(32, 200, 2000);
+        plan.commits.push_back({arm + 20, quiet});
+      }
+      at += phase.spacing;
+    }
+  }
+  plan.samples = canvas.take();
+  return plan;
+}
+
+// Random stimulus
+
+ChannelConfig random_pileup_config(std::mt19937_64& rng) {
+  auto pick = [&](uint64_t limit) { return static_cast<int>(rng() % limit); };
+  ChannelConfig c = kp::random_config(rng);
+  c.enable = true;
+  c.arm_thr = 60 + static_cast<unsigned>(pick(150));
+  c.arm_timeout = 200;
+  c.holdoff = static_cast<unsigned>(pick(300));
+  c.cfd_fraction = 8 + static_cast<unsigned>(pick(40));
+  c.cfd_delay_field = static_cast<unsigned>(pick(8));
+  for (int w = 0; w < 5; ++w) {
+    if (w != 0 && pick(4) == 0) {
+      c.gate_start[w] = 5;
+      c.gate_end[w] = 4;
+      continue;
+    }
+    c.gate_start[w] = pick(5) == 0 ? -64 : -20 + pick(40);
+    c.gate_end[w] = pick(8) == 0 ? c.gate_start[w] + pick(4) : c.gate_start[w] + 20 + pick(300);
+  }
+  c.gate_start[5] = -4;
+  c.gate_end[5] = pick(6) == 0 ? 150 + pick(200) : 8 + pick(30);
+  const unsigned threshold = pick(10) == 0 ? 0 : 20 + static_cast<unsigned>(pick(300));
+  c.other[kPileupWord] = pileup_word(static_cast<unsigned>(pick(3) == 0 ? 255 - pick(4) : pick(256)),
+                                     static_cast<unsigned>(pick(3) == 0 ? pick(20) : pick(256)), threshold);
+  c.other[kShiftWord] = pick(5) == 0 ? 0 : static_cast<uint32_t>(64 * (1 + pick(100)) + pick(64));
+  return c;
+}
+
+Plan random_plan(std::mt19937_64& rng, int64_t length) {
+  Plan plan;
+  kp::StreamShape shape;
+  shape.pulse_rate = 1.0 / 350;
+  shape.amplitude_min = 100;
+  shape.amplitude_max = 4000;
+  shape.level = static_cast<double>(rng() % 600) - 300;
+  shape.gap_rate = 1.0 / 6000;
+  shape.gap_max = 6;
+  shape.step_rate = 1.0 / 3000;
+  shape.step_max = 40;
+  kp::Stream stream(shape, rng());
+  for (int64_t n = 0; n < length; ++n) plan.samples.push_back(stream.next());
+  plan.commits.push_back({2, random_pileup_config(rng)});
+  for (int64_t at = 3000; at < length - 2000; at += 2000 + static_cast<int64_t>(rng() % 6000)) {
+    plan.commits.push_back({at, random_pileup_config(rng)});
+  }
+  return plan;
+}
+
+// Use-case pulses with 3 LSB noise and saturated muons, one at a time
+Plan noise_plan(std::mt19937_64& rng, int64_t length, int& muons) {
+  Plan plan;
+  ChannelConfig c = fixed_config(40, 64, {-8, -8, 13, 30, 60, -4}, {199, 12, 199, 199, 199, 20});
+  c.bl_log2 = 6;
+  c.freeze_timeout = 256;
+  c.arm_timeout = 32;
+  c.other[10] = 40;
+  c.other[kPileupWord] = pileup_word(32, 64, 40);
+  c.other[kShiftWord] = 64 * 40;
+  plan.commits.push_back({2, c});
+
+  std::normal_distribution<double> noise(0.0, 3.0);
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  struct Shot {
+    double start;
+    double amplitude;
+    double slow_fraction;
+    bool muon;
+  };
+  std::vector<Shot> shots;
+  muons = 0;
+  for (double at = 1500; at < static_cast<double>(length) - 1500; at += 600 + 300 * unit(rng)) {
+    Shot shot{at, 300 + 2700 * unit(rng), unit(rng) < 0.4 ? 0.25 : 0.05, unit(rng) < 0.15};
+    muons += shot.muon;
+    shots.push_back(shot);
+  }
+  const double offset = 100;
+  size_t first = 0;
+  for (int64_t n = 0; n < length; ++n) {
+    double value = offset + noise(rng);
+    bool clipped = false;
+    while (first < shots.size() && shots[first].start + 900 < static_cast<double>(n)) ++first;
+    for (size_t i = first; i < shots.size() && shots[i].start <= static_cast<double>(n); ++i) {
+      const Shot& s = shots[i];
+      const double tau = static_cast<double>(n) - s.start;
+      if (s.muon) {
+        // Forty samples at full scale, then the clipped fall
+        if (tau < 40) {
+          clipped = true;
+        } else {
+          const double fall = tau - 40;
+          value += (8191 - offset) * (0.7 * std::exp(-fall / 3) + 0.3 * std::exp(-fall / 40));
+        }
+      } else {
+        value += s.amplitude * (1 - std::exp(-tau)) *
+                 ((1 - s.slow_fraction) * std::exp(-tau / 3) + s.slow_fraction * std::exp(-tau / 40));
+      }
+    }
+    Sample sample;
+    long code = clipped ? 8191 : std::lround(value);
+    sample.overrange = code >= 8191;
+    if (code > 8191) code = 8191;
+    sample.x = static_cast<int>(code);
+    sample.valid = true;
+    plan.samples.push_back(sample);
+  }
+  return plan;
+}
+
+// One event as the channel reported it
+struct Seen {
+  int slot = 0;
+  int64_t trigger = -1;
+  int64_t gate_end = -1;
+  int64_t close = -1;
+  int64_t shift_at = -1;
+  int64_t late_at = -1;
+  unsigned reasons = 0;
+  bool shift_reject = false;
+  bool pu_post = false;
+  int field = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::string profile = "windows";
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+profile=", 0) == 0) profile = arg.substr(9);
+  }
+  const int64_t length = profile == "windows" ? 0 : profile == "random" ? 200000 : 240000;
+  const std::string name = "pu_" + profile;
+  kp::Bench<Vdut> bench(argc, argv, name.c_str(), 400000);
+  std::mt19937_64 rng(bench.random());
+  Vdut& dut = *bench.dut;
+
+  int muons = 0;
+  Plan plan = profile == "windows" ? windows_plan()
+              : profile == "random" ? random_plan(rng, length)
+                                    : noise_plan(rng, length, muons);
+  if (profile != "windows" && profile != "random" && profile != "noise") bench.fatal("no profile %s", profile.c_str());
+  const int64_t cycles = static_cast<int64_t>(plan.samples.size());
+
+  dut.rst_n = 0;
+  dut.cfg_pending = 0;
+  dut.slot_release = 0;
+  dut.status_clear = 0;
+  for (int i = 0; i < 3; ++i) bench.tick();
+
+  // Run, with the commit bookkeeping of the channel testbench
+  struct Record {
+    bool slot_free = false;
+    bool pending = false;
+    int64_t commit_edge = 0;
+    size_t shadow = 0;
+  };
+  std::vector<Record> records(static_cast<size_t>(cycles) + 2);
+  std::vector<ChannelConfig> shadows(1, kp::reset_config());
+  std::vector<Seen> seen;
+  int current[2] = {-1, -1};
+  int64_t release_at[2] = {-100, -100};
+  bool pending = false;
+  int64_t commit_edge = 0;
+  size_t next_commit = 0;
+  uint32_t last_valid[2] = {0, 0};
+
+  dut.rst_n = 1;
+  for (int64_t k = 0; k < cycles; ++k) {
+    const int64_t cycle = k - 1;
+    const Sample& sample = plan.samples[static_cast<size_t>(k)];
+    dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
+    dut.s_adc_valid = sample.valid;
+    dut.s_adc_overrange = sample.overrange;
+
+    const bool commit = next_commit < plan.commits.size() && plan.commits[next_commit].first == cycle;
+    uint32_t release = 0;
+    for (int slot = 0; slot < 2; ++slot) {
+      if (release_at[slot] == cycle) release |= 1u << slot;
+    }
+    kp::put(dut.cfg_shadow, shadows.back().pack());
+    dut.cfg_pending = pending;
+    dut.run = 1;
+    dut.slot_release = release;
+    dut.time_lagged = static_cast<uint64_t>(cycle + 1 - kp::kTimeLag) & kp::kTimeMask;
+    bench.settle();
+    const bool take = dut.cfg_take;
+    if (cycle >= 0) {
+      Record& record = records[static_cast<size_t>(cycle)];
+      record.slot_free = (dut.slot_busy & 3u) != 3u;
+      record.pending = pending;
+      record.commit_edge = commit_edge;
+      record.shadow = shadows.size() - 1;
+    }
+
+    const kp::Bits meta = kp::get(dut.slot_meta, 2 * kp::kMetaWidth);
+    for (int slot = 0; slot < 2; ++slot) {
+      const uint32_t bit = 1u << slot;
+      if (dut.slot_trigger & bit) {
+        current[slot] = static_cast<int>(seen.size());
+        Seen event;
+        event.slot = slot;
+        event.trigger = k;
+        seen.push_back(event);
+        last_valid[slot] = 0;
+        continue;
+      }
+      if (current[slot] < 0) continue;
+      Seen& event = seen[static_cast<size_t>(current[slot])];
+      if (dut.slot_gate_end & bit) event.gate_end = k;
+      if (dut.slot_close & bit) {
+        event.close = k;
+        event.reasons = static_cast<unsigned>(kp::meta_field(meta, slot, kp::kMetaReason, 12));
+      }
+      const uint32_t valids = ((dut.slot_shift_valid >> slot) & 1u) | ((dut.slot_pu_valid >> slot) & 1u) << 1;
+      const bool reject = (dut.slot_shift_reject >> slot) & 1u;
+      const bool post = (dut.slot_pu_post >> slot) & 1u;
+      const int field = static_cast<int16_t>((dut.slot_shift >> (16 * slot)) & 0xffffu);
+      if ((valids & 1u) && !(last_valid[slot] & 1u)) {
+        event.shift_at = k;
+        event.shift_reject = reject;
+      } else if (valids & 1u) {
+        bench.check(reject == event.shift_reject, "slot %d: shift reject changed while held", slot);
+      }
+      bench.check(!(last_valid[slot] & ~valids), "slot %d: a result fell before the next trigger", slot);
+      if ((valids & 2u) && !(last_valid[slot] & 2u)) {
+        event.late_at = k;
+        event.pu_post = post;
+        event.field = field;
+        bench.check(valids & 1u, "slot %d: late fields before the shift verdict", slot);
+      } else if (valids & 2u) {
+        bench.check(post == event.pu_post && field == event.field, "slot %d: late fields changed while held",
+                    slot);
+      }
+      last_valid[slot] = valids;
+      if (event.close >= 0 && valids == 3u && release_at[slot] < event.trigger) {
+        release_at[slot] = cycle + 1 + static_cast<int64_t>(rng() % 6);
+      }
+    }
+
+    const bool still_pending = pending && !take;
+    if (commit && !still_pending) commit_edge = k;
+    pending = still_pending || commit;
+    if (commit) {
+      shadows.push_back(plan.commits[next_commit].second);
+      ++next_commit;
+    }
+    bench.tick();
+  }
+
+  // Reference: conditioning, triggers and the set each trigger latched
+  kp::ChannelModel model(kp::reset_config());
+  const int64_t last_index = cycles - kp::kLiveLag - 1;
+  std::vector<unsigned> threshold_of(static_cast<size_t>(last_index) + 1, 0);
+  std::vector<ChannelConfig> trigger_sets;
+  unsigned threshold_now = 0;
+  std::vector<std::pair<int64_t, unsigned>> threshold_takes;
+  for (int64_t n = 0; n <= last_index; ++n) {
+    const Record& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
+    kp::IndexInputs in;
+    in.sample = plan.samples[static_cast<size_t>(n)];
+    in.run = true;
+    in.slot_free = at_arm.slot_free;
+    in.pending = at_arm.pending;
+    in.commit_edge = at_arm.commit_edge;
+    in.shadow = shadows[at_arm.shadow];
+    const size_t before = model.triggers().size();
+    const kp::IndexOutputs out = model.step(n, in);
+    if (out.take) threshold_takes.push_back({n, (model.config().other[kPileupWord] >> 16) & 0x3fffu});
+    if (model.triggers().size() > before) trigger_sets.push_back(model.config());
+  }
+
+  // A set taken at index j reaches the detector at index j + 2
+  kp::EdgeDetector detector;
+  size_t next_take = 0;
+  for (int64_t n = 0; n <= last_index; ++n) {
+    while (next_take < threshold_takes.size() && threshold_takes[next_take].first <= n - 2) {
+      threshold_now = threshold_takes[next_take].second;
+      ++next_take;
+    }
+    threshold_of[static_cast<size_t>(n)] = threshold_now;
+    detector.step(model.fe().y(n), plan.samples[static_cast<size_t>(n)].valid, threshold_now);
+  }
+  auto y_of = [&](int64_t n) { return model.fe().y(n); };
+  auto valid_of = [&](int64_t n) { return n >= 0 && plan.samples[static_cast<size_t>(n)].valid; };
+
+  // Compare every event whose windows lie inside the run
+  int compared = 0;
+  int counts[5] = {0, 0, 0, 0, 0};
+  std::vector<Reference> references;
+  for (size_t i = 0; i < model.triggers().size() && i < seen.size(); ++i) {
+    const kp::TriggerEvent& trigger = model.triggers()[i];
+    const Seen& event = seen[i];
+    Reference ref;
+    ref.t = trigger.t;
+    ref.settings = settings_of(trigger_sets[i]);
+    ref.detector = &detector;
+    ref.eclose = trigger_sets[i].end_max();
+    ref.result = kp::judge_event(trigger.t, ref.settings, detector, y_of, valid_of);
+    references.push_back(ref);
+    const int reach = ref.result.span_last + static_cast<int>(std::max(18u, ref.settings.post_window + 1)) + 100;
+    if (trigger.t + reach > last_index || event.late_at < 0) break;
+
+    bench.check(event.trigger == trigger.t + kp::kTimeLag + 1, "event %zu: trigger of sample %" PRId64
+                " at %" PRId64, i, trigger.t, event.trigger);
+    const kp::PileupResult& want = ref.result;
+    const bool pre = (event.reasons >> kReasonPre) & 1u;
+    const bool in = (event.reasons >> kReasonIn) & 1u;
+    bench.check(pre == want.pu_pre, "event %zu (t %" PRId64 "): PU_PRE %d, expected %d", i, trigger.t, pre,
+                want.pu_pre);
+    bench.check(in == want.pu_in, "event %zu (t %" PRId64 "): PU_IN %d, expected %d", i, trigger.t, in,
+                want.pu_in);
+    bench.check(event.pu_post == want.pu_post, "event %zu (t %" PRId64 "): PU_POST %d, expected %d", i,
+                trigger.t, event.pu_post, want.pu_post);
+    bench.check(event.shift_reject == want.shift, "event %zu (t %" PRId64 "): SHIFT %d, expected %d (mean %" PRId64
+                ")", i, trigger.t, event.shift_reject, want.shift, want.mean);
+    bench.check(event.field == want.field, "event %zu (t %" PRId64 "): SHIFT field %d, expected %d", i,
+                trigger.t, event.field, want.field);
+
+    // Verdict times from the gate end, which integrates sample t + Eclose
+    if (want.has_span) {
+      const int64_t skew = want.span_last - ref.eclose;
+      const int64_t late = std::max<int64_t>(kGateEndToField, ref.settings.post_window + 1);
+      bench.check(event.shift_at - event.gate_end == kGateEndToShift + skew,
+                  "event %zu: shift verdict %" PRId64 " cycles after the gate end, expected %" PRId64, i,
+                  event.shift_at - event.gate_end, kGateEndToShift + skew);
+      bench.check(event.late_at - event.gate_end == late + skew,
+                  "event %zu: late fields %" PRId64 " cycles after the gate end, expected %" PRId64, i,
+                  event.late_at - event.gate_end, late + skew);
+    } else {
+      bench.check(event.shift_at == event.trigger + 1, "event %zu: no span, shift verdict at %" PRId64, i,
+                  event.shift_at);
+    }
+    ++compared;
+    counts[0] += want.pu_pre;
+    counts[1] += want.pu_in;
+    counts[2] += want.pu_post;
+    counts[3] += want.shift;
+    counts[4] += want.abstain;
+    if (bench.errors() > 20) bench.fatal("too many mismatches");
+  }
+  std::printf("events %d of %zu: PU_PRE %d, PU_IN %d, PU_POST %d, SHIFT %d, abstained %d\n", compared,
+              model.triggers().size(), counts[0], counts[1], counts[2], counts[3], counts[4]);
+
+  // Each directed event reached its corner
+  for (const Corner& corner : plan.corners) {
+    const Reference* found = nullptr;
+    for (const Reference& ref : references) {
+      if (ref.t == corner.arm + kTriggerAfterArm) found = &ref;
+    }
+    bench.check(found != nullptr, "corner '%s': no trigger at %" PRId64, corner.label.c_str(),
+                corner.arm + kTriggerAfterArm);
+    if (found != nullptr) bench.check(corner.reached(*found), "corner '%s' not reached", corner.label.c_str());
+  }
+  if (profile == "windows") {
+    bench.check(compared == static_cast<int>(plan.corners.size()), "compared %d events of %zu corners", compared,
+                plan.corners.size());
+  } else if (profile == "random") {
+    for (int c = 0; c < 5; ++c) bench.check(counts[c] >= 5, "random run reached verdict kind %d only %d times", c,
+                                            counts[c]);
+    bench.check(compared > 200, "only %d events compared", compared);
+  } else {
+    // A lone pulse, noisy or saturated, never reads as pile-up
+    bench.check(counts[0] + counts[1] + counts[2] == 0, "pile-up found on lone pulses");
+    bench.check(compared > 200 && muons > 30, "only %d events and %d muons", compared, muons);
+  }
+  return bench.finish();
+}

@@ -1,0 +1,290 @@
+// Pile-up inspector of one channel
+//
+// One edge detector runs on the live conditioned stream, because its threshold
+// must follow the active set index by index. Its rises and peaks are delayed to
+// meet the integrators' delay line, whose output the inspector reads as well,
+// so that both slots can judge windows that start up to 64 samples before
+// their trigger. Edges older than that only matter to the pre-gate window,
+// which reads a count of samples since the last rise instead of a history.
+`include "kp_defs.vh"
+
+module kp_pu (
+    input wire clk,
+    input wire rst_n,
+
+    // Active configuration, and which of the five gates kp_gate takes as enabled
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`KP_CH_CFG_W-1:0] cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [             4:0] gate_enable,
+
+    // Live stream, index n in cycle n + 1
+    input wire [`KP_Y_W-1:0] cond_y,
+    input wire               cond_valid,
+
+    // Delay-line stream, index n in cycle n + 75
+    input wire [`KP_Y_W-1:0] line_y,
+    input wire               line_valid,
+
+    // Slots
+    input  wire [                   1:0] slot_trigger,
+    output wire [    2*`KP_REASON_W-1:0] slot_reason,
+    output wire [                   1:0] shift_valid,
+    output wire [                   1:0] shift_reject,
+    output wire [                   1:0] late_valid,
+    output wire [                   1:0] pu_post,
+    output wire [2*`KP_LATE_SHIFT_W-1:0] shift_value
+);
+
+  localparam Y_W = `KP_Y_W;
+  localparam OFFSET_W = `KP_OFFSET_W;
+  localparam REL_W = OFFSET_W + 1;
+  localparam WINDOW_W = `KP_PU_WINDOW_W;
+  localparam LIMIT_W = `KP_SHIFT_LIMIT_W;
+  localparam REASON_W = `KP_REASON_W;
+  localparam FIELD_W = `KP_LATE_SHIFT_W;
+  localparam SUM_W = Y_W + 5;
+  localparam NUM_GATES = 5;
+  localparam WINDOW_STRIDE = 32;
+  localparam END_OFS = `KP_CFG_GATE_END_OFS;
+
+  // Rises reach the delay-line stream after RISE_DELAY more cycles, and the
+  // guard of the shift test looks GUARD_AHEAD samples further
+  localparam RISE_DELAY = 74;
+  localparam GUARD_AHEAD = 2;
+
+  localparam [REL_W-1:0] REL_ONE = 1;
+  localparam [REL_W-1:0] SHIFT_SAMPLES = 16;
+  localparam [WINDOW_W-1:0] QUIET_MAX = {WINDOW_W{1'b1}};
+  localparam [WINDOW_W-1:0] QUIET_ONE = 1;
+  localparam [OFFSET_W-1:0] START_NONE = {1'b0, {(OFFSET_W - 1) {1'b1}}};
+  localparam [OFFSET_W-1:0] END_NONE = {1'b1, {(OFFSET_W - 1) {1'b0}}};
+
+  genvar gate;
+  genvar slot;
+
+  // Configuration fields
+  wire [`KP_PU_THR_W-1:0] threshold = cfg[`KP_CFG_PU_THR_LSB+:`KP_PU_THR_W];
+  wire [    WINDOW_W-1:0] pre_window = cfg[`KP_CFG_PU_PRE_LSB+:WINDOW_W];
+  wire [    WINDOW_W-1:0] post_window = cfg[`KP_CFG_PU_POST_LSB+:WINDOW_W];
+  wire [     LIMIT_W-1:0] limit = cfg[`KP_CFG_SHIFT_LIM_LSB+:LIMIT_W];
+
+  // Span of the enabled gates, over three stages. The set is stable for
+  // several cycles before any trigger reaches the slots.
+  reg  [    OFFSET_W-1:0] first_start_reg                                   [          0:2];
+  reg  [    OFFSET_W-1:0] first_end_reg                                     [          0:2];
+  reg  [    OFFSET_W-1:0] pair_start_reg                                    [          0:1];
+  reg  [    OFFSET_W-1:0] pair_end_reg                                      [          0:1];
+  reg  [    OFFSET_W-1:0] span_start_reg;
+  reg  [    OFFSET_W-1:0] span_end_reg;
+  reg  [             2:0] any_gate_reg;
+  wire [    OFFSET_W-1:0] gate_start                                        [0:NUM_GATES-1];
+  wire [    OFFSET_W-1:0] gate_end                                          [0:NUM_GATES-1];
+
+  function automatic [OFFSET_W-1:0] earlier;
+    input [OFFSET_W-1:0] first;
+    input [OFFSET_W-1:0] second;
+    begin
+      earlier = ($signed(first) < $signed(second)) ? first : second;
+    end
+  endfunction
+
+  function automatic [OFFSET_W-1:0] later;
+    input [OFFSET_W-1:0] first;
+    input [OFFSET_W-1:0] second;
+    begin
+      later = ($signed(first) > $signed(second)) ? first : second;
+    end
+  endfunction
+
+  generate
+    for (gate = 0; gate < NUM_GATES; gate = gate + 1) begin : g_gate
+      assign gate_start[gate] = gate_enable[gate] ?
+          cfg[`KP_CFG_GATE_TOTAL+gate*WINDOW_STRIDE+:OFFSET_W] : START_NONE;
+      assign gate_end[gate] = gate_enable[gate] ?
+          cfg[`KP_CFG_GATE_TOTAL+gate*WINDOW_STRIDE+END_OFS+:OFFSET_W] : END_NONE;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_start_reg[0] <= START_NONE;
+      first_start_reg[1] <= START_NONE;
+      first_start_reg[2] <= START_NONE;
+      first_end_reg[0]   <= END_NONE;
+      first_end_reg[1]   <= END_NONE;
+      first_end_reg[2]   <= END_NONE;
+      pair_start_reg[0]  <= START_NONE;
+      pair_start_reg[1]  <= START_NONE;
+      pair_end_reg[0]    <= END_NONE;
+      pair_end_reg[1]    <= END_NONE;
+      span_start_reg     <= START_NONE;
+      span_end_reg       <= END_NONE;
+      any_gate_reg       <= 3'b000;
+    end else begin
+      first_start_reg[0] <= earlier(gate_start[0], gate_start[1]);
+      first_start_reg[1] <= earlier(gate_start[2], gate_start[3]);
+      first_start_reg[2] <= gate_start[4];
+      first_end_reg[0]   <= later(gate_end[0], gate_end[1]);
+      first_end_reg[1]   <= later(gate_end[2], gate_end[3]);
+      first_end_reg[2]   <= gate_end[4];
+      pair_start_reg[0]  <= earlier(first_start_reg[0], first_start_reg[1]);
+      pair_start_reg[1]  <= first_start_reg[2];
+      pair_end_reg[0]    <= later(first_end_reg[0], first_end_reg[1]);
+      pair_end_reg[1]    <= first_end_reg[2];
+      span_start_reg     <= earlier(pair_start_reg[0], pair_start_reg[1]);
+      span_end_reg       <= later(pair_end_reg[0], pair_end_reg[1]);
+      any_gate_reg       <= {any_gate_reg[1:0], |gate_enable};
+    end
+  end
+
+  // Window bounds as offsets from the trigger, one more stage
+  wire [REL_W-1:0] span_start = {span_start_reg[OFFSET_W-1], span_start_reg};
+  wire [REL_W-1:0] span_end = {span_end_reg[OFFSET_W-1], span_end_reg};
+  wire [REL_W-1:0] post_length = {{(REL_W - WINDOW_W) {1'b0}}, post_window};
+  wire [REL_W-1:0] done_length = (post_length > SHIFT_SAMPLES) ? post_length : SHIFT_SAMPLES;
+
+  reg              bound_any_gate_reg;
+  reg  [REL_W-1:0] pre_at_reg;
+  reg  [REL_W-1:0] peak_from_reg;
+  reg  [REL_W-1:0] span_first_reg;
+  reg  [REL_W-1:0] span_last_reg;
+  reg  [REL_W-1:0] guard_first_reg;
+  reg  [REL_W-1:0] shift_last_reg;
+  reg  [REL_W-1:0] post_last_reg;
+  reg  [REL_W-1:0] done_at_reg;
+  reg  [SUM_W-1:0] above_start_reg;
+  reg  [SUM_W-1:0] below_start_reg;
+
+  // Q - 16*(LIMIT + 1) >= 0 when the mean is above the limit, Q + 16*LIMIT < 0
+  // when it is below its negative
+  wire [SUM_W-1:0] limit_scaled = {{(SUM_W - LIMIT_W - 4) {1'b0}}, limit, 4'b0000};
+  wire [SUM_W-1:0] limit_above = ~limit_scaled - {{(SUM_W - 5) {1'b0}}, 5'd15};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bound_any_gate_reg <= 1'b0;
+    end else begin
+      bound_any_gate_reg <= any_gate_reg[2];
+    end
+    pre_at_reg      <= span_start - REL_ONE;
+    peak_from_reg   <= span_start[REL_W-1] ? span_start : {REL_W{1'b0}};
+    span_first_reg  <= span_start;
+    span_last_reg   <= span_end;
+    guard_first_reg <= span_end - REL_ONE;
+    shift_last_reg  <= span_end + SHIFT_SAMPLES;
+    post_last_reg   <= span_end + post_length;
+    done_at_reg     <= span_end + done_length;
+    above_start_reg <= limit_above;
+    below_start_reg <= limit_scaled;
+  end
+
+  // Edge detector on the live stream
+  wire rise_live;
+  wire peak_live;
+
+  kp_pu_edge u_edge (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .y        (cond_y),
+      .valid    (cond_valid),
+      .threshold(threshold),
+      .rise     (rise_live),
+      .peak     (peak_live)
+  );
+
+  // Rises and peaks delayed to the delay-line stream. The line is cleared at
+  // reset, so no index before it holds a rise.
+  reg [RISE_DELAY-1:0] rise_line_reg;
+  reg [RISE_DELAY-1:0] peak_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rise_line_reg <= {RISE_DELAY{1'b0}};
+      peak_line_reg <= {RISE_DELAY{1'b0}};
+    end else begin
+      rise_line_reg <= {rise_line_reg[RISE_DELAY-2:0], rise_live};
+      peak_line_reg <= {peak_line_reg[RISE_DELAY-2:0], peak_live};
+    end
+  end
+
+  // Delayed stream, index n in cycle n + 76, as the integrators see it
+  reg [Y_W-1:0] y_reg;
+  reg           valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      y_reg     <= {Y_W{1'b0}};
+      valid_reg <= 1'b0;
+    end else begin
+      y_reg     <= line_y;
+      valid_reg <= line_valid;
+    end
+  end
+
+  wire rise_now = rise_line_reg[RISE_DELAY-1];
+  wire peak_now = peak_line_reg[RISE_DELAY-1];
+  wire rise_ahead = rise_line_reg[RISE_DELAY-1-GUARD_AHEAD];
+
+  // Samples since the last rise, the current one included
+  reg [WINDOW_W-1:0] quiet_reg;
+  wire [WINDOW_W-1:0] quiet = rise_now ? {WINDOW_W{1'b0}} :
+      (quiet_reg == QUIET_MAX) ? QUIET_MAX : quiet_reg + QUIET_ONE;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_reg <= QUIET_MAX;
+    end else begin
+      quiet_reg <= quiet;
+    end
+  end
+
+  // Slots
+  generate
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+      wire pre_flag;
+      wire in_flag;
+
+      kp_pu_slot #(
+          .REL_W(REL_W),
+          .SUM_W(SUM_W)
+      ) u_slot (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .take           (slot_trigger[slot]),
+          .cfg_any_gate   (bound_any_gate_reg),
+          .cfg_pre_at     (pre_at_reg),
+          .cfg_peak_from  (peak_from_reg),
+          .cfg_span_first (span_first_reg),
+          .cfg_span_last  (span_last_reg),
+          .cfg_guard_first(guard_first_reg),
+          .cfg_shift_last (shift_last_reg),
+          .cfg_post_last  (post_last_reg),
+          .cfg_done_at    (done_at_reg),
+          .cfg_pre_window (pre_window),
+          .cfg_detector_on(threshold != {`KP_PU_THR_W{1'b0}}),
+          .cfg_limit_on   (limit != {LIMIT_W{1'b0}}),
+          .cfg_above_start(above_start_reg),
+          .cfg_below_start(below_start_reg),
+          .y              (y_reg),
+          .valid          (valid_reg),
+          .rise           (rise_now),
+          .peak           (peak_now),
+          .rise_ahead     (rise_ahead),
+          .quiet          (quiet),
+          .pu_pre         (pre_flag),
+          .pu_in          (in_flag),
+          .shift_valid    (shift_valid[slot]),
+          .shift_reject   (shift_reject[slot]),
+          .late_valid     (late_valid[slot]),
+          .pu_post        (pu_post[slot]),
+          .shift_value    (shift_value[slot*FIELD_W+:FIELD_W])
+      );
+
+      assign slot_reason[slot*REASON_W+:REASON_W] = {
+        {(REASON_W - `KP_REASON_PU_IN - 1) {1'b0}}, in_flag, pre_flag, {`KP_REASON_PU_PRE{1'b0}}
+      };
+    end
+  endgenerate
+
+endmodule
