@@ -322,7 +322,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     }
 
     // Baseline restorer
-    if (!lane.valid || inside || armed_ || freeze) last_busy_ = n;
+    now.busy = uint8_t((lane.valid ? 0 : kBusyInvalid) | (inside || armed_ ? kBusyEvent : 0) | (freeze ? kBusyFreeze : 0));
+    if (now.busy) last_busy_ = n;
     const int64_t candidate = n - kGuard;
     if (candidate >= 0 && last_busy_ < candidate) {
         sum_ += at(candidate).x;

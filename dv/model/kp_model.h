@@ -119,6 +119,11 @@ struct BuildOptions {
     bool pileup = false;
 };
 
+// Why an index was busy for the restorer
+constexpr int kBusyInvalid = 1;
+constexpr int kBusyEvent = 2;
+constexpr int kBusyFreeze = 4;
+
 // CH_LANE_STATUS bits
 constexpr int kLaneOverrangeBit = 16;
 constexpr int kLaneGapBit = 17;
@@ -134,6 +139,7 @@ class ChannelModel {
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
+    int busy_at(int64_t index) const { return at(index).busy; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
     void late_shadow_write(int64_t edge);
@@ -166,6 +172,7 @@ class ChannelModel {
         int16_t x = 0;
         bool valid = false;
         bool overrange = false;
+        uint8_t busy = 0;
     };
 
     const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }

@@ -51,6 +51,25 @@ void Lane::poisson(double rate_per_cycle, int64_t first, int64_t last, double ne
     std::sort(pulses_.begin(), pulses_.end(), [](const Pulse& a, const Pulse& b) { return a.start < b.start; });
 }
 
+// Pulses stay in start order, which sample() relies on
+void Lane::add_pulse(const Pulse& pulse) {
+    const auto later = std::upper_bound(pulses_.begin(), pulses_.end(), pulse.start,
+                                        [](double start, const Pulse& p) { return start < p.start; });
+    const size_t position = size_t(later - pulses_.begin());
+    pulses_.insert(later, pulse);
+    first_live_ = std::min(first_live_, position);
+}
+
+void Lane::add_muon(double start, int saturated_samples) {
+    Pulse pulse;
+    pulse.start = start;
+    pulse.amplitude = 7000;
+    pulse.shape = gamma_shape();
+    add_pulse(pulse);
+    const int64_t first = int64_t(std::ceil(start)) + 1;
+    faults_.push_back(Fault{Fault::kSaturate, first, first + saturated_samples - 1, 0, 0, 0, 0});
+}
+
 LaneSample Lane::sample(int64_t n) {
     double value = offset_ + noise_lsb_ * gaussian();
 
@@ -80,6 +99,9 @@ LaneSample Lane::sample(int64_t n) {
             break;
         case Fault::kValidGap:
             lane.valid = false;
+            break;
+        case Fault::kSaturate:
+            value = 9000;
             break;
         case Fault::kOverrange:
             overrange = true;

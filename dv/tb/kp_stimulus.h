@@ -30,9 +30,10 @@ struct Pulse {
     bool neutron = false;
 };
 
-// Fault windows, in sample indices counted from the end of reset; a ramp holds its last level
+// Fault windows, in sample indices counted from the end of reset; a ramp holds its last level,
+// and a saturated window drives the converter past full scale
 struct Fault {
-    enum Kind { kValidGap, kOverrange, kStuckBit, kRamp, kUndershoot } kind;
+    enum Kind { kValidGap, kOverrange, kStuckBit, kRamp, kUndershoot, kSaturate } kind;
     int64_t first = 0;
     int64_t last = 0;
     int bit = 0;
@@ -45,11 +46,14 @@ class Lane {
   public:
     Lane(uint64_t seed, int offset, double noise_lsb);
 
-    void add_pulse(const Pulse& pulse) { pulses_.push_back(pulse); }
+    void add_pulse(const Pulse& pulse);
     void add_fault(const Fault& fault) { faults_.push_back(fault); }
     void poisson(double rate_per_cycle, int64_t first, int64_t last, double neutron_share, double min_amplitude,
                  double max_amplitude);
     LaneSample sample(int64_t n);
+
+    // A cosmic muon: a large pulse held at full scale, with over-range, for a number of samples
+    void add_muon(double start, int saturated_samples = 40);
 
     // After a reset, sample indices start again from 0
     void restart() {
@@ -59,6 +63,8 @@ class Lane {
     }
 
     int offset() const { return offset_; }
+    const std::vector<Pulse>& pulses() const { return pulses_; }
+    const std::vector<Fault>& faults() const { return faults_; }
 
   private:
     double gaussian();

@@ -6,7 +6,8 @@
 # long for CI.
 
 TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
-    dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp
+    dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
+    dv/tb/kp_top_fault_tests.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Hand-worked cases of the forest model; the registry builds a design model for

@@ -1,0 +1,34 @@
+// Registry and shared steps of the top-level tests
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "kp_harness.h"
+
+namespace kp {
+
+constexpr bool kFullBuild = TB_ENABLE_COINC && TB_ENABLE_WAVE && TB_ENABLE_PSD_MAP;
+
+// A file of tests registers each of its tests with one of these, at static initialization
+struct TopTestEntry {
+    TopTestEntry(const char* name, std::function<void(Harness&)> run, uint64_t max_cycles) {
+        extra_top_tests()[name] = TopTest{std::move(run), max_cycles};
+    }
+};
+
+using Record = std::array<uint32_t, kRecordWords>;
+
+Pulse make_pulse(double start, double amplitude, bool neutron);
+void quiet_lanes(Harness& h);
+void start(Harness& h, uint32_t ring_bytes = 8192);
+void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes = 16384);
+void finish_checks(Harness& h, const CheckOptions& options = {});
+void expect_corner(Harness& h, bool reached, const char* corner);
+std::vector<Record> records_of(const Harness& h, int channel);
+
+}  // namespace kp
