@@ -714,19 +714,131 @@ lower address. Bytes are little endian.
        dropped at the ring still takes a number, so a gap in the host's
        sequence is a ring drop.
 
+Waveform capture
+----------------
+
+Waveform capture keeps raw traces of selected events for training and
+inspection. Two capture engines each hold one trace of up to 1,024 samples. A
+trace starts ``PRE`` samples before the trigger sample ``t`` and holds
+``LENGTH`` samples in all, so it covers indices ``t - PRE`` through
+``t - PRE + LENGTH - 1``. Every sample is taken exactly as it arrived at the
+port, as the 16-bit word ``{valid, over-range, data[13:0]}``, whether or not it
+was valid, and whatever the channel's configuration. A sample with an index
+below 0 (before the end of reset) is captured as 0. ``PRE`` and ``LENGTH`` are
+fields of ``WAVE_SHAPE`` and apply to every channel.
+
+A channel is selected when ``CH_CTRL.CAPTURE`` is set in its active
+configuration (the set the slot latches at the trigger). Each channel has a
+prescale ``N`` (``WAVE_PRESCALE``) and a count that starts at 0. Every trigger
+of a selected channel is a candidate when the count is 0, and then advances the
+count by one, back to 0 when it reaches ``N``. ``N`` of 0 or 1 makes every
+trigger a candidate, and ``N = 3`` makes the first, fourth, seventh and so on.
+Triggers of a channel that is not selected leave its count alone. Writing
+``WAVE_PRESCALE`` of a channel sets its count to 0, so its next selected
+trigger is a candidate.
+
+The count of a channel is read and advanced at edge ``t + 11`` for a trigger
+of sample ``t``, and the decision is made at edge ``t + 12``. The
+candidates of that edge take the free engines in channel order, lowest first
+(two channels can trigger at the same edge). A candidate that finds no free
+engine is skipped and counted in ``WAVE_SKIPPED``. An engine that takes a
+candidate is busy from that edge. It captures the trace, then sends it to the
+trace ring, and it is free again for a decision at the edge after the trace's
+last beat has been taken by the DMA master. Because the DMA master takes beats
+as its staging has room, that edge depends on the trace ring's traffic and is
+not fixed. A trace sent to a full, disabled or stopped ring is dropped there
+and still frees its engine.
+
+Each trace that an engine takes gets a sequence number, the number of traces
+taken before it since reset modulo 2^16, so a gap in the host's sequence is a
+trace dropped at the ring. Traces taken at the same edge are numbered in
+channel order. Traces enter the ring whole and one at a time, in the order in
+which their captures end. Two captures that end at the same edge go in
+sequence order. A capture ends at edge ``t - PRE + LENGTH + 131``, when the
+last sample is in the engine's buffer, and its header enters the trace stream a
+few cycles later.
+
+A decision at edge ``d`` shows in ``WAVE_STATUS`` and ``WAVE_SEQUENCE`` for
+reads that complete at edge ``d + 1`` or later, and in ``WAVE_TAKEN`` and
+``WAVE_SKIPPED`` from edge ``d + 2``.
+
+The event's record carries the outcome in ``CAPTURED``: 1 when an engine took
+the trace, 0 when the channel was not selected, the prescale passed over the
+trigger or the trace was skipped. The bit is known at edge ``t + 12``, long
+before the event can close, so it never delays a record. A captured trace
+whose record is later dropped at the reorder buffer or at the record ring is
+still sent, and a trace dropped at the trace ring still has ``CAPTURED`` set in
+its record.
+
+A ``WAVE_SHAPE`` write that completes at edge ``w`` applies to decisions from
+edge ``w + 1``. An engine keeps the shape it took at its decision. A
+``WAVE_PRESCALE`` write that completes at edge ``t + 11`` of a trigger leaves
+the trigger to be judged with the old count and sets the count to 0.
+
+When ``ENABLE_WAVE = 0`` there are no engines, ``CAPTURED`` is always 0, the
+trace ring receives nothing and the whole waveform capture region answers
+PSLVERR.
+
+Reset stops capture at once. A trace being captured or sent is lost and is not
+counted anywhere, and its partial beats are discarded by the DMA master, which
+is reset with it. After reset both engines are free, the counters, the
+sequence number and every prescale count are 0, and ``WAVE_SHAPE`` and
+``WAVE_PRESCALE`` hold their reset values. A register access in the first cycle
+after reset completes normally.
+
 Trace format
 ------------
 
-A trace is a 32-byte header followed by its samples, each 16 bits
-``{valid, over-range, sample[13:0]}``, eight to a beat in time order from the
-low bits, padded with zero to a multiple of 32 bytes. The header holds the
-trigger timestamp in ``[47:0]``, the channel in ``[51:48]``, the sample count in
-``[75:64]``, the pre-trigger count in ``[86:80]`` and the trace sequence number
-in ``[111:96]``; other bits are 0. A trace takes ``1 + ceil(samples/16)``
-32-byte slots counting its header, and its fit is checked at the header. It is
-counted in ``WRITTEN`` when the burst holding its last slot is OKAY. A trace cut
-by clearing ``ENABLE``, by an error or by a full ring is counted once, when its
-last beat arrives.
+A trace is a 32-byte header followed by its samples, padded with zero to a
+multiple of 32 bytes. A trace of ``L`` samples is ``1 + ceil(L/16)`` slots of
+32 bytes and ``2 + 2*ceil(L/16)`` beats of 16 bytes. A trace of 1 sample takes
+two slots, and one of 1,024 samples takes 65. The header holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[47:0]``
+     - TIMESTAMP
+     - Time counter of the trigger sample ``t``, as in the event's record.
+   * - ``[51:48]``
+     - CHANNEL
+     - Channel number.
+   * - ``[75:64]``
+     - LENGTH
+     - Samples in the trace, 1 to 1,024.
+   * - ``[86:80]``
+     - PRE
+     - Samples before the trigger sample, 0 to 64.
+   * - ``[111:96]``
+     - SEQUENCE
+     - Trace sequence number.
+   * - other
+     - reserved
+     - 0.
+
+Sample ``k`` of the trace (index ``t - PRE + k``) is bits
+``[16*(k mod 8) + 15 : 16*(k mod 8)]`` of beat ``2 + floor(k/8)``, in the
+order ``{valid, over-range, data[13:0]}`` from bit 15 down. Bits after the
+last sample are 0. For example a trace with ``PRE = 2`` and ``LENGTH = 20``
+has sample ``t`` in bits ``[47:32]`` of beat 2 and six beats in all, of which
+the last holds nothing but zeros.
+
+A trace's fit is checked at its header against the free space of the ring
+(section Host rings), and a trace that does not fit is dropped whole. It is
+counted in ``WRITTEN`` when the burst holding its last slot is OKAY. A trace
+dropped as full, while disabled, or while stopped is counted once in
+``DROP_FULL``, ``DROP_DISABLED`` or ``DROP_ERROR``, when its last beat arrives.
+A trace cut by clearing ``ENABLE`` or by an error response after some of its
+bursts were issued is counted once, in ``DROP_DISABLED`` or ``DROP_ERROR``,
+when its last beat arrives. The slots of it that were already written stay in
+the ring and the head moves past them, so the host can't find the next header
+after a cut trace. Software that clears ``ENABLE`` of the trace ring while
+traces may be in flight, or that finds the ring stopped, rewrites ``SIZE``
+before enabling it again, which sets head and tail to 0.
 
 Host rings
 ----------
@@ -885,9 +997,9 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
 
 Any other address, and the whole space of a unit that is not built, answers
-with PSLVERR. Waveform capture, coincidence, the histograms, the PSD
-boundaries and the rate unit's latched counters are not built yet, so their
-spaces answer PSLVERR in every build for now.
+with PSLVERR. Coincidence, the histograms, the PSD boundaries and the rate
+unit's latched counters are not built yet, so their spaces answer PSLVERR in
+every build for now.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1177,6 +1289,56 @@ Offsets from the ring's base (``0x02000`` record, ``0x02040`` trace).
 ``0x02080`` DMA_PROTOCOL_ERRORS (RO) counts write responses that matched no
 burst in flight. Counters saturate at ``0xFFFFFFFF``.
 
+Waveform capture registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture page runs from ``0x03000`` to ``0x030FF``. The rest of its region
+answers PSLVERR, and so does the whole region when ``ENABLE_WAVE = 0``.
+Counters saturate at ``0xFFFFFFFF``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x03000``
+     - WAVE_SHAPE
+     - RW
+     - ``0x00100100``
+     - ``[10:0]`` LENGTH, samples in a trace. ``[22:16]`` PRE, samples before
+       the trigger sample. Refused when LENGTH is 0 or above 1,024, when PRE
+       is above 64, or when PRE is not below LENGTH.
+   * - ``0x03004``
+     - WAVE_STATUS
+     - RO
+     - 0
+     - ``[1:0]`` engine busy, one bit per engine.
+   * - ``0x03008``
+     - WAVE_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` sequence number of the next trace taken.
+   * - ``0x0300C``
+     - WAVE_TAKEN
+     - RO
+     - 0
+     - Traces taken by an engine.
+   * - ``0x03010``
+     - WAVE_SKIPPED
+     - RO
+     - 0
+     - Candidates skipped because both engines were busy.
+   * - ``0x03040 + 4*c``
+     - WAVE_PRESCALE
+     - RW
+     - 0
+     - ``[15:0]`` prescale ``N`` of channel ``c``. A write sets the channel's
+       count to 0.
+
 Counter registers
 ~~~~~~~~~~~~~~~~~
 
@@ -1300,6 +1462,8 @@ Error outcomes
      - Ring stopped, ``ERR_ADDR``, ``DROP_ERROR``, REC_ERROR or TRC_ERROR.
    * - Write response for no burst in flight
      - Ignored, ``DMA_PROTOCOL_ERRORS``.
+   * - Both capture engines busy at a candidate trigger
+     - Trace skipped, ``CAPTURED`` 0, ``WAVE_SKIPPED``.
    * - Refused APB write
      - PSLVERR, no change.
 
@@ -1348,3 +1512,12 @@ Requests that meet
      - It matches no burst and is counted in ``DMA_PROTOCOL_ERRORS``.
    * - Write responses of both rings in one order or the other
      - Free. Each ring's head follows its own issue order.
+   * - Capture candidates of several channels at one edge
+     - They take the free engines in channel order, lowest first, and the
+       rest are skipped.
+   * - Trace's last beat taken at the edge before a decision
+     - The engine is free for that decision.
+   * - ``WAVE_PRESCALE`` write at edge ``t + 11`` of a trigger of that channel
+     - The trigger is judged with the old count, then the count is 0.
+   * - ``WAVE_SHAPE`` write at a decision edge
+     - The decision takes the old shape.

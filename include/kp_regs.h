@@ -120,6 +120,28 @@
 #define KP_RING_STATUS_FULL     (1u << 2)
 #define KP_RING_STATUS_INFLIGHT(v) (((v) >> 4) & 0xFu)
 
+/* Waveform capture registers */
+#define KP_WAVE_SHAPE           0x03000u
+#define KP_WAVE_STATUS          0x03004u
+#define KP_WAVE_SEQUENCE        0x03008u
+#define KP_WAVE_TAKEN           0x0300Cu
+#define KP_WAVE_SKIPPED         0x03010u
+#define KP_WAVE_PRESCALE(c)     (0x03040u + 4u * (c))
+#define KP_WAVE_PAGE_END        0x030FFu
+#define KP_WAVE_SHAPE_WORD(length, pre) ((((unsigned)(length)) & 0x7FFu) | ((((unsigned)(pre)) & 0x7Fu) << 16))
+#define KP_WAVE_MAX_LENGTH      1024u
+#define KP_WAVE_MAX_PRE         64u
+#define KP_WAVE_ENGINES         2u
+
+/* Trace header, as four little-endian 32-bit words of its first beat */
+#define KP_TRACE_HEADER_BYTES   32u
+#define KP_TRACE_TIMESTAMP(w)   ((((unsigned long long)((w)[1] & 0xFFFFu)) << 32) | (w)[0])
+#define KP_TRACE_CHANNEL(w)     (((w)[1] >> 16) & 0xFu)
+#define KP_TRACE_LENGTH(w)      ((w)[2] & 0xFFFu)
+#define KP_TRACE_PRE(w)         (((w)[2] >> 16) & 0x7Fu)
+#define KP_TRACE_SEQUENCE(w)    ((w)[3] & 0xFFFFu)
+#define KP_TRACE_SLOTS(length)  (1u + ((length) + 15u) / 16u)
+
 /* Counter registers, offsets within a channel's counter page */
 #define KP_COUNTER_ADDR(c, reg) (KP_COUNTER_BASE + KP_COUNTER_STRIDE * (c) + (reg))
 #define KP_CNT_TRIGGERS         0x20u

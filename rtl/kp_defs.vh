@@ -212,4 +212,19 @@
 `define KP_IRQ_HIST_CLEARED  10
 `define KP_IRQ_TIME_LOADED   11
 
+// Waveform capture. A sample word is {valid, over-range, data}. The trigger
+// lag counts edges from the port edge of trigger sample t to the edge that
+// samples its slot trigger, and the history lag from a sample's port edge to
+// the edge at which an engine takes it from the history.
+`define KP_WAVE_SAMPLE_W     16
+`define KP_WAVE_LEN_W        11
+`define KP_WAVE_PRE_W        7
+`define KP_WAVE_MAX_LEN      1024
+`define KP_WAVE_MAX_PRE      64
+`define KP_WAVE_ENGINES      2
+`define KP_WAVE_PRESCALE_W   16
+`define KP_WAVE_HISTORY_DEPTH 128
+`define KP_WAVE_TRIGGER_LAG  11
+`define KP_WAVE_HISTORY_LAG  131
+
 `endif
