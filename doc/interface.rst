@@ -348,15 +348,14 @@ enabled. The peak window is not part of the span.
      - An enabled tail integral is negative.
    * - 6
      - PU_PRE
-     - A second pulse was seen in the pre-gate quiet window.
+     - A pulse edge in the pre-gate window (section Pile-up inspector).
    * - 7
      - PU_IN
-     - A second rising edge was seen in the gate after the first peak.
+     - A pulse edge in the span after a peak (section Pile-up inspector).
    * - 8
      - SHIFT
-     - The mean of the first 16 samples after the event's last gate differs
-       from the frozen baseline by more than ``SHIFT_LIMIT``. Known 16 samples
-       after close plus a fixed latency, within the class latency budget.
+     - The level after the last gate is too far from the frozen baseline
+       (section Pile-up inspector). Known after close.
    * - 9
      - FOREST
      - A tree ended in a reject leaf.
@@ -367,9 +366,10 @@ enabled. The peak window is not part of the span.
      - PADDLE
      - The channel is a muon paddle (``CH_CTRL.PADDLE``).
 
-An event with any reason set is REJECT. Bits 0 to 8 and 11 cancel the event's
-forest work, so an event rejected before its forest finishes has bits 9 and 10
-clear. A node read from the host waits at most 7 cycles plus one pass of its
+An event with any reason set is REJECT. Bits 0 to 7 and 11 are known at close
+and cancel the event's forest work, so an event rejected by them has bits 9 and
+10 clear. SHIFT comes later and cancels nothing, so a SHIFT event still reports
+bits 9 and 10 of its forest. A node read from the host waits at most 7 cycles plus one pass of its
 evaluator.
 
 Input faults
@@ -422,21 +422,124 @@ off.
   ``B`` is captured at every index at which ``CTRL.RUN`` rises, and when
   ``CH_BL_REF[31]`` is set the last captured value (0 if ``RUN`` has not risen
   since reset) is the reference instead of the programmed ``BL_REF``.
-* Shift. See reason SHIFT. The shift measured between the pre-gate and the
-  post-gate quiet levels is also written into the record as a late field.
 
 Any ``STUCK`` or ``OVR_FAULT`` status bit sets ``IRQ_STATUS.LANE_FAULT`` while
 it is set.
 
-The pile-up inspector is not built yet, so reasons PU_PRE, PU_IN and SHIFT are
-always 0, and so are the record fields SHIFT and PU_POST.
+Pile-up inspector
+~~~~~~~~~~~~~~~~~
+
+The pile-up inspector looks for other pulses around each event and checks that
+the signal has come back to the frozen baseline after the event's last gate. It
+works on ``y[n]`` with the pile-up threshold ``T = 64*PU_THR``, where
+``PU_THR`` is ``CH_PILEUP[29:16]`` in LSB. Its windows are placed around the
+span ``[t + S, t + E]`` of section Close-time flags, where ``S`` is the
+smallest start and ``E`` the largest end offset of the enabled gates.
+
+**Edges and peaks.** Each channel has one edge detector, which runs on every
+index, inside and outside events. It is either rising, following a maximum, or
+falling, following a minimum, and it holds a reference level ``r``. After reset
+it is falling with ``r = 0``. At each index ``n`` with ``v[n] = 1``:
+
+* falling: when ``y[n] >= r + T`` there is an edge at ``n``, the detector
+  becomes rising and ``r = y[n]``. Otherwise ``r = max(0, min(r, y[n]))``.
+* rising: when ``y[n] <= r - T`` there is a peak at ``n``, the detector
+  becomes falling and ``r = max(0, y[n])``. Otherwise ``r = max(r, y[n])``.
+
+An index with ``v[n] = 0`` changes nothing and has neither edge nor peak. With
+``PU_THR = 0`` the detector stays falling with ``r = 0`` and finds nothing. It
+uses the ``PU_THR`` of the channel's active set, and a set taken at index ``j``
+reaches the detector at index ``j + 2``.
+
+A pulse rising from the baseline therefore gives its edge at the first sample
+at or above ``T``, and a pulse on the tail of another gives its edge once it
+stands ``T`` above the lowest point of that tail since the first one's peak.
+Because ``r`` stays at or above 0 while falling, the recovery from an undershoot
+is not an edge. A pulse clipped at full scale holds the detector rising through
+its flat top and gives one peak on its fall. Noise needs a swing of ``T`` to
+give an edge, so ``T`` should stand well clear of it. With 3 LSB rms noise and
+``PU_THR`` of 40 LSB, the value the top-level tests use for the arm
+threshold, no single pulse gives a second edge.
+
+**Windows.** Each event uses the ``PRE_WINDOW`` (``CH_PILEUP[7:0]``),
+``POST_WINDOW`` (``CH_PILEUP[15:8]``), gates and ``SHIFT_LIMIT`` it latched at
+its trigger, and whether its ``PU_THR`` was 0. A window of length 0 is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Result
+     - Indices
+     - Set when
+   * - PU_PRE
+     - ``t + S - PRE_WINDOW`` to ``t + S - 1``
+     - The detector finds an edge in the window.
+   * - PU_IN
+     - ``t + S`` to ``t + E``
+     - The detector finds an edge at ``n`` in the window and a peak at some
+       index from ``t + min(S, 0)`` to ``n - 1``.
+   * - PU_POST
+     - ``t + E + 1`` to ``t + E + POST_WINDOW``
+     - The detector finds an edge in the window.
+   * - SHIFT
+     - ``t + E + 1`` to ``t + E + 16``, and two guard samples to ``t + E + 18``
+     - Below.
+
+The pre-gate window can reach 319 samples before the trigger. A peak before the
+trigger only counts for PU_IN when it lies inside the span, so the event's own
+pulse, whose edge comes before its peak, never sets PU_IN by itself. The
+earliest gate has to open before the event's own edge, or that edge falls in
+the pre-gate window.
+
+**Baseline shift.** With ``M = floor(Q / 16)``, where ``Q`` is the sum of ``y``
+over ``t + E + 1`` to ``t + E + 16``, ``M`` is the mean level after the last
+gate minus the frozen baseline, in 1/64 LSB. The test abstains when any of
+these holds:
+
+* the ``PU_THR`` latched at the trigger is 0;
+* one of the 16 samples is not valid;
+* the detector finds an edge from ``t + E + 1`` to ``t + E + 18``.
+
+When the test abstains, the record field SHIFT reads ``0x8000`` and reason SHIFT
+is clear. Otherwise SHIFT reads ``M`` clamped to -32767..32767, and reason SHIFT
+is set when ``SHIFT_LIMIT`` is not 0 and ``M > SHIFT_LIMIT`` or
+``M < -SHIFT_LIMIT``. A later pulse that gives an edge in the 18 samples makes
+the test abstain, so it cannot turn a good event into a SHIFT reject. The guard
+samples catch a pulse that starts just before ``t + E + 16`` and reaches ``T``
+a sample or two later. A pulse too small to give an edge can still move ``M``,
+by up to about ``T/2`` for the pulse shapes of the use cases, so
+``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too.
+
+An event with no enabled gate has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
+are clear and its SHIFT field reads ``0x8000``.
+
+For example, with the total gate at [-8, 199], the other gates inside it and
+``CH_PILEUP = 0x0028_4020`` (``PU_THR`` 40 LSB, post-gate window 64, pre-gate
+window 32), an event with ``t = 1000`` has its pre-gate window at 960 to 991,
+its span at 992 to 1199, its shift samples at 1200 to 1215 with guards at 1216
+and 1217, and its post-gate window at 1200 to 1263.
+
+**Timing.** PU_PRE and PU_IN are known at close. The SHIFT verdict is known 17
+cycles after sample ``t + E`` is integrated, and PU_POST and the SHIFT field
+``max(17, POST_WINDOW + 1)`` cycles after it. The class waits for the SHIFT
+verdict (section Evaluation).
+
+**Reset and commit.** A reset puts the detector back to falling with ``r = 0``
+and clears every window. An event open at the reset is lost with its slot
+(section Reset), and no index before the reset holds an edge for a later event.
+A commit taken while a slot is open does not change that slot's windows,
+``SHIFT_LIMIT`` or ``PU_THR`` test. The detector itself follows the new
+``PU_THR`` from index ``j + 2``, also inside the post-gate window of an open
+slot. A channel takes a set only outside its events, so only pre-gate and
+post-gate windows can see such a change.
 
 Late fields
 ~~~~~~~~~~~
 
-After close, a slot still waits for its late fields: the post-gate pile-up
-verdict, the measured baseline shift, the coincidence multiplicity and veto, and
-the waveform-capture bit. They are written into the record and never change the
+After close, a slot still waits for its late fields: PU_POST and the SHIFT
+field of the pile-up inspector, the coincidence multiplicity and veto, and the
+waveform-capture bit. They are written into the record and never change the
 class. A unit that is left out of the build reports its late fields as ready
 with no flag, so multiplicity reads 0 without coincidence.
 
@@ -636,6 +739,12 @@ The close comes five cycles after the last gate's final sample is integrated,
 and the integrals are final one cycle after it, so nodes on them fire up to four
 cycles before close. The use-case forest keeps ``k <= 2``.
 
+The class also waits for the SHIFT verdict (section Pile-up inspector). It is
+known 17 cycles after the span's last sample is integrated, which is 12 cycles
+after close when the peak window ends inside the span. That raises the figure
+for an event alone with ``k = 1`` to 17 cycles and the table entry for one close
+with ``k = 1`` to 12, and leaves the other entries as they are.
+
 ``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
 the last gate's final sample is integrated to the cycle the class is known.
 Every event counts, including events dropped at the reorder buffer. A class
@@ -699,7 +808,7 @@ lower address. Bytes are little endian.
      - A paddle triggered within the coincidence window.
    * - ``[63]``
      - PU_POST
-     - Pile-up in the post-gate quiet window.
+     - A pulse edge in the post-gate window (section Pile-up inspector).
    * - ``[95:64]``
      - TOTAL
      - Feature total.
@@ -727,8 +836,9 @@ lower address. Bytes are little endian.
      - Reject reasons, section Close-time flags.
    * - ``[235:220]``
      - SHIFT
-     - Baseline shift across the event, signed 10.6 LSB, saturated; 0 until
-       measured.
+     - Level after the last gate minus the frozen baseline, signed 10.6 LSB,
+       clamped to -32767..32767; ``0x8000`` when the test abstained (section
+       Pile-up inspector).
    * - ``[239:236]``
      - reserved
      - 0.
@@ -918,6 +1028,129 @@ written word are 0 or above ``0x10000``. ``TAIL`` is refused unless the whole
 word is a multiple of 32 below ``SIZE``. A ring enabled with ``SIZE`` 0 drops
 every record as full. ``FULL`` shows whether the last record offered was
 dropped as full.
+
+Histograms
+----------
+
+The histogram unit watches the record stream and counts every record in an
+energy spectrum of its channel and class, and in the PSD map. A record is
+handed over at an edge at which the stream's valid and ready are both high,
+which is the edge at which it retires. The unit never holds the stream and
+keeps up with one record every two cycles. A record dropped later at a ring has
+been handed over and is counted. An event dropped at the reorder buffer never
+retires and is in no histogram.
+
+A record is counted when its ``CLASS`` is GAMMA, NEUTRON or AMBIGUOUS and its
+``VETO`` bit is clear. REJECT and vetoed records are left out of every
+histogram. The rate unit counts them by reason.
+
+Every bin is a 32-bit count that saturates at ``0xFFFFFFFF``. Two records that
+fall in one bin are both counted, however close together they are handed over.
+
+Banks
+~~~~~
+
+The histograms are held twice, in bank 0 and bank 1. One bank is live and
+counts records, and the other is frozen and is what the host reads. After reset
+bank 0 is live. Each bank holds 48 spectra (16 channels and 3 classes) of 2,048
+bins, and the PSD map of 256 x 128 bins when ``ENABLE_PSD_MAP = 1``. Reset
+does not clear the banks, so their contents are unknown after power-up.
+Software clears both before it counts: ``CLEAR``, ``SNAPSHOT``, then ``CLEAR``
+again.
+
+A record is counted in the bank that is live at the edge it is handed over.
+A ``SNAPSHOT`` command that completes at edge ``w`` swaps the banks, so records
+handed over at ``w`` or earlier are counted in the bank that becomes frozen
+and later records in the other one. Counting does not pause.
+``HIST_SNAP_SEQUENCE`` then holds the ``SEQUENCE`` field plus one (modulo
+2^16) of the last record handed over at or before ``w``, which is the sequence
+number of the first record that goes into the new live bank. It holds 0 when no
+record has been handed over since reset. The bank that becomes live keeps its
+contents, and counting adds to them.
+
+Records handed over before a snapshot reach their bins of the frozen bank up
+to 40 cycles after it. A window read and a ``CLEAR`` wait for them (with APB
+wait states), so a read always sees every record handed over before the latest
+snapshot.
+
+Spectra
+~~~~~~~
+
+The spectrum bin of a record is taken from its ``TOTAL`` field and the
+``SHIFT`` of its channel in ``HIST_SHIFT``:
+
+``b = min(floor(TOTAL / 2^SHIFT), 2047)``
+
+with ``TOTAL`` signed and a negative quotient taken as bin 0. A counted record
+always has a positive total, because a total of zero or below is REJECT
+(reason NONPOS). Bin 2047 therefore also collects every total above the range.
+For example, with ``SHIFT = 6`` the bin is the total in whole LSB-samples, and a
+total of 2048 LSB-samples or more lands in bin 2047. A ``HIST_SHIFT`` write
+that completes at edge ``w`` applies to records handed over after ``w``.
+
+PSD map
+~~~~~~~
+
+The map has 256 energy bins and 128 ratio bins. Its energy bin is
+``e = floor(b / 8)``, from the spectrum bin ``b`` of the record.
+
+The ratio bin ``r`` compares ``TAIL / TOTAL`` with 127 boundaries ``P[0]`` to
+``P[126]``, unsigned 16-bit fractions in units of 2^-16, by a seven-step
+search. It starts with ``r = 0``, and for each weight ``m`` of 64, 32, 16, 8,
+4, 2 and 1 in that order it adds ``m`` to ``r`` when
+
+``TAIL * 2^16 >= P[r + m - 1] * TOTAL``
+
+with ``TAIL`` and ``TOTAL`` the signed fields of the record and exact products.
+The result is 0 to 127. When the boundaries do not decrease, ``r`` is the
+number of boundaries at or below the ratio ``TAIL / TOTAL``. For example, with
+every boundary at ``0x8000`` a record whose tail is at least half its total
+lands in ratio bin 127, and any other in bin 0. Boundaries that decrease
+somewhere are allowed, and the search above still defines the bin.
+
+The boundaries come in two banks, and each record is searched with the bank
+that is active at the edge it is handed over, all seven steps with the same
+bank. A ``SWAP`` command that completes at edge ``w`` makes the other bank
+active for records handed over after ``w``. ``PSD_SWAP_SEQUENCE`` then holds
+the sequence number of the first record searched with the new bank, formed as
+for ``HIST_SNAP_SEQUENCE``. After reset bank 0 is active and every boundary of
+both banks is 0.
+
+Only the inactive bank can be written. A write to a boundary of the active bank
+is refused with PSLVERR. After a swap, the records handed over before it keep
+searching with the old bank for up to 40 cycles, and during that time the old
+bank shows as held in ``PSD_STATUS`` and a write to it waits. Boundaries of
+either bank can be read at any time.
+
+Snapshot and clear
+~~~~~~~~~~~~~~~~~~
+
+``CLEAR`` zeroes every bin of the frozen bank, spectra and map. When the
+command completes at edge ``w``, the clear runs at the 2,048 edges ``w + 1`` to
+``w + 2048``, and ``IRQ_STATUS.HIST_CLEARED`` is set at edge ``w + 2048``, when
+every bin of the bank reads 0. Counting goes on in the live bank throughout.
+
+The unit decides a request one cycle before the edge that completes it, and a
+window read two cycles before, when it reads the memory. A request decided at an
+edge at which the clear runs sees it:
+
+* ``SNAPSHOT`` and ``CLEAR`` are refused with PSLVERR and change nothing;
+* a window read is refused with PSLVERR and returns 0;
+* a read of ``HIST_STATUS`` shows ``CLEARING``.
+
+Every other histogram and boundary register stays accessible during a clear.
+
+Reset
+~~~~~
+
+Reset stops a clear. The frozen bank is then partly cleared, every bin either 0
+or its old count, and ``HIST_CLEARED`` is not set. Reset returns bank 0 to live,
+boundary bank 0 to active, every boundary and ``HIST_SHIFT`` to 0 and both
+sequence registers to 0. Records handed over up to 40 cycles before the reset
+edge may or may not reach their bins, and each bin of such a record is counted
+once or not at all. Every other bin keeps its count. A histogram access may
+start in the first cycle after reset. A window read then returns the count of
+bank 1, the frozen bank.
 
 Interrupts
 ----------
@@ -1184,8 +1417,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_PILEUP
      - RW
      - 0
-     - ``[7:0]`` pre-gate window, ``[15:8]`` post-gate window (samples),
-       ``[29:16]`` pile-up threshold (LSB).
+     - ``[7:0]`` PRE_WINDOW, ``[15:8]`` POST_WINDOW (samples), ``[29:16]``
+       PU_THR (LSB, 0 turns the inspector off).
    * - ``0x30``
      - CH_DRIFT
      - RW
@@ -1201,7 +1434,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_SHIFT
      - RW
      - 0
-     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB).
+     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB, 0 turns reason SHIFT off).
    * - ``0x3C``
      - CH_FAULT
      - RW
@@ -1466,6 +1699,83 @@ refused, because they would take table read cycles from the evaluators.
      - 0
      - As bank 0.
 
+Histogram registers
+~~~~~~~~~~~~~~~~~~~
+
+The histogram control page ends at ``0x080FF`` and the boundary registers at
+``0x0C4FF``. Within them an address that names no register reads 0 and ignores
+writes, and the rest of each region answers PSLVERR. The boundary region
+answers PSLVERR as a whole when ``ENABLE_PSD_MAP = 0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 8 52
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x08000``
+     - HIST_CTRL
+     - CMD
+     - 0
+     - Write ``[1:0]`` command: 0 none, 1 SNAPSHOT, 2 CLEAR. Command 3 is
+       refused. Reads 0.
+   * - ``0x08004``
+     - HIST_STATUS
+     - RO
+     - 0
+     - ``[0]`` LIVE_BANK, ``[1]`` CLEARING.
+   * - ``0x08008``
+     - HIST_SNAP_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` sequence number of the first record after the last
+       snapshot.
+   * - ``0x08040 + 4c``
+     - HIST_SHIFT
+     - RW
+     - 0
+     - ``[4:0]`` SHIFT of channel ``c``, 0 to 31.
+   * - ``0x0C000 + 0x200*p + 4i``
+     - PSD_BOUNDARY
+     - RW
+     - 0
+     - ``[15:0]`` boundary ``P[i]`` of bank ``p``, ``i`` from 0 to 126.
+       Offset ``0x1FC`` of a bank (``i = 127``) reads 0 and ignores writes.
+   * - ``0x0C400``
+     - PSD_CTRL
+     - CMD
+     - 0
+     - Write ``[0] = 1`` to SWAP the boundary banks. Reads 0.
+   * - ``0x0C404``
+     - PSD_STATUS
+     - RO
+     - 0
+     - ``[0]`` active bank, ``[2:1]`` bank held by records still searching.
+   * - ``0x0C408``
+     - PSD_SWAP_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` sequence number of the first record after the last swap.
+
+The histogram window at ``0x80000`` to ``0xFFFFF`` reads the frozen bank and
+is read-only. Every write to it is refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Address
+     - Bin
+   * - ``0x80000 + 0x2000*(3c + k) + 4b``
+     - Spectrum bin ``b`` of channel ``c`` and class ``k`` (0 GAMMA,
+       1 NEUTRON, 2 AMBIGUOUS).
+   * - ``0xE0000 + 0x200*e + 4r``
+     - Map bin of energy ``e`` and ratio ``r``. Refused when
+       ``ENABLE_PSD_MAP = 0``.
+
 Error outcomes
 --------------
 
@@ -1504,6 +1814,16 @@ Error outcomes
      - PSLVERR, shadow unchanged.
    * - Refused APB write
      - PSLVERR, no change.
+   * - ``SNAPSHOT``, ``CLEAR`` or window read while a clear runs
+     - PSLVERR, no change. A refused read returns 0.
+   * - Boundary write to the active bank
+     - PSLVERR, no change.
+   * - Window write, ``HIST_CTRL`` command 3
+     - PSLVERR, no change.
+   * - Map window read with ``ENABLE_PSD_MAP = 0``
+     - PSLVERR, returns 0.
+   * - Count at ``0xFFFFFFFF``
+     - The bin stays at ``0xFFFFFFFF``.
 
 Requests that meet
 ------------------
@@ -1559,3 +1879,18 @@ Requests that meet
      - The trigger is judged with the old count, then the count is 0.
    * - ``WAVE_SHAPE`` write at a decision edge
      - The decision takes the old shape.
+   * - Records in one histogram bin at any spacing
+     - Each is counted.
+   * - Record handed over at the edge a ``SNAPSHOT`` completes
+     - Counted in the bank that becomes frozen.
+   * - Record handed over at the edge a boundary ``SWAP`` completes
+     - Searched with the old boundary bank.
+   * - ``HIST_SHIFT`` write at the edge a record of that channel is handed over
+     - The record takes the old shift.
+   * - Window read or ``CLEAR`` while records from before the snapshot are
+       still being counted in the frozen bank
+     - Waits until they are counted, then reads or clears them too.
+   * - Boundary write to the inactive bank while records still search with it
+     - Waits until they are done, at most 40 cycles after the swap.
+   * - Records handed over while a clear runs
+     - Counted in the live bank. The clear touches only the frozen bank.
