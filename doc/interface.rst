@@ -866,8 +866,8 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Waveform capture
      - PSLVERR when ``ENABLE_WAVE = 0``.
    * - ``0x04000``
-     - Counters
-     - ``0x40`` bytes per channel.
+     - Counters and rates
+     - ``0x40`` bytes per channel up to ``0x043FF``, then the rate unit.
    * - ``0x05000``
      - Coincidence
      - PSLVERR when ``ENABLE_COINC = 0``.
@@ -885,9 +885,12 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
 
 Any other address, and the whole space of a unit that is not built, answers
-with PSLVERR. Waveform capture, coincidence, the histograms, the PSD
-boundaries and the rate unit's latched counters are not built yet, so their
-spaces answer PSLVERR in every build for now.
+with PSLVERR. An access to the space of waveform capture, the rate unit,
+coincidence or the histograms is passed to that unit, which may insert wait
+states and answers it like the other regions. The words ``0x20`` to ``0x3C``
+of the counter pages are the running counters below and are answered
+without wait states. Until a unit is built its whole space answers PSLVERR in
+every build, and at present none of these four units is built.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1181,8 +1184,8 @@ Counter registers
 ~~~~~~~~~~~~~~~~~
 
 Offsets from ``0x04000 + 0x40*c``. The running counters below count from reset.
-Live, dead, class and reason counters latched at PPS belong to the rate unit and
-take the offsets ``0x00`` to ``0x1C`` of the same page.
+The offsets ``0x00`` to ``0x1C`` of the same page, and the addresses from
+``0x04400`` to ``0x04FFF``, belong to the rate unit.
 
 .. list-table::
    :header-rows: 1

@@ -10,6 +10,7 @@
 #define KP_WAVE_BASE            0x03000u
 #define KP_COUNTER_BASE         0x04000u
 #define KP_COUNTER_STRIDE       0x40u
+#define KP_RATE_BASE            0x04400u
 #define KP_COINC_BASE           0x05000u
 #define KP_HIST_CTRL_BASE       0x08000u
 #define KP_BOUNDARY_BASE        0x0C000u

@@ -1,8 +1,8 @@
 // Register file, shadow configuration and commits, time base and interrupts
 //
 // Each APB transfer is captured in its setup cycle and then either answered
-// here or forwarded to the forest or DMA register port, whose ready and error
-// become pready and pslverr. Our own registers and refused accesses answer
+// here or forwarded to the register port of the unit that owns the address,
+// whose ready and error become pready and pslverr. Our own registers and refused accesses answer
 // without wait states. A read returns the value at the edge that completes the
 // transfer, and a write takes effect at that edge.
 `include "kp_defs.vh"
@@ -72,7 +72,43 @@ module kp_csr #(
     output wire [              31:0] m_dma_reg_wdata,
     input  wire                      m_dma_reg_ready,
     input  wire [              31:0] m_dma_reg_rdata,
-    input  wire                      m_dma_reg_error
+    input  wire                      m_dma_reg_error,
+
+    // Waveform capture register port
+    output wire                      m_wave_reg_valid,
+    output wire                      m_wave_reg_write,
+    output wire [`KP_REG_ADDR_W-1:0] m_wave_reg_addr,
+    output wire [              31:0] m_wave_reg_wdata,
+    input  wire                      m_wave_reg_ready,
+    input  wire [              31:0] m_wave_reg_rdata,
+    input  wire                      m_wave_reg_error,
+
+    // Rate register port
+    output wire                      m_rate_reg_valid,
+    output wire                      m_rate_reg_write,
+    output wire [`KP_REG_ADDR_W-1:0] m_rate_reg_addr,
+    output wire [              31:0] m_rate_reg_wdata,
+    input  wire                      m_rate_reg_ready,
+    input  wire [              31:0] m_rate_reg_rdata,
+    input  wire                      m_rate_reg_error,
+
+    // Coincidence register port
+    output wire                      m_coinc_reg_valid,
+    output wire                      m_coinc_reg_write,
+    output wire [`KP_REG_ADDR_W-1:0] m_coinc_reg_addr,
+    output wire [              31:0] m_coinc_reg_wdata,
+    input  wire                      m_coinc_reg_ready,
+    input  wire [              31:0] m_coinc_reg_rdata,
+    input  wire                      m_coinc_reg_error,
+
+    // Histogram register port
+    output wire                      m_hist_reg_valid,
+    output wire                      m_hist_reg_write,
+    output wire [`KP_REG_ADDR_W-1:0] m_hist_reg_addr,
+    output wire [              31:0] m_hist_reg_wdata,
+    input  wire                      m_hist_reg_ready,
+    input  wire [              31:0] m_hist_reg_rdata,
+    input  wire                      m_hist_reg_error
 );
 
   localparam ADDR_W = `KP_APB_ADDR_W;
@@ -82,8 +118,16 @@ module kp_csr #(
   // Transfer states
   localparam [1:0] STATE_IDLE = 2'd0;
   localparam [1:0] STATE_RESPOND = 2'd1;
-  localparam [1:0] STATE_TREE = 2'd2;
-  localparam [1:0] STATE_DMA = 2'd3;
+  localparam [1:0] STATE_FORWARD = 2'd2;
+
+  // Forwarded units, one bit each
+  localparam NUM_UNITS = 6;
+  localparam UNIT_TREE = 0;
+  localparam UNIT_DMA = 1;
+  localparam UNIT_WAVE = 2;
+  localparam UNIT_RATE = 3;
+  localparam UNIT_COINC = 4;
+  localparam UNIT_HIST = 5;
 
   // Pages answered here
   localparam [1:0] PAGE_GLOBAL = 2'd0;
@@ -96,10 +140,19 @@ module kp_csr #(
   localparam [ADDR_W-1:0] CHANNEL_END = CHANNEL_BASE + NUM_CH * `KP_CH_PAGE_BYTES;
   localparam [ADDR_W-1:0] DMA_BASE = `KP_ADDR_DMA;
   localparam [ADDR_W-1:0] DMA_END = DMA_BASE + 20'h00100;
+  localparam [ADDR_W-1:0] WAVE_BASE = `KP_ADDR_WAVE;
+  localparam [ADDR_W-1:0] WAVE_END = WAVE_BASE + 20'h01000;
   localparam [ADDR_W-1:0] COUNTER_BASE = `KP_ADDR_RATE;
   localparam [ADDR_W-1:0] COUNTER_END = COUNTER_BASE + NUM_CH * 20'h00040;
+  localparam [ADDR_W-1:0] RATE_END = COUNTER_BASE + 20'h01000;
+  localparam [ADDR_W-1:0] COINC_BASE = `KP_ADDR_COINC;
+  localparam [ADDR_W-1:0] COINC_END = COINC_BASE + 20'h01000;
+  localparam [ADDR_W-1:0] HIST_CTRL_BASE = `KP_ADDR_HIST_CTRL;
+  localparam [ADDR_W-1:0] BOUNDARY_BASE = `KP_ADDR_BOUNDARY;
+  localparam [ADDR_W-1:0] BOUNDARY_END = BOUNDARY_BASE + 20'h04000;
   localparam [ADDR_W-1:0] TREE_BASE = `KP_ADDR_TREE;
   localparam [ADDR_W-1:0] TREE_END = TREE_BASE + 20'h03000;
+  localparam [ADDR_W-1:0] HIST_WINDOW_BASE = `KP_ADDR_HIST_WINDOW;
 
   // Global register words
   localparam [9:0] WORD_ID = 10'h000;
@@ -124,39 +177,53 @@ module kp_csr #(
     VERSION, CHANNELS, 5'd0, ENABLE_COINC != 0, ENABLE_PSD_MAP != 0, ENABLE_WAVE != 0
   };
 
-  reg  [       1:0] state_reg;
-  reg  [       1:0] state_next;
-  reg  [       1:0] page_reg;
-  reg  [ADDR_W-1:0] addr_reg;
-  reg               write_reg;
-  reg  [      31:0] wdata_reg;
-  reg               error_reg;
-  reg               run_reg;
-  reg  [ IRQ_W-1:0] irq_status_reg;
-  reg  [ IRQ_W-1:0] irq_enable_reg;
-  reg  [      31:0] global_rdata;
-  reg  [      31:0] own_rdata;
-  wire              capture;
-  wire              in_global;
-  wire              in_channel;
-  wire              in_counter;
-  wire              in_dma;
-  wire              in_tree;
-  wire              refused;
-  wire              own_write;
-  wire              own_read;
-  wire              global_write;
-  wire [       9:0] global_word;
-  wire [      31:0] channel_rdata;
-  wire [      31:0] counter_rdata;
-  wire [      31:0] load_lo;
-  wire [      15:0] load_hi;
-  wire              armed;
-  wire [      15:0] time_hi_hold;
-  wire              time_loaded;
-  wire [ IRQ_W-1:0] irq_clear;
-  wire [ IRQ_W-1:0] irq_own;
-  wire              unused_apb;
+  reg     [          1:0] state_reg;
+  reg     [          1:0] state_next;
+  reg     [NUM_UNITS-1:0] unit_reg;
+  wire    [NUM_UNITS-1:0] unit_hit;
+  wire    [NUM_UNITS-1:0] unit_valid;
+  wire    [NUM_UNITS-1:0] unit_ready;
+  wire    [NUM_UNITS-1:0] unit_error;
+  wire    [         31:0] unit_rdata     [0:NUM_UNITS-1];
+  reg     [         31:0] forward_rdata;
+  wire                    forward_ready;
+  wire                    forward_error;
+  integer                 unit;
+  reg     [          1:0] page_reg;
+  reg     [   ADDR_W-1:0] addr_reg;
+  reg                     write_reg;
+  reg     [         31:0] wdata_reg;
+  reg                     error_reg;
+  reg                     run_reg;
+  reg     [    IRQ_W-1:0] irq_status_reg;
+  reg     [    IRQ_W-1:0] irq_enable_reg;
+  reg     [         31:0] global_rdata;
+  reg     [         31:0] own_rdata;
+  wire                    capture;
+  wire                    in_global;
+  wire                    in_channel;
+  wire                    in_counter;
+  wire                    in_dma;
+  wire                    in_tree;
+  wire                    in_wave;
+  wire                    in_rate;
+  wire                    in_coinc;
+  wire                    in_hist;
+  wire                    refused;
+  wire                    own_write;
+  wire                    own_read;
+  wire                    global_write;
+  wire    [          9:0] global_word;
+  wire    [         31:0] channel_rdata;
+  wire    [         31:0] counter_rdata;
+  wire    [         31:0] load_lo;
+  wire    [         15:0] load_hi;
+  wire                    armed;
+  wire    [         15:0] time_hi_hold;
+  wire                    time_loaded;
+  wire    [    IRQ_W-1:0] irq_clear;
+  wire    [    IRQ_W-1:0] irq_own;
+  wire                    unused_apb;
 
   // A transfer is tracked from its setup cycle and APB guarantees the access
   // phase that follows, so PENABLE adds nothing. PPROT is ignored.
@@ -168,15 +235,31 @@ module kp_csr #(
   assign in_dma = (s_apb_paddr >= DMA_BASE) && (s_apb_paddr < DMA_END);
   assign in_tree = (s_apb_paddr >= TREE_BASE) && (s_apb_paddr < TREE_END);
 
-  // Offsets 0x00 to 0x1C of a counter page belong to the rate unit.
+  // Offsets 0x20 to 0x3C of each counter page hold our running counters, and
+  // the rest of the counter region belongs to the rate unit.
   assign in_counter = (s_apb_paddr >= COUNTER_BASE) && (s_apb_paddr < COUNTER_END) &&
       s_apb_paddr[5];
+  assign in_rate = (s_apb_paddr >= COUNTER_BASE) && (s_apb_paddr < RATE_END) && !in_counter;
 
-  // Waveform capture, coincidence, histograms, PSD boundaries and the rate
-  // unit's latched counters are not built yet in any build, so their spaces
-  // answer PSLVERR along with every other undefined address.
+  // Spaces of units left out of the build
+  assign in_wave = (ENABLE_WAVE != 0) && (s_apb_paddr >= WAVE_BASE) && (s_apb_paddr < WAVE_END);
+  assign in_coinc = (ENABLE_COINC != 0) && (s_apb_paddr >= COINC_BASE) && (s_apb_paddr < COINC_END);
+
+  // Histogram control, boundaries and window. The histogram unit refuses the
+  // map part of the window itself.
+  assign in_hist = ((s_apb_paddr >= HIST_CTRL_BASE) && (s_apb_paddr < BOUNDARY_BASE)) ||
+      ((ENABLE_PSD_MAP != 0) && (s_apb_paddr >= BOUNDARY_BASE) && (s_apb_paddr < BOUNDARY_END)) ||
+      (s_apb_paddr >= HIST_WINDOW_BASE);
+
+  assign unit_hit[UNIT_TREE] = in_tree;
+  assign unit_hit[UNIT_DMA] = in_dma;
+  assign unit_hit[UNIT_WAVE] = in_wave;
+  assign unit_hit[UNIT_RATE] = in_rate;
+  assign unit_hit[UNIT_COINC] = in_coinc;
+  assign unit_hit[UNIT_HIST] = in_hist;
+
   assign refused = (s_apb_pwrite && (s_apb_pstrb != 4'hF)) ||
-      !(in_global || in_channel || in_counter || in_dma || in_tree);
+      !(in_global || in_channel || in_counter || (|unit_hit));
 
   // Transfer sequence
   assign capture = s_apb_psel && (state_reg == STATE_IDLE);
@@ -186,23 +269,16 @@ module kp_csr #(
     case (state_reg)
       STATE_IDLE: begin
         if (capture) begin
-          if (!refused && in_tree) begin
-            state_next = STATE_TREE;
-          end else if (!refused && in_dma) begin
-            state_next = STATE_DMA;
+          if (!refused && (|unit_hit)) begin
+            state_next = STATE_FORWARD;
           end else begin
             state_next = STATE_RESPOND;
           end
         end
       end
       STATE_RESPOND: state_next = STATE_IDLE;
-      STATE_TREE: begin
-        if (m_tree_reg_ready) begin
-          state_next = STATE_IDLE;
-        end
-      end
-      STATE_DMA: begin
-        if (m_dma_reg_ready) begin
+      STATE_FORWARD: begin
+        if (forward_ready) begin
           state_next = STATE_IDLE;
         end
       end
@@ -213,6 +289,7 @@ module kp_csr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
+      unit_reg  <= {NUM_UNITS{1'b0}};
       page_reg  <= PAGE_GLOBAL;
       addr_reg  <= {ADDR_W{1'b0}};
       write_reg <= 1'b0;
@@ -225,6 +302,7 @@ module kp_csr #(
         write_reg <= s_apb_pwrite;
         wdata_reg <= s_apb_pwdata;
         error_reg <= refused;
+        unit_reg  <= refused ? {NUM_UNITS{1'b0}} : unit_hit;
         if (in_channel) begin
           page_reg <= PAGE_CHANNEL;
         end else if (in_counter) begin
@@ -348,25 +426,69 @@ module kp_csr #(
     endcase
   end
 
-  // APB response
-  assign s_apb_pready = rst_n && ((state_reg == STATE_RESPOND) ||
-      ((state_reg == STATE_TREE) && m_tree_reg_ready) ||
-      ((state_reg == STATE_DMA) && m_dma_reg_ready));
-
-  assign s_apb_prdata = (state_reg == STATE_TREE) ? m_tree_reg_rdata :
-      (state_reg == STATE_DMA) ? m_dma_reg_rdata : own_rdata;
-
-  assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_TREE) ? m_tree_reg_error :
-      (state_reg == STATE_DMA) ? m_dma_reg_error : error_reg);
-
   // Forwarded transfers
-  assign m_tree_reg_valid = rst_n && (state_reg == STATE_TREE);
+  assign unit_valid = (rst_n && (state_reg == STATE_FORWARD)) ? unit_reg : {NUM_UNITS{1'b0}};
+
+  assign unit_ready[UNIT_TREE] = m_tree_reg_ready;
+  assign unit_ready[UNIT_DMA] = m_dma_reg_ready;
+  assign unit_ready[UNIT_WAVE] = m_wave_reg_ready;
+  assign unit_ready[UNIT_RATE] = m_rate_reg_ready;
+  assign unit_ready[UNIT_COINC] = m_coinc_reg_ready;
+  assign unit_ready[UNIT_HIST] = m_hist_reg_ready;
+  assign unit_error[UNIT_TREE] = m_tree_reg_error;
+  assign unit_error[UNIT_DMA] = m_dma_reg_error;
+  assign unit_error[UNIT_WAVE] = m_wave_reg_error;
+  assign unit_error[UNIT_RATE] = m_rate_reg_error;
+  assign unit_error[UNIT_COINC] = m_coinc_reg_error;
+  assign unit_error[UNIT_HIST] = m_hist_reg_error;
+  assign unit_rdata[UNIT_TREE] = m_tree_reg_rdata;
+  assign unit_rdata[UNIT_DMA] = m_dma_reg_rdata;
+  assign unit_rdata[UNIT_WAVE] = m_wave_reg_rdata;
+  assign unit_rdata[UNIT_RATE] = m_rate_reg_rdata;
+  assign unit_rdata[UNIT_COINC] = m_coinc_reg_rdata;
+  assign unit_rdata[UNIT_HIST] = m_hist_reg_rdata;
+
+  assign forward_ready = |(unit_reg & unit_ready);
+  assign forward_error = |(unit_reg & unit_error);
+
+  always @(*) begin
+    forward_rdata = 32'd0;
+    for (unit = 0; unit < NUM_UNITS; unit = unit + 1) begin
+      forward_rdata = forward_rdata | (unit_rdata[unit] & {32{unit_reg[unit]}});
+    end
+  end
+
+  assign m_tree_reg_valid = unit_valid[UNIT_TREE];
   assign m_tree_reg_write = write_reg;
   assign m_tree_reg_addr = addr_reg;
   assign m_tree_reg_wdata = wdata_reg;
-  assign m_dma_reg_valid = rst_n && (state_reg == STATE_DMA);
+  assign m_dma_reg_valid = unit_valid[UNIT_DMA];
   assign m_dma_reg_write = write_reg;
   assign m_dma_reg_addr = addr_reg;
   assign m_dma_reg_wdata = wdata_reg;
+  assign m_wave_reg_valid = unit_valid[UNIT_WAVE];
+  assign m_wave_reg_write = write_reg;
+  assign m_wave_reg_addr = addr_reg;
+  assign m_wave_reg_wdata = wdata_reg;
+  assign m_rate_reg_valid = unit_valid[UNIT_RATE];
+  assign m_rate_reg_write = write_reg;
+  assign m_rate_reg_addr = addr_reg;
+  assign m_rate_reg_wdata = wdata_reg;
+  assign m_coinc_reg_valid = unit_valid[UNIT_COINC];
+  assign m_coinc_reg_write = write_reg;
+  assign m_coinc_reg_addr = addr_reg;
+  assign m_coinc_reg_wdata = wdata_reg;
+  assign m_hist_reg_valid = unit_valid[UNIT_HIST];
+  assign m_hist_reg_write = write_reg;
+  assign m_hist_reg_addr = addr_reg;
+  assign m_hist_reg_wdata = wdata_reg;
+
+  // APB response
+  assign s_apb_pready = rst_n && ((state_reg == STATE_RESPOND) ||
+      ((state_reg == STATE_FORWARD) && forward_ready));
+
+  assign s_apb_prdata = (state_reg == STATE_FORWARD) ? forward_rdata : own_rdata;
+
+  assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_FORWARD) ? forward_error : error_reg);
 
 endmodule

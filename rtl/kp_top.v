@@ -130,6 +130,34 @@ module kp_top #(
   wire [                         31:0] dma_reg_rdata;
   wire                                 dma_reg_error;
   wire [                          4:0] dma_irq;
+  wire                                 wave_reg_valid;
+  wire                                 wave_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] wave_reg_addr;
+  wire [                         31:0] wave_reg_wdata;
+  wire                                 wave_reg_ready;
+  wire [                         31:0] wave_reg_rdata;
+  wire                                 wave_reg_error;
+  wire                                 rate_reg_valid;
+  wire                                 rate_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] rate_reg_addr;
+  wire [                         31:0] rate_reg_wdata;
+  wire                                 rate_reg_ready;
+  wire [                         31:0] rate_reg_rdata;
+  wire                                 rate_reg_error;
+  wire                                 coinc_reg_valid;
+  wire                                 coinc_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] coinc_reg_addr;
+  wire [                         31:0] coinc_reg_wdata;
+  wire                                 coinc_reg_ready;
+  wire [                         31:0] coinc_reg_rdata;
+  wire                                 coinc_reg_error;
+  wire                                 hist_reg_valid;
+  wire                                 hist_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] hist_reg_addr;
+  wire [                         31:0] hist_reg_wdata;
+  wire                                 hist_reg_ready;
+  wire [                         31:0] hist_reg_rdata;
+  wire                                 hist_reg_error;
 
   // Interrupt sources
   wire [                `KP_IRQ_W-1:0] irq_set;
@@ -183,8 +211,68 @@ module kp_top #(
       .m_dma_reg_wdata    (dma_reg_wdata),
       .m_dma_reg_ready    (dma_reg_ready),
       .m_dma_reg_rdata    (dma_reg_rdata),
-      .m_dma_reg_error    (dma_reg_error)
+      .m_dma_reg_error    (dma_reg_error),
+      .m_wave_reg_valid   (wave_reg_valid),
+      .m_wave_reg_write   (wave_reg_write),
+      .m_wave_reg_addr    (wave_reg_addr),
+      .m_wave_reg_wdata   (wave_reg_wdata),
+      .m_wave_reg_ready   (wave_reg_ready),
+      .m_wave_reg_rdata   (wave_reg_rdata),
+      .m_wave_reg_error   (wave_reg_error),
+      .m_rate_reg_valid   (rate_reg_valid),
+      .m_rate_reg_write   (rate_reg_write),
+      .m_rate_reg_addr    (rate_reg_addr),
+      .m_rate_reg_wdata   (rate_reg_wdata),
+      .m_rate_reg_ready   (rate_reg_ready),
+      .m_rate_reg_rdata   (rate_reg_rdata),
+      .m_rate_reg_error   (rate_reg_error),
+      .m_coinc_reg_valid  (coinc_reg_valid),
+      .m_coinc_reg_write  (coinc_reg_write),
+      .m_coinc_reg_addr   (coinc_reg_addr),
+      .m_coinc_reg_wdata  (coinc_reg_wdata),
+      .m_coinc_reg_ready  (coinc_reg_ready),
+      .m_coinc_reg_rdata  (coinc_reg_rdata),
+      .m_coinc_reg_error  (coinc_reg_error),
+      .m_hist_reg_valid   (hist_reg_valid),
+      .m_hist_reg_write   (hist_reg_write),
+      .m_hist_reg_addr    (hist_reg_addr),
+      .m_hist_reg_wdata   (hist_reg_wdata),
+      .m_hist_reg_ready   (hist_reg_ready),
+      .m_hist_reg_rdata   (hist_reg_rdata),
+      .m_hist_reg_error   (hist_reg_error)
   );
+
+  // Register ports of units not built yet answer every access with an error
+
+  // Waveform capture registers
+  wire unused_wave_reg;
+  assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr, wave_reg_wdata};
+  assign wave_reg_ready  = 1'b1;
+  assign wave_reg_error  = 1'b1;
+  assign wave_reg_rdata  = 32'd0;
+
+  // Rate registers
+  wire unused_rate_reg;
+  assign unused_rate_reg = &{1'b0, rate_reg_valid, rate_reg_write, rate_reg_addr, rate_reg_wdata};
+  assign rate_reg_ready  = 1'b1;
+  assign rate_reg_error  = 1'b1;
+  assign rate_reg_rdata  = 32'd0;
+
+  // Coincidence registers
+  wire unused_coinc_reg;
+  assign unused_coinc_reg = &{
+    1'b0, coinc_reg_valid, coinc_reg_write, coinc_reg_addr, coinc_reg_wdata
+  };
+  assign coinc_reg_ready = 1'b1;
+  assign coinc_reg_error = 1'b1;
+  assign coinc_reg_rdata = 32'd0;
+
+  // Histogram registers
+  wire unused_hist_reg;
+  assign unused_hist_reg = &{1'b0, hist_reg_valid, hist_reg_write, hist_reg_addr, hist_reg_wdata};
+  assign hist_reg_ready  = 1'b1;
+  assign hist_reg_error  = 1'b1;
+  assign hist_reg_rdata  = 32'd0;
 
   // Channels
   genvar ch;

@@ -4,7 +4,8 @@ module kp_csr_checker #(
     parameter IRQ_W    = 12,
     parameter NUM_CH   = 16,
     parameter TIME_W   = 48,
-    parameter TIME_LAG = 8
+    parameter TIME_LAG = 8,
+    parameter UNITS    = 6
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -22,6 +23,12 @@ module kp_csr_checker #(
     input logic [      31:0] dma_wdata,
     input logic              dma_ready,
     input logic              dma_error,
+    input logic [ UNITS-1:0] unit_valid,
+    input logic [ UNITS-1:0] unit_ready,
+    input logic [ UNITS-1:0] unit_error,
+    input logic              forward_write,
+    input logic [ADDR_W-1:0] forward_addr,
+    input logic [      31:0] forward_wdata,
     input logic [ IRQ_W-1:0] irq_status,
     input logic [ IRQ_W-1:0] irq_enable,
     input logic              irq,
@@ -53,7 +60,7 @@ module kp_csr_checker #(
 
   // Nothing reaches a unit during reset
   a_no_request_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !tree_valid && !dma_valid);
+  assert property (disable iff (1'b0) !rst_n |-> !tree_valid && !dma_valid && unit_valid == '0);
 
   default disable iff (!rst_n);
 
@@ -76,6 +83,21 @@ module kp_csr_checker #(
   assert property (tree_valid && tree_ready |=> !tree_valid);
   a_dma_once :
   assert property (dma_valid && dma_ready |=> !dma_valid);
+
+  // Every forwarded port, the four newer units included
+  a_one_forward :
+  assert property ($onehot0(unit_valid));
+  a_forward_held :
+  assert property (|(unit_valid & ~unit_ready) |=> unit_valid == $past(
+      unit_valid
+  ) && $stable(
+      {forward_write, forward_addr, forward_wdata}
+  ));
+  a_forward_completes :
+  assert property (unit_valid != '0 |-> pready == |(unit_valid & unit_ready) &&
+                   pslverr == |(unit_valid & unit_ready & unit_error));
+  a_forward_once :
+  assert property (|(unit_valid & unit_ready) |=> unit_valid == '0);
 
   // Interrupt level
   a_irq_level :
@@ -118,7 +140,8 @@ bind kp_csr kp_csr_checker #(
     .IRQ_W   ($bits(irq_set)),
     .NUM_CH  ($bits(ch_cfg_pending)),
     .TIME_W  ($bits(time_now)),
-    .TIME_LAG(TIME_LAG)
+    .TIME_LAG(TIME_LAG),
+    .UNITS   (NUM_UNITS)
 ) u_kp_csr_checker (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -136,6 +159,12 @@ bind kp_csr kp_csr_checker #(
     .dma_wdata    (m_dma_reg_wdata),
     .dma_ready    (m_dma_reg_ready),
     .dma_error    (m_dma_reg_error),
+    .unit_valid   (unit_valid),
+    .unit_ready   (unit_ready),
+    .unit_error   (unit_error),
+    .forward_write(write_reg),
+    .forward_addr (addr_reg),
+    .forward_wdata(wdata_reg),
     .irq_status   (irq_status_reg),
     .irq_enable   (irq_enable_reg),
     .irq          (irq),

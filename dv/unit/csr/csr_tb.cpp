@@ -2,6 +2,7 @@
 #include <array>
 #include <deque>
 #include <functional>
+#include <vector>
 
 #include "../../../include/kp_regs.h"
 #include "Vdut.h"
@@ -41,6 +42,12 @@ constexpr uint32_t kGlobalSize = 0x1000u;
 constexpr uint32_t kDmaSize = 0x100u;
 constexpr uint32_t kTreeSize = 0x3000u;
 constexpr uint32_t kCounterSplit = KP_CNT_TRIGGERS;
+constexpr uint32_t kWaveSize = 0x1000u;
+constexpr uint32_t kRateSize = 0x1000u;
+constexpr uint32_t kCoincSize = 0x1000u;
+constexpr uint32_t kHistCtrlSize = 0x4000u;
+constexpr uint32_t kBoundarySize = 0x4000u;
+constexpr uint32_t kHistWindowSize = 0x80000u;
 
 // Field bits of the channel registers
 constexpr uint32_t kGateFields = KP_GATE(0xFFF, 0xFFF);
@@ -69,21 +76,42 @@ constexpr uint32_t kBuildValue = (TB_ENABLE_WAVE ? KP_BUILD_WAVE : 0u) |
                                  (TB_ENABLE_PSD_MAP ? KP_BUILD_PSD_MAP : 0u) |
                                  (TB_ENABLE_COINC ? KP_BUILD_COINC : 0u) | (16u << 8) | (1u << 16);
 
-enum class Space { kGlobal, kChannel, kCounter, kTree, kDma, kNone };
+// Spaces answered by kp_csr, then the forwarded ones in port order
+enum class Space { kGlobal, kChannel, kCounter, kTree, kDma, kWave, kRate, kCoinc, kHist, kNone };
+constexpr Space kForwarded[] = {Space::kTree, Space::kDma,   Space::kWave,
+                                Space::kRate, Space::kCoinc, Space::kHist};
+constexpr int kUnits = 6;
 
-// Waveform capture, coincidence, histograms, PSD boundaries and the rate
-// unit's latched counters are not built yet, so their spaces answer PSLVERR in
-// every build, like any address the register map leaves out.
+bool in_range(uint32_t addr, uint32_t base, uint32_t size) {
+  return addr >= base && addr < base + size;
+}
+
+// The space of a unit left out of the build answers PSLVERR from kp_csr, like
+// any address the register map leaves out
 Space space_of(uint32_t addr) {
   if (addr < KP_GLOBAL_BASE + kGlobalSize) return Space::kGlobal;
-  if (addr >= KP_CHANNEL_BASE && addr < KP_CHANNEL_BASE + kChannels * KP_CHANNEL_STRIDE)
-    return Space::kChannel;
-  if (addr >= KP_DMA_BASE && addr < KP_DMA_BASE + kDmaSize) return Space::kDma;
-  if (addr >= KP_COUNTER_BASE && addr < KP_COUNTER_BASE + kChannels * KP_COUNTER_STRIDE &&
+  if (in_range(addr, KP_CHANNEL_BASE, kChannels * KP_CHANNEL_STRIDE)) return Space::kChannel;
+  if (in_range(addr, KP_DMA_BASE, kDmaSize)) return Space::kDma;
+  if (in_range(addr, KP_COUNTER_BASE, kChannels * KP_COUNTER_STRIDE) &&
       (addr % KP_COUNTER_STRIDE) >= kCounterSplit)
     return Space::kCounter;
-  if (addr >= KP_TREE_BASE && addr < KP_TREE_BASE + kTreeSize) return Space::kTree;
+  if (in_range(addr, KP_COUNTER_BASE, kRateSize)) return Space::kRate;
+  if (in_range(addr, KP_TREE_BASE, kTreeSize)) return Space::kTree;
+  if (in_range(addr, KP_WAVE_BASE, kWaveSize)) return TB_ENABLE_WAVE ? Space::kWave : Space::kNone;
+  if (in_range(addr, KP_COINC_BASE, kCoincSize))
+    return TB_ENABLE_COINC ? Space::kCoinc : Space::kNone;
+  if (in_range(addr, KP_HIST_CTRL_BASE, kHistCtrlSize)) return Space::kHist;
+  if (in_range(addr, KP_BOUNDARY_BASE, kBoundarySize))
+    return TB_ENABLE_PSD_MAP ? Space::kHist : Space::kNone;
+  if (in_range(addr, KP_HIST_WINDOW_BASE, kHistWindowSize)) return Space::kHist;
   return Space::kNone;
+}
+
+bool forwarded(Space space) {
+  for (Space unit : kForwarded) {
+    if (unit == space) return true;
+  }
+  return false;
 }
 
 // Expected state of the block, from the register map and the time base rules
@@ -116,9 +144,10 @@ struct Model {
   }
 };
 
-// Stand-in for the forest or DMA register port
+// Stand-in for a unit's register port
 struct UnitPort {
   const char* name;
+  Space space;
   bool waiting = false;
   int delay = 0;
   bool write = false;
@@ -186,8 +215,13 @@ class CsrBench {
   kp::Bench<Vdut> bench_;
   Vdut& dut_;
   Model model_;
-  UnitPort tree_{"forest"};
-  UnitPort dma_{"DMA"};
+  UnitPort tree_{"forest", Space::kTree};
+  UnitPort dma_{"DMA", Space::kDma};
+  UnitPort wave_{"capture", Space::kWave};
+  UnitPort rate_{"rate", Space::kRate};
+  UnitPort coinc_{"coincidence", Space::kCoinc};
+  UnitPort hist_{"histogram", Space::kHist};
+  UnitPort* const units_[kUnits] = {&tree_, &dma_, &wave_, &rate_, &coinc_, &hist_};
   Activity activity_;
   Transfer transfer_;
   std::deque<int> pps_plan_;  // levels of the coming edges, then low
@@ -286,7 +320,7 @@ class CsrBench {
     return pps_level_;
   }
 
-  // Forest and DMA stand-ins answer after a random delay
+  // Unit stand-ins answer after a random delay
   void unit_react(UnitPort& unit, bool valid, bool write, uint32_t addr, uint32_t wdata,
                   uint8_t& ready, uint32_t& rdata, uint8_t& error) {
     ready = 0;
@@ -326,17 +360,69 @@ class CsrBench {
     }
   }
 
+  // The port of a stand-in, as pointers into the model
+  struct PortPins {
+    uint8_t* valid;
+    uint8_t* write;
+    uint32_t* addr;
+    uint32_t* wdata;
+    uint8_t* ready;
+    uint32_t* rdata;
+    uint8_t* error;
+  };
+
+  PortPins pins(int unit) {
+    switch (unit) {
+      case 0:
+        return {&dut_.m_tree_reg_valid, &dut_.m_tree_reg_write, &dut_.m_tree_reg_addr,
+                &dut_.m_tree_reg_wdata, &dut_.m_tree_reg_ready, &dut_.m_tree_reg_rdata,
+                &dut_.m_tree_reg_error};
+      case 1:
+        return {&dut_.m_dma_reg_valid, &dut_.m_dma_reg_write, &dut_.m_dma_reg_addr,
+                &dut_.m_dma_reg_wdata, &dut_.m_dma_reg_ready, &dut_.m_dma_reg_rdata,
+                &dut_.m_dma_reg_error};
+      case 2:
+        return {&dut_.m_wave_reg_valid, &dut_.m_wave_reg_write, &dut_.m_wave_reg_addr,
+                &dut_.m_wave_reg_wdata, &dut_.m_wave_reg_ready, &dut_.m_wave_reg_rdata,
+                &dut_.m_wave_reg_error};
+      case 3:
+        return {&dut_.m_rate_reg_valid, &dut_.m_rate_reg_write, &dut_.m_rate_reg_addr,
+                &dut_.m_rate_reg_wdata, &dut_.m_rate_reg_ready, &dut_.m_rate_reg_rdata,
+                &dut_.m_rate_reg_error};
+      case 4:
+        return {&dut_.m_coinc_reg_valid, &dut_.m_coinc_reg_write, &dut_.m_coinc_reg_addr,
+                &dut_.m_coinc_reg_wdata, &dut_.m_coinc_reg_ready, &dut_.m_coinc_reg_rdata,
+                &dut_.m_coinc_reg_error};
+      default:
+        return {&dut_.m_hist_reg_valid, &dut_.m_hist_reg_write, &dut_.m_hist_reg_addr,
+                &dut_.m_hist_reg_wdata, &dut_.m_hist_reg_ready, &dut_.m_hist_reg_rdata,
+                &dut_.m_hist_reg_error};
+    }
+  }
+
+  bool any_unit_valid() {
+    for (int unit = 0; unit < kUnits; ++unit) {
+      if (*pins(unit).valid) return true;
+    }
+    return false;
+  }
+
+  uint64_t total_handshakes() const {
+    uint64_t total = 0;
+    for (const UnitPort* unit : units_) total += unit->handshakes;
+    return total;
+  }
+
   // One edge: drive, let the stand-ins answer, check against the model, tick.
   // The result is the bus as sampled at the edge.
   Result cycle() {
     drive_inputs();
     bench_.settle();
-    unit_react(tree_, dut_.m_tree_reg_valid, dut_.m_tree_reg_write, dut_.m_tree_reg_addr,
-               dut_.m_tree_reg_wdata, dut_.m_tree_reg_ready, dut_.m_tree_reg_rdata,
-               dut_.m_tree_reg_error);
-    unit_react(dma_, dut_.m_dma_reg_valid, dut_.m_dma_reg_write, dut_.m_dma_reg_addr,
-               dut_.m_dma_reg_wdata, dut_.m_dma_reg_ready, dut_.m_dma_reg_rdata,
-               dut_.m_dma_reg_error);
+    for (int unit = 0; unit < kUnits; ++unit) {
+      const PortPins port = pins(unit);
+      unit_react(*units_[unit], *port.valid, *port.write, *port.addr, *port.wdata, *port.ready,
+                 *port.rdata, *port.error);
+    }
     bench_.settle();
     Result sample;
     sample.ready = dut_.rst_n && dut_.s_apb_pready;
@@ -348,17 +434,19 @@ class CsrBench {
     } else {
       check_reset_edge();
     }
-    const bool tree_valid = dut_.m_tree_reg_valid, tree_ready = dut_.m_tree_reg_ready;
-    const bool dma_valid = dut_.m_dma_reg_valid, dma_ready = dut_.m_dma_reg_ready;
+    bool valid[kUnits], ready[kUnits];
+    for (int unit = 0; unit < kUnits; ++unit) {
+      valid[unit] = *pins(unit).valid;
+      ready[unit] = *pins(unit).ready;
+    }
     bench_.tick();
-    unit_after_edge(tree_, tree_valid, tree_ready);
-    unit_after_edge(dma_, dma_valid, dma_ready);
+    for (int unit = 0; unit < kUnits; ++unit) unit_after_edge(*units_[unit], valid[unit], ready[unit]);
     return sample;
   }
 
   void check_reset_edge() {
     bench_.check(!dut_.s_apb_pready, "pready high in reset");
-    bench_.check(!dut_.m_tree_reg_valid && !dut_.m_dma_reg_valid, "unit request in reset");
+    bench_.check(!any_unit_valid(), "unit request in reset");
     model_.reset();
     if (transfer_.active) transfer_.crossed_reset = true;
   }
@@ -464,17 +552,16 @@ class CsrBench {
     bench_.check(!dut_.s_apb_pslverr || dut_.s_apb_pready, "pslverr without pready");
     Transfer& t = transfer_;
     const Space space = t.active ? space_of(t.addr) : Space::kNone;
-    const bool to_tree = t.active && !refused(t) && space == Space::kTree;
-    const bool to_dma = t.active && !refused(t) && space == Space::kDma;
-    bench_.check(!dut_.m_tree_reg_valid || to_tree, "forest request not asked for");
-    bench_.check(!dut_.m_dma_reg_valid || to_dma, "DMA request not asked for");
-    if (to_tree) {
-      bench_.check(dut_.s_apb_pready == (dut_.m_tree_reg_valid && dut_.m_tree_reg_ready),
-                   "pready does not follow the forest port");
-    }
-    if (to_dma) {
-      bench_.check(dut_.s_apb_pready == (dut_.m_dma_reg_valid && dut_.m_dma_reg_ready),
-                   "pready does not follow the DMA port");
+    int target = -1;
+    for (int unit = 0; unit < kUnits; ++unit) {
+      const PortPins port = pins(unit);
+      const bool asked = t.active && !refused(t) && space == units_[unit]->space;
+      if (asked) target = unit;
+      bench_.check(!*port.valid || asked, "%s request not asked for", units_[unit]->name);
+      if (asked) {
+        bench_.check(dut_.s_apb_pready == (*port.valid && *port.ready),
+                     "pready does not follow the %s port", units_[unit]->name);
+      }
     }
 
     // Writes that complete here
@@ -486,10 +573,10 @@ class CsrBench {
     if (done) {
       bench_.check(t.active, "transfer completed with none under way");
       const bool refuse = refused(t);
-      if (to_tree || to_dma) {
-        const UnitPort& unit = to_tree ? tree_ : dma_;
-        const bool error = to_tree ? dut_.m_tree_reg_error : dut_.m_dma_reg_error;
-        const uint32_t rdata = to_tree ? dut_.m_tree_reg_rdata : dut_.m_dma_reg_rdata;
+      if (target >= 0) {
+        const UnitPort& unit = *units_[target];
+        const bool error = *pins(target).error;
+        const uint32_t rdata = *pins(target).rdata;
         bench_.check(
             unit.write == t.write && unit.addr == t.addr && (!t.write || unit.wdata == t.wdata),
             "%s port got write %d addr %05x data %08x for write %d addr %05x data %08x", unit.name,
@@ -505,7 +592,7 @@ class CsrBench {
                      dut_.s_apb_pslverr, t.addr, t.write, t.strb);
       }
       // Reads give the value at the completing edge
-      if (!t.write && !refuse && space != Space::kTree && space != Space::kDma) {
+      if (!t.write && !refuse && !forwarded(space)) {
         const uint32_t expected = expected_read(t.addr);
         bench_.check(dut_.s_apb_prdata == expected, "read of %05x gave %08x, expected %08x", t.addr,
                      dut_.s_apb_prdata, expected);
@@ -604,8 +691,7 @@ class CsrBench {
   // Access phase until pready
   Result finish_access() {
     dut_.s_apb_penable = 1;
-    const Space space = space_of(transfer_.addr);
-    const bool own = space != Space::kTree && space != Space::kDma;
+    const bool own = !forwarded(space_of(transfer_.addr));
     for (int waits = 0;; ++waits) {
       const bool crossed = transfer_.crossed_reset;
       Result result = cycle();
@@ -652,6 +738,20 @@ class CsrBench {
         return KP_TREE_BASE + static_cast<uint32_t>(bench_.below(kTreeSize / 4)) * 4;
       case Space::kDma:
         return KP_DMA_BASE + static_cast<uint32_t>(bench_.below(kDmaSize / 4)) * 4;
+      case Space::kWave:
+        return KP_WAVE_BASE + static_cast<uint32_t>(bench_.below(kWaveSize / 4)) * 4;
+      case Space::kCoinc:
+        return KP_COINC_BASE + static_cast<uint32_t>(bench_.below(kCoincSize / 4)) * 4;
+      case Space::kRate:
+      case Space::kHist:
+        for (;;) {
+          const uint32_t addr = static_cast<uint32_t>(bench_.random()) & 0xFFFFCu;
+          const uint32_t near = space == Space::kRate
+                                    ? KP_COUNTER_BASE + (addr & (kRateSize - 4))
+                                    : (bench_.chance(50) ? addr | KP_HIST_WINDOW_BASE
+                                                         : KP_HIST_CTRL_BASE + (addr & 0x7FFCu));
+          if (space_of(near) == space) return near;
+        }
       default:
         for (;;) {
           const uint32_t addr = static_cast<uint32_t>(bench_.random()) & 0xFFFFCu;
@@ -663,8 +763,7 @@ class CsrBench {
   void start(int reset_cycles = 4) {
     transfer_ = Transfer();
     pps_plan_.clear();
-    tree_.handshakes = 0;
-    dma_.handshakes = 0;
+    for (UnitPort* unit : units_) unit->handshakes = 0;
     apply_reset(reset_cycles);
   }
 
@@ -830,9 +929,11 @@ class CsrBench {
     start();
     activity_.event_percent = 5;
     const Space spaces[] = {Space::kGlobal, Space::kChannel, Space::kCounter, Space::kTree,
-                            Space::kDma};
-    // Writes with a strobe low, in every space
+                            Space::kDma,    Space::kWave,    Space::kRate,    Space::kCoinc,
+                            Space::kHist};
+    // Writes with a strobe low, in every space that this build has
     for (Space space : spaces) {
+      if (!built(space)) continue;
       for (uint32_t strb = 0; strb < 0xF; ++strb) {
         const uint32_t addr = random_address(space);
         const Result result = access(addr, true, static_cast<uint32_t>(bench_.random()), strb);
@@ -846,17 +947,12 @@ class CsrBench {
     access(KP_COMMIT, true, KP_COMMIT_GO, 0xD);
     access(KP_TIME_CTRL, true, KP_TIME_CTRL_ARM, 0xB);
 
-    // Spaces of units that are not built, and addresses outside every region
-    const uint32_t unbuilt[][2] = {{KP_WAVE_BASE, 0x1000},
-                                   {KP_COINC_BASE, 0x1000},
-                                   {KP_HIST_CTRL_BASE, 0x4000},
-                                   {KP_BOUNDARY_BASE, 0x4000},
-                                   {KP_HIST_WINDOW_BASE, 0x80000},
-                                   {0x01800, 0x800},
-                                   {0x02100, 0xF00},
-                                   {0x04400, 0xC00},
-                                   {0x06000, 0x2000},
-                                   {0x13000, 0x6D000}};
+    // Spaces of units left out of this build, and addresses outside every region
+    std::vector<std::array<uint32_t, 2>> unbuilt = {
+        {0x01800, 0x800}, {0x02100, 0xF00}, {0x06000, 0x2000}, {0x13000, 0x6D000}};
+    if (!TB_ENABLE_WAVE) unbuilt.push_back({KP_WAVE_BASE, kWaveSize});
+    if (!TB_ENABLE_COINC) unbuilt.push_back({KP_COINC_BASE, kCoincSize});
+    if (!TB_ENABLE_PSD_MAP) unbuilt.push_back({KP_BOUNDARY_BASE, kBoundarySize});
     for (const auto& region : unbuilt) {
       const uint32_t edges[] = {region[0], region[0] + region[1] - 4};
       for (uint32_t addr : edges) {
@@ -869,19 +965,18 @@ class CsrBench {
                      "access to %05x not refused", addr);
       }
     }
-    // Rate unit's latched counters
-    for (int ch = 0; ch < kChannels; ++ch) {
-      for (uint32_t offset = 0; offset < kCounterSplit; offset += 4) {
-        bench_.check(access(KP_COUNTER_ADDR(ch, offset), bench_.chance(50), 0).error,
-                     "counter page offset %02x not refused", offset);
-      }
-    }
     for (int i = 0; i < 300; ++i) {
       const uint32_t addr = random_address(Space::kNone);
       bench_.check(access(addr, bench_.chance(50), static_cast<uint32_t>(bench_.random())).error,
                    "access to %05x not refused", addr);
     }
-    bench_.check(tree_.handshakes == 0 && dma_.handshakes == 0, "a refused access was forwarded");
+    bench_.check(total_handshakes() == 0, "a refused access was forwarded");
+  }
+
+  bool built(Space space) const {
+    if (space == Space::kWave) return TB_ENABLE_WAVE;
+    if (space == Space::kCoinc) return TB_ENABLE_COINC;
+    return true;
   }
 
   void test_commit() {
@@ -1144,10 +1239,14 @@ class CsrBench {
   void random_access(bool allow_idle) {
     const unsigned pick = static_cast<unsigned>(bench_.below(100));
     Space space = Space::kGlobal;
-    if (pick < 30) {
+    if (pick < 20) {
       space = Space::kTree;
-    } else if (pick < 55) {
+    } else if (pick < 35) {
       space = Space::kDma;
+    } else if (pick < 55) {
+      const Space others[] = {Space::kWave, Space::kRate, Space::kCoinc, Space::kHist};
+      space = others[bench_.below(4)];
+      if (!built(space)) space = Space::kRate;
     } else if (pick < 70) {
       space = Space::kChannel;
     } else if (pick < 80) {
@@ -1172,9 +1271,8 @@ class CsrBench {
     activity_.take_percent = 2;
     const int delays[] = {0, 1, 3, 8};
     for (int delay : delays) {
-      tree_.max_delay = delay;
-      dma_.max_delay = delay;
-      for (int i = 0; i < 400; ++i) random_access(true);
+      for (UnitPort* unit : units_) unit->max_delay = delay;
+      for (int i = 0; i < 600; ++i) random_access(true);
     }
     // Every address bit reaches the units
     for (int bit = 2; bit < 14; ++bit) {
@@ -1183,9 +1281,41 @@ class CsrBench {
     access(KP_TREE_BASE + kTreeSize - 4, false, 0);
     access(KP_DMA_BASE + kDmaSize - 4, true, 0x12345678u);
     access(KP_DMA_PROTOCOL_ERRORS, false, 0);
-    bench_.check(tree_.handshakes > 300 && dma_.handshakes > 300, "too few forwarded transfers");
-    tree_.max_delay = 4;
-    dma_.max_delay = 4;
+
+    // Both ends of every forwarded region, and the split of the counter pages
+    std::vector<uint32_t> bounds = {KP_COUNTER_ADDR(0, 0),
+                                    KP_COUNTER_ADDR(0, kCounterSplit - 4),
+                                    KP_COUNTER_ADDR(kChannels - 1, kCounterSplit - 4),
+                                    KP_COUNTER_BASE + kChannels * KP_COUNTER_STRIDE,
+                                    KP_COUNTER_BASE + kRateSize - 4,
+                                    KP_HIST_CTRL_BASE,
+                                    KP_HIST_CTRL_BASE + kHistCtrlSize - 4,
+                                    KP_HIST_WINDOW_BASE,
+                                    KP_HIST_WINDOW_BASE + kHistWindowSize - 4};
+    if (TB_ENABLE_WAVE) {
+      bounds.push_back(KP_WAVE_BASE);
+      bounds.push_back(KP_WAVE_BASE + kWaveSize - 4);
+    }
+    if (TB_ENABLE_COINC) {
+      bounds.push_back(KP_COINC_BASE);
+      bounds.push_back(KP_COINC_BASE + kCoincSize - 4);
+    }
+    if (TB_ENABLE_PSD_MAP) {
+      bounds.push_back(KP_BOUNDARY_BASE);
+      bounds.push_back(KP_BOUNDARY_BASE + kBoundarySize - 4);
+    }
+    for (uint32_t addr : bounds) {
+      const uint64_t before = total_handshakes();
+      access(addr, bench_.chance(50), static_cast<uint32_t>(bench_.random()));
+      bench_.check(total_handshakes() == before + 1, "access to %05x not forwarded", addr);
+    }
+
+    for (const UnitPort* unit : units_) {
+      const bool expected = built(unit->space);
+      bench_.check(expected ? unit->handshakes > 60 : unit->handshakes == 0,
+                   "%" PRIu64 " transfers forwarded to the %s port", unit->handshakes, unit->name);
+    }
+    for (UnitPort* unit : units_) unit->max_delay = 4;
   }
 
   void test_counters() {
