@@ -248,7 +248,7 @@ channel is inside the event for every index in ``[a, e]``.
 The channel is live at ``n`` when it is available and does not arm at ``n``.
 Every other index is dead: disabled, stopped, invalid lane, inside an event
 (including the arm itself and arm timeouts) or both slots held. Live and dead
-cycles are counted per channel.
+cycles are counted per channel (section Rates and live time).
 
 Gates and features
 ~~~~~~~~~~~~~~~~~~
@@ -759,6 +759,51 @@ reason bit set is REJECT. Otherwise the forest's class stands. The class is
 fixed within 40 cycles of the last gate end for the use-case forest and never
 changes afterwards.
 
+Coincidence
+-----------
+
+The coincidence unit tells each event how many detector cells fired together
+with it and whether a muon paddle fired nearby. It works on the triggers of
+all sixteen channels. Every channel has the same pipeline, so triggers reach
+the unit in the order and with the spacing of their trigger samples ``t``.
+
+A trigger is a paddle trigger when ``CH_CTRL.PADDLE`` is set in the active
+configuration its slot latches, which is the case exactly when its event has
+reason PADDLE. For a trigger ``i`` at sample ``t_i`` with window ``W``:
+
+* ``MULT`` is the number of distinct channels that have a trigger ``j`` which
+  is not a paddle trigger and has ``|t_j - t_i| <= W``. Trigger ``i`` itself
+  is included, so a lone event of a cell has ``MULT = 1``;
+* ``VETO`` is set when some paddle trigger ``j`` has ``|t_j - t_i| <= W``.
+  Trigger ``i`` is included here too, so every paddle event has ``VETO = 1``
+  and counts only other channels in its ``MULT``.
+
+Every trigger counts, whether its event later becomes a record, is dropped at
+the reorder buffer or is REJECT. A channel with two triggers in the window
+counts once. With sixteen non-paddle channels firing in one cycle every one of
+their events has ``MULT = 16``. ``W`` is ``COINC_WINDOW``, 0 to 255, and with
+``W = 0`` only triggers of the same sample count.
+
+Each trigger uses the ``W`` in effect at its own trigger edge ``t_i + 11``, on
+both sides of its window. A ``COINC_WINDOW`` write that completes at edge
+``w`` applies to the triggers with ``t_i + 11 >= w``. Because of this a pair of
+triggers near the edge of the window may count for one of them and not for the
+other while ``W`` changes.
+
+The result of a trigger is ready at edge ``t_i + W + 12``, one edge after the
+last trigger that can fall in its window. ``MULT`` and ``VETO`` are late
+fields, so they never change the class. The event's record waits for them, and
+an event with short gates stays in the reorder buffer up to ``W`` cycles
+longer than it would without coincidence. The histograms and the rate counts
+keep vetoed records out of the class spectra and class counts.
+
+With ``ENABLE_COINC = 0`` the unit is not built. ``MULT`` is 0, ``VETO`` is 0,
+the result is ready at once and the coincidence region answers PSLVERR.
+
+Reset clears the window register and the memory of past triggers, so a trigger
+shortly after reset sees no trigger from before it. A coincidence register
+access may start in the first cycle after reset.
+
 Event order and drops
 ---------------------
 
@@ -1152,6 +1197,118 @@ once or not at all. Every other bin keeps its count. A histogram access may
 start in the first cycle after reset. A window read then returns the count of
 bank 1, the frozen bank.
 
+Rates and live time
+-------------------
+
+The rate unit counts live and dead time, events and drops, and raises the
+neutron rate alarm. Its counts run over intervals from one PPS edge to the
+next. At each PPS edge every running count is copied to a latched set in one
+cycle and the running counts restart from 0. The host reads the latched set
+over APB at its leisure, until the next PPS edge replaces it. Each record and
+each drop is counted in one interval only, so the latched sets add up to the
+totals.
+
+Intervals
+~~~~~~~~~
+
+Latch edge ``L`` is ``k + 2`` for a PPS edge at ``k`` (section Time base),
+the edge at which a time load would take effect. Interval ``i`` runs from the
+previous latch edge (or edge 0 after reset) up to edge ``L - 1``. Everything
+that happens at edge ``L`` or later belongs to the next interval.
+
+* Elapsed counts the edges of the interval, ``L`` minus the previous latch
+  edge. The first interval after reset counts from edge 0, so its elapsed is
+  ``L``.
+* A channel's live and dead counts cover the indices ``n`` with ``n + 3`` in
+  the interval. Each index adds one to live when the channel is live at ``n``
+  (section Events and live time) and one to dead otherwise. Indices -3 to -1,
+  counted in the first interval after reset, are dead. So live plus dead equals
+  elapsed in every interval and on every channel. For a PPS edge at ``k`` the
+  interval ends with index ``k - 2``, and the next starts with index ``k - 1``.
+* A record counts when it is handed over (section Histograms), in the interval
+  of its handover edge. ``RATE_SEQUENCE`` holds the ``SEQUENCE`` of the first
+  record of the next interval, so the host can place every record near a PPS
+  edge.
+* A ring drop counts in the interval of the edge at which it is decided: the
+  handover edge for a record dropped as full, disabled or stopped, the edge of
+  the write response for the records of a burst that fails or that returns
+  while the ring is stopped, the edge of the failing response for the staged
+  records, and the completing edge of the ``RING_CTRL`` write that clears
+  ``ENABLE`` for the staged records it discards.
+* A reorder-buffer drop counts in the interval in which its channel's
+  ``ROB_DROP`` counter takes it. The sum of ``ROB_DROP`` over the channels, as
+  read at edge ``L``, equals the sum of ``ROB_DROPS`` over the intervals up to
+  the one that ends at ``L - 1``.
+
+The counts are 32 bits and saturate at ``0xFFFFFFFF``, except elapsed, live
+and dead, which are 48 bits and wrap (after 6.5 days without a PPS edge).
+
+Counts
+~~~~~~
+
+Records are counted on their channel by class and veto. A record with
+``VETO = 1`` counts in ``VETOED`` whatever its class, and any other record in
+``GAMMA``, ``NEUTRON``, ``AMBIGUOUS`` or ``REJECT`` by its ``CLASS``. The five
+counts of a channel therefore add up to its records. Every reason bit set in
+a record's ``REASONS`` adds one to that reason's global count, vetoed or not,
+so an event with three reasons counts under each of them. A record dropped
+later at the ring has been handed over and is counted like the others.
+
+Drops are counted globally. ``ROB_DROPS`` counts events dropped at the reorder
+buffer, and ``RING_DROPS`` counts records dropped at the record ring, as full,
+disabled or by an error. Per channel the running ``ROB_DROP`` counters serve.
+With the records and the drops, every trigger is counted once: in the class
+counts of its channel, or in ``ROB_DROPS``. A record that is also in
+``RING_DROPS`` still has its class count.
+
+Reading the latched set
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The latched registers change only when a PPS edge latches. Physically the set
+is copied at edge ``k + 3``, and a rate register read returns the value one
+edge before it completes, so a read that completes at edge ``k + 5`` or later
+returns the new set and one that completes earlier returns the previous set.
+``IRQ_STATUS.PPS`` is seen from edge ``k + 3``, and any read that software
+starts after it sees the new set.
+
+``RATE_LATCHES`` counts the latches since reset. Software that must read a
+consistent set reads ``RATE_LATCHES``, then the counts, then ``RATE_LATCHES``
+again, and reads the set once more when the two differ. When PPS edges come
+faster than the host reads, each one replaces the latched set, and the host
+sees the skipped intervals as a jump in ``RATE_LATCHES``. Their counts are
+lost from the latched sets, but the running ``TRIGGERS`` and ``ROB_DROP``
+counters and the ring counters still hold them. Two PPS edges are at least
+three edges apart, and the unit latches every one of them.
+
+Neutron rate alarm
+~~~~~~~~~~~~~~~~~~
+
+The alarm counts neutron records in windows of ``ALARM_WINDOW`` edges.
+A neutron record is a record with ``CLASS`` NEUTRON and ``VETO = 0`` on any
+channel, and it belongs to the window of its handover edge. The alarm fires
+when the count of a window reaches ``ALARM_THRESHOLD``, which sets
+``ALARM_STATUS.ALARM`` and ``IRQ_STATUS.ALARM``. It fires at most once a
+window. ``ALARM_STATUS`` stays set until software clears it. Both are seen
+from reads that complete at edge ``d + 3``, where ``d`` is the handover edge
+of the record that reached the threshold. For example, with
+``ALARM_THRESHOLD = 3`` a window with three neutron records fires on the
+third, and a window with two does not fire.
+
+A write to ``ALARM_WINDOW`` or ``ALARM_THRESHOLD`` that completes at edge
+``w`` starts a new window at ``w``, whatever the old window had counted. Window
+``j`` then holds the handover edges ``w + j*ALARM_WINDOW`` to
+``w + (j+1)*ALARM_WINDOW - 1``. The windows are not tied to PPS. The alarm is
+off while either register is 0, which both are after reset.
+
+Reset
+~~~~~
+
+Reset clears every running and latched count, ``RATE_LATCHES``,
+``RATE_SEQUENCE``, the alarm registers and its window. The interval that
+follows starts at edge 0. A reset in mid-interval loses that interval's counts,
+and the latched set reads 0 until the first PPS edge after reset. A rate
+register access may start in the first cycle after reset and reads 0.
+
 Interrupts
 ----------
 
@@ -1181,7 +1338,7 @@ holds.
      - Trace ring stopped by an error response.
    * - 4
      - ALARM
-     - Neutron rate alarm.
+     - Neutron rate alarm (section Rates and live time).
    * - 5
      - PPS
      - A PPS edge.
@@ -1259,7 +1416,7 @@ coincidence or the histograms is passed to that unit, which may insert wait
 states and answers it like the other regions. The words ``0x20`` to ``0x3C``
 of the counter pages are the running counters below and are answered
 without wait states. Until a unit is built its whole space answers PSLVERR in
-every build, and at present none of these four units is built.
+every build.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1613,9 +1770,9 @@ Counters saturate at ``0xFFFFFFFF``.
 Counter registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets from ``0x04000 + 0x40*c``. The running counters below count from reset.
-The offsets ``0x00`` to ``0x1C`` of the same page, and the addresses from
-``0x04400`` to ``0x04FFF``, belong to the rate unit.
+Offsets from ``0x04000 + 0x40*c``. The words ``0x00`` to ``0x1C`` hold the
+channel's part of the latched set of section Rates and live time. The running
+counters at ``0x20`` and ``0x24`` count from reset.
 
 .. list-table::
    :header-rows: 1
@@ -1626,6 +1783,46 @@ The offsets ``0x00`` to ``0x1C`` of the same page, and the addresses from
      - Type
      - Reset
      - Fields
+   * - ``0x00``
+     - LIVE_LO
+     - RO
+     - 0
+     - Live cycles ``[31:0]`` of the latched interval.
+   * - ``0x04``
+     - DEAD_LO
+     - RO
+     - 0
+     - Dead cycles ``[31:0]``.
+   * - ``0x08``
+     - LIVE_DEAD_HI
+     - RO
+     - 0
+     - ``[15:0]`` live ``[47:32]``, ``[31:16]`` dead ``[47:32]``.
+   * - ``0x0C``
+     - GAMMA
+     - RO
+     - 0
+     - Records of class GAMMA, not vetoed.
+   * - ``0x10``
+     - NEUTRON
+     - RO
+     - 0
+     - Records of class NEUTRON, not vetoed.
+   * - ``0x14``
+     - AMBIGUOUS
+     - RO
+     - 0
+     - Records of class AMBIGUOUS, not vetoed.
+   * - ``0x18``
+     - REJECT
+     - RO
+     - 0
+     - Records of class REJECT, not vetoed.
+   * - ``0x1C``
+     - VETOED
+     - RO
+     - 0
+     - Vetoed records of any class.
    * - ``0x20``
      - TRIGGERS
      - RO
@@ -1636,6 +1833,98 @@ The offsets ``0x00`` to ``0x1C`` of the same page, and the addresses from
      - RO
      - 0
      - Events of the channel dropped at the reorder buffer.
+
+Rate registers
+~~~~~~~~~~~~~~
+
+The rate page runs from ``0x04400`` to ``0x044FF``, and the rest of the region
+up to ``0x04FFF`` answers PSLVERR. Reads of the rate page and of the words
+``0x00`` to ``0x1C`` of the counter pages take one wait state and return the
+value one edge before the read completes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 8 52
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x04400``
+     - RATE_LATCHES
+     - RO
+     - 0
+     - Latches since reset, wrapping.
+   * - ``0x04404``
+     - RATE_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` ``SEQUENCE`` of the first record after the latch, which is
+       the number of records handed over before the latch edge, modulo 2^16.
+   * - ``0x04408``
+     - ELAPSED_LO
+     - RO
+     - 0
+     - Elapsed cycles ``[31:0]`` of the latched interval.
+   * - ``0x0440C``
+     - ELAPSED_HI
+     - RO
+     - 0
+     - ``[15:0]`` elapsed ``[47:32]``.
+   * - ``0x04410``
+     - ROB_DROPS
+     - RO
+     - 0
+     - Events dropped at the reorder buffer in the interval, all channels.
+   * - ``0x04414``
+     - RING_DROPS
+     - RO
+     - 0
+     - Records dropped at the record ring in the interval.
+   * - ``0x04420``
+     - ALARM_WINDOW
+     - RW
+     - 0
+     - Window length in cycles. 0 turns the alarm off.
+   * - ``0x04424``
+     - ALARM_THRESHOLD
+     - RW
+     - 0
+     - Neutron records in a window that fire the alarm. 0 turns it off.
+   * - ``0x04428``
+     - ALARM_STATUS
+     - W1C
+     - 0
+     - ``[0]`` ALARM, set when the alarm fires.
+   * - ``0x04440 + 4*r``
+     - REASON_r
+     - RO
+     - 0
+     - Records with reject reason ``r`` (0 to 11, section Close-time flags)
+       in the interval.
+
+Coincidence registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The coincidence page runs from ``0x05000`` to ``0x050FF``, and the rest of its
+region answers PSLVERR, as does the whole region when ``ENABLE_COINC = 0``.
+Accesses take one wait state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 8 52
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x05000``
+     - COINC_WINDOW
+     - RW
+     - 0
+     - ``[7:0]`` window ``W`` in samples.
 
 Tree registers
 ~~~~~~~~~~~~~~
@@ -1827,6 +2116,11 @@ Error outcomes
      - PSLVERR, returns 0.
    * - Count at ``0xFFFFFFFF``
      - The bin stays at ``0xFFFFFFFF``.
+   * - Rate or coincidence access outside its page
+     - PSLVERR, no change. A refused read returns 0.
+   * - Rate count at ``0xFFFFFFFF``
+     - The count stays at ``0xFFFFFFFF`` until the next latch restarts it.
+       Elapsed, live and dead wrap at 2^48.
 
 Requests that meet
 ------------------
@@ -1897,3 +2191,26 @@ Requests that meet
      - Waits until they are done, at most 40 cycles after the swap.
    * - Records handed over while a clear runs
      - Counted in the live bank. The clear touches only the frozen bank.
+   * - Record handed over at the latch edge ``k + 2``
+     - Counted in the new interval. Its ``SEQUENCE`` equals the latched
+       ``RATE_SEQUENCE``.
+   * - Ring drop or reorder-buffer drop at the latch edge
+     - Counted in the new interval.
+   * - PPS latch while the record ring is full
+     - Nothing special. Each record dropped as full is counted in
+       ``RING_DROPS`` and in its class count, both in the interval of its
+       handover.
+   * - Two PPS edges before the host reads the latched set
+     - The second set replaces the first. ``RATE_LATCHES`` shows the jump.
+   * - Latched register read completing at edge ``k + 3`` or ``k + 4``
+     - Returns the previous set. From ``k + 5`` on it returns the new one.
+   * - ``ALARM_STATUS`` clear near the firing for a record handed over at
+       edge ``d``
+     - A clear that completes at edge ``d + 1`` leaves the status set, and one
+       that completes at ``d + 2`` or later clears it.
+   * - Alarm register write at the handover edge of a neutron record
+     - The record counts in the new window.
+   * - Neutron record that reaches the threshold on the last edge of a window
+     - The alarm fires. The next record starts the next window's count.
+   * - ``COINC_WINDOW`` write at edge ``t + 11`` of a trigger
+     - The trigger takes the new window.
