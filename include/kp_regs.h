@@ -145,8 +145,37 @@
 
 /* Counter registers, offsets within a channel's counter page */
 #define KP_COUNTER_ADDR(c, reg) (KP_COUNTER_BASE + KP_COUNTER_STRIDE * (c) + (reg))
+#define KP_CNT_LIVE_LO          0x00u
+#define KP_CNT_DEAD_LO          0x04u
+#define KP_CNT_LIVE_DEAD_HI     0x08u
+#define KP_CNT_GAMMA            0x0Cu
+#define KP_CNT_NEUTRON          0x10u
+#define KP_CNT_AMBIGUOUS        0x14u
+#define KP_CNT_REJECT           0x18u
+#define KP_CNT_VETOED           0x1Cu
 #define KP_CNT_TRIGGERS         0x20u
 #define KP_CNT_ROB_DROP         0x24u
+#define KP_CNT_LIVE(lo, hi)     ((((unsigned long long)((hi) & 0xFFFFu)) << 32) | (lo))
+#define KP_CNT_DEAD(lo, hi)     ((((unsigned long long)((hi) >> 16)) << 32) | (lo))
+
+/* Rate registers */
+#define KP_RATE_LATCHES         0x04400u
+#define KP_RATE_SEQUENCE        0x04404u
+#define KP_RATE_ELAPSED_LO      0x04408u
+#define KP_RATE_ELAPSED_HI      0x0440Cu
+#define KP_RATE_ROB_DROPS       0x04410u
+#define KP_RATE_RING_DROPS      0x04414u
+#define KP_RATE_ALARM_WINDOW    0x04420u
+#define KP_RATE_ALARM_THRESHOLD 0x04424u
+#define KP_RATE_ALARM_STATUS    0x04428u
+#define KP_RATE_REASON(r)       (0x04440u + 4u * (r))
+#define KP_RATE_PAGE_END        0x044FFu
+#define KP_RATE_ALARM           (1u << 0)
+
+/* Coincidence registers */
+#define KP_COINC_WINDOW         0x05000u
+#define KP_COINC_PAGE_END       0x050FFu
+#define KP_COINC_WINDOW_MAX     255u
 
 /* Histograms and PSD boundaries */
 #define KP_HIST_CTRL            0x08000u
