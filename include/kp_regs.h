@@ -10,6 +10,7 @@
 #define KP_WAVE_BASE            0x03000u
 #define KP_COUNTER_BASE         0x04000u
 #define KP_COUNTER_STRIDE       0x40u
+#define KP_RATE_BASE            0x04400u
 #define KP_COINC_BASE           0x05000u
 #define KP_HIST_CTRL_BASE       0x08000u
 #define KP_BOUNDARY_BASE        0x0C000u
@@ -120,10 +121,61 @@
 #define KP_RING_STATUS_FULL     (1u << 2)
 #define KP_RING_STATUS_INFLIGHT(v) (((v) >> 4) & 0xFu)
 
+/* Waveform capture registers */
+#define KP_WAVE_SHAPE           0x03000u
+#define KP_WAVE_STATUS          0x03004u
+#define KP_WAVE_SEQUENCE        0x03008u
+#define KP_WAVE_TAKEN           0x0300Cu
+#define KP_WAVE_SKIPPED         0x03010u
+#define KP_WAVE_PRESCALE(c)     (0x03040u + 4u * (c))
+#define KP_WAVE_PAGE_END        0x030FFu
+#define KP_WAVE_SHAPE_WORD(length, pre) ((((unsigned)(length)) & 0x7FFu) | ((((unsigned)(pre)) & 0x7Fu) << 16))
+#define KP_WAVE_MAX_LENGTH      1024u
+#define KP_WAVE_MAX_PRE         64u
+#define KP_WAVE_ENGINES         2u
+
+/* Trace header, as four little-endian 32-bit words of its first beat */
+#define KP_TRACE_HEADER_BYTES   32u
+#define KP_TRACE_TIMESTAMP(w)   ((((unsigned long long)((w)[1] & 0xFFFFu)) << 32) | (w)[0])
+#define KP_TRACE_CHANNEL(w)     (((w)[1] >> 16) & 0xFu)
+#define KP_TRACE_LENGTH(w)      ((w)[2] & 0xFFFu)
+#define KP_TRACE_PRE(w)         (((w)[2] >> 16) & 0x7Fu)
+#define KP_TRACE_SEQUENCE(w)    ((w)[3] & 0xFFFFu)
+#define KP_TRACE_SLOTS(length)  (1u + ((length) + 15u) / 16u)
+
 /* Counter registers, offsets within a channel's counter page */
 #define KP_COUNTER_ADDR(c, reg) (KP_COUNTER_BASE + KP_COUNTER_STRIDE * (c) + (reg))
+#define KP_CNT_LIVE_LO          0x00u
+#define KP_CNT_DEAD_LO          0x04u
+#define KP_CNT_LIVE_DEAD_HI     0x08u
+#define KP_CNT_GAMMA            0x0Cu
+#define KP_CNT_NEUTRON          0x10u
+#define KP_CNT_AMBIGUOUS        0x14u
+#define KP_CNT_REJECT           0x18u
+#define KP_CNT_VETOED           0x1Cu
 #define KP_CNT_TRIGGERS         0x20u
 #define KP_CNT_ROB_DROP         0x24u
+#define KP_CNT_LIVE(lo, hi)     ((((unsigned long long)((hi) & 0xFFFFu)) << 32) | (lo))
+#define KP_CNT_DEAD(lo, hi)     ((((unsigned long long)((hi) >> 16)) << 32) | (lo))
+
+/* Rate registers */
+#define KP_RATE_LATCHES         0x04400u
+#define KP_RATE_SEQUENCE        0x04404u
+#define KP_RATE_ELAPSED_LO      0x04408u
+#define KP_RATE_ELAPSED_HI      0x0440Cu
+#define KP_RATE_ROB_DROPS       0x04410u
+#define KP_RATE_RING_DROPS      0x04414u
+#define KP_RATE_ALARM_WINDOW    0x04420u
+#define KP_RATE_ALARM_THRESHOLD 0x04424u
+#define KP_RATE_ALARM_STATUS    0x04428u
+#define KP_RATE_REASON(r)       (0x04440u + 4u * (r))
+#define KP_RATE_PAGE_END        0x044FFu
+#define KP_RATE_ALARM           (1u << 0)
+
+/* Coincidence registers */
+#define KP_COINC_WINDOW         0x05000u
+#define KP_COINC_PAGE_END       0x050FFu
+#define KP_COINC_WINDOW_MAX     255u
 
 /* Histograms and PSD boundaries */
 #define KP_HIST_CTRL            0x08000u

@@ -41,11 +41,11 @@ module kp_channel (
     input  wire [                `KP_SLOTS_PER_CH-1:0] slot_release,
 
     // Pile-up results, held from their verdict to the slot's next trigger
-    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_shift_valid,
-    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_shift_reject,
-    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_pu_valid,
-    output wire [                 `KP_SLOTS_PER_CH-1:0] slot_pu_post,
-    output wire [`KP_SLOTS_PER_CH*`KP_LATE_SHIFT_W-1:0] slot_shift
+    output wire [                 `KP_SLOTS_PER_CH-1:0] shift_valid,
+    output wire [                 `KP_SLOTS_PER_CH-1:0] shift_reject,
+    output wire [                 `KP_SLOTS_PER_CH-1:0] pu_valid,
+    output wire [                 `KP_SLOTS_PER_CH-1:0] pu_post,
+    output wire [`KP_SLOTS_PER_CH*`KP_LATE_SHIFT_W-1:0] pu_shift
 );
 
   localparam CFG_W = `KP_CH_CFG_W;
@@ -186,11 +186,11 @@ module kp_channel (
       .line_valid  (line_valid),
       .slot_trigger(slot_trigger),
       .slot_reason (pu_reason),
-      .shift_valid (slot_shift_valid),
-      .shift_reject(slot_shift_reject),
-      .late_valid  (slot_pu_valid),
-      .pu_post     (slot_pu_post),
-      .shift_value (slot_shift)
+      .shift_valid (shift_valid),
+      .shift_reject(shift_reject),
+      .late_valid  (pu_valid),
+      .pu_post     (pu_post),
+      .shift_value (pu_shift)
   );
 
   // Lane status. GAP_SEEN counts samples as the port takes them, so that a

@@ -60,87 +60,117 @@ module kp_top #(
 
   localparam NUM_CH = `KP_NUM_CH;
   localparam NUM_SLOTS = `KP_NUM_SLOTS;
+  localparam SHIFT_W = `KP_LATE_SHIFT_W;
+  localparam MULT_W = `KP_LATE_MULT_W;
 
   // Time base and configuration
-  wire [                `KP_TIME_W-1:0] time_now;
-  wire [                `KP_TIME_W-1:0] time_lagged;
-  wire                                  pps_pulse;
-  wire                                  run;
-  wire [       NUM_CH*`KP_CH_CFG_W-1:0] ch_cfg_shadow;
-  wire [                    NUM_CH-1:0] ch_cfg_pending;
-  wire [                    NUM_CH-1:0] ch_cfg_take;
-  wire [    NUM_CH*`KP_CH_STATUS_W-1:0] ch_status;
-  wire [    NUM_CH*`KP_CH_STATUS_W-1:0] ch_status_clear;
-  wire [     NUM_CH*`KP_BASELINE_W-1:0] ch_baseline;
-  wire [                    NUM_CH-1:0] ch_live;
-  wire [                    NUM_CH-1:0] ch_trigger;
+  wire [               `KP_TIME_W-1:0] time_now;
+  wire [               `KP_TIME_W-1:0] time_lagged;
+  wire                                 pps_pulse;
+  wire                                 run;
+  wire [      NUM_CH*`KP_CH_CFG_W-1:0] ch_cfg_shadow;
+  wire [                   NUM_CH-1:0] ch_cfg_pending;
+  wire [                   NUM_CH-1:0] ch_cfg_take;
+  wire [   NUM_CH*`KP_CH_STATUS_W-1:0] ch_status;
+  wire [   NUM_CH*`KP_CH_STATUS_W-1:0] ch_status_clear;
+  wire [    NUM_CH*`KP_BASELINE_W-1:0] ch_baseline;
+  wire [                   NUM_CH-1:0] ch_live;
+  wire [                   NUM_CH-1:0] ch_trigger;
 
   // Slot buses
-  wire [                 NUM_SLOTS-1:0] slot_busy;
-  wire [                 NUM_SLOTS-1:0] slot_trigger;
-  wire [                 NUM_SLOTS-1:0] slot_gate_end;
-  wire [                 NUM_SLOTS-1:0] slot_close;
-  wire [                 NUM_SLOTS-1:0] slot_release;
-  wire [                 NUM_SLOTS-1:0] slot_cancel;
-  wire [    NUM_SLOTS*`KP_NUM_FEAT-1:0] slot_final;
-  wire [ NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat;
-  wire [      NUM_SLOTS*`KP_META_W-1:0] slot_meta;
+  wire [                NUM_SLOTS-1:0] slot_busy;
+  wire [                NUM_SLOTS-1:0] slot_trigger;
+  wire [                NUM_SLOTS-1:0] slot_gate_end;
+  wire [                NUM_SLOTS-1:0] slot_close;
+  wire [                NUM_SLOTS-1:0] slot_release;
+  wire [                NUM_SLOTS-1:0] slot_cancel;
+  wire [   NUM_SLOTS*`KP_NUM_FEAT-1:0] slot_final;
+  wire [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat;
+  wire [     NUM_SLOTS*`KP_META_W-1:0] slot_meta;
 
   // Forest results
-  wire [                 NUM_SLOTS-1:0] tree_done;
-  wire [     NUM_SLOTS*`KP_CLASS_W-1:0] tree_class;
-  wire [               NUM_SLOTS*2-1:0] tree_reason;
-  wire [                 NUM_SLOTS-1:0] tree_bank;
-  wire                                  table_fault;
+  wire [                NUM_SLOTS-1:0] tree_done;
+  wire [    NUM_SLOTS*`KP_CLASS_W-1:0] tree_class;
+  wire [              NUM_SLOTS*2-1:0] tree_reason;
+  wire [                NUM_SLOTS-1:0] tree_bank;
+  wire                                 table_fault;
 
   // Shift verdict and late fields, in parts per unit
-  wire [                 NUM_SLOTS-1:0] shift_valid;
-  wire [                 NUM_SLOTS-1:0] shift_reject;
-  wire [                 NUM_SLOTS-1:0] pu_valid;
-  wire [                 NUM_SLOTS-1:0] pu_post;
-  wire [NUM_SLOTS*`KP_LATE_SHIFT_W-1:0] pu_shift;
-  wire [                 NUM_SLOTS-1:0] coinc_valid;
-  wire [                 NUM_SLOTS-1:0] coinc_veto;
-  wire [ NUM_SLOTS*`KP_LATE_MULT_W-1:0] coinc_mult;
-  wire [                 NUM_SLOTS-1:0] capture_valid;
-  wire [                 NUM_SLOTS-1:0] capture_captured;
-  wire [                 NUM_SLOTS-1:0] late_valid;
-  wire [      NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
+  wire [                NUM_SLOTS-1:0] shift_valid;
+  wire [                NUM_SLOTS-1:0] shift_reject;
+  wire [                NUM_SLOTS-1:0] pu_valid;
+  wire [                NUM_SLOTS-1:0] pu_post;
+  wire [        NUM_SLOTS*SHIFT_W-1:0] pu_shift;
+  wire [                NUM_SLOTS-1:0] coinc_valid;
+  wire [                NUM_SLOTS-1:0] coinc_veto;
+  wire [         NUM_SLOTS*MULT_W-1:0] coinc_mult;
+  wire [                NUM_SLOTS-1:0] capture_valid;
+  wire [                NUM_SLOTS-1:0] capture_captured;
+  wire [                NUM_SLOTS-1:0] late_valid;
+  wire [     NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
 
   // Retire stream
-  wire                                  rec_valid;
-  wire                                  rec_ready;
-  wire [                 `KP_REC_W-1:0] rec_data;
-  wire [                    NUM_CH-1:0] rob_drop;
-  wire [                           7:0] class_latency_max;
-  wire                                  class_latency_clear;
-  wire [                           6:0] rob_occupancy;
+  wire                                 rec_valid;
+  wire                                 rec_ready;
+  wire [                `KP_REC_W-1:0] rec_data;
+  wire [                   NUM_CH-1:0] rob_drop;
+  wire [                          7:0] class_latency_max;
+  wire                                 class_latency_clear;
+  wire [                          6:0] rob_occupancy;
 
   // Trace stream
-  wire                                  trc_valid;
-  wire                                  trc_ready;
-  wire [            `KP_AXI_DATA_W-1:0] trc_data;
-  wire                                  trc_last;
+  wire                                 trc_valid;
+  wire                                 trc_ready;
+  wire [           `KP_AXI_DATA_W-1:0] trc_data;
+  wire                                 trc_last;
 
   // Unit register ports
-  wire                                  tree_reg_valid;
-  wire                                  tree_reg_write;
-  wire [            `KP_REG_ADDR_W-1:0] tree_reg_addr;
-  wire [                          31:0] tree_reg_wdata;
-  wire                                  tree_reg_ready;
-  wire [                          31:0] tree_reg_rdata;
-  wire                                  tree_reg_error;
-  wire                                  dma_reg_valid;
-  wire                                  dma_reg_write;
-  wire [            `KP_REG_ADDR_W-1:0] dma_reg_addr;
-  wire [                          31:0] dma_reg_wdata;
-  wire                                  dma_reg_ready;
-  wire [                          31:0] dma_reg_rdata;
-  wire                                  dma_reg_error;
-  wire [                           4:0] dma_irq;
+  wire                                 tree_reg_valid;
+  wire                                 tree_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] tree_reg_addr;
+  wire [                         31:0] tree_reg_wdata;
+  wire                                 tree_reg_ready;
+  wire [                         31:0] tree_reg_rdata;
+  wire                                 tree_reg_error;
+  wire                                 dma_reg_valid;
+  wire                                 dma_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] dma_reg_addr;
+  wire [                         31:0] dma_reg_wdata;
+  wire                                 dma_reg_ready;
+  wire [                         31:0] dma_reg_rdata;
+  wire                                 dma_reg_error;
+  wire [                          4:0] dma_irq;
+  wire                                 wave_reg_valid;
+  wire                                 wave_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] wave_reg_addr;
+  wire [                         31:0] wave_reg_wdata;
+  wire                                 wave_reg_ready;
+  wire [                         31:0] wave_reg_rdata;
+  wire                                 wave_reg_error;
+  wire                                 rate_reg_valid;
+  wire                                 rate_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] rate_reg_addr;
+  wire [                         31:0] rate_reg_wdata;
+  wire                                 rate_reg_ready;
+  wire [                         31:0] rate_reg_rdata;
+  wire                                 rate_reg_error;
+  wire                                 coinc_reg_valid;
+  wire                                 coinc_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] coinc_reg_addr;
+  wire [                         31:0] coinc_reg_wdata;
+  wire                                 coinc_reg_ready;
+  wire [                         31:0] coinc_reg_rdata;
+  wire                                 coinc_reg_error;
+  wire                                 hist_reg_valid;
+  wire                                 hist_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] hist_reg_addr;
+  wire [                         31:0] hist_reg_wdata;
+  wire                                 hist_reg_ready;
+  wire [                         31:0] hist_reg_rdata;
+  wire                                 hist_reg_error;
 
   // Interrupt sources
-  wire [                 `KP_IRQ_W-1:0] irq_set;
+  wire [                `KP_IRQ_W-1:0] irq_set;
 
   kp_csr #(
       .ENABLE_WAVE   (ENABLE_WAVE),
@@ -191,41 +221,101 @@ module kp_top #(
       .m_dma_reg_wdata    (dma_reg_wdata),
       .m_dma_reg_ready    (dma_reg_ready),
       .m_dma_reg_rdata    (dma_reg_rdata),
-      .m_dma_reg_error    (dma_reg_error)
+      .m_dma_reg_error    (dma_reg_error),
+      .m_wave_reg_valid   (wave_reg_valid),
+      .m_wave_reg_write   (wave_reg_write),
+      .m_wave_reg_addr    (wave_reg_addr),
+      .m_wave_reg_wdata   (wave_reg_wdata),
+      .m_wave_reg_ready   (wave_reg_ready),
+      .m_wave_reg_rdata   (wave_reg_rdata),
+      .m_wave_reg_error   (wave_reg_error),
+      .m_rate_reg_valid   (rate_reg_valid),
+      .m_rate_reg_write   (rate_reg_write),
+      .m_rate_reg_addr    (rate_reg_addr),
+      .m_rate_reg_wdata   (rate_reg_wdata),
+      .m_rate_reg_ready   (rate_reg_ready),
+      .m_rate_reg_rdata   (rate_reg_rdata),
+      .m_rate_reg_error   (rate_reg_error),
+      .m_coinc_reg_valid  (coinc_reg_valid),
+      .m_coinc_reg_write  (coinc_reg_write),
+      .m_coinc_reg_addr   (coinc_reg_addr),
+      .m_coinc_reg_wdata  (coinc_reg_wdata),
+      .m_coinc_reg_ready  (coinc_reg_ready),
+      .m_coinc_reg_rdata  (coinc_reg_rdata),
+      .m_coinc_reg_error  (coinc_reg_error),
+      .m_hist_reg_valid   (hist_reg_valid),
+      .m_hist_reg_write   (hist_reg_write),
+      .m_hist_reg_addr    (hist_reg_addr),
+      .m_hist_reg_wdata   (hist_reg_wdata),
+      .m_hist_reg_ready   (hist_reg_ready),
+      .m_hist_reg_rdata   (hist_reg_rdata),
+      .m_hist_reg_error   (hist_reg_error)
   );
+
+  // Register ports of units not built yet answer every access with an error
+
+  // Waveform capture registers
+  wire unused_wave_reg;
+  assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr, wave_reg_wdata};
+  assign wave_reg_ready  = 1'b1;
+  assign wave_reg_error  = 1'b1;
+  assign wave_reg_rdata  = 32'd0;
+
+  // Rate registers
+  wire unused_rate_reg;
+  assign unused_rate_reg = &{1'b0, rate_reg_valid, rate_reg_write, rate_reg_addr, rate_reg_wdata};
+  assign rate_reg_ready  = 1'b1;
+  assign rate_reg_error  = 1'b1;
+  assign rate_reg_rdata  = 32'd0;
+
+  // Coincidence registers
+  wire unused_coinc_reg;
+  assign unused_coinc_reg = &{
+    1'b0, coinc_reg_valid, coinc_reg_write, coinc_reg_addr, coinc_reg_wdata
+  };
+  assign coinc_reg_ready = 1'b1;
+  assign coinc_reg_error = 1'b1;
+  assign coinc_reg_rdata = 32'd0;
+
+  // Histogram registers
+  wire unused_hist_reg;
+  assign unused_hist_reg = &{1'b0, hist_reg_valid, hist_reg_write, hist_reg_addr, hist_reg_wdata};
+  assign hist_reg_ready  = 1'b1;
+  assign hist_reg_error  = 1'b1;
+  assign hist_reg_rdata  = 32'd0;
 
   // Channels
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_channel
       kp_channel u_channel (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .s_adc_data       (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
-          .s_adc_valid      (s_adc_valid[ch]),
-          .s_adc_overrange  (s_adc_overrange[ch]),
-          .cfg_shadow       (ch_cfg_shadow[ch*`KP_CH_CFG_W+:`KP_CH_CFG_W]),
-          .cfg_pending      (ch_cfg_pending[ch]),
-          .cfg_take         (ch_cfg_take[ch]),
-          .run              (run),
-          .time_lagged      (time_lagged),
-          .status           (ch_status[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
-          .status_clear     (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
-          .baseline         (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
-          .live             (ch_live[ch]),
-          .slot_busy        (slot_busy[ch*2+:2]),
-          .slot_trigger     (slot_trigger[ch*2+:2]),
-          .slot_gate_end    (slot_gate_end[ch*2+:2]),
-          .slot_close       (slot_close[ch*2+:2]),
-          .slot_final       (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
-          .slot_feat        (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
-          .slot_meta        (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
-          .slot_release     (slot_release[ch*2+:2]),
-          .slot_shift_valid (shift_valid[ch*2+:2]),
-          .slot_shift_reject(shift_reject[ch*2+:2]),
-          .slot_pu_valid    (pu_valid[ch*2+:2]),
-          .slot_pu_post     (pu_post[ch*2+:2]),
-          .slot_shift       (pu_shift[ch*2*`KP_LATE_SHIFT_W+:2*`KP_LATE_SHIFT_W])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_adc_data     (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
+          .s_adc_valid    (s_adc_valid[ch]),
+          .s_adc_overrange(s_adc_overrange[ch]),
+          .cfg_shadow     (ch_cfg_shadow[ch*`KP_CH_CFG_W+:`KP_CH_CFG_W]),
+          .cfg_pending    (ch_cfg_pending[ch]),
+          .cfg_take       (ch_cfg_take[ch]),
+          .run            (run),
+          .time_lagged    (time_lagged),
+          .status         (ch_status[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
+          .status_clear   (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
+          .baseline       (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
+          .live           (ch_live[ch]),
+          .slot_busy      (slot_busy[ch*2+:2]),
+          .slot_trigger   (slot_trigger[ch*2+:2]),
+          .slot_gate_end  (slot_gate_end[ch*2+:2]),
+          .slot_close     (slot_close[ch*2+:2]),
+          .slot_final     (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
+          .slot_feat      (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
+          .slot_meta      (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
+          .slot_release   (slot_release[ch*2+:2]),
+          .shift_valid    (shift_valid[ch*2+:2]),
+          .shift_reject   (shift_reject[ch*2+:2]),
+          .pu_valid       (pu_valid[ch*2+:2]),
+          .pu_post        (pu_post[ch*2+:2]),
+          .pu_shift       (pu_shift[ch*2*SHIFT_W+:2*SHIFT_W])
       );
       assign ch_trigger[ch] = |slot_trigger[ch*2+:2];
     end
@@ -273,16 +363,17 @@ module kp_top #(
       .s_reg_error (tree_reg_error)
   );
 
-  // Coincidence and capture are not built yet: their parts are ready with no
-  // flag, so a slot completes as soon as the pile-up part is in
-  assign coinc_valid      = {NUM_SLOTS{1'b1}};
-  assign coinc_veto       = {NUM_SLOTS{1'b0}};
-  assign coinc_mult       = {NUM_SLOTS * `KP_LATE_MULT_W{1'b0}};
+  // Coincidence part of the late fields: not built yet, so ready with no flag
+  assign coinc_valid = {NUM_SLOTS{1'b1}};
+  assign coinc_veto  = {NUM_SLOTS{1'b0}};
+  assign coinc_mult  = {NUM_SLOTS * MULT_W{1'b0}};
+
+  // Capture part of the late fields: not built yet, so ready with no flag
   assign capture_valid    = {NUM_SLOTS{1'b1}};
   assign capture_captured = {NUM_SLOTS{1'b0}};
 
-  // Late bus
-  assign late_valid       = pu_valid & coinc_valid & capture_valid;
+  // Late bus, each unit's part at its place
+  assign late_valid = pu_valid & coinc_valid & capture_valid;
 
   generate
     for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
@@ -291,10 +382,8 @@ module kp_top #(
       assign late[`KP_LATE_PU_POST] = pu_post[sl];
       assign late[`KP_LATE_VETO] = coinc_veto[sl];
       assign late[`KP_LATE_CAPTURED] = capture_captured[sl];
-      assign late[`KP_LATE_MULT_LSB+:`KP_LATE_MULT_W] =
-          coinc_mult[sl*`KP_LATE_MULT_W+:`KP_LATE_MULT_W];
-      assign late[`KP_LATE_SHIFT_LSB+:`KP_LATE_SHIFT_W] =
-          pu_shift[sl*`KP_LATE_SHIFT_W+:`KP_LATE_SHIFT_W];
+      assign late[`KP_LATE_MULT_LSB+:MULT_W] = coinc_mult[sl*MULT_W+:MULT_W];
+      assign late[`KP_LATE_SHIFT_LSB+:SHIFT_W] = pu_shift[sl*SHIFT_W+:SHIFT_W];
       assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = late;
     end
   endgenerate

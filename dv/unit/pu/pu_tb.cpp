@@ -496,10 +496,10 @@ int main(int argc, char** argv) {
         event.close = k;
         event.reasons = static_cast<unsigned>(kp::meta_field(meta, slot, kp::kMetaReason, 12));
       }
-      const uint32_t valids = ((dut.slot_shift_valid >> slot) & 1u) | ((dut.slot_pu_valid >> slot) & 1u) << 1;
-      const bool reject = (dut.slot_shift_reject >> slot) & 1u;
-      const bool post = (dut.slot_pu_post >> slot) & 1u;
-      const int field = static_cast<int16_t>((dut.slot_shift >> (16 * slot)) & 0xffffu);
+      const uint32_t valids = ((dut.shift_valid >> slot) & 1u) | ((dut.pu_valid >> slot) & 1u) << 1;
+      const bool reject = (dut.shift_reject >> slot) & 1u;
+      const bool post = (dut.pu_post >> slot) & 1u;
+      const int field = static_cast<int16_t>((dut.pu_shift >> (16 * slot)) & 0xffffu);
       if ((valids & 1u) && !(last_valid[slot] & 1u)) {
         event.shift_at = k;
         event.shift_reject = reject;
