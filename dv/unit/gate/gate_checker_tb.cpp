@@ -55,6 +55,7 @@ class Run {
     ++cycles_;
     dut_->trig_valid = 0;
     dut_->slot_release = 0;
+    dut_->pu_reason = 0;
   }
 
   void idle(int cycles) {

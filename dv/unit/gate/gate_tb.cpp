@@ -704,6 +704,7 @@ int main(int argc, char** argv) {
       }
     }
     dut.slot_release = release;
+    dut.pu_reason = 0;
     bench.settle();
 
     // Slot handshakes
