@@ -15,7 +15,7 @@ int sign_extend(uint32_t value, int width) {
     return int((value ^ sign) - sign);
 }
 
-Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend(word >> 16, 12)}; }
+Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend(word >> 16, 12), (word >> 31) != 0}; }
 
 uint32_t bits(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
@@ -51,6 +51,13 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.ovr_run_limit = int(bits(words[15], 0, 8));
     config.stuck_window = int(bits(words[15], 8, 16));
     return config;
+}
+
+// Offsets in -64..1023, and an enabled window must not end before it starts
+bool ChannelConfig::gate_word_accepted(uint32_t word) {
+    const Gate gate = decode_gate(word);
+    const bool in_range = gate.start >= -64 && gate.start <= 1023 && gate.end >= -64 && gate.end <= 1023;
+    return in_range && !(gate.on && gate.end < gate.start);
 }
 
 int ChannelConfig::close_offset() const {
@@ -129,6 +136,7 @@ void ChannelModel::take_config(int64_t n) {
     bl_ref_ = config.bl_ref;
     window_count_ = 0;
     take_index_ = n;
+    pending_pu_thr_.emplace_back(n + 2, config.pu_thr);
 }
 
 // A shadow write completing by edge j + 2 still joins the set taken at j
@@ -136,6 +144,8 @@ void ChannelModel::late_shadow_write(int64_t edge) {
     if (edge > take_index_ + 2) return;
     config = ChannelConfig::decode(shadow);
     bl_ref_ = config.bl_ref;
+    for (auto& pending : pending_pu_thr_)
+        if (pending.first == take_index_ + 2) pending.second = config.pu_thr;
 }
 
 void ChannelModel::set_lane_status(int bit, int64_t n) {
@@ -222,7 +232,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
                         const ForestBank* const banks[2], uint64_t previous_time, std::vector<Event>& done) {
     // Commit at the first index outside any event
     bool inside = armed_ || n <= event_end_;
-    if (commit_pending && !inside) take_config(n);
+    const bool trigger_travels = n >= last_t_ + 2 && n <= last_t_ + 8;
+    if (commit_pending && !inside && !trigger_travels) take_config(n);
 
     // Baseline in effect and conditioned sample
     while (!pending_baseline_.empty() && pending_baseline_.front().first <= n) {
@@ -243,6 +254,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     now.overrange = lane.overrange;
     now.baseline = baseline;
     now.y = lane.valid ? 64 * int32_t(lane.x) - baseline : 0;
+    pileup_detector(n, now);
 
     // Level freeze
     const int level = config.arm_level();
@@ -303,9 +315,10 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
                 event.fine = f;
                 break;
             }
-        const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + kGuard;
-        Open entry{event, false, event.t + std::max(config.close_offset(), late_end)};
-        open_.push_back(entry);
+        event.pu_off = config.pu_thr == 0;
+        const int late = std::max(kShiftSamples + kShiftGuard, config.pu_post);
+        const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + late;
+        open_.push_back(Open{event, config, false, event.t + std::max(config.close_offset(), late_end)});
 
         free_slot->used = true;
         free_slot->bank = active_bank;
@@ -341,12 +354,12 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     // Close and late fields
     for (Open& entry : open_)
         if (!entry.closed && n >= entry.event.close) {
-            close_event(entry.event, banks);
+            close_event(entry.event, entry.config, banks);
             entry.closed = true;
         }
     for (size_t i = 0; i < open_.size();) {
         if (open_[i].closed && n >= open_[i].emit) {
-            measure_shift(open_[i].event);
+            if (build_.pileup) inspect_pileup(open_[i].event, open_[i].config);
             done.push_back(open_[i].event);
             open_.erase(open_.begin() + long(i));
         } else {
@@ -355,7 +368,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     }
 }
 
-void ChannelModel::close_event(Event& event, const ForestBank* const banks[2]) {
+void ChannelModel::close_event(Event& event, const ChannelConfig& config, const ForestBank* const banks[2]) {
     const int64_t t = event.t;
     uint16_t reasons = 0;
 
@@ -408,7 +421,7 @@ void ChannelModel::close_event(Event& event, const ForestBank* const banks[2]) {
             else if (at(j).overrange)
                 reasons |= 1u << kOverrange;
         }
-    if (event.reasons & (1u << kStuck)) reasons |= 1u << kStuck;
+    if ((event.reasons & (1u << kStuck)) || (build_.span_stuck && stuck_over_span(config, t))) reasons |= 1u << kStuck;
     if (event.drift_distance || event.drift_slope) reasons |= 1u << kDrift;
     if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
     for (int g = 2; g < 5; g++)
@@ -424,16 +437,95 @@ void ChannelModel::close_event(Event& event, const ForestBank* const banks[2]) {
     }
 }
 
-// Mean of the 16 samples after the last gate against the baseline frozen at the trigger
-void ChannelModel::measure_shift(Event& event) const {
+// Bits with one value over the valid raw samples of the span while the range or a higher bit says they should move
+uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) const {
     const int last_end = config.last_gate_end();
-    if (!build_.pileup || last_end == INT_MIN) return;
-    int64_t sum = 0;
-    for (int64_t j = event.t + last_end + 1; j <= event.t + last_end + kGuard; j++) {
+    if (last_end == INT_MIN) return 0;
+    uint32_t ones = 0, zeros = 0;
+    int low = INT_MAX, high = INT_MIN;
+    for (int64_t j = std::max<int64_t>(0, t + config.first_gate_start()); j <= t + last_end; j++) {
         const Past& p = at(j);
-        if (p.valid) sum += 64 * int64_t(p.x) - event.baseline;
+        if (!p.valid) continue;
+        const uint32_t raw = uint32_t(uint16_t(p.x)) & 0x3FFF;
+        ones |= raw;
+        zeros |= ~raw & 0x3FFF;
+        low = std::min(low, int(p.x));
+        high = std::max(high, int(p.x));
     }
-    if (std::llabs(sum) > int64_t(kGuard) * config.shift_limit) event.reasons |= 1u << kShift;
+    if (low > high) return 0;
+    const uint32_t changed = ones & zeros;
+    uint16_t stuck = 0;
+    for (int bit = 0; bit <= 12; bit++) {
+        const bool constant = !((changed >> bit) & 1);
+        const bool higher_changed = (changed >> (bit + 1)) != 0;
+        if (constant && (high - low > (1 << (bit + 1)) || higher_changed)) stuck |= uint16_t(1u << bit);
+    }
+    return stuck;
+}
+
+// Edge detector on y of valid indices, falling after reset with level 0
+void ChannelModel::pileup_detector(int64_t n, const Past& now) {
+    while (!pending_pu_thr_.empty() && pending_pu_thr_.front().first <= n) {
+        pu_thr_ = pending_pu_thr_.front().second;
+        pending_pu_thr_.pop_front();
+    }
+    Past& mark = history_[size_t(n & (kHistory - 1))];
+    mark.pileup = 0;
+    if (pu_thr_ == 0) {
+        rising_ = false;
+        level_ = 0;
+        return;
+    }
+    if (!now.valid) return;
+    const int32_t threshold = 64 * pu_thr_;
+    if (!rising_) {
+        if (now.y >= level_ + threshold) {
+            mark.pileup = kPileupEdge;
+            rising_ = true;
+            level_ = now.y;
+        } else {
+            level_ = std::max(0, std::min(level_, now.y));
+        }
+    } else if (now.y <= level_ - threshold) {
+        mark.pileup = kPileupPeak;
+        rising_ = false;
+        level_ = std::max(0, now.y);
+    } else {
+        level_ = std::max(level_, now.y);
+    }
+}
+
+// PU_PRE, PU_IN, PU_POST and the shift test over the windows latched at the trigger
+void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) const {
+    event.shift = kShiftAbstain;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return;
+    const int64_t first = event.t + config.first_gate_start();
+    const int64_t last = event.t + last_end;
+    auto edge = [this](int64_t j) { return (pileup_at(j) & kPileupEdge) != 0; };
+
+    for (int64_t j = first - config.pu_pre; j < first; j++)
+        if (edge(j)) event.reasons |= 1u << kPileupPre;
+    int64_t first_peak = INT64_MAX;
+    for (int64_t j = event.t + std::min(config.first_gate_start(), 0); j <= last; j++) {
+        if (j >= first && edge(j) && first_peak < j) event.reasons |= 1u << kPileupIn;
+        if ((pileup_at(j) & kPileupPeak) && first_peak == INT64_MAX) first_peak = j;
+    }
+    for (int64_t j = last + 1; j <= last + config.pu_post; j++)
+        event.pu_post |= edge(j);
+
+    bool abstain = event.pu_off;
+    int64_t sum = 0;
+    for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
+        abstain |= edge(j);
+        if (j > last + kShiftSamples) continue;
+        abstain |= !at(j).valid;
+        sum += at(j).y;
+    }
+    if (abstain) return;
+    const int64_t mean = sum >= 0 ? sum / kShiftSamples : -((-sum + kShiftSamples - 1) / kShiftSamples);
+    event.shift = int(std::clamp<int64_t>(mean, -32767, 32767));
+    if (config.shift_limit != 0 && std::llabs(mean) > config.shift_limit) event.reasons |= 1u << kShift;
 }
 
 // Block
@@ -552,6 +644,7 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
     if (address >= 0x01000 && address < 0x01800) {
         const int c = int((address - 0x01000) >> 7);
         const uint32_t offset = address & 0x7F;
+        if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset <= 0x3C) {
             channel_[c].shadow[offset >> 2] = data;
             channel_[c].late_shadow_write(index_ - 1);

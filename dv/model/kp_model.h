@@ -33,13 +33,19 @@ enum Reason {
     kPaddle
 };
 
-// Reasons that cancel the forest before it ends
-constexpr uint16_t kCancelReasons = 0x9FF;
+// Reasons known at close, which cancel the forest; SHIFT comes later and cancels nothing
+constexpr uint16_t kCancelReasons = 0x8FF;
+
+// SHIFT record field when the shift test abstains
+constexpr int kShiftAbstain = -32768;
+constexpr int kShiftSamples = 16;
+constexpr int kShiftGuard = 2;
 
 struct Gate {
-    int start = 1;
+    int start = 0;
     int end = 0;
-    bool enabled() const { return end >= start; }
+    bool on = false;
+    bool enabled() const { return on; }
 };
 
 struct ChannelConfig {
@@ -69,6 +75,7 @@ struct ChannelConfig {
     int stuck_window = 0;
 
     static ChannelConfig decode(const uint32_t words[16]);
+    static bool gate_word_accepted(uint32_t word);
     int arm_level() const { return 64 * (arm_thr == 0 ? 1 : arm_thr); }
     int window_log2() const { return bl_log2 < 4 ? 4 : (bl_log2 > 10 ? 10 : bl_log2); }
     int close_offset() const;
@@ -104,6 +111,7 @@ struct Event {
     bool pu_post = false;
     bool drift_distance = false;
     bool drift_slope = false;
+    bool pu_off = false;
     ForestResult forest{};
 
     bool before(const Event& other) const {
@@ -112,12 +120,18 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence and the pile-up inspector are not in the design yet, so both are off by default
+// Coincidence, the pile-up inspector and the stuck verdict over an event's span are not in the
+// design yet, so they are off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
     bool pileup = false;
+    bool span_stuck = false;
 };
+
+// Pile-up detector marks per index
+constexpr int kPileupEdge = 1;
+constexpr int kPileupPeak = 2;
 
 // Why an index was busy for the restorer
 constexpr int kBusyInvalid = 1;
@@ -140,6 +154,7 @@ class ChannelModel {
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
     int busy_at(int64_t index) const { return at(index).busy; }
+    int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
     void late_shadow_write(int64_t edge);
@@ -173,6 +188,7 @@ class ChannelModel {
         bool valid = false;
         bool overrange = false;
         uint8_t busy = 0;
+        uint8_t pileup = 0;
     };
 
     const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }
@@ -183,8 +199,10 @@ class ChannelModel {
     void lane_detectors(int64_t n, const LaneSample& lane);
     void set_lane_status(int bit, int64_t n);
     bool drift_slope_exceeded(int64_t t) const;
-    void close_event(Event& event, const ForestBank* const banks[2]);
-    void measure_shift(Event& event) const;
+    void pileup_detector(int64_t n, const Past& now);
+    uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t) const;
+    void close_event(Event& event, const ChannelConfig& latched, const ForestBank* const banks[2]);
+    void inspect_pileup(Event& event, const ChannelConfig& latched) const;
 
     int channel_ = 0;
     BuildOptions build_;
@@ -215,9 +233,15 @@ class ChannelModel {
     int64_t status_last_[kLaneStatusBits] = {};
     int64_t first_stuck_ = -1;
 
-    // Indices at which the channel cannot arm
+    // Indices at which the channel cannot arm or take a set
     int64_t take_index_ = INT64_MIN / 2;
     int64_t last_t_ = INT64_MIN / 2;
+
+    // Pile-up edge detector, with the PU_THR of a taken set from two indices on
+    bool rising_ = false;
+    int32_t level_ = 0;
+    int pu_thr_ = 0;
+    std::deque<std::pair<int64_t, int>> pending_pu_thr_;
 
     // Arm and event
     bool armed_ = false;
@@ -225,6 +249,7 @@ class ChannelModel {
     int64_t event_end_ = -1;
     struct Open {
         Event event;
+        ChannelConfig config;
         bool closed = false;
         int64_t emit = 0;
     };

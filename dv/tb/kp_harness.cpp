@@ -37,18 +37,21 @@ void record_fields(const uint32_t* w, long long field[kFields]) {
 
 // Settings shared by the tests
 
+// Bit 31 enables a window; the design before the enable bit ignores it and takes end >= start as enabled
+uint32_t gate_word(int start, int end) { return KP_GATE(start, end) | 1u << 31; }
+
 ChannelSetup standard_channel(int offset_lsb, int long_gate) {
     ChannelSetup s;
     s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(6) | KP_CH_CTRL_TAIL_SEL(0);
     s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(256);
     s.word[2] = KP_CH_CFD_FRACTION(16) | KP_CH_CFD_DELAY(3);
     s.word[3] = KP_CH_TIMING_ARM_TMO(32) | KP_CH_TIMING_HOLDOFF(64);
-    s.word[4] = KP_GATE(-8, long_gate - 1);
-    s.word[5] = KP_GATE(-8, 12);
-    s.word[6] = KP_GATE(13, long_gate - 1);
-    s.word[7] = KP_GATE(30, long_gate - 1);
-    s.word[8] = KP_GATE(60, long_gate - 1);
-    s.word[9] = KP_GATE(-4, 20);
+    s.word[4] = gate_word(-8, long_gate - 1);
+    s.word[5] = gate_word(-8, 12);
+    s.word[6] = gate_word(13, long_gate - 1);
+    s.word[7] = gate_word(30, long_gate - 1);
+    s.word[8] = gate_word(60, long_gate - 1);
+    s.word[9] = gate_word(-4, 20);
     s.word[10] = 40;
 
     // Pile-up threshold at its top so that only fault tests see pile-up
@@ -420,11 +423,6 @@ void Harness::check_records(const CheckOptions& options) {
         long long want[kFields];
         record_fields(words, want);
 
-        // The forest bits are free once a close-time reason cancels the forest
-        if (event.reasons & kCancelReasons) {
-            want[15] &= ~0x600ll;
-            seen[15] &= ~0x600ll;
-        }
         // A ROB drop takes no sequence number, a ring drop does
         if (options.rob_drops) {
             bench.check(seen[16] > last_sequence || last_sequence > 0xFF00, "SEQUENCE %lld does not follow %lld",
@@ -433,8 +431,6 @@ void Harness::check_records(const CheckOptions& options) {
         }
         last_sequence = seen[16];
 
-        // The measured shift has no exact rule yet; it is 0 while the pile-up inspector is not built
-        if (build.pileup) want[17] = seen[17];
         for (int f = 0; f < kFields; f++) {
             if (want[f] == seen[f]) continue;
             differ[f]++;

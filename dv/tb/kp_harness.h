@@ -52,6 +52,7 @@ struct ChannelSetup {
     uint32_t word[16] = {};
 };
 
+uint32_t gate_word(int start, int end);
 ChannelSetup standard_channel(int offset_lsb, int long_gate = 200);
 ForestBank shape_forest(int trees, bool inverted);
 
