@@ -40,7 +40,7 @@ module kp_channel (
     output wire [     `KP_SLOTS_PER_CH*`KP_META_W-1:0] slot_meta,
     input  wire [                `KP_SLOTS_PER_CH-1:0] slot_release,
 
-    // Pile-up results, held from their verdict to the slot's next trigger
+    // Pile-up results, held from their verdict to the slot's release
     output wire [                 `KP_SLOTS_PER_CH-1:0] shift_valid,
     output wire [                 `KP_SLOTS_PER_CH-1:0] shift_reject,
     output wire [                 `KP_SLOTS_PER_CH-1:0] pu_valid,
@@ -185,6 +185,7 @@ module kp_channel (
       .line_y      (line_y),
       .line_valid  (line_valid),
       .slot_trigger(slot_trigger),
+      .slot_release(slot_release),
       .slot_reason (pu_reason),
       .shift_valid (shift_valid),
       .shift_reject(shift_reject),

@@ -28,6 +28,7 @@ module kp_pu (
 
     // Slots
     input  wire [                   1:0] slot_trigger,
+    input  wire [                   1:0] slot_release,
     output wire [    2*`KP_REASON_W-1:0] slot_reason,
     output wire [                   1:0] shift_valid,
     output wire [                   1:0] shift_reject,
@@ -252,6 +253,7 @@ module kp_pu (
           .clk            (clk),
           .rst_n          (rst_n),
           .take           (slot_trigger[slot]),
+          .free           (slot_release[slot]),
           .cfg_any_gate   (bound_any_gate_reg),
           .cfg_pre_at     (pre_at_reg),
           .cfg_peak_from  (peak_from_reg),

@@ -13,8 +13,9 @@ module kp_pu_slot #(
     input wire clk,
     input wire rst_n,
 
-    // Trigger and the settings it latches
+    // Trigger and the settings it latches, and the slot's release
     input wire                       take,
+    input wire                       free,
     input wire                       cfg_any_gate,
     input wire [          REL_W-1:0] cfg_pre_at,
     input wire [          REL_W-1:0] cfg_peak_from,
@@ -38,7 +39,7 @@ module kp_pu_slot #(
     input wire                       rise_ahead,
     input wire [`KP_PU_WINDOW_W-1:0] quiet,
 
-    // Results, held until the next trigger
+    // Results, held until the slot is released
     output wire                        pu_pre,
     output wire                        pu_in,
     output wire                        shift_valid,
@@ -143,6 +144,14 @@ module kp_pu_slot #(
       guard_hit_reg  <= 1'b0;
       shift_done_reg <= !cfg_any_gate;
       late_done_reg  <= !cfg_any_gate;
+      field_done_reg <= 1'b0;
+    end else if (free) begin
+      running_reg    <= 1'b0;
+      pre_reg        <= 1'b0;
+      in_reg         <= 1'b0;
+      post_reg       <= 1'b0;
+      shift_done_reg <= 1'b0;
+      late_done_reg  <= 1'b0;
       field_done_reg <= 1'b0;
     end else begin
       if (running_reg) begin

@@ -176,6 +176,8 @@ Plan windows_plan() {
                             return !r.result.abstain && r.result.shift == (level == 11 || level == -11);
                           }});
   }
+  base.cases.push_back({"undershoot recovery", [](Canvas& canvas, int64_t t) { canvas.block(t + 100, 21, -300); },
+                        [](const Reference& r) { return !r.edge_at(121) && !r.result.pu_post && r.result.shift; }});
   for (int rel : {99, 100, 107, 115, 116, 117}) {
     base.cases.push_back({"gap " + std::to_string(rel),
                           [=](Canvas& canvas, int64_t t) {
@@ -448,6 +450,7 @@ int main(int argc, char** argv) {
   int64_t commit_edge = 0;
   size_t next_commit = 0;
   uint32_t last_valid[2] = {0, 0};
+  bool released_before[2] = {false, false};
 
   dut.rst_n = 1;
   for (int64_t k = 0; k < cycles; ++k) {
@@ -506,7 +509,11 @@ int main(int argc, char** argv) {
       } else if (valids & 1u) {
         bench.check(reject == event.shift_reject, "slot %d: shift reject changed while held", slot);
       }
-      bench.check(!(last_valid[slot] & ~valids), "slot %d: a result fell before the next trigger", slot);
+      const bool released = (release >> slot) & 1u;
+      bench.check(!(last_valid[slot] & ~valids) || released_before[slot], "slot %d: a result fell before release",
+                  slot);
+      bench.check(!released_before[slot] || valids == 0, "slot %d: results held after release", slot);
+      released_before[slot] = released;
       if ((valids & 2u) && !(last_valid[slot] & 2u)) {
         event.late_at = k;
         event.pu_post = post;
@@ -646,6 +653,7 @@ int main(int argc, char** argv) {
   } else {
     // A lone pulse, noisy or saturated, never reads as pile-up
     bench.check(counts[0] + counts[1] + counts[2] == 0, "pile-up found on lone pulses");
+    std::printf("saturated pulses %d\n", muons);
     bench.check(compared > 200 && muons > 30, "only %d events and %d muons", compared, muons);
   }
   return bench.finish();
