@@ -87,6 +87,7 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     : bench(argc, argv, name, max_cycles), axi(0) {
     seed = bench.random();
     axi = AxiSlave(named_seed("axi", seed));
+    build.pileup = true;
     model = BlockModel(build);
     for (int c = 0; c < kNumChannels; c++)
         lanes.emplace_back(named_seed("lane" + std::to_string(c), seed), 100 + 7 * c, 3.0);
