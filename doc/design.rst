@@ -60,9 +60,12 @@ Units
    * - ``kp_gate``
      - Delay line, five integrators, peak, rise time, time over threshold,
        two event slots with final bits.
+   * - ``kp_pu``
+     - Pile-up inspector: edge detector, pre-gate, in-gate and post-gate
+       windows, baseline shift after the last gate.
    * - ``kp_channel``
      - One channel: active configuration, ``kp_fe``, ``kp_trig``,
-       ``kp_gate``.
+       ``kp_gate``, ``kp_pu``.
    * - ``kp_tree``
      - Decision forest with two table banks and four barrel evaluators.
    * - ``kp_rob``
@@ -73,9 +76,9 @@ Units
    * - ``kp_csr``
      - APB4 register file, configuration shadows and commits, time base,
        interrupts.
-   * - ``kp_pu``, ``kp_coinc``, ``kp_hist``, ``kp_rate``, ``kp_wave``
-     - Pile-up inspection, coincidence and veto, histograms, live time and
-       rates, waveform capture. These come later (see the README for what is
+   * - ``kp_coinc``, ``kp_hist``, ``kp_rate``, ``kp_wave``
+     - Coincidence and veto, histograms, live time and rates, waveform
+       capture. These come later (see the README for what is
        built).
 
 The life of an event
@@ -182,6 +185,31 @@ baseline, is also a REJECT reason, because a baseline ramp that starts after the
 trigger adds charge to the tail and would otherwise turn a gamma into a
 neutron. Everything learned later (post-gate pile-up, the measured shift,
 multiplicity, veto) goes into the record and never changes the class.
+
+Pile-up inspector
+-----------------
+
+``kp_pu`` finds pulses with one edge detector per channel. It alternates
+between following a minimum and following a maximum, and it only changes side
+when the signal has moved the pile-up threshold away from the level it
+follows. That minimum rise is what keeps noise, the flat top of a saturated
+pulse and its clipped fall from reading as a second pulse. The minimum is held
+at or above zero, so the recovery from an undershoot is not a pulse either.
+
+We run the detector on the live stream, because its threshold has to change
+at the index where a commit takes effect, and delay its one-bit rise and peak
+marks by 74 cycles to meet the integrators' delay-line output. Each of the two
+slots then walks that stream with the sample's offset from its trigger and
+checks its windows against bounds latched at the trigger. The pre-gate window
+can reach 255 samples before the earliest gate, further back than the delay
+line, so it reads a count of samples since the last rise instead of a
+history. The shift sum runs in three accumulators (the sum, and the sum offset
+by each limit), so the SHIFT verdict is the sign of a register, 17 cycles
+after the last gate sample is integrated. That is the forest's own latency for
+an event alone with two tests after close, so only forests with fewer tests
+after close get slower (``top_close_two_min`` went from 13 to 17 cycles), and
+bursts stay dominated by the forest. The two guard samples of the shift test come from
+a tap two samples further up the delay.
 
 Tables and bank swaps
 ---------------------

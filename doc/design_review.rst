@@ -92,8 +92,9 @@ of the plan added findings R1 to R6.
        so the class came too late.
      - The class is fixed from close-time flags and the forest. Later
        verdicts are record fields.
-     - Use case 1 latency run. The post-gate pile-up and veto tests come with
-       those units (not built yet).
+     - Use case 1 latency run. ``pu_windows`` checks PU_POST at both ends of
+       the post-gate window and that it never sets a reason; the veto test
+       comes with coincidence (not built yet).
    * - DR9
      - medium
      - After SLVERR on one burst, the records of the following bursts in
@@ -128,10 +129,9 @@ of the plan added findings R1 to R6.
      - The mean of the first 16 post-gate samples is compared with the
        frozen baseline, and an excess is reason SHIFT, which makes the event
        REJECT before the class is fixed.
-     - Not built yet. The rule is specified (reason SHIFT) and the directed
-       test ``top_fault_baseline_ramp_after_trigger_min`` is written. It fails
-       today, because without the pile-up inspector all eight ramp events are
-       classed NEUTRON, and it stands in the known issues.
+     - ``top_fault_baseline_ramp_after_trigger_min`` (all eight ramp events
+       SHIFT and REJECT, the eight without a ramp classed as before) and
+       ``pu_windows`` (mean at the limit and one step past it, both signs).
    * - R2
      - high
      - With baseline -70, a stuck bit 12 reads 4,096 high on small positive
@@ -183,3 +183,60 @@ of the plan added findings R1 to R6.
        to an invalid bank is refused.
      - ``tree_load`` (every refusal rule, VALIDATE, CLEAR and SWAP, the
        swap hold).
+   * - P1
+     - high
+     - A pulse that follows the event inside the 16 shift samples raises their
+       mean past ``SHIFT_LIMIT``, so a good event becomes a SHIFT reject. A
+       pulse starting just before the last shift sample reaches the threshold
+       only a sample or two later.
+     - The shift test abstains when the edge detector finds an edge in the 16
+       samples or the two after them, and on a gap among the 16. An
+       abstained test reads ``0x8000`` and sets no reason.
+     - ``pu_windows`` (a following pulse at every offset from 95 to 120
+       after the trigger, gaps at both ends of the samples and in the guard).
+   * - P2
+     - high
+     - A plain threshold crossing misses pile-up on a tail that is still above
+       it, and a plain slope test reads noise on a tail and the clipped fall of
+       a saturated pulse as second edges.
+     - The edge detector changes from falling to rising only when the sample
+       stands ``PU_THR`` above the lowest level since the last peak, and back
+       only when it drops ``PU_THR`` below the highest.
+     - ``pu_noise`` (317 lone pulses with 3 LSB noise at ``PU_THR`` 40 LSB,
+       49 of them saturated for 40 samples, and no pile-up found) and
+       ``pu_random``.
+   * - P3
+     - medium
+     - The recovery from an undershoot rose the threshold above the running
+       minimum and read as a pulse in the next event's pre-gate window.
+     - The detector's minimum is held at or above zero while falling.
+     - ``pu_windows`` (a 300 LSB undershoot ending inside the post-gate
+       window gives no edge at a threshold of 100 LSB) and ``pu_random``
+       (steps of the level).
+   * - P4
+     - medium
+     - The pre-gate window reaches up to 319 samples before the trigger, past
+       the integrators' delay line, so the samples are gone when the trigger
+       arrives.
+     - A count of samples since the last rise runs on the delayed stream and
+       is compared with ``PRE_WINDOW`` at the sample before the earliest gate.
+     - ``pu_windows`` (edges at -320, -319, -65 and -64 with a 255-sample
+       window).
+   * - P5
+     - medium
+     - The pile-up results were held until the slot's next trigger. The
+       reorder buffer's checker expects them to fall only after a release,
+       and failed in ``top_poisson_min``.
+     - Every pile-up result clears the cycle after its slot is released.
+     - ``top_poisson_min`` with the reorder-buffer checker, the pile-up
+       checker's hold and clear assertions, and ``pu_windows``.
+   * - P6
+     - medium
+     - A commit taken while a slot waits in its post-gate window changes
+       ``PU_THR``, and a detector on the delayed stream would apply it 75
+       samples early.
+     - The detector runs on the live stream with the active set, and only its
+       rise and peak marks are delayed. The spec states the index at which a
+       new threshold applies.
+     - ``pu_windows`` (commit inside an open slot hides a later pulse) and
+       ``pu_random`` (commits at random).

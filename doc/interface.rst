@@ -459,7 +459,8 @@ is not an edge. A pulse clipped at full scale holds the detector rising through
 its flat top and gives one peak on its fall. Noise needs a swing of ``T`` to
 give an edge, so ``T`` should stand well clear of it. With 3 LSB rms noise and
 ``PU_THR`` of 40 LSB, the value the top-level tests use for the arm
-threshold, no single pulse gives a second edge.
+threshold, no single pulse gives a second edge, saturated pulses included
+(``make test-pu_noise``).
 
 **Windows.** Each event uses the ``PRE_WINDOW`` (``CH_PILEUP[7:0]``),
 ``POST_WINDOW`` (``CH_PILEUP[15:8]``), gates and ``SHIFT_LIMIT`` it latched at
@@ -522,7 +523,8 @@ and 1217, and its post-gate window at 1200 to 1263.
 
 **Timing.** PU_PRE and PU_IN are known at close. The SHIFT verdict is known 17
 cycles after sample ``t + E`` is integrated, and PU_POST and the SHIFT field
-``max(17, POST_WINDOW + 1)`` cycles after it. The class waits for the SHIFT
+``max(18, POST_WINDOW + 1)`` cycles after it. Every result is held until the
+slot is released. The class waits for the SHIFT
 verdict (section Evaluation).
 
 **Reset and commit.** A reset puts the detector back to falling with ``r = 0``

@@ -89,9 +89,12 @@ line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
   by distance and slope. Each sets a reject reason or sticky lane status and
   raises the lane fault interrupt.
 
-Not built yet, and so not claimed: the pile-up inspector (`kp_pu`, reasons
-PU_PRE, PU_IN and SHIFT and the late fields SHIFT and PU_POST read 0),
-coincidence and veto (`kp_coinc`, MULT and VETO read 0), histograms
+- Pile-up inspector: one edge detector per channel with a minimum rise of the
+  pile-up threshold, pre-gate, in-gate and post-gate windows, and the baseline
+  shift test after the last gate, which abstains when a later pulse falls in
+  its samples and rejects a ramp that starts after the trigger.
+
+Not built yet, and so not claimed: coincidence and veto (`kp_coinc`, MULT and VETO read 0), histograms
 (`kp_hist`), latched rates and live time (`kp_rate`) and waveform capture
 (`kp_wave`). Their register spaces answer PSLVERR in both builds, and the top
 level reports their late results as ready with no flag.
@@ -126,8 +129,8 @@ been run.
 
 | Item | Reason |
 |---|---|
-| `top_fault_baseline_ramp_after_trigger_min` fails | The pile-up inspector is not built, so a baseline ramp that starts after the trigger sets no SHIFT reason and the gamma is classed NEUTRON. Listed in `dv/known_issues.txt`. |
-| Pile-up, coincidence, histograms, rates and live time, waveform capture | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
+| Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
+| Coincidence, histograms, rates and live time, waveform capture | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
