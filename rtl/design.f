@@ -25,4 +25,6 @@ rtl/kp_csr.v
 rtl/kp_dma_counter.v
 rtl/kp_dma_ring.v
 rtl/kp_dma.v
+rtl/kp_wave_engine.v
+rtl/kp_wave.v
 rtl/kp_top.v

@@ -244,13 +244,6 @@ module kp_top #(
 
   // Register ports of units not built yet answer every access with an error
 
-  // Waveform capture registers
-  wire unused_wave_reg;
-  assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr, wave_reg_wdata};
-  assign wave_reg_ready  = 1'b1;
-  assign wave_reg_error  = 1'b1;
-  assign wave_reg_rdata  = 32'd0;
-
   // Rate registers
   wire unused_rate_reg;
   assign unused_rate_reg = &{1'b0, rate_reg_valid, rate_reg_write, rate_reg_addr, rate_reg_wdata};
@@ -348,12 +341,80 @@ module kp_top #(
       .s_reg_error (tree_reg_error)
   );
 
+  // Waveform capture
+  wire [NUM_SLOTS-1:0] capture_valid;
+  wire [NUM_SLOTS-1:0] captured;
+
+  generate
+    if (ENABLE_WAVE) begin : g_wave
+      wire [              NUM_CH-1:0] cfg_capture;
+      wire [NUM_SLOTS*`KP_TIME_W-1:0] slot_time;
+
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_capture
+        assign cfg_capture[ch] = ch_cfg_shadow[ch*`KP_CH_CFG_W+`KP_CFG_CAPTURE];
+      end
+      for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_slot_time
+        assign slot_time[sl*`KP_TIME_W+:`KP_TIME_W] =
+            slot_meta[sl*`KP_META_W+`KP_META_TIME_LSB+:`KP_TIME_W];
+      end
+
+      kp_wave u_wave (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_adc_data     (s_adc_data),
+          .s_adc_valid    (s_adc_valid),
+          .s_adc_overrange(s_adc_overrange),
+          .cfg_take       (ch_cfg_take),
+          .cfg_capture    (cfg_capture),
+          .slot_trigger   (slot_trigger),
+          .slot_time      (slot_time),
+          .slot_release   (slot_release),
+          .capture_valid  (capture_valid),
+          .captured       (captured),
+          .m_trc_valid    (trc_valid),
+          .m_trc_ready    (trc_ready),
+          .m_trc_data     (trc_data),
+          .m_trc_last     (trc_last),
+          .s_reg_valid    (wave_reg_valid),
+          .s_reg_write    (wave_reg_write),
+          .s_reg_addr     (wave_reg_addr),
+          .s_reg_wdata    (wave_reg_wdata),
+          .s_reg_ready    (wave_reg_ready),
+          .s_reg_rdata    (wave_reg_rdata),
+          .s_reg_error    (wave_reg_error)
+      );
+    end else begin : g_no_wave
+      // kp_csr refuses the capture space itself, so the port never sees an access
+      wire unused_wave_reg;
+      wire unused_trc_ready;
+
+      assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr,
+                                 wave_reg_wdata};
+      assign unused_trc_ready = trc_ready;
+      assign wave_reg_ready = 1'b1;
+      assign wave_reg_error = 1'b1;
+      assign wave_reg_rdata = 32'd0;
+      assign trc_valid = 1'b0;
+      assign trc_data = {`KP_AXI_DATA_W{1'b0}};
+      assign trc_last = 1'b0;
+      assign capture_valid = {NUM_SLOTS{1'b1}};
+      assign captured = {NUM_SLOTS{1'b0}};
+    end
+  endgenerate
+
   // Pile-up and coincidence are not built yet: their results are ready with
-  // no flag, so a slot completes as soon as its class is known.
+  // no flag, so a slot completes as soon as its class and capture bit are known.
   assign shift_valid  = {NUM_SLOTS{1'b1}};
   assign shift_reject = {NUM_SLOTS{1'b0}};
-  assign late_valid   = {NUM_SLOTS{1'b1}};
-  assign slot_late    = {NUM_SLOTS * `KP_LATE_W{1'b0}};
+  assign late_valid   = capture_valid;
+
+  generate
+    for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
+      assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = {
+        {(`KP_LATE_W - `KP_LATE_CAPTURED - 1) {1'b0}}, captured[sl], {`KP_LATE_CAPTURED{1'b0}}
+      };
+    end
+  endgenerate
 
   kp_rob u_rob (
       .clk                (clk),
@@ -379,11 +440,6 @@ module kp_top #(
       .class_latency_max  (class_latency_max),
       .class_latency_clear(class_latency_clear)
   );
-
-  // Waveform capture is not built yet
-  assign trc_valid = 1'b0;
-  assign trc_data  = {`KP_AXI_DATA_W{1'b0}};
-  assign trc_last  = 1'b0;
 
   kp_dma u_dma (
       .clk          (clk),

@@ -564,8 +564,8 @@ void baseline_commit(Harness& h) {
     h.bench.check(mismatches == 0, "%d baseline reads differ from the model", mismatches);
 }
 
-// Waveform capture, coincidence, histograms, PSD boundaries and the rate unit's latched counters
-const uint32_t kUnbuilt[] = {0x03000u, 0x05000u, 0x08000u, 0x0C000u, 0x80000u, 0x04000u, 0x0401Cu, 0x043C0u};
+// Past the capture page, coincidence, histograms, PSD boundaries and the rate unit's latched counters
+const uint32_t kUnbuilt[] = {0x03100u, 0x05000u, 0x08000u, 0x0C000u, 0x80000u, 0x04000u, 0x0401Cu, 0x043C0u};
 
 // Reset values of the specification's register tables
 void register_reset(Harness& h) {
@@ -599,6 +599,13 @@ void register_reset(Harness& h) {
         table.push_back({KP_TREE_BANK_TREES(b), 0});
         table.push_back({KP_TREE_BANK_NEUTRON(b), 0});
         table.push_back({KP_TREE_BANK_GAMMA(b), 0});
+    }
+    if (TB_ENABLE_WAVE) {
+        for (uint32_t address : {KP_WAVE_STATUS, KP_WAVE_SEQUENCE, KP_WAVE_TAKEN, KP_WAVE_SKIPPED})
+            table.push_back({address, 0});
+        table.push_back({KP_WAVE_SHAPE, 0x00100100u});
+        for (int c = 0; c < kNumChannels; c++)
+            table.push_back({KP_WAVE_PRESCALE(c), 0});
     }
     for (uint32_t ring : {KP_RING_RECORD, KP_RING_TRACE})
         for (uint32_t reg = 0; reg <= 0x38; reg += 4)
