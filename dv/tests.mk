@@ -129,5 +129,12 @@ $(foreach test,$(DMA_TESTS),$(call add_test,$(test),kp_dma,dv/unit/dma/$(test)_t
 $(foreach test,$(DMA_TESTS),$(eval $(test).rtl := $(DMA_RTL)))
 SIM_TESTS += $(DMA_TESTS)
 
+# Waveform capture
+WAVE_RTL := rtl/kp_ram_sp.v rtl/kp_ram_1r1w.v rtl/kp_fifo.v rtl/kp_dma_counter.v \
+    rtl/kp_wave_engine.v rtl/kp_wave.v
+WAVE_TESTS := wave_shapes wave_random wave_backpressure wave_prescale wave_regs wave_reset
+$(foreach test,$(WAVE_TESTS),$(call add_test,$(test),kp_wave,dv/unit/wave/$(test)_tb.cpp,,1))
+$(foreach test,$(WAVE_TESTS),$(eval $(test).rtl := $(WAVE_RTL)))
+
 # Top level
 include dv/tb/top_tests.mk
