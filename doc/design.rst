@@ -73,10 +73,12 @@ Units
    * - ``kp_csr``
      - APB4 register file, configuration shadows and commits, time base,
        interrupts.
-   * - ``kp_pu``, ``kp_coinc``, ``kp_hist``, ``kp_rate``, ``kp_wave``
+   * - ``kp_wave``
+     - Waveform capture: lane history, prescales, two capture engines
+       (``kp_wave_engine``) and the trace stream.
+   * - ``kp_pu``, ``kp_coinc``, ``kp_hist``, ``kp_rate``
      - Pile-up inspection, coincidence and veto, histograms, live time and
-       rates, waveform capture. These come later (see the README for what is
-       built).
+       rates. These come later (see the README for what is built).
 
 The life of an event
 --------------------
@@ -193,6 +195,45 @@ is classified by exactly one complete table. Validation checks that every
 tree's root and every node that a written node points to have been written,
 and that no node write was refused since the bank was cleared.
 
+Waveform capture
+----------------
+
+A trace may start 64 samples before its trigger, but ``kp_wave`` hears of the
+trigger only 11 cycles after the trigger sample, and the gate delay line holds
+conditioned samples, not the raw words we must capture. So we keep our own
+history of the raw lanes. Every cycle the sixteen 16-bit words
+``{valid, over-range, data}`` go as one 256-bit row into a 128-deep 1R1W
+memory, and the same address is read in the same cycle, which returns the row
+written 128 cycles earlier. The rows come out of the history 131 cycles after
+their samples were taken, a fixed delay, so an engine never searches anything.
+It only waits ``117 - PRE`` cycles after its start and then copies its channel's
+lane from the delayed row for ``LENGTH`` cycles. The cost is 32 kbit in four
+fakeregfile_128x64 macros and two 256-bit registers. Per-channel delay lines of
+the same depth would cost the same bits in sixteen arrays with sixteen read
+ports, and a history only 80 rows deep would not save a macro. The rows written
+before reset are masked for the first 128 cycles after it, so samples that
+predate reset read as zero.
+
+The decision is one cycle after the slot trigger. Each channel's prescale
+count passes one trigger in ``N``, and the surviving candidates take the free
+engines, lowest channel first, which is two priority picks over 16 bits and
+fits in one stage. Every other candidate is counted as skipped. The captured
+bit is a level per slot that is set at the decision and cleared when the slot
+is released, so the reorder buffer sees it long before the event can close and
+no record ever waits for it. The CAPTURE selection is mirrored from the
+channel's configuration commits (``cfg_take`` with the shadow bit), so it is
+exactly the set the slot latched at its trigger.
+
+An engine packs four samples into each 64-bit word of its 256 x 64 buffer
+while it captures, and after the last sample it sends the header and then two
+words per beat through a four-beat output queue. Reads are issued only while
+the queue has room for the beat being read, so back-pressure on the trace
+stream simply stops the reads. Words past the last sample are sent as zeros
+without reading them. An engine stays busy until its last beat has been taken.
+The first engine to offer a beat owns the trace stream until its last beat, so
+traces never interleave, and two engines that finish in the same cycle go
+oldest first.
+
 Memories
 --------
 
@@ -212,10 +253,12 @@ Memories
    * - Histograms (later)
      - 2 banks x 64 x 2048 x 32
      - fakeram7_2048x39
-   * - Trace buffers (later)
-     - 2 x 1024 x 16
-     - 2 x 4 x fakeram7_256x32 stacked in depth (smaller than one
-       fakeram7_2048x39)
+   * - Trace buffers
+     - 2 x 256 x 64, one port (1,024 samples each)
+     - 2 x 2 x fakeram7_256x32
+   * - Capture history
+     - 128 x 256, 1R1W
+     - 4 x fakeregfile_128x64
 
 Arrays of at most 4,096 bits are flops. All memories sit behind the wrappers
 ``kp_ram_sp`` and ``kp_ram_1r1w``.

@@ -183,3 +183,52 @@ of the plan added findings R1 to R6.
        to an invalid bank is refused.
      - ``tree_load`` (every refusal rule, VALIDATE, CLEAR and SWAP, the
        swap hold).
+   * - W1
+     - high
+     - Pre-trigger samples of a trace. Waveform capture hears of a trigger 11
+       cycles after the trigger sample, and a trace may start 64 samples
+       before it. The gate delay line holds the conditioned signal, with the
+       baseline taken off and gaps replaced, so it cannot give the raw words
+       that use case 5 compares bit for bit.
+     - A 128-row history of all sixteen raw lanes in one 1R1W memory, read at
+       the address it writes, so every row comes out a fixed 131 cycles after
+       its samples. Engines copy their lane at a fixed delay and never search.
+     - ``wave_shapes`` (``PRE`` of 0, 16, 63 and 64 against the model's copy
+       of the port samples) and ``wave_random``.
+   * - W2
+     - medium
+     - Trace right after reset. The history memory is not reset, so a trace
+       whose first samples predate reset copied rows of the previous run or
+       random contents.
+     - Rows read in the first 128 cycles after reset are replaced by zero, and
+       the specification says a sample before index 0 is captured as 0.
+     - ``wave_reset`` (trigger in the first cycles after reset with
+       ``PRE = 64``, after a run that filled the history).
+   * - W3
+     - medium
+     - Interleaved traces. Two engines that finish close together would send
+       beats in turn, so the DMA master would pair beats of different traces
+       into one slot and size the ring check from the wrong header.
+     - The first engine to offer a beat owns the trace stream until its last
+       beat. Engines that finish in the same cycle go in sequence order.
+     - ``wave_shapes`` (two channels triggering at one edge) and
+       ``wave_random`` against the model's order, checker ``a_owner_kept``.
+   * - W4
+     - medium
+     - Captured bit late. Deciding the bit when a capture starts or ends
+       would hold an event's completion for up to 1,200 cycles and fill the
+       reorder buffer at 16 Mcps.
+     - The bit is decided one cycle after the slot trigger, at edge
+       ``t + 12``, and held as a level until the slot is released.
+     - ``wave_random`` (every slot's bit checked every cycle), checkers
+       ``a_decided_after_trigger`` and ``a_valid_held``.
+   * - W5
+     - medium
+     - Cut trace in the trace ring. Clearing ``ENABLE`` or an error response
+       after some bursts of a trace were written leaves those slots in the
+       ring and moves the head past them, so the host reads the next header
+       at the wrong place.
+     - None in the design yet. The specification tells software to rewrite
+       ``SIZE`` before enabling the ring again, and the README lists it as a
+       known issue.
+     - None yet.

@@ -84,6 +84,10 @@ line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
 - Top level (`kp_top`): both builds lint clean and elaborate with no latch,
   loop, undriven or multiply driven net, and run end to end under the
   top-level testbench against the reference model.
+- Waveform capture (`kp_wave`): prescaled raw traces of selected channels,
+  1 to 1,024 samples with up to 64 before the trigger, two engines fed from a
+  128-row history of every lane, skipped traces counted, and the CAPTURED bit
+  known one cycle after the trigger.
 - Lane fault detectors: stuck converter bits over lane windows (including a
   stuck high-order bit under small pulses), over-range runs and baseline drift
   by distance and slope. Each sets a reject reason or sticky lane status and
@@ -92,8 +96,7 @@ line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
 Not built yet, and so not claimed: the pile-up inspector (`kp_pu`, reasons
 PU_PRE, PU_IN and SHIFT and the late fields SHIFT and PU_POST read 0),
 coincidence and veto (`kp_coinc`, MULT and VETO read 0), histograms
-(`kp_hist`), latched rates and live time (`kp_rate`) and waveform capture
-(`kp_wave`). Their register spaces answer PSLVERR in both builds, and the top
+(`kp_hist`) and latched rates and live time (`kp_rate`). Their register spaces answer PSLVERR in both builds, and the top
 level reports their late results as ready with no flag.
 
 ## Results
@@ -127,11 +130,12 @@ been run.
 | Item | Reason |
 |---|---|
 | `top_fault_baseline_ramp_after_trigger_min` fails | The pile-up inspector is not built, so a baseline ramp that starts after the trigger sets no SHIFT reason and the gamma is classed NEUTRON. Listed in `dv/known_issues.txt`. |
-| Pile-up, coincidence, histograms, rates and live time, waveform capture | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
+| Pile-up, coincidence, histograms, rates and live time | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
+| Trace cut by disabling the trace ring or by an error | The slots of the trace already written stay in the ring and the head moves past them, so the host loses the trace framing. Software rewrites `SIZE` before enabling the ring again (Trace format in the interface specification). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
-| Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger and restorer were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
+| Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit before its first window | Events that trigger before the first lane window that sees a stuck bit ends are not flagged. |
 | Gate offsets outside -64..1023 | Not refused by the registers; the features are then undefined. |
 | Commit right after a trigger with every gate off | With every gate and the peak window disabled and a holdoff of at most 1, a commit can be taken before the trigger reaches the integrators, which then read the new enables and flags. |
