@@ -9,18 +9,23 @@ TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
+# Use cases 3 and 4, capture and the corner tests
+TOP_TB += dv/tb/kp_top_tests_uc.cpp
+
 # Hand-worked cases of the forest model; the registry builds a design model for
 # every test, so this one takes the smallest module and never uses it
 $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_forest.cpp,WIDTH=1,1)
 
 # name:seed
 TOP_FULL := single_pulse:1 register_reset:1 poisson:2 bank_swap:7
+TOP_FULL += close_two:3 bank_swap_edges:24 close_order:25
 TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit:1 \
     poisson:2 close_two:3 close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 \
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
     reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
     tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
     fault_baseline_ramp_after_trigger:19 fault_gap:20
+TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
@@ -51,3 +56,18 @@ $(eval $(call STATUS_RULES,top_use_case_rate_min,$(TOP_LONG_DIR),test -x $(TOP_L
 
 # Top-level tests that also run under the second simulator (make sim)
 SIM_TESTS += top_single_pulse_min top_close_two_min
+
+# Use case 3 on the minimal model: the run, then the floating-point reference on its files
+top_use_case_psd_short_min.args := +out=$(BUILD_DIR)/top_use_case_psd_short_min
+PSD_MODEL = $(call model_dir,top_use_case_psd_short_min)
+PSD_DIR := $(BUILD_DIR)/top_use_case_psd_min
+
+.PHONY: top-psd
+top-psd: build-top_use_case_psd_short_min
+	@mkdir -p $(PSD_DIR)
+	@ln -sfn $(abspath $(PSD_MODEL))/obj $(PSD_DIR)/obj
+	mk/run_test.sh 7200 $(PSD_DIR) $(PSD_DIR)/obj/Vdut +test=use_case_psd +seed=23 +out=$(PSD_DIR)
+	@tail -n 3 $(PSD_DIR)/run.log
+	@test "$$(cat $(PSD_DIR)/status)" = pass
+	@python3 dv/uc3/psd_reference.py --min-pulses 100000 $(PSD_DIR) > $(PSD_DIR)/reference.log; \
+	  code=$$?; cat $(PSD_DIR)/reference.log; exit $$code

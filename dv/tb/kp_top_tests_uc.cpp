@@ -1,0 +1,419 @@
+// Top-level tests of use cases 3 and 4, and the bank swap and close corners
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <fstream>
+
+#include "kp_harness.h"
+
+namespace kp {
+
+namespace {
+
+constexpr bool kFullBuild = TB_ENABLE_COINC && TB_ENABLE_WAVE && TB_ENABLE_PSD_MAP;
+
+// Scintillator populations of use case 3, with their own slow decay constants
+PulseShape psd_gamma() { return PulseShape{1.0, 3.0, 30.0, 0.08}; }
+PulseShape psd_neutron() { return PulseShape{1.0, 3.0, 40.0, 0.16}; }
+
+// Tail-to-total cuts halfway between the two populations, in units of 1/10000
+constexpr int kTailCut[3] = {4350, 2670, 1150};
+
+// Peak splits two energy bands, then two levels of tail-to-total tests, so two tests after close
+ForestBank psd_forest() {
+    ForestBank bank{};
+    bank.trees = 8;
+    bank.neutron_thr = 6;
+    bank.gamma_thr = -6;
+    for (int t = 0; t < bank.trees; t++) {
+        const int first = t % 3;
+        const int second = (t + 1) % 3;
+        const int wobble = 40 * (t % 4) - 60;
+        const uint16_t a = 10000;
+        bank.node[t][0] = node_threshold(5, 64 * (150 + 40 * t), child_node(1), child_node(2));
+
+        // Upper band: cuts as computed; lower band: moved towards gamma, where noise widens both
+        bank.node[t][1] = node_ratio(2 + first, 0, a, uint16_t(kTailCut[first] + wobble), child_node(3), child_node(4));
+        bank.node[t][2] =
+            node_ratio(2 + first, 0, a, uint16_t(kTailCut[first] + wobble + 150), child_node(5), child_node(6));
+        bank.node[t][3] = node_ratio(2 + second, 0, a, uint16_t(kTailCut[second]), child_leaf(3), child_leaf(1));
+        bank.node[t][4] = node_ratio(2 + second, 0, a, uint16_t(kTailCut[second]), child_leaf(-1), child_leaf(-3));
+        bank.node[t][5] = node_ratio(2 + second, 0, a, uint16_t(kTailCut[second] + 100), child_leaf(2), child_leaf(0));
+        bank.node[t][6] = node_ratio(2 + second, 0, a, uint16_t(kTailCut[second] + 100), child_leaf(-1), child_leaf(-3));
+    }
+    return bank;
+}
+
+// Standard channel with a 256-sample baseline, as a spectroscopy set-up would use
+ChannelSetup psd_channel(int offset_lsb) {
+    ChannelSetup setup = standard_channel(offset_lsb);
+    setup.word[0] = (setup.word[0] & ~KP_CH_CTRL_BL_LOG2(15)) | KP_CH_CTRL_BL_LOG2(8);
+    return setup;
+}
+
+// Raw port samples of every channel, for the files the reference classifier reads
+class SampleTap {
+  public:
+    static constexpr int kBefore = 320;
+    static constexpr int kAfter = 256;
+    static constexpr int kLength = kBefore + kAfter;
+
+    struct Window {
+        uint8_t channel;
+        uint8_t neutron;
+        uint16_t reserved0;
+        uint32_t reserved1;
+        double start;
+        double amplitude;
+        int64_t first;
+        uint16_t samples[kLength];
+    };
+
+    SampleTap(Harness& h, const std::string& folder) : h_(h), out_(folder + "/pulses.bin", std::ios::binary) {
+        h.bench.check(bool(out_), "cannot write %s/pulses.bin", folder.c_str());
+        h.after_edge.push_back([this]() { edge(); });
+    }
+
+    // Pulses of one channel in time order
+    void expect(int channel, const std::vector<Pulse>& pulses) { pulses_[channel] = pulses; }
+    uint64_t written() const { return written_; }
+
+    static uint16_t raw(const LaneSample& lane) {
+        return uint16_t((lane.valid ? 0x8000 : 0) | (lane.overrange ? 0x4000 : 0) | (uint16_t(lane.x) & 0x3FFF));
+    }
+
+  private:
+    void edge() {
+        const int64_t n = h_.model.index() - 1;
+        for (int c = 0; c < kNumChannels; c++) {
+            history_[c][size_t(n & (kHistory - 1))] = raw(h_.lane_sample(c));
+            auto& list = pulses_[c];
+            while (next_[c] < list.size() && int64_t(std::floor(list[next_[c]].start)) + kAfter - 1 <= n) {
+                write(c, list[next_[c]], n);
+                next_[c]++;
+            }
+        }
+    }
+
+    void write(int channel, const Pulse& pulse, int64_t n) {
+        Window w{};
+        w.channel = uint8_t(channel);
+        w.neutron = pulse.neutron;
+        w.start = pulse.start;
+        w.amplitude = pulse.amplitude;
+        w.first = int64_t(std::floor(pulse.start)) - kBefore;
+        h_.bench.check(w.first >= 0 && n - w.first < kHistory, "pulse window outside the sample history");
+        for (int i = 0; i < kLength; i++)
+            w.samples[i] = history_[channel][size_t((w.first + i) & (kHistory - 1))];
+        out_.write(reinterpret_cast<const char*>(&w), sizeof w);
+        written_++;
+    }
+
+    static constexpr int kHistory = 1024;
+    Harness& h_;
+    std::ofstream out_;
+    std::vector<Pulse> pulses_[kNumChannels];
+    size_t next_[kNumChannels] = {};
+    uint16_t history_[kNumChannels][kHistory] = {};
+    uint64_t written_ = 0;
+};
+static_assert(sizeof(SampleTap::Window) == 32 + 2 * SampleTap::kLength, "window record layout");
+
+// Output folder from +out=FOLDER
+std::string test_folder(Harness& h) {
+    const std::string match = h.bench.dut->contextp()->commandArgsPlusMatch("out=");
+    h.bench.check(!match.empty(), "no +out=FOLDER for the use-case-3 files");
+    return match.empty() ? "." : match.substr(5);
+}
+
+void write_settings(const std::string& folder, const ChannelConfig& config, const ForestBank& forest, uint64_t seed,
+                    int pulses) {
+    std::ofstream out(folder + "/settings.json");
+    const char* names[6] = {"total", "short", "tail1", "tail2", "tail3", "peak"};
+    out << "{\n  \"seed\": " << seed << ",\n  \"pulses\": " << pulses << ",\n";
+    out << "  \"window_before\": " << SampleTap::kBefore << ",\n  \"window_length\": " << SampleTap::kLength << ",\n";
+    out << "  \"arm_thr\": " << config.arm_thr << ",\n  \"bl_log2\": " << config.window_log2() << ",\n";
+    out << "  \"cfd_fraction\": " << config.cfd_fraction << ",\n  \"cfd_delay\": " << config.cfd_delay << ",\n";
+    out << "  \"arm_timeout\": " << config.arm_timeout << ",\n";
+    for (int g = 0; g < 5; g++)
+        out << "  \"gate_" << names[g] << "\": [" << config.gate[g].start << ", " << config.gate[g].end << "],\n";
+    out << "  \"gate_peak\": [" << config.peak.start << ", " << config.peak.end << "],\n";
+    out << "  \"neutron_thr\": " << forest.neutron_thr << ",\n  \"gamma_thr\": " << forest.gamma_thr << ",\n";
+    out << "  \"trees\": [\n";
+    for (int t = 0; t < forest.trees; t++) {
+        out << "    [";
+        for (int n = 0; n < kTreeNodes; n++) {
+            char word[24];
+            std::snprintf(word, sizeof word, "\"0x%016" PRIx64 "\"", forest.node[t][n]);
+            out << (n ? ", " : "") << word;
+        }
+        out << (t + 1 < forest.trees ? "],\n" : "]\n");
+    }
+    out << "  ]\n}\n";
+}
+
+// Use case 3: the samples and records for the floating-point reference, and every record against the model
+void use_case_psd_run(Harness& h, int pulses_per_channel) {
+    const std::string folder = test_folder(h);
+    h.reset();
+    for (int c = 0; c < kNumChannels; c++)
+        h.configure_channel(c, psd_channel(h.lanes[c].offset()));
+    h.commit();
+    const ForestBank forest = psd_forest();
+    h.load_bank(1, forest);
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
+    h.start_ring(65536);
+    h.set_run(true);
+
+    // Arrivals at least 600 samples apart plus an exponential gap of mean 200 (625 kcps a channel), so that
+    // no pulse piles up in another's gates or baseline; 40 % neutrons, amplitudes from 100 LSB on a falling
+    // spectrum
+    SampleTap tap(h, folder);
+    const int64_t first = h.model.index() + 400;
+    int64_t last = first;
+    const double scale = 1.0 / 18446744073709551616.0;
+    for (int c = 0; c < kNumChannels; c++) {
+        std::mt19937_64 random(named_seed("psd" + std::to_string(c), h.seed));
+        std::vector<Pulse> list;
+        double time = double(first);
+        for (int i = 0; i < pulses_per_channel; i++) {
+            time += 600.0 - std::log((double(random()) + 1.0) * scale) * 200.0;
+            Pulse p;
+            p.start = time;
+            p.neutron = double(random()) * scale < 0.4;
+            p.shape = p.neutron ? psd_neutron() : psd_gamma();
+            p.amplitude = std::min(3000.0, 100.0 - 400.0 * std::log((double(random()) + 1.0) * scale));
+            list.push_back(p);
+            h.lanes[c].add_pulse(p);
+        }
+        tap.expect(c, list);
+        last = std::max(last, int64_t(time));
+    }
+    write_settings(folder, ChannelConfig::decode(psd_channel(0).word), forest, h.seed,
+                   pulses_per_channel * kNumChannels);
+
+    while (h.model.index() < last + SampleTap::kAfter + 100)
+        h.run(10000);
+    h.drain();
+    h.check_records(CheckOptions{});
+    h.check_counters(CheckOptions{});
+
+    std::ofstream records(folder + "/records.bin", std::ios::binary);
+    for (const auto& record : h.received)
+        records.write(reinterpret_cast<const char*>(record.data()), sizeof record);
+    h.bench.check(bool(records), "cannot write %s/records.bin", folder.c_str());
+    std::printf("use case 3: %llu pulse windows, %zu records, files in %s\n", (unsigned long long)tap.written(),
+                h.received.size(), folder.c_str());
+    h.bench.check(tap.written() == uint64_t(pulses_per_channel) * kNumChannels, "pulse windows missing");
+}
+
+void use_case_psd(Harness& h) { use_case_psd_run(h, 6500); }
+void use_case_psd_short(Harness& h) { use_case_psd_run(h, 120); }
+
+// Corner tests
+
+Pulse quiet_pulse(double start, double amplitude, bool neutron) {
+    Pulse p;
+    p.start = start;
+    p.amplitude = amplitude;
+    p.neutron = neutron;
+    p.shape = neutron ? neutron_shape() : gamma_shape();
+    return p;
+}
+
+void noiseless_lanes(Harness& h) {
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c] = Lane(named_seed("quiet" + std::to_string(c), h.seed), h.lanes[c].offset(), 0.0);
+}
+
+const uint32_t* record_of(const Harness& h, const Event& event) {
+    for (const auto& record : h.received)
+        if (int(KP_REC_CHANNEL(record.data())) == event.channel &&
+            KP_REC_TIMESTAMP(record.data()) == (event.timestamp & 0xFFFFFFFFFFFFull))
+            return record.data();
+    return nullptr;
+}
+
+// SWAP completing at edge w against triggers at edges w - 1, w and w + 1: the first two keep the old bank
+void bank_swap_edges(Harness& h) {
+    h.reset();
+    noiseless_lanes(h);
+    h.standard_setup(0);
+    h.run(400);
+    h.load_bank(0, shape_forest(8, true));
+    h.start_ring(8192);
+    h.set_run(true);
+
+    // Channels start one sample apart, so that triggers fall on consecutive edges around the swap
+    std::vector<std::pair<int64_t, int>> swaps;
+    for (int round = 0; round < 6; round++) {
+        const int64_t base = h.model.index() + 300;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(quiet_pulse(double(base + c) + 0.25 * (round % 4), 1500, c & 1));
+        const int old_bank = h.model.active_bank();
+        while (h.model.index() < base + 4 + round)
+            h.cycle();
+        const ApbAccess swap = h.write(KP_TREE_CTRL, KP_TREE_CMD_SWAP);
+        h.bench.check(!swap.slverr, "SWAP refused");
+        swaps.emplace_back(swap.index, old_bank);
+        h.run(900);
+    }
+    h.drain();
+    h.check_records(CheckOptions{});
+    h.check_counters(CheckOptions{});
+
+    // The rule of section Bank use, checked on the records as well as through the model
+    int hits[3] = {};
+    for (const Event& event : h.model.events())
+        for (const auto& swap : swaps) {
+            const int64_t offset = event.trigger_edge - swap.first;
+            if (offset < -1 || offset > 1) continue;
+            hits[offset + 1]++;
+            const uint32_t* record = record_of(h, event);
+            h.bench.check(record != nullptr, "no record for the trigger at swap edge %+lld", (long long)offset);
+            if (!record) continue;
+            const int want = offset <= 0 ? swap.second : 1 - swap.second;
+            h.bench.check(int(KP_REC_BANK(record)) == want, "trigger at swap edge %+lld on channel %d took bank %u",
+                          (long long)offset, event.channel, KP_REC_BANK(record));
+        }
+    std::printf("triggers at swap edge -1, 0, +1: %d, %d, %d\n", hits[0], hits[1], hits[2]);
+    for (int i = 0; i < 3; i++)
+        h.bench.check(hits[i] >= 3, "stimulus missed its corner: %d triggers at swap edge %+d", hits[i], i - 1);
+}
+
+// Pairs whose gates close in one cycle, and pairs a cycle apart with the higher channel first
+void close_order(Harness& h) {
+    h.reset();
+    noiseless_lanes(h);
+    h.standard_setup(0);
+    h.start_ring(8192);
+    h.set_run(true);
+    const int pairs[6][2] = {{4, 11}, {0, 1}, {14, 15}, {2, 13}, {5, 6}, {9, 10}};
+    const double shift[6] = {0.0, 0.0, -1.0, -1.0, 1.0, 0.0};
+    double at = double(h.model.index()) + 400;
+    for (int i = 0; i < 6; i++) {
+        h.lanes[pairs[i][0]].add_pulse(quiet_pulse(at, 1300, i & 1));
+        h.lanes[pairs[i][1]].add_pulse(quiet_pulse(at + shift[i], 1300, !(i & 1)));
+        at += 600;
+    }
+    h.run(6 * 600 + 800);
+    h.drain();
+    h.check_records(CheckOptions{});
+    h.check_counters(CheckOptions{});
+
+    // Same-cycle pairs must leave lowest channel first, the others in close order
+    int together = 0, apart = 0;
+    const std::vector<Event> events = h.model.events();
+    for (size_t i = 0; i + 1 < events.size(); i++) {
+        if (events[i].close == events[i + 1].close) together++;
+        if (events[i + 1].close == events[i].close + 1 && events[i + 1].channel < events[i].channel) apart++;
+    }
+    for (size_t i = 0; i + 1 < h.received.size() && i + 1 < events.size(); i++) {
+        h.bench.check(int(KP_REC_CHANNEL(h.received[i].data())) == events[i].channel,
+                      "record %zu from channel %u, model's close order has channel %d", i,
+                      KP_REC_CHANNEL(h.received[i].data()), events[i].channel);
+    }
+    std::printf("pairs closing together %d, a cycle apart with the higher channel first %d\n", together, apart);
+    h.bench.check(together == 3 && apart == 2, "stimulus missed its corner: %d together, %d apart", together, apart);
+}
+
+// Use case 4
+
+// Channel sets taken in turn by the commits: arm threshold, CFD, tail gate, ToT threshold and tail choice
+ChannelSetup variant_channel(int offset_lsb, int variant) {
+    ChannelSetup setup = standard_channel(offset_lsb);
+    if (variant & 1) {
+        setup.word[1] = KP_CH_ARM_THR(55) | KP_CH_ARM_FREEZE(256);
+        setup.word[2] = KP_CH_CFD_FRACTION(22) | KP_CH_CFD_DELAY(4);
+        setup.word[10] = 70;
+    }
+    if (variant & 2) {
+        setup.word[6] = KP_GATE(16, 199);
+        setup.word[0] = (setup.word[0] & ~KP_CH_CTRL_TAIL_SEL(3)) | KP_CH_CTRL_TAIL_SEL(1);
+    }
+    return setup;
+}
+
+// A forest whose neutron and gamma sides depend on the variant, so that a record classified by a mix of
+// two tables, or by the wrong one, differs from the model
+ForestBank variant_forest(int variant) {
+    ForestBank bank = shape_forest(8, variant & 1);
+    if (variant & 2) {
+        bank.trees = 5;
+        bank.neutron_thr = 6;
+        bank.gamma_thr = -2;
+    }
+    return bank;
+}
+
+void wait_bank_free(Harness& h, int bank) {
+    for (int i = 0; i < 5000 && h.model.bank_held(bank) != 0; i++)
+        h.cycle();
+    h.bench.check(h.model.bank_held(bank) == 0, "bank %d still held 5,000 cycles after a swap", bank);
+}
+
+void reconfigure(Harness& h) {
+    h.reset();
+    h.standard_setup(0);
+    h.start_ring(16384);
+    h.axi.max_run = 200;
+    h.set_run(true);
+    const int64_t first = h.model.index() + 300;
+    const int64_t length = 240000;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 500, first, first + length, 0.4, 300, 3000);
+
+    // A bank swap every 9,000 cycles with the idle bank reloaded in between, and a commit of new channel
+    // sets every 13,000 cycles, each on all channels at once
+    int swaps = 0, commits = 0, variant = 1;
+    int64_t next_swap = first + 4000, next_commit = first + 8500;
+    while (h.model.index() < first + length) {
+        if (h.model.index() >= next_swap) {
+            const int idle = 1 - h.model.active_bank();
+            wait_bank_free(h, idle);
+            h.load_bank(idle, variant_forest(variant++));
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+            swaps++;
+            next_swap += 9000;
+        } else if (h.model.index() >= next_commit) {
+            for (int c = 0; c < kNumChannels; c++)
+                h.configure_channel(c, variant_channel(h.lanes[c].offset(), commits + 1));
+            h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+            commits++;
+            next_commit += 13000;
+        } else {
+            h.run(100);
+        }
+    }
+    h.run(500);
+    h.drain();
+    h.check_records(CheckOptions{});
+    h.check_counters(CheckOptions{});
+    h.bench.check((h.read(KP_COMMIT) & 0xFFFF) == 0, "channels still pending a set after the run");
+
+    // Every bank and channel set in use, and events on both sides of each change
+    int per_bank[2] = {}, per_tail[2] = {};
+    for (const Event& event : h.model.events()) {
+        per_bank[event.bank]++;
+        per_tail[event.tail_sel & 1]++;
+    }
+    std::printf("%d swaps, %d commits, %llu triggers, bank 0 %d, bank 1 %d, tail1 %d, tail2 %d\n", swaps, commits,
+                (unsigned long long)h.model.triggers(), per_bank[0], per_bank[1], per_tail[0], per_tail[1]);
+    h.bench.check(swaps >= 20 && commits >= 15 && per_bank[0] > 1000 && per_bank[1] > 1000 && per_tail[0] > 1000 &&
+                      per_tail[1] > 1000,
+                  "stimulus missed its corner: too few swaps, commits or events on a bank or channel set");
+}
+
+const bool registered = [] {
+    auto& table = extra_top_tests();
+    table["use_case_psd"] = TopTest{use_case_psd, 8000000};
+    table["use_case_psd_short"] = TopTest{use_case_psd_short, 400000};
+    table["bank_swap_edges"] = TopTest{bank_swap_edges, 300000};
+    table["close_order"] = TopTest{close_order, 200000};
+    table["reconfigure"] = TopTest{reconfigure, 1500000};
+    return true;
+}();
+
+}  // namespace
+
+}  // namespace kp
