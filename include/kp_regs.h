@@ -10,6 +10,7 @@
 #define KP_WAVE_BASE            0x03000u
 #define KP_COUNTER_BASE         0x04000u
 #define KP_COUNTER_STRIDE       0x40u
+#define KP_RATE_BASE            0x04400u
 #define KP_COINC_BASE           0x05000u
 #define KP_HIST_CTRL_BASE       0x08000u
 #define KP_BOUNDARY_BASE        0x0C000u
@@ -120,10 +121,58 @@
 #define KP_RING_STATUS_FULL     (1u << 2)
 #define KP_RING_STATUS_INFLIGHT(v) (((v) >> 4) & 0xFu)
 
+/* Waveform capture registers */
+#define KP_WAVE_SHAPE           0x03000u
+#define KP_WAVE_STATUS          0x03004u
+#define KP_WAVE_SEQUENCE        0x03008u
+#define KP_WAVE_TAKEN           0x0300Cu
+#define KP_WAVE_SKIPPED         0x03010u
+#define KP_WAVE_PRESCALE(c)     (0x03040u + 4u * (c))
+#define KP_WAVE_PAGE_END        0x030FFu
+#define KP_WAVE_SHAPE_WORD(length, pre) ((((unsigned)(length)) & 0x7FFu) | ((((unsigned)(pre)) & 0x7Fu) << 16))
+#define KP_WAVE_MAX_LENGTH      1024u
+#define KP_WAVE_MAX_PRE         64u
+#define KP_WAVE_ENGINES         2u
+
+/* Trace header, as four little-endian 32-bit words of its first beat */
+#define KP_TRACE_HEADER_BYTES   32u
+#define KP_TRACE_TIMESTAMP(w)   ((((unsigned long long)((w)[1] & 0xFFFFu)) << 32) | (w)[0])
+#define KP_TRACE_CHANNEL(w)     (((w)[1] >> 16) & 0xFu)
+#define KP_TRACE_LENGTH(w)      ((w)[2] & 0xFFFu)
+#define KP_TRACE_PRE(w)         (((w)[2] >> 16) & 0x7Fu)
+#define KP_TRACE_SEQUENCE(w)    ((w)[3] & 0xFFFFu)
+#define KP_TRACE_SLOTS(length)  (1u + ((length) + 15u) / 16u)
+
 /* Counter registers, offsets within a channel's counter page */
 #define KP_COUNTER_ADDR(c, reg) (KP_COUNTER_BASE + KP_COUNTER_STRIDE * (c) + (reg))
 #define KP_CNT_TRIGGERS         0x20u
 #define KP_CNT_ROB_DROP         0x24u
+
+/* Histograms and PSD boundaries */
+#define KP_HIST_CTRL            0x08000u
+#define KP_HIST_STATUS          0x08004u
+#define KP_HIST_SNAP_SEQUENCE   0x08008u
+#define KP_HIST_SHIFT(c)        (0x08040u + 4u * (c))
+#define KP_PSD_BOUNDARY(p, i)   (KP_BOUNDARY_BASE + 0x200u * (p) + 4u * (i))
+#define KP_PSD_CTRL             0x0C400u
+#define KP_PSD_STATUS           0x0C404u
+#define KP_PSD_SWAP_SEQUENCE    0x0C408u
+
+#define KP_HIST_CMD_SNAPSHOT    1u
+#define KP_HIST_CMD_CLEAR       2u
+#define KP_HIST_STATUS_LIVE     (1u << 0)
+#define KP_HIST_STATUS_CLEARING (1u << 1)
+#define KP_PSD_CTRL_SWAP        (1u << 0)
+#define KP_PSD_STATUS_ACTIVE    (1u << 0)
+#define KP_PSD_STATUS_HELD(p)   (1u << (1 + (p)))
+#define KP_HIST_BINS            2048u
+#define KP_HIST_CLASSES         3u
+#define KP_PSD_BOUNDARIES       127u
+#define KP_PSD_ENERGY_BINS      256u
+#define KP_PSD_RATIO_BINS       128u
+#define KP_HIST_SPECTRUM(c, k, b) \
+  (KP_HIST_WINDOW_BASE + 0x2000u * (3u * (c) + (k)) + 4u * (b))
+#define KP_HIST_MAP(e, r)       (0xE0000u + 0x200u * (e) + 4u * (r))
 
 /* Tree tables and control */
 #define KP_TREE_NODE_LO(b, t, n) (KP_TREE_BASE + 0x1000u * (b) + 0x100u * (t) + 8u * (n))
