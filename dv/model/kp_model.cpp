@@ -500,6 +500,9 @@ std::vector<Event> BlockModel::events() const {
                 }
             event.mult = __builtin_popcount(channels);
         }
+    if (captured_bit)
+        for (Event& event : sorted)
+            event.captured = captured_bit(event);
     return sorted;
 }
 

@@ -5,6 +5,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "kp_forest.h"
@@ -247,6 +248,9 @@ class BlockModel {
     uint64_t table_faults() const { return table_faults_; }
 
     BuildOptions build;
+
+    // CAPTURED of an event, from the capture model when a test runs one
+    std::function<bool(const Event&)> captured_bit;
 
   private:
     struct TreeBank {

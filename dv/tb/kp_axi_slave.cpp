@@ -60,6 +60,7 @@ uint32_t AxiSlave::read32(uint64_t address) const {
 
 void AxiSlave::write_beat(Burst& burst, const std::array<uint32_t, 4>& data, bool last, uint64_t cycle) {
     memory[burst.address + 16 * uint64_t(burst.received)] = data;
+    written_at[burst.address + 16 * uint64_t(burst.received)] = cycle;
     burst.received++;
     if (last != (burst.received == burst.beats)) violation(cycle, "WLAST not on the last beat of its burst");
 }

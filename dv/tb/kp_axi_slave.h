@@ -64,6 +64,8 @@ class AxiSlave {
 
     std::vector<std::string> violations;
     std::map<uint64_t, std::array<uint32_t, 4>> memory;
+    // Cycle of the last write to each 16-byte line
+    std::map<uint64_t, uint64_t> written_at;
 
   private:
     struct Burst {

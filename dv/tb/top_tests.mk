@@ -10,7 +10,7 @@ TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Use cases 3 and 4, capture and the corner tests
-TOP_TB += dv/tb/kp_top_tests_uc.cpp
+TOP_TB += dv/model/kp_model_wave.cpp dv/tb/kp_trace_ring.cpp dv/tb/kp_top_tests_uc.cpp dv/tb/kp_top_tests_wave.cpp
 
 # Hand-worked cases of the forest model; the registry builds a design model for
 # every test, so this one takes the smallest module and never uses it
@@ -18,14 +18,14 @@ $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_for
 
 # name:seed
 TOP_FULL := single_pulse:1 register_reset:1 poisson:2 bank_swap:7
-TOP_FULL += close_two:3 bank_swap_edges:24 close_order:25
+TOP_FULL += close_two:3 bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_cases:28 capture_reset:29
 TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit:1 \
     poisson:2 close_two:3 close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 \
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
     reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
     tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
     fault_baseline_ramp_after_trigger:19 fault_gap:20
-TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26
+TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26 capture_minimal:30
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))

@@ -1,0 +1,276 @@
+// Top-level tests of waveform capture (use case 5)
+#include <cmath>
+#include <map>
+
+#include "kp_harness.h"
+#include "kp_trace_ring.h"
+
+namespace kp {
+
+namespace {
+
+constexpr bool kWaveBuilt = TB_ENABLE_WAVE;
+
+Pulse capture_pulse(double start, double amplitude, bool neutron) {
+    Pulse p;
+    p.start = start;
+    p.amplitude = amplitude;
+    p.neutron = neutron;
+    p.shape = neutron ? neutron_shape() : gamma_shape();
+    return p;
+}
+
+// Standard channels with CAPTURE on the selected ones, bank 1 active, both rings running
+void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t trace_ring_bytes,
+                   bool trace_enable = true) {
+    h.reset();
+    for (int c = 0; c < kNumChannels; c++) {
+        ChannelSetup setup = standard_channel(h.lanes[c].offset());
+        if ((selected >> c) & 1) setup.word[0] |= KP_CH_CTRL_CAPTURE;
+        h.configure_channel(c, setup);
+    }
+    h.commit();
+    h.load_bank(1, shape_forest(8, false));
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
+    h.start_ring(32768);
+    trace.start(trace_ring_bytes, trace_enable);
+    h.set_run(true);
+}
+
+void capture_finish(Harness& h, TraceRing& trace, const TraceCheckOptions& options = {},
+                    const CheckOptions& records = {}) {
+    h.drain();
+    trace.drain();
+    trace.check(options);
+    h.check_records(records);
+    h.check_counters(records);
+}
+
+void expect_corner(Harness& h, bool reached, const char* corner) {
+    h.bench.check(reached, "stimulus missed its corner: %s", corner);
+}
+
+// Traces of the given length, and whether any held an invalid or an over-range sample
+struct TraceCensus {
+    std::map<int, int> by_length;
+    std::map<int, int> by_pre;
+    int invalid = 0;
+    int overrange = 0;
+};
+
+TraceCensus census(const TraceRing& trace) {
+    TraceCensus result;
+    for (const HostTrace& t : trace.traces) {
+        result.by_length[int(KP_TRACE_LENGTH(t.header.data()))]++;
+        result.by_pre[int(KP_TRACE_PRE(t.header.data()))]++;
+        bool invalid = false, overrange = false;
+        for (uint16_t s : t.samples) {
+            invalid |= !(s & 0x8000);
+            overrange |= (s & 0xC000) == 0xC000;
+        }
+        result.invalid += invalid;
+        result.overrange += overrange;
+    }
+    return result;
+}
+
+// Poisson pulses on every channel, lane faults, AXI back-pressure on both rings, and the shape and
+// prescales changed while engines are busy
+void capture_poisson(Harness& h) {
+    TraceRing trace(h);
+    capture_setup(h, trace, 0xFFFF, 65536);
+    h.axi.max_run = 200;
+    h.axi.b_delay_max = 80;
+    const int prescale[kNumChannels] = {0, 1, 2, 3, 4, 5, 7, 8, 1, 2, 3, 16, 0, 6, 2, 1};
+    for (int c = 0; c < kNumChannels; c++)
+        trace.write(KP_WAVE_PRESCALE(c), uint32_t(prescale[c]), "WAVE_PRESCALE");
+
+    const int shapes[6][2] = {{1, 0}, {64, 0}, {1000, 64}, {1024, 64}, {100, 64}, {1024, 0}};
+    const int64_t phase = 20000;
+    for (int p = 0; p < 6; p++) {
+        trace.write(KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(shapes[p][0], shapes[p][1]), "WAVE_SHAPE");
+        const int64_t first = h.model.index() + 50;
+        for (int c = 0; c < kNumChannels; c++) {
+            h.lanes[c].poisson(1.0 / 500, first, first + phase, 0.4, 300, 3000);
+
+            // Short gaps and over-range runs on some lanes, inside traces now and then
+            if (c % 3 == 0)
+                for (int64_t at = first + 700 + 97 * c; at < first + phase; at += 2300)
+                    h.lanes[c].add_fault(Fault{Fault::kValidGap, at, at + 1 + (at % 5), 0, 0, 0, 0});
+            if (c % 4 == 1)
+                for (int64_t at = first + 1100 + 61 * c; at < first + phase; at += 3100)
+                    h.lanes[c].add_fault(Fault{Fault::kOverrange, at, at + 3, 0, 0, 0, 0});
+        }
+        h.run(uint64_t(phase / 2));
+
+        // A prescale written mid-phase restarts that channel's count
+        trace.write(KP_WAVE_PRESCALE(p), uint32_t(prescale[p] + 1), "WAVE_PRESCALE");
+        h.run(uint64_t(phase / 2 + 50));
+    }
+    capture_finish(h, trace);
+
+    TraceCensus seen = census(trace);
+    for (int length : {1, 64, 1000, 1024})
+        expect_corner(h, seen.by_length[length] > 0, "a trace of each length");
+    expect_corner(h, seen.by_pre[0] > 0 && seen.by_pre[64] > 0, "traces with 0 and 64 pre-trigger samples");
+    expect_corner(h, seen.invalid > 0 && seen.overrange > 0, "traces holding invalid and over-range samples");
+    expect_corner(h, trace.wave.skipped() > 0, "candidates skipped with both engines busy");
+    expect_corner(h, trace.wave.passed_over() > 0, "triggers passed over by the prescale");
+}
+
+// Sparse single pulses on four channels: trace ring disabled, then full, then stopped by an error
+void capture_ring_cases(Harness& h) {
+    TraceRing trace(h);
+    capture_setup(h, trace, 0x000F, 1024, false);
+    trace.write(KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(64, 8), "WAVE_SHAPE");
+    auto pulses = [&](int count) {
+        const double base = double(h.model.index()) + 300;
+        for (int i = 0; i < count; i++)
+            h.lanes[i % 4].add_pulse(capture_pulse(base + 1500.0 * i, 1500, i & 1));
+        h.run(uint64_t(1500 * count + 1500));
+    };
+
+    // Disabled: every trace dropped there, CAPTURED still set, nothing on the bus for the trace ring
+    pulses(6);
+    TraceRingCounters r = trace.counters();
+    expect_corner(h, r.drop_disabled == 6, "six traces offered to a disabled trace ring");
+    h.bench.check(h.axi.bursts(1) == 0, "%llu trace bursts from a disabled ring", (unsigned long long)h.axi.bursts(1));
+
+    // Full: a 1 KiB ring the host does not read holds six traces of five slots
+    trace.consume = false;
+    h.expect_write(KP_RING_ADDR(KP_RING_TRACE, KP_RING_CTRL), KP_RING_CTRL_ENABLE, false, "trace ring enable");
+    pulses(9);
+    r = trace.counters();
+    std::printf("full ring: written %u, dropped full %u\n", r.written, r.drop_full);
+    h.bench.check(r.written == 6, "trace ring WRITTEN %u with room for six traces, expected 6", r.written);
+    expect_corner(h, r.drop_full == 3, "three traces dropped at a full trace ring");
+    h.bench.check(h.read(KP_IRQ_STATUS) & KP_IRQ_RING_DROP, "RING_DROP interrupt status clear");
+    trace.consume = true;
+    h.run(2000);
+
+    // Error: the next trace burst answers SLVERR; the ring stops and its traces are error drops
+    h.axi.inject[{1, h.axi.bursts(1)}] = kSlverr;
+    pulses(3);
+    const uint32_t status = h.read(KP_RING_ADDR(KP_RING_TRACE, KP_RING_STATUS));
+    h.bench.check(status & KP_RING_STATUS_STOPPED, "trace ring not stopped by SLVERR");
+    h.bench.check(h.read(KP_IRQ_STATUS) & KP_IRQ_TRC_ERROR, "TRC_ERROR interrupt status clear");
+    r = trace.counters();
+    expect_corner(h, r.drop_error >= 1, "a trace dropped by an error response");
+
+    // Recovery: SIZE again, which clears head and tail, then enable and capture two more
+    trace.start(4096);
+    pulses(2);
+    h.run(3000);
+    capture_finish(h, trace, TraceCheckOptions{false, true});
+    expect_corner(h, h.axi.error_responses() == 1, "one error response on the trace ring");
+}
+
+// Reset while an engine captures, then while a trace drains; the first access after reset, then a clean run
+void capture_reset(Harness& h) {
+    TraceRing trace(h);
+    for (int round = 0; round < 2; round++) {
+        capture_setup(h, trace, 0x0001, 16384);
+        h.axi.max_run = round ? 30 : 0;
+        trace.write(KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(1024, 64), "WAVE_SHAPE");
+        const double start = double(h.model.index()) + 300;
+        h.lanes[0].add_pulse(capture_pulse(start, 1500, true));
+
+        // Mid-capture at t + 500; mid-drain once some beats of the trace are on the bus and not all
+        const int64_t t = int64_t(start) + 2;
+        const int64_t capture_end = t - 64 + 1024 + kWaveCaptureEnd;
+        if (round == 0) {
+            while (h.model.index() < t + 500)
+                h.cycle();
+            expect_corner(h, (h.read(KP_WAVE_STATUS) & 3) != 0, "reset while an engine captures");
+        } else {
+            const uint64_t bus_start = h.bench.cycle() + uint64_t(capture_end - h.model.index());
+            auto beats = [&]() {
+                int written = 0;
+                for (const auto& line : h.axi.written_at)
+                    written += line.first >= trace.ring_base && line.second >= bus_start;
+                return written;
+            };
+            while (beats() < 20 && h.model.index() < capture_end + 3000)
+                h.cycle();
+            expect_corner(h, beats() >= 20 && beats() < 130, "reset while a trace drains");
+        }
+        h.reset(6);
+
+        // The first access after reset completes normally and sees reset values
+        auto first = h.post(KP_WAVE_SHAPE, 0, false);
+        h.cycle();
+        h.bench.check(h.bench.dut->s_apb_psel, "no APB setup in the first cycle after reset");
+        while (!first->done)
+            h.cycle();
+        h.bench.check(!first->slverr && first->rdata == 0x00100100u, "WAVE_SHAPE after reset 0x%08x",
+                      first->rdata);
+        h.bench.check(h.read(KP_WAVE_TAKEN) == 0 && h.read(KP_WAVE_SKIPPED) == 0 && h.read(KP_WAVE_SEQUENCE) == 0 &&
+                          h.read(KP_WAVE_STATUS) == 0 && h.read(KP_WAVE_PRESCALE(0)) == 0,
+                      "capture registers not at their reset values");
+        h.bench.check(h.read(KP_RING_ADDR(KP_RING_TRACE, KP_RING_HEAD)) == 0, "trace ring HEAD not cleared by reset");
+    }
+
+    // Clean run after the resets: sequence from 0 and every sample
+    h.received.clear();
+    capture_setup(h, trace, 0x00FF, 16384);
+    h.axi.max_run = 100;
+    trace.write(KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(200, 32), "WAVE_SHAPE");
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < 8; c++)
+        h.lanes[c].poisson(1.0 / 2000, first, first + 20000, 0.4, 300, 3000);
+    h.run(20500);
+    capture_finish(h, trace);
+    expect_corner(h, trace.checked >= 20, "traces after the reset");
+}
+
+// Minimal build: no engines, CAPTURED 0, capture space refused and nothing on the trace ring
+void capture_minimal(Harness& h) {
+    h.reset();
+    for (int c = 0; c < kNumChannels; c++) {
+        ChannelSetup setup = standard_channel(h.lanes[c].offset());
+        setup.word[0] |= KP_CH_CTRL_CAPTURE;
+        h.configure_channel(c, setup);
+    }
+    h.commit();
+    h.load_bank(1, shape_forest(8, false));
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
+    h.start_ring(16384);
+    h.expect_write(KP_RING_ADDR(KP_RING_TRACE, KP_RING_BASE_HI), 0x20, false, "trace ring base");
+    h.expect_write(KP_RING_ADDR(KP_RING_TRACE, KP_RING_SIZE), 16384, false, "trace ring size");
+    h.expect_write(KP_RING_ADDR(KP_RING_TRACE, KP_RING_CTRL), KP_RING_CTRL_ENABLE, false, "trace ring enable");
+    for (uint32_t address : {KP_WAVE_SHAPE, KP_WAVE_STATUS, KP_WAVE_SEQUENCE, KP_WAVE_TAKEN, KP_WAVE_SKIPPED,
+                             KP_WAVE_PRESCALE(0), KP_WAVE_PRESCALE(15), 0x030FCu, 0x03100u, 0x03FFCu}) {
+        bool slverr = false;
+        h.read(address, &slverr);
+        h.bench.check(slverr, "capture read 0x%05x answered on the minimal build", address);
+        const ApbAccess w = h.write(address, KP_WAVE_SHAPE_WORD(64, 8));
+        h.bench.check(w.slverr, "capture write 0x%05x accepted on the minimal build", address);
+    }
+    h.set_run(true);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 1000, first, first + 20000, 0.4, 300, 3000);
+    h.run(20500);
+    h.drain();
+    h.check_records(CheckOptions{});
+    h.check_counters(CheckOptions{});
+    for (const auto& record : h.received)
+        h.bench.check(KP_REC_CAPTURED(record.data()) == 0, "CAPTURED set on the minimal build");
+    h.bench.check(h.axi.bursts(1) == 0, "trace bursts on the minimal build");
+    h.bench.check(h.read(KP_RING_ADDR(KP_RING_TRACE, KP_RING_WRITTEN)) == 0, "traces written on the minimal build");
+    h.bench.check(!kWaveBuilt, "capture_minimal runs on the minimal build only");
+    expect_corner(h, h.received.size() > 100, "records with CAPTURE set on every channel");
+}
+
+const bool registered = [] {
+    auto& table = extra_top_tests();
+    table["capture_poisson"] = TopTest{capture_poisson, 1500000};
+    table["capture_ring_cases"] = TopTest{capture_ring_cases, 600000};
+    table["capture_reset"] = TopTest{capture_reset, 600000};
+    table["capture_minimal"] = TopTest{capture_minimal, 300000};
+    return true;
+}();
+
+}  // namespace
+
+}  // namespace kp
