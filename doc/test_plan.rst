@@ -61,6 +61,17 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
      - APB driver (an access can start in the first cycle after reset), host
        ring consumer (reads HEAD, copies the records from the tail, writes
        TAIL), record checker and counter checks, and a cycle watchdog.
+   * - ``dv/model/kp_model_wave``
+     - Waveform capture from its section: prescale counts read at ``t + 11``,
+       candidates decided at ``t + 12`` in channel order, two engines, trace
+       sequence numbers, and the shape in force at each decision.
+   * - ``dv/tb/kp_trace_ring``
+     - Host side of the trace ring (AXI ID 1): reads HEAD, splits the slots
+       into traces by their headers, writes TAIL. It keeps every raw port
+       sample, checks each trace against them, and checks CAPTURED, the
+       capture counters and the trace ring counters.
+   * - ``dv/uc3/psd_reference.py``
+     - The floating-point reference classifier of use case 3 (NumPy).
 
 The record checker walks the host's records in ring order against the model's
 events in close order. Every field is compared, SEQUENCE and SHIFT included.
@@ -110,6 +121,81 @@ SHIFT_LIMIT are at their top values. These flags only appear in the tests
 written for them. Bank 1 holds eight trees that split on
 peak and then test ``100*tail1 >= b*total``, and the run starts on bank 1
 because bank 0 is active after reset and cannot be loaded.
+
+Capture checks
+~~~~~~~~~~~~~~
+
+An engine becomes free at the edge after the DMA master has taken the last
+beat of its trace, which the specification leaves to the trace ring's traffic.
+The capture model therefore holds each busy engine between two edges. It is
+surely busy until its capture has ended and every beat of its trace could have
+been taken, one a cycle, and surely free after the last beat of the trace was
+written on the bus (the DMA master took it no later). A candidate that meets
+an engine between those edges may be taken or skipped, and the model follows
+the design's choice, read from the record's CAPTURED bit or, for a record
+that was dropped, from the presence of the trace. Every other candidate is
+decided by the model alone, and a design choice that the two edges rule out
+fails the test. The tests print how many candidates the design settled.
+
+Each trace the host reads must belong to a candidate the model took, carry
+its SEQUENCE, LENGTH and PRE, arrive in the order the captures end, hold
+exactly the 16-bit port words of its samples (0 before reset) and have its
+reserved bits and padding clear. WAVE_TAKEN, WAVE_SKIPPED and WAVE_SEQUENCE
+must equal the model's, and WRITTEN plus the three drop counters of the trace
+ring must equal the traces taken.
+
+Use case 3 reference
+~~~~~~~~~~~~~~~~~~~~
+
+``use_case_psd`` drives 6,500 pulses on each channel (104,000 in all) from
+fixed seeds: 40 % neutron-like (slow decay 40 samples, slow share 16 %) and
+60 % gamma-like (slow decay 30 samples, slow share 8 %), fast decay 3 and rise
+1 sample, 3 LSB noise, amplitudes from 100 LSB on a falling exponential
+spectrum of mean 400 LSB. Pulses are at least 600 samples apart (mean 800), so
+that no pulse lies in another's gates or baseline, because pile-up is the
+business of the pile-up inspector and use case 2. Channels use a 256-sample
+baseline window. The forest has eight trees: a peak threshold splits two
+energy bands, and the last two levels test tail-to-total ratios
+(``10000*tail >= b*total`` with tails 1 to 3 in turn), so two tests follow
+close.
+
+The testbench writes, next to the run, the settings and forest
+(``settings.json``), a window of 576 raw port words around every pulse with its
+true population (``pulses.bin``) and the records the host read
+(``records.bin``). ``dv/uc3/psd_reference.py`` matches each record to its
+pulse, computes the features in floating point from the same samples (the
+mean of the 256 samples ending 32 before the pulse as baseline, its own
+constant-fraction trigger, then the gate sums and the peak), applies the same
+trees with floating-point comparisons, and compares the rate at which true
+gammas are classed NEUTRON. ``make top-psd`` runs both and fails when fewer
+than 100,000 pulses were recorded or the block's rate exceeds the reference's
+by more than 0.1 percentage point. It takes about 15 minutes, so it is not in
+CI, where ``use_case_psd_short`` runs the same path on 1,920 pulses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - ``make top-psd``, 103,999 recorded pulses
+     - Block
+     - Reference
+     - Limit
+   * - Gammas classed NEUTRON (62,407 gammas)
+     - 0.306 %
+     - 0.298 %
+     - reference + 0.1
+   * - Neutrons classed GAMMA (41,592 neutrons)
+     - 0.291 %
+     - 0.279 %
+     -
+   * - AMBIGUOUS
+     - 1.83 %
+     - 1.84 %
+     -
+   * - REJECT (NEG_TAIL of small pulses)
+     - 2.73 %
+     - 0 %
+     -
 
 Running the tests
 -----------------
@@ -166,7 +252,7 @@ The build column gives the shipped builds a test runs on.
      - Use case 1; DR1, DR11
      - passing, zero drops and CLASS_LATENCY_MAX 19 over 41,625 records
    * - ``close_two``
-     - minimal
+     - both
      - Identical noise-free pulses on channel pairs, so two gates close in
        one cycle; records in channel order. A second round with a post-gate
        window of 2. In these three tests CLASS_LATENCY_MAX must stay within
@@ -345,11 +431,87 @@ The build column gives the shipped builds a test runs on.
      - failing (known issue: the pile-up inspector is not built, and the
        design classes all eight ramp events NEUTRON)
 
+   * - ``use_case_psd_short``
+     - minimal
+     - The use-case-3 path on 1,920 pulses: every record against the model,
+       and the files for the reference written. ``use_case_psd`` is the full
+       run of section Use case 3 reference (``make top-psd``, not in CI).
+     - Use case 3
+     - passing; full run 0.306 % against 0.298 %
+   * - ``bank_swap_edges``
+     - both
+     - Six SWAPs, each among noise-free pulses on all sixteen channels one
+       sample apart, so that triggers fall at the edges before, at and after
+       the SWAP completes. Records of triggers at ``w - 1`` and ``w`` carry the
+       old bank and at ``w + 1`` the new one, with the class of that bank's
+       (inverted) forest. At least three triggers at each of the three edges.
+     - Bank use, Requests that meet; use case 4
+     - passing
+   * - ``close_order``
+     - both
+     - Noise-free pulse pairs: three pairs whose gates close in the same cycle
+       and two a cycle apart with the higher channel closing first. Records
+       leave in channel order for the first and in close order for the second,
+       so a design that sorts by channel alone fails.
+     - Event order and drops, Requests that meet
+     - passing
+   * - ``reconfigure``
+     - minimal
+     - Use case 4: Poisson pulses at 1 Mcps a channel for 240,000 cycles with
+       AXI back-pressure. The idle tree bank is reloaded with another forest
+       and swapped in every 9,000 cycles, and all sixteen channels get a new
+       set (arm threshold, CFD, tail gate, ToT threshold, tail choice) and a
+       plain COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
+       features against the model, which takes each change at the edge the
+       specification gives. No gap in SEQUENCE or TRIGGERS. At least 20 swaps
+       and 15 commits, over 1,000 events on each bank and each channel set.
+       Histogram boundary swaps are not in it yet.
+     - Bank use, Configuration and commit; use case 4
+     - passing (27 swaps, 18 commits, 4,985 events)
+   * - ``capture_poisson``
+     - full
+     - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all
+       selected with prescales 0 to 16, AXI ready low half the time on both
+       rings. Six shapes (LENGTH, PRE) of (1, 0), (64, 0), (1000, 64),
+       (1024, 64), (100, 64) and (1024, 0), each written while engines are
+       busy, and a prescale rewritten in every phase. Valid gaps and
+       over-range runs on some lanes fall inside traces. Section Capture
+       checks on every trace, CAPTURED on every record. Corners: traces of
+       each length and both PRE values, invalid and over-range samples in
+       traces, skips with both engines busy, triggers passed over.
+     - Waveform capture, Trace format; use case 5
+     - failing (waveform capture not built yet)
+   * - ``capture_ring_cases``
+     - full
+     - Sparse pulses on four selected channels: six traces to a disabled trace
+       ring (DROP_DISABLED, CAPTURED still set, no trace burst), nine to a
+       1 KiB ring the host does not read (six written, three DROP_FULL,
+       RING_DROP), then SLVERR on a trace burst (ring stopped, TRC_ERROR,
+       DROP_ERROR), SIZE rewritten and two more traces checked.
+     - Trace format, Host rings, Error outcomes
+     - failing (waveform capture not built yet)
+   * - ``capture_reset``
+     - full
+     - Reset while an engine captures a 1,024-sample trace, and again while
+       its beats drain under back-pressure; a WAVE_SHAPE read in the first
+       cycle after each reset returns the reset value, and the counters,
+       prescale and trace ring head are 0. Then a checked run whose sequence
+       starts at 0.
+     - Waveform capture, Reset
+     - failing (waveform capture not built yet)
+   * - ``capture_minimal``
+     - minimal
+     - CAPTURE set on every channel: CAPTURED 0 in every record, PSLVERR for
+       reads and writes across the capture region, no trace burst and no trace
+       written.
+     - Waveform capture, Register map
+     - passing
+
 Not built yet
 -------------
 
 These need units that are not in the design yet (pile-up inspector,
-coincidence, histograms, capture) or rules the specification does not yet
+coincidence, histograms) or rules the specification does not yet
 give. The stimulus hooks exist in ``kp_stimulus``.
 
 .. list-table::
@@ -369,9 +531,6 @@ give. The stimulus hooks exist in ``kp_stimulus``.
    * - ``histograms``
      - Spectra and PSD map bins against the model, snapshot and clear.
      - histogram unit and its register layout
-   * - ``capture``
-     - Captured traces equal the stimulus bit for bit; CAPTURED bit.
-     - capture unit; use case 5
    * - ``live_time``
      - Live and dead cycles per channel against the harness's own count
        (use case 3).

@@ -4,13 +4,11 @@
 #include <cstdio>
 #include <fstream>
 
-#include "kp_harness.h"
+#include "kp_top_tests.h"
 
 namespace kp {
 
 namespace {
-
-constexpr bool kFullBuild = TB_ENABLE_COINC && TB_ENABLE_WAVE && TB_ENABLE_PSD_MAP;
 
 // Scintillator populations of use case 3, with their own slow decay constants
 PulseShape psd_gamma() { return PulseShape{1.0, 3.0, 30.0, 0.08}; }
@@ -212,20 +210,6 @@ void use_case_psd_short(Harness& h) { use_case_psd_run(h, 120); }
 
 // Corner tests
 
-Pulse quiet_pulse(double start, double amplitude, bool neutron) {
-    Pulse p;
-    p.start = start;
-    p.amplitude = amplitude;
-    p.neutron = neutron;
-    p.shape = neutron ? neutron_shape() : gamma_shape();
-    return p;
-}
-
-void noiseless_lanes(Harness& h) {
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[c] = Lane(named_seed("quiet" + std::to_string(c), h.seed), h.lanes[c].offset(), 0.0);
-}
-
 const uint32_t* record_of(const Harness& h, const Event& event) {
     for (const auto& record : h.received)
         if (int(KP_REC_CHANNEL(record.data())) == event.channel &&
@@ -237,7 +221,7 @@ const uint32_t* record_of(const Harness& h, const Event& event) {
 // SWAP completing at edge w against triggers at edges w - 1, w and w + 1: the first two keep the old bank
 void bank_swap_edges(Harness& h) {
     h.reset();
-    noiseless_lanes(h);
+    quiet_lanes(h);
     h.standard_setup(0);
     h.run(400);
     h.load_bank(0, shape_forest(8, true));
@@ -249,7 +233,7 @@ void bank_swap_edges(Harness& h) {
     for (int round = 0; round < 6; round++) {
         const int64_t base = h.model.index() + 300;
         for (int c = 0; c < kNumChannels; c++)
-            h.lanes[c].add_pulse(quiet_pulse(double(base + c) + 0.25 * (round % 4), 1500, c & 1));
+            h.lanes[c].add_pulse(make_pulse(double(base + c) + 0.25 * (round % 4), 1500, c & 1));
         const int old_bank = h.model.active_bank();
         while (h.model.index() < base + 4 + round)
             h.cycle();
@@ -278,13 +262,13 @@ void bank_swap_edges(Harness& h) {
         }
     std::printf("triggers at swap edge -1, 0, +1: %d, %d, %d\n", hits[0], hits[1], hits[2]);
     for (int i = 0; i < 3; i++)
-        h.bench.check(hits[i] >= 3, "stimulus missed its corner: %d triggers at swap edge %+d", hits[i], i - 1);
+        expect_corner(h, hits[i] >= 3, "triggers at each of the swap edges -1, 0 and +1");
 }
 
 // Pairs whose gates close in one cycle, and pairs a cycle apart with the higher channel first
 void close_order(Harness& h) {
     h.reset();
-    noiseless_lanes(h);
+    quiet_lanes(h);
     h.standard_setup(0);
     h.start_ring(8192);
     h.set_run(true);
@@ -292,8 +276,8 @@ void close_order(Harness& h) {
     const double shift[6] = {0.0, 0.0, -1.0, -1.0, 1.0, 0.0};
     double at = double(h.model.index()) + 400;
     for (int i = 0; i < 6; i++) {
-        h.lanes[pairs[i][0]].add_pulse(quiet_pulse(at, 1300, i & 1));
-        h.lanes[pairs[i][1]].add_pulse(quiet_pulse(at + shift[i], 1300, !(i & 1)));
+        h.lanes[pairs[i][0]].add_pulse(make_pulse(at, 1300, i & 1));
+        h.lanes[pairs[i][1]].add_pulse(make_pulse(at + shift[i], 1300, !(i & 1)));
         at += 600;
     }
     h.run(6 * 600 + 800);
@@ -314,7 +298,7 @@ void close_order(Harness& h) {
                       KP_REC_CHANNEL(h.received[i].data()), events[i].channel);
     }
     std::printf("pairs closing together %d, a cycle apart with the higher channel first %d\n", together, apart);
-    h.bench.check(together == 3 && apart == 2, "stimulus missed its corner: %d together, %d apart", together, apart);
+    expect_corner(h, together == 3 && apart == 2, "three pairs closing together and two a cycle apart");
 }
 
 // Use case 4
@@ -328,7 +312,7 @@ ChannelSetup variant_channel(int offset_lsb, int variant) {
         setup.word[10] = 70;
     }
     if (variant & 2) {
-        setup.word[6] = KP_GATE(16, 199);
+        setup.word[6] = KP_GATE(16, 199) | 1u << 31;
         setup.word[0] = (setup.word[0] & ~KP_CH_CTRL_TAIL_SEL(3)) | KP_CH_CTRL_TAIL_SEL(1);
     }
     return setup;
@@ -399,20 +383,19 @@ void reconfigure(Harness& h) {
     }
     std::printf("%d swaps, %d commits, %llu triggers, bank 0 %d, bank 1 %d, tail1 %d, tail2 %d\n", swaps, commits,
                 (unsigned long long)h.model.triggers(), per_bank[0], per_bank[1], per_tail[0], per_tail[1]);
-    h.bench.check(swaps >= 20 && commits >= 15 && per_bank[0] > 1000 && per_bank[1] > 1000 && per_tail[0] > 1000 &&
+    expect_corner(h,
+                  swaps >= 20 && commits >= 15 && per_bank[0] > 1000 && per_bank[1] > 1000 && per_tail[0] > 1000 &&
                       per_tail[1] > 1000,
-                  "stimulus missed its corner: too few swaps, commits or events on a bank or channel set");
+                  "swaps, commits and events on both banks and both channel sets");
 }
 
-const bool registered = [] {
-    auto& table = extra_top_tests();
-    table["use_case_psd"] = TopTest{use_case_psd, 8000000};
-    table["use_case_psd_short"] = TopTest{use_case_psd_short, 400000};
-    table["bank_swap_edges"] = TopTest{bank_swap_edges, 300000};
-    table["close_order"] = TopTest{close_order, 200000};
-    table["reconfigure"] = TopTest{reconfigure, 1500000};
-    return true;
-}();
+const TopTestEntry kTests[] = {
+    {"use_case_psd", use_case_psd, 8000000},
+    {"use_case_psd_short", use_case_psd_short, 400000},
+    {"bank_swap_edges", bank_swap_edges, 300000},
+    {"close_order", close_order, 200000},
+    {"reconfigure", reconfigure, 1500000},
+};
 
 }  // namespace
 

@@ -2,7 +2,7 @@
 #include <cmath>
 #include <map>
 
-#include "kp_harness.h"
+#include "kp_top_tests.h"
 #include "kp_trace_ring.h"
 
 namespace kp {
@@ -10,15 +10,6 @@ namespace kp {
 namespace {
 
 constexpr bool kWaveBuilt = TB_ENABLE_WAVE;
-
-Pulse capture_pulse(double start, double amplitude, bool neutron) {
-    Pulse p;
-    p.start = start;
-    p.amplitude = amplitude;
-    p.neutron = neutron;
-    p.shape = neutron ? neutron_shape() : gamma_shape();
-    return p;
-}
 
 // Standard channels with CAPTURE on the selected ones, bank 1 active, both rings running
 void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t trace_ring_bytes,
@@ -44,10 +35,6 @@ void capture_finish(Harness& h, TraceRing& trace, const TraceCheckOptions& optio
     trace.check(options);
     h.check_records(records);
     h.check_counters(records);
-}
-
-void expect_corner(Harness& h, bool reached, const char* corner) {
-    h.bench.check(reached, "stimulus missed its corner: %s", corner);
 }
 
 // Traces of the given length, and whether any held an invalid or an over-range sample
@@ -126,7 +113,7 @@ void capture_ring_cases(Harness& h) {
     auto pulses = [&](int count) {
         const double base = double(h.model.index()) + 300;
         for (int i = 0; i < count; i++)
-            h.lanes[i % 4].add_pulse(capture_pulse(base + 1500.0 * i, 1500, i & 1));
+            h.lanes[i % 4].add_pulse(make_pulse(base + 1500.0 * i, 1500, i & 1));
         h.run(uint64_t(1500 * count + 1500));
     };
 
@@ -173,7 +160,7 @@ void capture_reset(Harness& h) {
         h.axi.max_run = round ? 30 : 0;
         trace.write(KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(1024, 64), "WAVE_SHAPE");
         const double start = double(h.model.index()) + 300;
-        h.lanes[0].add_pulse(capture_pulse(start, 1500, true));
+        h.lanes[0].add_pulse(make_pulse(start, 1500, true));
 
         // Mid-capture at t + 500; mid-drain once some beats of the trace are on the bus and not all
         const int64_t t = int64_t(start) + 2;
@@ -262,14 +249,12 @@ void capture_minimal(Harness& h) {
     expect_corner(h, h.received.size() > 100, "records with CAPTURE set on every channel");
 }
 
-const bool registered = [] {
-    auto& table = extra_top_tests();
-    table["capture_poisson"] = TopTest{capture_poisson, 1500000};
-    table["capture_ring_cases"] = TopTest{capture_ring_cases, 600000};
-    table["capture_reset"] = TopTest{capture_reset, 600000};
-    table["capture_minimal"] = TopTest{capture_minimal, 300000};
-    return true;
-}();
+const TopTestEntry kTests[] = {
+    {"capture_poisson", capture_poisson, 1500000},
+    {"capture_ring_cases", capture_ring_cases, 600000},
+    {"capture_reset", capture_reset, 600000},
+    {"capture_minimal", capture_minimal, 300000},
+};
 
 }  // namespace
 
