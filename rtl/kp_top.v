@@ -104,8 +104,6 @@ module kp_top #(
   wire [                NUM_SLOTS-1:0] coinc_valid;
   wire [                NUM_SLOTS-1:0] coinc_veto;
   wire [         NUM_SLOTS*MULT_W-1:0] coinc_mult;
-  wire [                NUM_SLOTS-1:0] capture_valid;
-  wire [                NUM_SLOTS-1:0] capture_captured;
   wire [                NUM_SLOTS-1:0] late_valid;
   wire [     NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
 
@@ -254,13 +252,6 @@ module kp_top #(
 
   // Register ports of units not built yet answer every access with an error
 
-  // Waveform capture registers
-  wire unused_wave_reg;
-  assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr, wave_reg_wdata};
-  assign wave_reg_ready  = 1'b1;
-  assign wave_reg_error  = 1'b1;
-  assign wave_reg_rdata  = 32'd0;
-
   // Rate registers
   wire unused_rate_reg;
   assign unused_rate_reg = &{1'b0, rate_reg_valid, rate_reg_write, rate_reg_addr, rate_reg_wdata};
@@ -363,17 +354,74 @@ module kp_top #(
       .s_reg_error (tree_reg_error)
   );
 
+  // Waveform capture
+  wire [NUM_SLOTS-1:0] capture_valid;
+  wire [NUM_SLOTS-1:0] captured;
+
+  generate
+    if (ENABLE_WAVE) begin : g_wave
+      wire [              NUM_CH-1:0] cfg_capture;
+      wire [NUM_SLOTS*`KP_TIME_W-1:0] slot_time;
+
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_capture
+        assign cfg_capture[ch] = ch_cfg_shadow[ch*`KP_CH_CFG_W+`KP_CFG_CAPTURE];
+      end
+      for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_slot_time
+        assign slot_time[sl*`KP_TIME_W+:`KP_TIME_W] =
+            slot_meta[sl*`KP_META_W+`KP_META_TIME_LSB+:`KP_TIME_W];
+      end
+
+      kp_wave u_wave (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_adc_data     (s_adc_data),
+          .s_adc_valid    (s_adc_valid),
+          .s_adc_overrange(s_adc_overrange),
+          .cfg_take       (ch_cfg_take),
+          .cfg_capture    (cfg_capture),
+          .slot_trigger   (slot_trigger),
+          .slot_time      (slot_time),
+          .slot_release   (slot_release),
+          .capture_valid  (capture_valid),
+          .captured       (captured),
+          .m_trc_valid    (trc_valid),
+          .m_trc_ready    (trc_ready),
+          .m_trc_data     (trc_data),
+          .m_trc_last     (trc_last),
+          .s_reg_valid    (wave_reg_valid),
+          .s_reg_write    (wave_reg_write),
+          .s_reg_addr     (wave_reg_addr),
+          .s_reg_wdata    (wave_reg_wdata),
+          .s_reg_ready    (wave_reg_ready),
+          .s_reg_rdata    (wave_reg_rdata),
+          .s_reg_error    (wave_reg_error)
+      );
+    end else begin : g_no_wave
+      // kp_csr refuses the capture space itself, so the port never sees an access
+      wire unused_wave_reg;
+      wire unused_trc_ready;
+
+      assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr,
+                                 wave_reg_wdata};
+      assign unused_trc_ready = trc_ready;
+      assign wave_reg_ready = 1'b1;
+      assign wave_reg_error = 1'b1;
+      assign wave_reg_rdata = 32'd0;
+      assign trc_valid = 1'b0;
+      assign trc_data = {`KP_AXI_DATA_W{1'b0}};
+      assign trc_last = 1'b0;
+      assign capture_valid = {NUM_SLOTS{1'b1}};
+      assign captured = {NUM_SLOTS{1'b0}};
+    end
+  endgenerate
+
   // Coincidence part of the late fields: not built yet, so ready with no flag
   assign coinc_valid = {NUM_SLOTS{1'b1}};
   assign coinc_veto  = {NUM_SLOTS{1'b0}};
   assign coinc_mult  = {NUM_SLOTS * MULT_W{1'b0}};
 
-  // Capture part of the late fields: not built yet, so ready with no flag
-  assign capture_valid    = {NUM_SLOTS{1'b1}};
-  assign capture_captured = {NUM_SLOTS{1'b0}};
-
   // Late bus, each unit's part at its place
-  assign late_valid = pu_valid & coinc_valid & capture_valid;
+  assign late_valid  = pu_valid & coinc_valid & capture_valid;
 
   generate
     for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
@@ -381,7 +429,7 @@ module kp_top #(
 
       assign late[`KP_LATE_PU_POST] = pu_post[sl];
       assign late[`KP_LATE_VETO] = coinc_veto[sl];
-      assign late[`KP_LATE_CAPTURED] = capture_captured[sl];
+      assign late[`KP_LATE_CAPTURED] = captured[sl];
       assign late[`KP_LATE_MULT_LSB+:MULT_W] = coinc_mult[sl*MULT_W+:MULT_W];
       assign late[`KP_LATE_SHIFT_LSB+:SHIFT_W] = pu_shift[sl*SHIFT_W+:SHIFT_W];
       assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = late;
@@ -412,11 +460,6 @@ module kp_top #(
       .class_latency_max  (class_latency_max),
       .class_latency_clear(class_latency_clear)
   );
-
-  // Waveform capture is not built yet
-  assign trc_valid = 1'b0;
-  assign trc_data  = {`KP_AXI_DATA_W{1'b0}};
-  assign trc_last  = 1'b0;
 
   kp_dma u_dma (
       .clk          (clk),
