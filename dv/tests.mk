@@ -116,6 +116,8 @@ CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
+$(call add_test,channel_commit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,,1)
+channel_commit.rtl := $(CHANNEL_RTL)
 SIM_TESTS += fe_faults trig_drift
 SIM_TESTS += trig_events fe_freeze channel_random
 

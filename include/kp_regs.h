@@ -87,8 +87,10 @@
 #define KP_CH_CFD_DELAY(d)      ((((d) - 1) & 0x1Fu) << 8)
 #define KP_CH_TIMING_ARM_TMO(n) ((n) & 0x3FFu)
 #define KP_CH_TIMING_HOLDOFF(n) (((n) & 0x7FFu) << 16)
-#define KP_GATE(start, end)     ((((unsigned)(start)) & 0xFFFu) | ((((unsigned)(end)) & 0xFFFu) << 16))
-#define KP_GATE_OFF             KP_GATE(1, 0)
+#define KP_GATE_ENABLE          (1u << 31)
+#define KP_GATE_OFFSETS(start, end) ((((unsigned)(start)) & 0xFFFu) | ((((unsigned)(end)) & 0xFFFu) << 16))
+#define KP_GATE(start, end)     (KP_GATE_OFFSETS(start, end) | KP_GATE_ENABLE)
+#define KP_GATE_OFF             0u
 #define KP_LANE_STUCK_MASK      0x3FFFu
 #define KP_LANE_OVR_FAULT       (1u << 16)
 #define KP_LANE_GAP_SEEN        (1u << 17)

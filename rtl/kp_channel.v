@@ -65,6 +65,7 @@ module kp_channel (
   // Conditioning and trigger
   reg  [  SAMPLE_W-1:0] stuck_reg;
   wire [   `KP_Y_W-1:0] cond_y;
+  wire [  SAMPLE_W-1:0] cond_x;
   wire                  cond_valid;
   wire                  cond_gap;
   wire                  cond_ovr;
@@ -90,6 +91,7 @@ module kp_channel (
       .event_busy     (event_busy),
       .run            (run),
       .cond_y         (cond_y),
+      .cond_x         (cond_x),
       .cond_valid     (cond_valid),
       .cond_gap       (cond_gap),
       .cond_ovr       (cond_ovr),
@@ -142,6 +144,7 @@ module kp_channel (
       .rst_n        (rst_n),
       .cfg          (cfg_reg),
       .cond_y       (cond_y),
+      .cond_x       (cond_x),
       .cond_gap     (cond_gap),
       .cond_ovr     (cond_ovr),
       .trig_valid   (trig_valid),

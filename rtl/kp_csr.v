@@ -148,6 +148,7 @@ module kp_csr #(
   wire              global_write;
   wire [       9:0] global_word;
   wire [      31:0] channel_rdata;
+  wire              channel_refused;
   wire [      31:0] counter_rdata;
   wire [      31:0] load_lo;
   wire [      15:0] load_hi;
@@ -298,6 +299,7 @@ module kp_csr #(
       .reg_word       (addr_reg[6:2]),
       .reg_wdata      (wdata_reg),
       .reg_rdata      (channel_rdata),
+      .reg_refused    (channel_refused),
       .commit         (global_write && (global_word == WORD_COMMIT) && wdata_reg[0]),
       .pending        (ch_cfg_pending),
       .ch_cfg_shadow  (ch_cfg_shadow),
@@ -357,7 +359,7 @@ module kp_csr #(
       (state_reg == STATE_DMA) ? m_dma_reg_rdata : own_rdata;
 
   assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_TREE) ? m_tree_reg_error :
-      (state_reg == STATE_DMA) ? m_dma_reg_error : error_reg);
+      (state_reg == STATE_DMA) ? m_dma_reg_error : (error_reg || channel_refused));
 
   // Forwarded transfers
   assign m_tree_reg_valid = rst_n && (state_reg == STATE_TREE);

@@ -3,7 +3,8 @@
 // Each channel has sixteen shadow words that the channel reads straight from
 // ch_cfg_shadow when it takes a committed set. COMMIT marks every channel
 // pending and a channel clears its own bit with ch_cfg_take. Bits that no field
-// names are not stored and read 0.
+// names are not stored and read 0. A gate or peak window word with an offset
+// outside -64..1023, or enabled with end < start, is refused and not stored.
 `include "kp_defs.vh"
 
 module kp_csr_channel (
@@ -16,6 +17,7 @@ module kp_csr_channel (
     input  wire [             4:0] reg_word,
     input  wire [            31:0] reg_wdata,
     output reg  [            31:0] reg_rdata,
+    output wire                    reg_refused,
     input  wire                    commit,
     output wire [  `KP_NUM_CH-1:0] pending,
 
@@ -36,13 +38,20 @@ module kp_csr_channel (
   // Word offsets within the page
   localparam [4:0] WORD_LANE_STATUS = 5'h18;
   localparam [4:0] WORD_BASELINE = 5'h19;
+  localparam [4:0] WORD_GATE_FIRST = 5'h04;
+  localparam [4:0] WORD_GATE_LAST = 5'h09;
+
+  // Gate offsets
+  localparam OFFSET_W = `KP_OFFSET_W;
+  localparam END_OFS = `KP_CFG_GATE_END_OFS;
+  localparam ENABLE_BIT = `KP_CFG_GATE_ENABLE_OFS;
 
   // Stored bits of each shadow word
   localparam [31:0] MASK_CTRL = 32'h0000_03F7;
   localparam [31:0] MASK_ARM = 32'h0FFF_3FFF;
   localparam [31:0] MASK_CFD = 32'h0000_1F3F;
   localparam [31:0] MASK_TIMING = 32'h07FF_03FF;
-  localparam [31:0] MASK_GATE = 32'h0FFF_0FFF;
+  localparam [31:0] MASK_GATE = 32'h8FFF_0FFF;
   localparam [31:0] MASK_TOT = 32'h0000_3FFF;
   localparam [31:0] MASK_PILEUP = 32'h3FFF_FFFF;
   localparam [31:0] MASK_DRIFT = 32'hFFFF_FFFF;
@@ -67,13 +76,25 @@ module kp_csr_channel (
   // CH_CTRL leaves reset with BL_LOG2 at 4
   localparam [CFG_W-1:0] CFG_RESET = {{(CFG_W - 32) {1'b0}}, 32'h0000_0040};
 
-  reg  [NUM_CH*CFG_W-1:0] shadow_reg;
-  reg  [      NUM_CH-1:0] pending_reg;
-  wire                    shadow_write;
-  wire                    status_write;
-  wire [            31:0] word_mask;
+  reg [NUM_CH*CFG_W-1:0] shadow_reg;
+  reg [NUM_CH-1:0] pending_reg;
+  wire shadow_write;
+  wire status_write;
+  wire [31:0] word_mask;
 
-  assign shadow_write = reg_write && (reg_word < CFG_WORDS);
+  // Gate word checks. An offset lies in -64..1023 when its top two bits are
+  // clear or its top six bits are set.
+  wire [OFFSET_W-1:0] gate_start = reg_wdata[OFFSET_W-1:0];
+  wire [OFFSET_W-1:0] gate_end = reg_wdata[END_OFS+:OFFSET_W];
+  wire start_in_range = (gate_start[OFFSET_W-1-:2] == 2'b00) || (&gate_start[OFFSET_W-1-:6]);
+  wire end_in_range = (gate_end[OFFSET_W-1-:2] == 2'b00) || (&gate_end[OFFSET_W-1-:6]);
+  wire gate_reversed = reg_wdata[ENABLE_BIT] && ($signed(gate_end) < $signed(gate_start));
+  wire gate_word = (reg_word >= WORD_GATE_FIRST) && (reg_word <= WORD_GATE_LAST);
+  wire gate_bad = !start_in_range || !end_in_range || gate_reversed;
+
+  assign reg_refused = reg_write && gate_word && gate_bad;
+
+  assign shadow_write = reg_write && (reg_word < CFG_WORDS) && !reg_refused;
   assign status_write = reg_write && (reg_word == WORD_LANE_STATUS);
   assign word_mask = CFG_MASK[reg_word[3:0]*32+:32];
 

@@ -30,11 +30,12 @@ module kp_fe (
     input wire                    event_busy,
     input wire                    run,
 
-    // Conditioned sample, index n in cycle n + 1
-    output wire [`KP_Y_W-1:0] cond_y,
-    output wire               cond_valid,
-    output wire               cond_gap,
-    output wire               cond_ovr,
+    // Conditioned sample and its raw value, index n in cycle n + 1
+    output wire [     `KP_Y_W-1:0] cond_y,
+    output wire [`KP_SAMPLE_W-1:0] cond_x,
+    output wire                    cond_valid,
+    output wire                    cond_gap,
+    output wire                    cond_ovr,
 
     // Over the arm threshold, index n in cycle n + 2
     output wire level_over,
@@ -101,19 +102,16 @@ module kp_fe (
   reg [SAMPLE_W-1:0] lane_data_reg;
   reg lane_valid_reg;
   reg lane_ovr_reg;
-  reg lane_taken_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lane_data_reg  <= {SAMPLE_W{1'b0}};
       lane_valid_reg <= 1'b0;
       lane_ovr_reg   <= 1'b0;
-      lane_taken_reg <= 1'b0;
     end else begin
       lane_data_reg  <= s_adc_data;
       lane_valid_reg <= s_adc_valid;
       lane_ovr_reg   <= s_adc_overrange;
-      lane_taken_reg <= 1'b1;
     end
   end
 
@@ -136,7 +134,7 @@ module kp_fe (
     end else begin
       y_reg     <= lane_valid_reg ? sample_scaled - baseline_wide : {Y_W{1'b0}};
       valid_reg <= lane_valid_reg;
-      gap_reg   <= lane_taken_reg & !lane_valid_reg;
+      gap_reg   <= !lane_valid_reg;
       ovr_reg   <= lane_valid_reg & lane_ovr_reg;
     end
   end
@@ -202,6 +200,8 @@ module kp_fe (
   always @(posedge clk) begin
     history_reg <= {history_reg[(HISTORY_DEPTH-1)*SAMPLE_W-1:0], lane_data_reg};
   end
+
+  assign cond_x = history_reg[SAMPLE_W-1:0];
 
   // Restorer, one index behind the level stage. A take restarts the sum before
   // the candidate of its own index.
@@ -486,6 +486,7 @@ module kp_fe (
       wire [OFFSET_W-1:0] start = cfg[`KP_CFG_GATE_TOTAL+gate*GATE_STRIDE+:OFFSET_W];
       wire [OFFSET_W-1:0] stop = cfg[`KP_CFG_GATE_TOTAL+gate*GATE_STRIDE+
           `KP_CFG_GATE_END_OFS+:OFFSET_W];
+      wire on = cfg[`KP_CFG_GATE_TOTAL+gate*GATE_STRIDE+`KP_CFG_GATE_ENABLE_OFS];
 
       always @(posedge clk) begin
         if (!rst_n) begin
@@ -493,7 +494,7 @@ module kp_fe (
           gate_start_reg[gate] <= {OFFSET_W{1'b0}};
           gate_end_reg[gate]   <= {OFFSET_W{1'b0}};
         end else begin
-          gate_on_reg[gate]    <= $signed(stop) >= $signed(start);
+          gate_on_reg[gate]    <= on;
           gate_start_reg[gate] <= start;
           gate_end_reg[gate]   <= stop;
         end

@@ -7,6 +7,8 @@
 // soon as it is exact, and the slot closes CLOSE_LAG cycles after its last gate
 // sample is integrated, which is when the rise time, the slowest feature, is
 // exact at the latest. A slot stays busy until the reorder buffer releases it.
+// The raw samples ride along in the delay line, so that the span can be judged
+// for stuck bits on its own before the close.
 `include "kp_defs.vh"
 
 module kp_gate #(
@@ -19,6 +21,7 @@ module kp_gate #(
     input  wire [     `KP_CH_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [          `KP_Y_W-1:0] cond_y,
+    input  wire [     `KP_SAMPLE_W-1:0] cond_x,
     input  wire                         cond_gap,
     input  wire                         cond_ovr,
     input  wire                         trig_valid,
@@ -42,6 +45,7 @@ module kp_gate #(
   localparam FEAT_W = `KP_FEAT_W;
   localparam SLOT_FEAT_W = `KP_SLOT_FEAT_W;
   localparam Y_W = `KP_Y_W;
+  localparam SAMPLE_W = `KP_SAMPLE_W;
   localparam OFFSET_W = `KP_OFFSET_W;
   localparam REL_W = OFFSET_W + 1;
   localparam NUM_GATES = 5;
@@ -59,7 +63,7 @@ module kp_gate #(
   localparam DELAY = TRIG_LAG + `KP_PRE_TRIGGER;
   localparam LINE_DEPTH = DELAY + 1;
   localparam LINE_ADDR_W = $clog2(LINE_DEPTH);
-  localparam LINE_W = Y_W + 2;
+  localparam LINE_W = Y_W + 2 + SAMPLE_W;
   localparam LINE_LAST_INDEX = LINE_DEPTH - 1;
   localparam [LINE_ADDR_W-1:0] LINE_LAST = LINE_LAST_INDEX[LINE_ADDR_W-1:0];
   localparam [LINE_ADDR_W-1:0] LINE_ONE = 1;
@@ -74,6 +78,7 @@ module kp_gate #(
   localparam CLOSE_LAG = 5;
 
   genvar gate;
+  genvar bit_index;
   genvar slot;
   genvar feature;
 
@@ -92,7 +97,7 @@ module kp_gate #(
     for (gate = 0; gate < NUM_WINDOWS; gate = gate + 1) begin : g_cfg_window
       assign cfg_start[gate] = cfg[`KP_CFG_GATE_TOTAL+gate*WINDOW_STRIDE+:OFFSET_W];
       assign cfg_end[gate] = cfg[`KP_CFG_GATE_TOTAL+gate*WINDOW_STRIDE+END_OFS+:OFFSET_W];
-      assign cfg_enable[gate] = $signed(cfg_end[gate]) >= $signed(cfg_start[gate]);
+      assign cfg_enable[gate] = cfg[`KP_CFG_GATE_TOTAL+gate*WINDOW_STRIDE+`KP_CFG_GATE_ENABLE_OFS];
     end
   endgenerate
 
@@ -179,7 +184,7 @@ module kp_gate #(
       .rd_data(line_rd_data),
       .wr_en  (1'b1),
       .wr_addr(line_wr_addr_reg),
-      .wr_data({cond_ovr, cond_gap, cond_y})
+      .wr_data({cond_x, cond_ovr, cond_gap, cond_y})
   );
 
   // Event settings, latched at the trigger because a commit may land while
@@ -218,6 +223,7 @@ module kp_gate #(
   wire signed [Y_W:0] y_wide;
   wire signed [Y_W:0] tot_level;
   wire [Y_W-1:0] s0_y;
+  wire [SAMPLE_W-1:0] s0_x;
   wire s0_gap;
   wire s0_ovr;
   wire [NUM_WINDOWS-1:0] s0_after_start;
@@ -240,6 +246,7 @@ module kp_gate #(
   assign tot_level = $signed({2'b00, event_tot_thr_reg, {FRAC_W{1'b0}}});
   assign s0_gap = line_rd_data[Y_W] || !line_written_reg;
   assign s0_ovr = line_rd_data[Y_W+1] && line_written_reg;
+  assign s0_x = line_rd_data[Y_W+2+:SAMPLE_W];
 
   generate
     for (gate = 0; gate < NUM_WINDOWS; gate = gate + 1) begin : g_s0_window
@@ -296,6 +303,8 @@ module kp_gate #(
   reg s1_tot_hit_reg;
   reg s1_gap_reg;
   reg s1_ovr_reg;
+  reg s1_span_valid_reg;
+  reg [SAMPLE_W-1:0] s1_x_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -309,6 +318,7 @@ module kp_gate #(
       s1_tot_hit_reg      <= 1'b0;
       s1_gap_reg          <= 1'b0;
       s1_ovr_reg          <= 1'b0;
+      s1_span_valid_reg   <= 1'b0;
     end else begin
       s1_valid_reg        <= event_open_reg;
       s1_first_reg        <= s0_first;
@@ -320,6 +330,7 @@ module kp_gate #(
       s1_tot_hit_reg      <= s0_tot_hit;
       s1_gap_reg          <= s0_in_span && s0_gap;
       s1_ovr_reg          <= s0_in_span && s0_ovr;
+      s1_span_valid_reg   <= s0_in_span && !s0_gap;
     end
   end
 
@@ -327,6 +338,7 @@ module kp_gate #(
     if (event_open_reg) begin
       s1_slot_reg <= event_slot_reg;
       s1_y_reg    <= s0_y;
+      s1_x_reg    <= s0_x;
     end
   end
 
@@ -365,6 +377,101 @@ module kp_gate #(
       tot_reg <= tot_next;
     end
   end
+
+  // Stuck bits over the span: the AND, OR, least and largest of its valid raw
+  // samples, taken over by the first one
+  reg stuck_any_reg;
+  reg [SAMPLE_W-1:0] stuck_and_reg;
+  reg [SAMPLE_W-1:0] stuck_or_reg;
+  reg [SAMPLE_W-1:0] stuck_min_reg;
+  reg [SAMPLE_W-1:0] stuck_max_reg;
+  wire stuck_seen = !s1_first_reg && stuck_any_reg;
+  wire stuck_any_next = stuck_seen || s1_span_valid_reg;
+  wire [SAMPLE_W-1:0] stuck_and_next;
+  wire [SAMPLE_W-1:0] stuck_or_next;
+  wire [SAMPLE_W-1:0] stuck_min_next;
+  wire [SAMPLE_W-1:0] stuck_max_next;
+  wire stuck_below = $signed(s1_x_reg) < $signed(stuck_min_reg);
+  wire stuck_above = $signed(s1_x_reg) > $signed(stuck_max_reg);
+
+  assign stuck_and_next = !s1_span_valid_reg ? stuck_and_reg :
+      !stuck_seen ? s1_x_reg : (stuck_and_reg & s1_x_reg);
+  assign stuck_or_next = !s1_span_valid_reg ? stuck_or_reg :
+      !stuck_seen ? s1_x_reg : (stuck_or_reg | s1_x_reg);
+  assign stuck_min_next = (s1_span_valid_reg && (!stuck_seen || stuck_below)) ? s1_x_reg :
+      stuck_min_reg;
+  assign stuck_max_next = (s1_span_valid_reg && (!stuck_seen || stuck_above)) ? s1_x_reg :
+      stuck_max_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck_any_reg <= 1'b0;
+    end else if (s1_valid_reg) begin
+      stuck_any_reg <= stuck_any_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      stuck_and_reg <= stuck_and_next;
+      stuck_or_reg  <= stuck_or_next;
+      stuck_min_reg <= stuck_min_next;
+      stuck_max_reg <= stuck_max_next;
+    end
+  end
+
+  // Stuck verdict in three stages after the last sample: the span's figures,
+  // its range and moved bits, then the rule per bit
+  localparam STUCK_BITS = SAMPLE_W - 1;
+  localparam RANGE_W = SAMPLE_W + 1;
+  localparam [RANGE_W-1:0] RANGE_ONE = 1;
+
+  reg stuck2_valid_reg;
+  reg stuck2_slot_reg;
+  reg [SAMPLE_W-1:0] stuck2_moved_reg;
+  reg [SAMPLE_W-1:0] stuck2_min_reg;
+  reg [SAMPLE_W-1:0] stuck2_max_reg;
+  reg stuck3_valid_reg;
+  reg stuck3_slot_reg;
+  reg [SAMPLE_W-1:0] stuck3_moved_reg;
+  reg [RANGE_W-1:0] stuck3_range_reg;
+  wire [STUCK_BITS-1:0] stuck_bits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck2_valid_reg <= 1'b0;
+      stuck3_valid_reg <= 1'b0;
+    end else begin
+      stuck2_valid_reg <= s1_last_reg && stuck_any_next;
+      stuck3_valid_reg <= stuck2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_last_reg) begin
+      stuck2_slot_reg  <= s1_slot_reg;
+      stuck2_moved_reg <= stuck_and_next ^ stuck_or_next;
+      stuck2_min_reg   <= stuck_min_next;
+      stuck2_max_reg   <= stuck_max_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stuck2_valid_reg) begin
+      stuck3_slot_reg <= stuck2_slot_reg;
+      stuck3_moved_reg <= stuck2_moved_reg;
+      stuck3_range_reg <= {stuck2_max_reg[SAMPLE_W-1], stuck2_max_reg} -
+          {stuck2_min_reg[SAMPLE_W-1], stuck2_min_reg};
+    end
+  end
+
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_stuck_bit
+      assign stuck_bits[bit_index] = !stuck3_moved_reg[bit_index] &&
+          ((stuck3_range_reg > (RANGE_ONE << (bit_index + 1))) ||
+          (|stuck3_moved_reg[SAMPLE_W-1:bit_index+1]));
+    end
+  endgenerate
 
   // Peak and rise time
   wire peak_write;
@@ -475,6 +582,7 @@ module kp_gate #(
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_slot_meta
       wire stage1_here;
       wire total_here;
+      wire stuck_here;
       wire [FEAT_W-1:0] total;
       wire total_nonpos;
       wire negative_tail;
@@ -482,6 +590,7 @@ module kp_gate #(
 
       assign stage1_here = s1_valid_reg && (s1_slot_reg == slot);
       assign total_here = total_check_reg && (total_check_slot_reg == slot);
+      assign stuck_here = stuck3_valid_reg && (stuck3_slot_reg == slot);
       assign total = feat_reg[slot*SLOT_FEAT_W+`KP_FEAT_TOTAL*FEAT_W+:FEAT_W];
       assign total_nonpos = total[FEAT_W-1] || (total == {FEAT_W{1'b0}});
       assign negative_tail = |(s1_window_last_reg[`KP_FEAT_TAIL3:`KP_FEAT_TAIL1] & {
@@ -496,6 +605,7 @@ module kp_gate #(
         reason_set[`KP_REASON_OVERRANGE] = stage1_here && s1_ovr_reg;
         reason_set[`KP_REASON_NEG_TAIL] = stage1_here && negative_tail;
         reason_set[`KP_REASON_NONPOS] = total_here && total_nonpos;
+        reason_set[`KP_REASON_STUCK] = stuck_here && (|stuck_bits);
       end
 
       always @(posedge clk) begin

@@ -41,7 +41,6 @@ module kp_trig (
   localparam FRAC_W = `KP_FRAC_W;
   localparam FINE_W = `KP_FINE_W;
   localparam TIME_W = `KP_TIME_W;
-  localparam OFFSET_W = `KP_OFFSET_W;
   localparam DELAY_W = 5;
   localparam MAX_DELAY = 32;
   localparam TIMEOUT_W = 10;
@@ -89,15 +88,16 @@ module kp_trig (
   genvar window;
   generate
     for (window = 0; window < NUM_WINDOWS; window = window + 1) begin : g_window
-      wire [OFFSET_W-1:0] start = cfg[`KP_CFG_GATE_TOTAL+window*WINDOW_STRIDE+:OFFSET_W];
-      wire [OFFSET_W-1:0] stop = cfg[`KP_CFG_GATE_TOTAL+window*WINDOW_STRIDE+
-          `KP_CFG_GATE_END_OFS+:OFFSET_W];
-      wire [SPAN_W-1:0] stop_span = stop[SPAN_W-1:0] + PRE_TRIGGER;
+      // An end of -64..1023 plus 64 fits SPAN_W bits, so the sign is not needed
+      wire [SPAN_W-1:0] stop = cfg[`KP_CFG_GATE_TOTAL+window*WINDOW_STRIDE+
+          `KP_CFG_GATE_END_OFS+:SPAN_W];
+      wire on = cfg[`KP_CFG_GATE_TOTAL+window*WINDOW_STRIDE+`KP_CFG_GATE_ENABLE_OFS];
+      wire [SPAN_W-1:0] stop_span = stop + PRE_TRIGGER;
 
       always @(posedge clk) begin
         if (!rst_n) begin
           window_span_reg[window] <= {SPAN_W{1'b0}};
-        end else if ($signed(stop) >= $signed(start)) begin
+        end else if (on) begin
           window_span_reg[window] <= stop_span;
         end else begin
           window_span_reg[window] <= {SPAN_W{1'b0}};
@@ -233,13 +233,16 @@ module kp_trig (
   wire idle = !pend_stays & !event_in;
 
   // A slot stays counted as free until the integrators see the trigger
-  wire slot_open = slot_free & !trigger & !(|stage_valid_reg);
+  wire in_flight = trigger | (|stage_valid_reg);
+  wire slot_open = slot_free & !in_flight;
 
   // A commit whose write completes at edge w reaches the arm stage with index
   // w - 2, and the set applies from index w + 1 at the earliest: it waits here
-  // for three cycles of pending, counted again after each take.
+  // for three cycles of pending, counted again after each take. The integrators
+  // latch the set when the trigger reaches them, so a take also waits for the
+  // trigger in flight; with short events it could otherwise overtake it.
   reg [PENDING_W-1:0] pending_age_reg;
-  wire take = cfg_pending & (pending_age_reg == PENDING_READY) & idle;
+  wire take = cfg_pending & (pending_age_reg == PENDING_READY) & idle & !in_flight;
 
   // The CFD stages take a new fraction and delay two indices after the take,
   // so the channel does not arm at the take index or the two after it. After

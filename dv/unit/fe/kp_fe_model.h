@@ -62,6 +62,7 @@ struct ChannelConfig {
     for (int window = 0; window < kWindows; ++window) {
       field(4 + window, 0, 12, static_cast<uint32_t>(gate_start[window]) & 0xfffu);
       field(4 + window, 16, 12, static_cast<uint32_t>(gate_end[window]) & 0xfffu);
+      field(4 + window, 31, 1, gate_end[window] >= gate_start[window] ? 1u : 0u);
     }
     return words;
   }

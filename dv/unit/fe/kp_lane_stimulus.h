@@ -177,9 +177,11 @@ inline ChannelConfig random_config(std::mt19937_64& rng) {
   return config;
 }
 
+// Every window is disabled after reset
 inline ChannelConfig reset_config() {
   ChannelConfig config;
   config.other.assign(16, 0);
+  for (int window = 0; window < ChannelConfig::kWindows; ++window) config.gate_end[window] = -1;
   return config;
 }
 

@@ -10,6 +10,7 @@ constexpr int kTrigLag = TB_TRIG_LAG;
 constexpr int kCfgW = 512;
 constexpr int kCfgGateTotal = 128;
 constexpr int kCfgGateEnd = 16;
+constexpr int kCfgGateEnable = 31;
 constexpr int kNumWindows = 6;
 constexpr uint64_t kMaxCycles = 2000;
 
@@ -33,7 +34,9 @@ class Run {
       const bool total = index == 0 && total_end >= 0;
       const uint32_t start = total ? 0u : 5u;
       const uint32_t end = total ? static_cast<uint32_t>(total_end) : 4u;
-      cfg[static_cast<size_t>((kCfgGateTotal + 32 * index) / 32)] = start | (end << kCfgGateEnd);
+      const uint32_t enable = total ? 1u << kCfgGateEnable : 0u;
+      cfg[static_cast<size_t>((kCfgGateTotal + 32 * index) / 32)] =
+          start | (end << kCfgGateEnd) | enable;
     }
     kp::put(dut_->cfg, cfg);
   }

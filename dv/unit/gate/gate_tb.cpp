@@ -28,6 +28,7 @@ constexpr int kCfgPaddle = 1;
 constexpr int kCfgTailSel = 8;
 constexpr int kCfgGateTotal = 128;
 constexpr int kCfgGateEnd = 16;
+constexpr int kCfgGateEnable = 31;
 constexpr int kCfgTotThr = 320;
 
 // Slot buses
@@ -47,11 +48,14 @@ constexpr int kPeakWindow = 5;
 
 constexpr int32_t kYMax = (1 << 20) - 1;
 constexpr int32_t kYMin = -(1 << 20);
+constexpr int kSampleBits = 14;
+constexpr int kStuckBits = 13;
 
 struct Window {
   int start = 0;
   int end = -1;
-  bool enabled() const { return end >= start; }
+  bool on = false;
+  bool enabled() const { return on; }
 };
 
 struct Config {
@@ -64,6 +68,7 @@ struct Config {
 
 struct Sample {
   int32_t y = 0;
+  int x = 0;  // raw 14-bit sample, signed
   bool gap = true;
   bool ovr = false;
 };
@@ -132,6 +137,7 @@ enum Cover {
   kCoverNegTail,
   kCoverPaddle,
   kCoverStuck,
+  kCoverSpanStuck,
   kCoverDrift,
   kCoverClean,
   kCoverBackToBack,
@@ -145,11 +151,11 @@ constexpr const char* kCoverNames[kCoverCount] = {
     "events",         "gate from -64", "1,024-sample gate", "disabled gate",
     "no gate",        "peak window over 32", "peak not positive", "rise above 0",
     "GAP",            "OVERRANGE",     "NONPOS",            "NEG_TAIL",
-    "PADDLE",         "STUCK",         "DRIFT",             "no reason",
+    "PADDLE",         "STUCK",         "STUCK over the span", "DRIFT", "no reason",
     "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot",
     "peak search behind a rise"};
 constexpr int kCoverMin[kCoverCount] = {2000, 20, 5, 50, 5, 20, 20, 200, 20, 20, 20, 20,
-                                        20,   20, 20, 200, 20, 50, 2,  2, 5};
+                                        20,   20, 20, 20, 200, 20, 50, 2,  2, 5};
 
 class Reference {
  public:
@@ -241,6 +247,7 @@ class Reference {
         if (sample.gap) bits |= 1u << GAP;
         if (!sample.gap && sample.ovr) bits |= 1u << OVERRANGE;
       }
+      if (span_stuck(event.t + first, event.t + last)) bits |= 1u << STUCK;
     }
 
     if (sum(event.t, cfg.window[TOTAL]) <= 0) bits |= 1u << NONPOS;
@@ -248,6 +255,30 @@ class Reference {
       if (cfg.window[tail].enabled() && sum(event.t, cfg.window[tail]) < 0) bits |= 1u << NEG_TAIL;
     }
     return bits;
+  }
+
+  // Stuck bits over the valid raw samples of a span
+  bool span_stuck(int64_t first, int64_t last) const {
+    bool any = false;
+    unsigned all_and = 0, all_or = 0;
+    int low = 0, high = 0;
+    for (int64_t j = first; j <= last; ++j) {
+      const Sample sample = at(j);
+      if (sample.gap) continue;
+      const unsigned bits = static_cast<unsigned>(sample.x) & ((1u << kSampleBits) - 1u);
+      all_and = any ? (all_and & bits) : bits;
+      all_or = any ? (all_or | bits) : bits;
+      low = any ? std::min(low, sample.x) : sample.x;
+      high = any ? std::max(high, sample.x) : sample.x;
+      any = true;
+    }
+    if (!any) return false;
+    const unsigned moved = all_and ^ all_or;
+    for (int i = 0; i < kStuckBits; ++i) {
+      if (moved & (1u << i)) continue;
+      if (high - low > (2 << i) || (moved >> (i + 1)) != 0) return true;
+    }
+    return false;
   }
 
   void peak_and_rise(int64_t t, const Window& window, int32_t* peak, int* rise) const {
@@ -352,10 +383,29 @@ class Source {
     }
     sample.y = std::min(kYMax, std::max(kYMin, sample.y));
     sample.ovr = bench_.below(1000) < phase_.ovr_per_mille || sample.y >= kYMax;
+    sample.x = raw(sample.y);
     return sample;
   }
 
-  void restart() { pulses_.clear(); gap_left_ = 0; }
+  void restart() {
+    pulses_.clear();
+    gap_left_ = 0;
+    stuck_mask_ = 0;
+  }
+
+  // A bit sticks now and then, and comes loose again
+  int raw(int32_t y) {
+    if (bench_.below(3000) == 0) {
+      stuck_mask_ = stuck_mask_ != 0 ? 0u : 1u << bench_.below(kStuckBits);
+      stuck_value_ = bench_.chance(50) ? 0x3fffu : 0u;
+      lane_base_ = static_cast<int>(bench_.below(400)) - 200;
+    }
+    int x = (y >> 6) + lane_base_;
+    x = std::min((1 << (kSampleBits - 1)) - 1, std::max(-(1 << (kSampleBits - 1)), x));
+    unsigned bits = static_cast<unsigned>(x) & ((1u << kSampleBits) - 1u);
+    bits = (bits & ~stuck_mask_) | (stuck_value_ & stuck_mask_);
+    return (static_cast<int>(bits << (32 - kSampleBits))) >> (32 - kSampleBits);
+  }
 
  private:
   struct Pulse {
@@ -377,6 +427,9 @@ class Source {
   std::vector<Pulse> pulses_;
   double offset_ = 0.0;
   int gap_left_ = 0;
+  unsigned stuck_mask_ = 0;
+  unsigned stuck_value_ = 0;
+  int lane_base_ = 0;
 };
 
 void put_field(kp::Bits& bits, int lsb, int width, uint64_t value) {
@@ -445,14 +498,17 @@ void check_slot(kp::Bench<Vdut>& bench, const Reference& reference, Event& event
                 "slot %d reasons 0x%03x, expected 0x%03x (t %" PRId64 ")", slot, reasons,
                 event.reasons, event.t);
   } else {
-    const unsigned known_bits = (1u << STUCK) | (1u << DRIFT) | (1u << PADDLE);
+    // STUCK may also come from the span before close
+    const unsigned known_bits = (1u << DRIFT) | (1u << PADDLE);
     const unsigned early = reasons & known_bits;
     unsigned latched = 0;
-    if (event.flags & 1u) latched |= 1u << STUCK;
     if (event.flags & 2u) latched |= 1u << DRIFT;
     if (event.cfg.paddle) latched |= 1u << PADDLE;
     bench.check(early == latched, "slot %d trigger reasons 0x%03x, expected 0x%03x", slot, early,
                 latched);
+    if (event.flags & 1u) {
+      bench.check(reasons & (1u << STUCK), "slot %d lost its STUCK flag of the trigger", slot);
+    }
   }
 }
 
@@ -484,6 +540,7 @@ void count_cover(const Event& event, std::array<int, kCoverCount>* cover) {
   if (bits & (1u << NEG_TAIL)) ++(*cover)[kCoverNegTail];
   if (bits & (1u << PADDLE)) ++(*cover)[kCoverPaddle];
   if (bits & (1u << STUCK)) ++(*cover)[kCoverStuck];
+  if ((bits & (1u << STUCK)) && !(event.flags & 1u)) ++(*cover)[kCoverSpanStuck];
   if (bits & (1u << DRIFT)) ++(*cover)[kCoverDrift];
   if (bits == 0) ++(*cover)[kCoverClean];
 }
@@ -495,10 +552,11 @@ int random_offset(kp::Bench<Vdut>& bench, int low, int high) {
 Window random_window(kp::Bench<Vdut>& bench, Gates style, bool peak) {
   Window window;
   if (bench.chance(12)) {
-    window.start = random_offset(bench, -63, 1023);
-    window.end = random_offset(bench, -64, window.start - 1);
+    window.start = random_offset(bench, -64, 1023);
+    window.end = random_offset(bench, -64, 1023);
     return window;
   }
+  window.on = true;
   switch (style) {
     case Gates::kLong:
       window.start = bench.chance(30) ? -64 : random_offset(bench, -64, 200);
@@ -526,7 +584,7 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
   const bool none = bench.chance(4);
   for (int index = 0; index < kNumWindows; ++index) {
     cfg.window[index] = random_window(bench, style, index == kPeakWindow);
-    if (none) cfg.window[index] = Window{5, 4};
+    if (none) cfg.window[index] = Window{5, 4, false};
   }
 
   // Peak window last and searched from -64, so that back-to-back events start
@@ -535,6 +593,7 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
     Window& peak = cfg.window[kPeakWindow];
     peak.start = -64;
     peak.end = -64 + static_cast<int>(bench.below(32));
+    peak.on = true;
     for (int gate = 0; gate < kPeakWindow; ++gate) {
       Window& window = cfg.window[gate];
       if (!window.enabled()) continue;
@@ -554,6 +613,7 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
     put_field(cfg.raw, lsb, 12, static_cast<uint64_t>(cfg.window[index].start) & 0xfffu);
     const uint64_t end = static_cast<uint64_t>(cfg.window[index].end) & 0xfffu;
     put_field(cfg.raw, lsb + kCfgGateEnd, 12, end);
+    put_field(cfg.raw, lsb + kCfgGateEnable, 1, cfg.window[index].on);
   }
   return cfg;
 }
@@ -602,6 +662,7 @@ int main(int argc, char** argv) {
       dut.trig_valid = bench.chance(50);
       dut.slot_release = static_cast<uint8_t>(bench.below(4));
       dut.cond_y = static_cast<uint32_t>(bench.below(1u << 21));
+      dut.cond_x = static_cast<uint32_t>(bench.below(1u << kSampleBits));
       dut.cond_gap = bench.chance(50);
       dut.cond_ovr = bench.chance(50);
       bench.settle();
@@ -664,6 +725,7 @@ int main(int argc, char** argv) {
     const Sample sample = source.next(index);
     reference.push(sample);
     dut.cond_y = static_cast<uint32_t>(sample.y) & 0x1fffffu;
+    dut.cond_x = static_cast<uint32_t>(sample.x) & ((1u << kSampleBits) - 1u);
     dut.cond_gap = sample.gap;
     dut.cond_ovr = sample.ovr && !sample.gap;
     kp::put(dut.cfg, cfg.raw);

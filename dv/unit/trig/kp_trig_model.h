@@ -14,7 +14,7 @@ constexpr int kArmLag = 2;       // the arm stage handles index n in cycle n + 2
 constexpr int kLiveLag = 3;      // live and busy for index n in cycle n + 3
 constexpr int kTimeLag = 10;     // trigger for sample t in cycle t + 10
 constexpr int kSettle = 2;       // no arm at a take index n nor at n + 1 and n + 2
-constexpr int kFlightFirst = 2;  // no arm at t + 2 .. t + 8 while the trigger is in flight
+constexpr int kFlightFirst = 2;  // no arm or take at t + 2 .. t + 8 while the trigger is in flight
 constexpr int kFlightLast = 8;
 
 struct TriggerEvent {
@@ -62,9 +62,14 @@ class ChannelModel {
     const bool in_event = phase_ == Phase::kEvent && n <= end_;
     const bool idle = !searching && !in_event;
 
+    bool in_flight = false;
+    for (const TriggerEvent& trigger : triggers_recent_) {
+      in_flight = in_flight || (n >= trigger.t + kFlightFirst && n <= trigger.t + kFlightLast);
+    }
+
     // A set taken at n governs n already
     IndexOutputs out;
-    out.take = in.pending && n >= in.commit_edge + 1 && idle;
+    out.take = in.pending && n >= in.commit_edge + 1 && idle && !in_flight;
     if (out.take) {
       config_ = in.shadow;
       last_take_ = n;
@@ -78,10 +83,6 @@ class ChannelModel {
     s_.push_back(64 * delayed - static_cast<int64_t>(cfg.cfd_fraction) * fe_.y(n));
 
     const bool settling = n <= kSettle || (n - last_take_) <= kSettle;
-    bool in_flight = false;
-    for (const TriggerEvent& trigger : triggers_recent_) {
-      in_flight = in_flight || (n >= trigger.t + kFlightFirst && n <= trigger.t + kFlightLast);
-    }
     const bool available =
         cfg.enable && in.run && in.sample.valid && idle && in.slot_free && !in_flight && !settling;
     const int64_t level = int64_t{64} * cfg.threshold();
