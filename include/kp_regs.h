@@ -91,7 +91,7 @@
 #define KP_GATE_ENABLE          (1u << 31)
 #define KP_GATE_OFFSETS(start, end) ((((unsigned)(start)) & 0xFFFu) | ((((unsigned)(end)) & 0xFFFu) << 16))
 #define KP_GATE(start, end)     (KP_GATE_OFFSETS(start, end) | KP_GATE_ENABLE)
-#define KP_GATE_OFF             0u
+#define KP_GATE_OFF             KP_GATE_OFFSETS(1, 0)
 #define KP_LANE_STUCK_MASK      0x3FFFu
 #define KP_LANE_OVR_FAULT       (1u << 16)
 #define KP_LANE_GAP_SEEN        (1u << 17)
