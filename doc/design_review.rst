@@ -183,3 +183,37 @@ of the plan added findings R1 to R6.
        to an invalid bank is refused.
      - ``tree_load`` (every refusal rule, VALIDATE, CLEAR and SWAP, the
        swap hold).
+   * - C1
+     - high
+     - A bit that sticks between two events is judged only when its lane
+       window ends, up to ``STUCK_WINDOW`` samples later. The events in
+       between carry no STUCK reason and can be classed NEUTRON.
+     - Every event is also judged on the raw samples of its own span, with
+       the rule of the windows, as a close-time STUCK reason. The raw
+       samples ride in the integrators' delay line (14 more bits on its 74
+       entries, 1,036 flops a channel, about 1,180 with the verdict).
+       A bit of weight 64 or more that sticks can also turn the noise on a
+       pulse tail into steps that arm the channel, and those events may be
+       too narrow for the rule; the lane windows catch them.
+     - ``trig_stuck_span`` (use-case settings at 1 Mcps with 3 LSB noise:
+       every event with a pulse after the fault is STUCK, none before it)
+       and ``gate_lag9`` (the verdict against the rule on random spans).
+   * - C2
+     - medium
+     - A gate with ``end < start`` meant disabled, while offsets outside
+       -64..1023 gave undefined features, so a mistyped gate silently
+       changed the event length and the features.
+     - Each gate and the peak window have an ENABLE bit. A word with an
+       offset outside -64..1023, or enabled with ``end < start``, is refused
+       with PSLVERR and the shadow keeps its value.
+     - ``csr_full`` (``gate_words``: every offset edge, enabled and not) and
+       ``gate_lag9`` (disabled windows with offsets in either order).
+   * - C3
+     - high
+     - With every gate and the peak window off and a short holdoff, an event
+       ends before its trigger reaches the integrators. A commit taken then
+       reached the integrators first, and the slot latched the new set.
+     - A channel takes no set at indices ``t + 2`` to ``t + 8`` of a
+       trigger, the indices at which it cannot arm either.
+     - ``channel_commit`` (commits behind triggers of events of at most
+       eight indices; it fails on the design without the hold).

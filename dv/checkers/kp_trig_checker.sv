@@ -40,6 +40,8 @@ module kp_trig_checker #(
   assert property (cfg_take |-> cfg_pending);
   a_take_only_idle :
   assert property (cfg_take |-> idle && !arm);
+  a_take_not_in_flight :
+  assert property (cfg_take |-> !trigger && stage_valid_reg == '0);
   a_settings_hold_in_event :
   assert property (history_valid && !idle |=> $stable(cfg_timing));
 

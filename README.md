@@ -132,9 +132,7 @@ been run.
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger and restorer were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
-| Stuck bit before its first window | Events that trigger before the first lane window that sees a stuck bit ends are not flagged. |
-| Gate offsets outside -64..1023 | Not refused by the registers; the features are then undefined. |
-| Commit right after a trigger with every gate off | With every gate and the peak window disabled and a holdoff of at most 1, a commit can be taken before the trigger reaches the integrators, which then read the new enables and flags. |
+| Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
 | Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate. Paths from the channel configuration into the restorer's variable shifts are the deepest before buffering. |
 | Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
 
