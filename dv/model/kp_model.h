@@ -120,13 +120,13 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence, the pile-up inspector and the stuck verdict over an event's span are not in the
+// Coincidence and the pile-up inspector are not in the
 // design yet, so they are off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
     bool pileup = false;
-    bool span_stuck = false;
+    bool span_stuck = true;
 };
 
 // Pile-up detector marks per index
