@@ -128,3 +128,26 @@ $(addprefix equiv-,$(BUILDS)): equiv-%: synth-%
 	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
 	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
 	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml
+
+# Timing margin of one module (TOP=unit), outside CI: a build for speed under
+# the same constraints, so that the slack shows the depth of the logic rather
+# than what the balanced build trades for area. Endpoints with less than
+# MARGIN_PS to spare are listed in build/margin/TOP.txt.
+MARGIN_PS ?= 200
+MARGIN_DIR = $(BUILD_DIR)/margin
+
+.PHONY: margin
+margin: check-lists
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@command -v $(SYNTH_TOOL) > /dev/null || { echo "$(SYNTH_TOOL) is not installed"; exit 1; }
+	@mkdir -p $(MARGIN_DIR)
+	@rm -f $(MARGIN_DIR)/$(TOP).json $(MARGIN_DIR)/$(TOP).log $(MARGIN_DIR)/$(TOP).txt
+	@set +e; \
+	$(SYNTH_TOOL) --run-record $(MARGIN_DIR)/$(TOP).json tools/margin.tcl $(TOP) $(MARGIN_PS) \
+	    $(SYNTH_LIBS) +incdir+rtl $$(mk/list_files.sh $(RTL_LIST.full)) > $(MARGIN_DIR)/$(TOP).out 2>&1; \
+	code=$$?; set -e; \
+	grep -E '^(worst slack|Endpoint |no path is found)' $(MARGIN_DIR)/$(TOP).out > $(MARGIN_DIR)/$(TOP).txt || true; \
+	grep -v -E '^(worst slack|Endpoint |no path is found)' $(MARGIN_DIR)/$(TOP).out > $(MARGIN_DIR)/$(TOP).log || true; \
+	python3 tools/run_verdict.py script $(MARGIN_DIR)/$(TOP).json $(MARGIN_DIR)/$(TOP).log $$code; \
+	grep -q '^worst slack' $(MARGIN_DIR)/$(TOP).txt || { echo "margin: no worst slack in the report"; exit 1; }; \
+	cat $(MARGIN_DIR)/$(TOP).txt

@@ -1,0 +1,26 @@
+# Timing margin of one module: synthesis for speed under the project's
+# constraints, then the worst slack at the constrained period and every
+# endpoint with less than the margin to spare. Arguments: top, margin in ps,
+# the libraries, then the RTL files and +incdir+ folders.
+set top [lindex $argv 0]
+set margin [lindex $argv 1]
+set libs {}
+set files {}
+set include_dirs {}
+foreach word [lrange $argv 2 end] {
+  if {[string match *.lib* $word]} {
+    lappend libs $word
+  } elseif {[string match +incdir+* $word]} {
+    lappend include_dirs -include [string range $word 8 end]
+  } else {
+    lappend files $word
+  }
+}
+foreach lib $libs {
+  read_liberty $lib
+}
+read_rtl -top $top {*}$include_dirs {*}$files
+read_sdc syn/constraints.sdc
+synthesize -goal speed
+report_worst_slack -as_given
+report_checks -path_count 200 -format end -slack_max $margin -as_given
