@@ -137,7 +137,7 @@ been run.
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate. Paths from the channel configuration into the restorer's variable shifts are the deepest before buffering. |
+| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, kp_channel leaves 736 ps at 2,000 ps with no endpoint under 200 ps (`make margin TOP=kp_channel`); the other units have not been measured that way. |
 | Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
