@@ -206,8 +206,8 @@ Arm
 ~~~
 
 The channel is available at ``n`` when ``ENABLE``, ``CTRL.RUN`` and ``v[n]``
-are set, it is not inside an event, no arm is pending and one of its two slots
-is free. A ``CTRL.RUN`` write that completes at edge ``w`` governs arming from
+are set, it is not inside an event, no arm is pending, it is re-armed (below)
+and one of its two slots is free. A ``CTRL.RUN`` write that completes at edge ``w`` governs arming from
 index ``w``. The slots are seen as they stand two cycles after index ``n`` is
 taken. A trigger for sample ``t`` holds a slot from index ``t + 2``, so the
 channel does not arm at ``t + 2`` to ``t + 8`` while the trigger travels to the
@@ -216,6 +216,16 @@ It does not take a committed set at those indices either (section Configuration
 and commit).
 Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
 ``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
+
+An arm clears the re-armed state. The channel is re-armed again at the first
+valid index ``n`` after the end ``e`` of the event (or of the aborted event)
+with ``y[n] < 32*ARM_THR``, half the arm threshold, and stays re-armed until it
+next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
+also re-armed after reset and from any index at which it takes a committed
+set. This keeps the noisy tail of a pulse that piled up late in an event from
+arming the channel when the event ends. A normal pulse has decayed below half
+the threshold long before its event ends, so the channel is usually re-armed
+at ``e + 1``.
 
 Constant-fraction trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -247,7 +257,8 @@ channel is inside the event for every index in ``[a, e]``.
 
 The channel is live at ``n`` when it is available and does not arm at ``n``.
 Every other index is dead: disabled, stopped, invalid lane, inside an event
-(including the arm itself and arm timeouts) or both slots held. Live and dead
+(including the arm itself and arm timeouts), not yet re-armed after an event, or
+both slots held. Live and dead
 cycles are counted per channel (section Rates and live time).
 
 Gates and features
