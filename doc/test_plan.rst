@@ -136,6 +136,10 @@ the design's choice, read from the record's CAPTURED bit or, for a record
 that was dropped, from the presence of the trace. Every other candidate is
 decided by the model alone, and a design choice that the two edges rule out
 fails the test. The tests print how many candidates the design settled.
+The earliest edge also follows the order of the trace stream. Traces enter it
+whole in the order their captures end, a header no earlier than the edge
+after its capture ends, and we take the DMA master to accept at most one beat
+a cycle.
 
 Each trace the host reads must belong to a candidate the model took, carry
 its SEQUENCE, LENGTH and PRE, arrive in the order the captures end, hold
@@ -480,6 +484,14 @@ The build column gives the shipped builds a test runs on.
        each length and both PRE values, invalid and over-range samples in
        traces, skips with both engines busy, triggers passed over.
      - Waveform capture, Trace format; use case 5
+     - failing (waveform capture not built yet)
+   * - ``capture_poisson_ready``
+     - full
+     - As ``capture_poisson`` with the bus always ready and a trace ring
+       FLUSH_TIMEOUT of 1, so the last beat of a trace reaches the bus soon
+       after the DMA master takes it. At least four in five candidates must
+       be decided by the model alone (section Capture checks).
+     - Waveform capture; use case 5
      - failing (waveform capture not built yet)
    * - ``capture_ring_cases``
      - full

@@ -46,8 +46,26 @@ void WaveModel::resolve(const std::function<int(const WaveTrigger&)>& observed,
 
     struct Engine {
         bool busy = false;
+        size_t decision = 0;
         int64_t earliest = 0;
         int64_t latest = 0;
+    };
+
+    // Traces enter the stream whole, in the order their captures end, and the DMA master takes at most
+    // one beat a cycle, so a trace's last beat goes no earlier than the chain of traces ahead of it allows
+    auto earliest_free = [this](size_t index) {
+        const WaveDecision& mine = decisions_[index];
+        auto ahead = [](const WaveDecision* a, const WaveDecision* b) {
+            return a->capture_end() != b->capture_end() ? a->capture_end() < b->capture_end() : a->number < b->number;
+        };
+        std::vector<const WaveDecision*> chain;
+        for (const WaveDecision& d : decisions_)
+            if (d.taken && !ahead(&mine, &d)) chain.push_back(&d);
+        std::sort(chain.begin(), chain.end(), ahead);
+        int64_t last_beat = INT64_MIN / 2;
+        for (const WaveDecision* d : chain)
+            last_beat = std::max(d->capture_end() + 1, last_beat + 1) + d->beats() - 1;
+        return last_beat + 1;
     };
     Engine engine[kWaveEngines];
     WaveShape shape;
@@ -73,8 +91,15 @@ void WaveModel::resolve(const std::function<int(const WaveTrigger&)>& observed,
         std::stable_sort(now.begin(), now.end(),
                          [](const WaveTrigger& a, const WaveTrigger& b) { return a.channel < b.channel; });
         bool maybe_free[kWaveEngines];
-        for (int e = 0; e < kWaveEngines; e++)
+        for (int e = 0; e < kWaveEngines; e++) {
             maybe_free[e] = true;
+            if (!now.empty() && engine[e].busy && edge < engine[e].latest) {
+                engine[e].earliest = earliest_free(engine[e].decision);
+                if (engine[e].latest < engine[e].earliest)
+                    error(decisions_[engine[e].decision].trigger,
+                          "its last beat was on the bus before the traces ahead of it could be taken");
+            }
+        }
         for (const WaveTrigger& candidate : now) {
             WaveDecision d;
             d.trigger = candidate;
@@ -106,9 +131,11 @@ void WaveModel::resolve(const std::function<int(const WaveTrigger&)>& observed,
 
             if (d.engine >= 0) {
                 d.taken = true;
-                d.sequence = uint32_t(taken_++) & 0xFFFF;
+                d.number = taken_++;
+                d.sequence = uint32_t(d.number) & 0xFFFF;
                 Engine& e = engine[d.engine];
                 e.busy = true;
+                e.decision = decisions_.size();
                 e.earliest = d.capture_end() + d.beats() + 1;
                 e.latest = freed_by(candidate);
                 if (e.latest < e.earliest) error(candidate, "its last beat was on the bus before the capture ended");

@@ -36,6 +36,7 @@ struct WaveDecision {
     bool taken = false;
     bool uncertain = false;
     uint32_t sequence = 0;
+    uint64_t number = 0;
     int engine = -1;
 
     int64_t capture_end() const { return trigger.t - shape.pre + shape.length + kWaveCaptureEnd; }

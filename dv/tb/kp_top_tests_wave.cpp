@@ -13,7 +13,7 @@ constexpr bool kWaveBuilt = TB_ENABLE_WAVE;
 
 // Standard channels with CAPTURE on the selected ones, bank 1 active, both rings running
 void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t trace_ring_bytes,
-                   bool trace_enable = true) {
+                   bool trace_enable = true, uint32_t trace_flush = 64) {
     h.reset();
     for (int c = 0; c < kNumChannels; c++) {
         ChannelSetup setup = standard_channel(h.lanes[c].offset());
@@ -24,7 +24,7 @@ void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t tra
     h.load_bank(1, shape_forest(8, false));
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
     h.start_ring(32768);
-    trace.start(trace_ring_bytes, trace_enable);
+    trace.start(trace_ring_bytes, trace_enable, trace_flush);
     h.set_run(true);
 }
 
@@ -61,13 +61,14 @@ TraceCensus census(const TraceRing& trace) {
     return result;
 }
 
-// Poisson pulses on every channel, lane faults, AXI back-pressure on both rings, and the shape and
-// prescales changed while engines are busy
-void capture_poisson(Harness& h) {
+// Poisson pulses on every channel, lane faults, and the shape and prescales changed while engines are
+// busy. With back-pressure the last beat of a trace reaches the bus long after the DMA master took it, so
+// the design settles many candidates; with the bus always ready and a flush after one cycle few are left.
+void capture_poisson_run(Harness& h, bool backpressure) {
     TraceRing trace(h);
-    capture_setup(h, trace, 0xFFFF, 65536);
-    h.axi.max_run = 200;
-    h.axi.b_delay_max = 80;
+    capture_setup(h, trace, 0xFFFF, 65536, true, backpressure ? 64 : 1);
+    h.axi.max_run = backpressure ? 200 : 0;
+    h.axi.b_delay_max = backpressure ? 80 : 4;
     const int prescale[kNumChannels] = {0, 1, 2, 3, 4, 5, 7, 8, 1, 2, 3, 16, 0, 6, 2, 1};
     for (int c = 0; c < kNumChannels; c++)
         trace.write(KP_WAVE_PRESCALE(c), uint32_t(prescale[c]), "WAVE_PRESCALE");
@@ -103,7 +104,13 @@ void capture_poisson(Harness& h) {
     expect_corner(h, seen.invalid > 0 && seen.overrange > 0, "traces holding invalid and over-range samples");
     expect_corner(h, trace.wave.skipped() > 0, "candidates skipped with both engines busy");
     expect_corner(h, trace.wave.passed_over() > 0, "triggers passed over by the prescale");
+    if (!backpressure)
+        expect_corner(h, trace.wave.uncertain() * 5 < trace.wave.decisions().size(),
+                      "four in five candidates decided by the model alone");
 }
+
+void capture_poisson(Harness& h) { capture_poisson_run(h, true); }
+void capture_poisson_ready(Harness& h) { capture_poisson_run(h, false); }
 
 // Sparse single pulses on four channels: trace ring disabled, then full, then stopped by an error
 void capture_ring_cases(Harness& h) {
@@ -251,6 +258,7 @@ void capture_minimal(Harness& h) {
 
 const TopTestEntry kTests[] = {
     {"capture_poisson", capture_poisson, 1500000},
+    {"capture_poisson_ready", capture_poisson_ready, 1500000},
     {"capture_ring_cases", capture_ring_cases, 600000},
     {"capture_reset", capture_reset, 600000},
     {"capture_minimal", capture_minimal, 300000},
