@@ -484,7 +484,7 @@ The build column gives the shipped builds a test runs on.
        each length and both PRE values, invalid and over-range samples in
        traces, skips with both engines busy, triggers passed over.
      - Waveform capture, Trace format; use case 5
-     - failing (waveform capture not built yet)
+     - passing (1,196 candidates, 438 traces, 645 settled by the design)
    * - ``capture_poisson_ready``
      - full
      - As ``capture_poisson`` with the bus always ready and a trace ring
@@ -492,7 +492,7 @@ The build column gives the shipped builds a test runs on.
        after the DMA master takes it. At least four in five candidates must
        be decided by the model alone (section Capture checks).
      - Waveform capture; use case 5
-     - failing (waveform capture not built yet)
+     - passing (1,159 candidates, 487 traces, 143 settled by the design)
    * - ``capture_ring_cases``
      - full
      - Sparse pulses on four selected channels: six traces to a disabled trace
@@ -501,7 +501,7 @@ The build column gives the shipped builds a test runs on.
        RING_DROP), then SLVERR on a trace burst (ring stopped, TRC_ERROR,
        DROP_ERROR), SIZE rewritten and two more traces checked.
      - Trace format, Host rings, Error outcomes
-     - failing (waveform capture not built yet)
+     - passing (six written and three DROP_FULL at the full ring)
    * - ``capture_reset``
      - full
      - Reset while an engine captures a 1,024-sample trace, and again while
@@ -510,7 +510,7 @@ The build column gives the shipped builds a test runs on.
        prescale and trace ring head are 0. Then a checked run whose sequence
        starts at 0.
      - Waveform capture, Reset
-     - failing (waveform capture not built yet)
+     - passing (54 traces after the resets)
    * - ``capture_minimal``
      - minimal
      - CAPTURE set on every channel: CAPTURED 0 in every record, PSLVERR for
