@@ -511,6 +511,17 @@ The build column gives the shipped builds a test runs on.
        starts at 0.
      - Waveform capture, Reset
      - passing (54 traces after the resets)
+   * - ``capture_meets``
+     - full
+     - Noise-free pulses with host polling paused, so that register writes
+       can be timed to the edge: three selected channels triggering at one
+       edge (two taken in channel order, the third skipped), a WAVE_PRESCALE
+       write completing at ``t + 11`` of a trigger that the old count passes
+       over, and WAVE_SHAPE writes completing at ``t + 11`` (the decision
+       takes the new shape) and at the decision edge ``t + 12`` (it keeps the
+       old one). Each write is checked to complete at its edge.
+     - Waveform capture, Requests that meet
+     - passing (every candidate decided by the model)
    * - ``capture_minimal``
      - minimal
      - CAPTURE set on every channel: CAPTURED 0 in every record, PSLVERR for

@@ -217,6 +217,86 @@ void capture_reset(Harness& h) {
     expect_corner(h, trace.checked >= 20, "traces after the reset");
 }
 
+// Requests that meet: three candidates at one edge, a prescale write at t + 11 and shape writes at t + 11
+// and at the decision edge t + 12
+void capture_meets(Harness& h) {
+    TraceRing trace(h);
+    capture_setup(h, trace, 0x108E, 16384);
+    quiet_lanes(h);
+    trace.write(KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(64, 8), "WAVE_SHAPE");
+    trace.write(KP_WAVE_PRESCALE(1), 3, "WAVE_PRESCALE");
+
+    // No host polling while writes are timed, so that no other access waits in front of them
+    h.consume = false;
+    trace.consume = false;
+    const int64_t probe = h.model.index() - 1;
+    trace.write(KP_WAVE_PRESCALE(5), 0, "WAVE_PRESCALE");
+    const int64_t write_latency = h.model.index() - 1 - probe;
+
+    // Next trigger of a channel, then a write timed to complete at its edge t + offset
+    auto pulse_and_write = [&](int channel, uint32_t address, uint32_t data, int offset) {
+        const uint64_t before = h.model.channel(channel).triggers;
+        h.lanes[channel].add_pulse(make_pulse(double(h.model.index()) + 200, 1500, true));
+        while (h.model.channel(channel).triggers == before)
+            h.cycle();
+        const int64_t t = h.model.index() - 2;
+        while (h.model.index() - 1 < t + offset - write_latency)
+            h.cycle();
+        const ApbAccess a = h.write(address, data);
+        trace.wave.write(address, data, a.index);
+        h.bench.check(!a.slverr, "timed write 0x%05x refused", address);
+        h.run(1500);
+        return a.index - t;
+    };
+
+    // Channels 3, 7 and 12 trigger at one edge with both engines free: 3 and 7 are taken, 12 is skipped
+    const double at = double(h.model.index()) + 300;
+    for (int c : {3, 7, 12})
+        h.lanes[c].add_pulse(make_pulse(at, 1400, false));
+    h.run(2000);
+
+    // Channel 1 with prescale 3: the first pulse is a candidate, the second is passed over because its
+    // t + 11 meets a prescale write, which leaves the count at 0 for the third
+    h.lanes[1].add_pulse(make_pulse(double(h.model.index()) + 200, 1500, false));
+    h.run(1500);
+    const int64_t prescale_offset = pulse_and_write(1, KP_WAVE_PRESCALE(1), 3, kWaveCountEdge);
+    h.lanes[1].add_pulse(make_pulse(double(h.model.index()) + 200, 1500, false));
+    h.run(1500);
+
+    // Shape writes at t + 11 (the decision takes the new shape) and at t + 12 (it keeps the old one)
+    const int64_t new_shape_offset =
+        pulse_and_write(2, KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(100, 20), kWaveDecisionEdge - 1);
+    const int64_t old_shape_offset =
+        pulse_and_write(2, KP_WAVE_SHAPE, KP_WAVE_SHAPE_WORD(48, 0), kWaveDecisionEdge);
+
+    h.consume = true;
+    trace.consume = true;
+    h.run(1000);
+    capture_finish(h, trace);
+
+    int largest_group = 0, skipped_in_group = 0;
+    for (const WaveDecision& d : trace.wave.decisions()) {
+        int group = 0, skipped = 0;
+        for (const WaveDecision& other : trace.wave.decisions())
+            if (other.edge == d.edge) {
+                group++;
+                skipped += !other.taken;
+            }
+        if (group > largest_group) {
+            largest_group = group;
+            skipped_in_group = skipped;
+        }
+    }
+    std::printf("write latency %lld, writes at t + %lld, t + %lld and t + %lld, %d candidates at one edge\n",
+                (long long)write_latency, (long long)prescale_offset, (long long)new_shape_offset,
+                (long long)old_shape_offset, largest_group);
+    expect_corner(h, largest_group == 3 && skipped_in_group == 1, "three candidates at one edge, one skipped");
+    expect_corner(h, prescale_offset == kWaveCountEdge, "a prescale write completing at t + 11");
+    expect_corner(h, new_shape_offset == kWaveDecisionEdge - 1 && old_shape_offset == kWaveDecisionEdge,
+                  "shape writes completing at t + 11 and t + 12");
+    expect_corner(h, trace.wave.passed_over() == 1, "one trigger passed over by the prescale");
+}
+
 // Minimal build: no engines, CAPTURED 0, capture space refused and nothing on the trace ring
 void capture_minimal(Harness& h) {
     h.reset();
@@ -262,6 +342,7 @@ const TopTestEntry kTests[] = {
     {"capture_ring_cases", capture_ring_cases, 600000},
     {"capture_reset", capture_reset, 600000},
     {"capture_minimal", capture_minimal, 300000},
+    {"capture_meets", capture_meets, 300000},
 };
 
 }  // namespace
