@@ -343,7 +343,7 @@ module kp_top #(
 
   // Waveform capture
   wire [NUM_SLOTS-1:0] capture_valid;
-  wire [NUM_SLOTS-1:0] captured;
+  wire [NUM_SLOTS-1:0] capture_captured;
 
   generate
     if (ENABLE_WAVE) begin : g_wave
@@ -370,7 +370,7 @@ module kp_top #(
           .slot_time      (slot_time),
           .slot_release   (slot_release),
           .capture_valid  (capture_valid),
-          .captured       (captured),
+          .captured       (capture_captured),
           .m_trc_valid    (trc_valid),
           .m_trc_ready    (trc_ready),
           .m_trc_data     (trc_data),
@@ -398,7 +398,7 @@ module kp_top #(
       assign trc_data = {`KP_AXI_DATA_W{1'b0}};
       assign trc_last = 1'b0;
       assign capture_valid = {NUM_SLOTS{1'b1}};
-      assign captured = {NUM_SLOTS{1'b0}};
+      assign capture_captured = {NUM_SLOTS{1'b0}};
     end
   endgenerate
 
@@ -411,7 +411,9 @@ module kp_top #(
   generate
     for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
       assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = {
-        {(`KP_LATE_W - `KP_LATE_CAPTURED - 1) {1'b0}}, captured[sl], {`KP_LATE_CAPTURED{1'b0}}
+        {(`KP_LATE_W - `KP_LATE_CAPTURED - 1) {1'b0}},
+        capture_captured[sl],
+        {`KP_LATE_CAPTURED{1'b0}}
       };
     end
   endgenerate
