@@ -441,7 +441,6 @@ module kp_dma (
           .take_items   (take_items[ring]),
           .aw_done      (aw_done[ring]),
           .aw_offset    (aw_offset_reg),
-          .aw_slots     (aw_slots_reg),
           .aw_items     (aw_items_reg),
           .w_read       (w_read[ring]),
           .w_high       (seq_high_reg),

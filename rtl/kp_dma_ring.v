@@ -4,7 +4,8 @@
 // first slot and are staged in order. The staged slots up to the next 256-byte
 // boundary form the next burst, offered to the arbiter once it reaches that
 // boundary or its flush timer runs out. Write responses retire bursts in issue
-// order and move the head or stop the ring. Offsets count 32-byte slots.
+// order and move the head to the end of the last whole item in the burst, or
+// stop the ring. Offsets count 32-byte slots.
 `include "kp_defs.vh"
 
 module kp_dma_ring #(
@@ -40,7 +41,6 @@ module kp_dma_ring #(
     // Address handshake of this ring's burst
     input wire        aw_done,
     input wire [18:0] aw_offset,
-    input wire [ 3:0] aw_slots,
     input wire [ 3:0] aw_items,
 
     // Staging reads for write data
@@ -161,6 +161,8 @@ module kp_dma_ring #(
 
   reg     [               1:0] mode;
   reg     [         PTR_W-1:0] take_items_sum;
+  reg     [         LEN_W-1:0] take_end;
+  reg     [         LEN_W-1:0] take_end_reg;
   reg     [   STAGE_IDX_W-1:0] scan_index;
 
   wire                         freeze;
@@ -183,12 +185,21 @@ module kp_dma_ring #(
   wire                         starts_burst;
   wire    [         PTR_W-1:0] unissued_items_next;
   wire                         idle;
+  wire                         open_start;
+  wire                         take_reaches_open;
+  wire                         cut_issued;
+  reg                          open_reg;
+  reg                          open_issued_reg;
+  reg     [         PTR_W-1:0] open_ahead_reg;
+  reg     [      OFFSET_W-1:0] open_offset_reg;
+  reg     [         PTR_W-1:0] open_stage_reg;
+  wire                         cut_full;
 
   wire                         entry_valid;
   wire    [       ENTRY_W-1:0] entry;
   wire    [      OFFSET_W-1:0] entry_offset;
-  wire    [         LEN_W-1:0] entry_slots;
   wire    [         LEN_W-1:0] entry_items;
+  wire    [         LEN_W-1:0] entry_end;
   wire                         resp_error;
   wire                         error_now;
   wire                         head_wrap;
@@ -213,9 +224,10 @@ module kp_dma_ring #(
 
   integer                      slot;
 
-  // A register write holds the ring, with no staging and no burst, until the
-  // free space is recomputed two cycles after it. The subtraction of tail
-  // from write offset would not fit beside the full check in one cycle.
+  // A register write or a cut item holds the ring, with no staging and no
+  // burst, until the free space is recomputed two cycles after it. The
+  // subtraction of tail from write offset would not fit beside the full check
+  // in one cycle.
   assign freeze = reg_freeze || (|recompute_reg);
 
   // Item outcome, decided at the first slot
@@ -265,14 +277,28 @@ module kp_dma_ring #(
   assign stage_issue_next = take ? stage_issue_reg + {{(PTR_W - LEN_W) {1'b0}}, take_len} :
       stage_issue_reg;
 
-  // Items that end inside the burst
+  // Items that end inside the burst, and the slots up to the last such end
   always @* begin
     take_items_sum = {PTR_W{1'b0}};
+    take_end = {LEN_W{1'b0}};
     for (slot = 0; slot < BURST_SLOTS; slot = slot + 1) begin
       scan_index = stage_issue_reg[STAGE_IDX_W-1:0] + slot[STAGE_IDX_W-1:0];
       if (slot < take_len) begin
         take_items_sum = take_items_sum + {{(PTR_W - 1) {1'b0}}, stage_end_reg[scan_index]};
+        if (stage_end_reg[scan_index]) begin
+          take_end = slot[LEN_W-1:0] + 1'b1;
+        end
       end
+    end
+  end
+
+  // Only one burst of either ring waits for its address at a time, so the
+  // end of the burst taken last belongs to the next address handshake.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      take_end_reg <= {LEN_W{1'b0}};
+    end else if (take) begin
+      take_end_reg <= take_end;
     end
   end
 
@@ -290,6 +316,40 @@ module kp_dma_ring #(
       {{(PTR_W - 1) {1'b0}}, stage_fire && s_end} -
       (take ? {{(PTR_W - LEN_W) {1'b0}}, take_items} : {PTR_W{1'b0}});
 
+  // Item open across slots. We keep where it started and whether a burst has
+  // taken any of its slots yet, counting the staged slots ahead of it.
+  assign open_start = stage_fire && s_start && !s_end;
+  assign take_reaches_open = take && ({{(PTR_W - LEN_W) {1'b0}}, take_len} > open_ahead_reg);
+  assign cut_issued = open_reg && (open_issued_reg || take_reaches_open);
+  assign cut_full = fire && !s_start && (item_mode_reg == MODE_ACCEPT) && (mode == MODE_FULL) &&
+      !rollback;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      open_reg        <= 1'b0;
+      open_issued_reg <= 1'b0;
+      open_ahead_reg  <= {PTR_W{1'b0}};
+      open_offset_reg <= {OFFSET_W{1'b0}};
+      open_stage_reg  <= {PTR_W{1'b0}};
+    end else if (open_start) begin
+      open_reg        <= 1'b1;
+      open_issued_reg <= 1'b0;
+      open_ahead_reg  <= unissued_after_take;
+      open_offset_reg <= write_reg;
+      open_stage_reg  <= stage_write_reg;
+    end else begin
+      if (take_reaches_open) begin
+        open_issued_reg <= 1'b1;
+        open_ahead_reg  <= {PTR_W{1'b0}};
+      end else if (take) begin
+        open_ahead_reg <= open_ahead_reg - {{(PTR_W - LEN_W) {1'b0}}, take_len};
+      end
+      if (end_fire || rollback || zero_now || cut_full) begin
+        open_reg <= 1'b0;
+      end
+    end
+  end
+
   // Bursts in flight, in issue order
   kp_fifo #(
       .WIDTH(ENTRY_W),
@@ -299,7 +359,7 @@ module kp_dma_ring #(
       .rst_n  (rst_n),
       .s_valid(aw_done),
       .s_ready(inflight_ready_unused),
-      .s_data ({aw_offset, aw_slots, aw_items}),
+      .s_data ({aw_offset, aw_items, take_end_reg}),
       .m_valid(entry_valid),
       .m_ready(b_hit),
       .m_data (entry),
@@ -309,13 +369,13 @@ module kp_dma_ring #(
   );
 
   assign entry_offset = entry[ENTRY_W-1:2*LEN_W];
-  assign entry_slots = entry[2*LEN_W-1:LEN_W];
-  assign entry_items = entry[LEN_W-1:0];
+  assign entry_items = entry[2*LEN_W-1:LEN_W];
+  assign entry_end = entry[LEN_W-1:0];
   assign b_outstanding = entry_valid;
   assign resp_error = b_resp[1];
   assign error_now = b_hit && resp_error && !stopped_reg;
-  assign head_wrap = (head_reg[OFFSET_W-1:3] == last_segment_reg) &&
-      ({1'b0, head_reg[2:0]} + entry_slots == 4'd8);
+  assign head_wrap = (entry_offset[OFFSET_W-1:3] == last_segment_reg) &&
+      ({1'b0, entry_offset[2:0]} + entry_end == 4'd8);
 
   // Register writes that move pointers
   assign ctrl_write = reg_commit && (reg_index == REG_CTRL);
@@ -392,11 +452,26 @@ module kp_dma_ring #(
       unissued_items_reg <= unissued_items_next;
       inflight_reg <= inflight_next;
 
-      // Staged slots that are not in a burst are dropped
+      // Staged slots that are not in a burst are dropped. An item cut by a
+      // disable that already has slots in bursts is written over from its
+      // first slot. After an error writing restarts at the head anyway.
       if (rollback) begin
         stage_write_reg <= stage_issue_next;
-        write_reg <= issue_next;
+        write_reg <= (cut_issued && disable_now) ? open_offset_reg : issue_next;
         unissued_items_reg <= {PTR_W{1'b0}};
+        if (cut_issued && disable_now) begin
+          issue_reg <= open_offset_reg;
+        end
+      end
+
+      // An item that outgrows the space it was given at its first slot is cut
+      // the same way, leaving the items staged before it
+      if (cut_full) begin
+        stage_write_reg <= cut_issued ? stage_issue_next : open_stage_reg;
+        write_reg <= open_offset_reg;
+        if (cut_issued) begin
+          issue_reg <= open_offset_reg;
+        end
       end
 
       // Writing restarts at the head after an error
@@ -424,7 +499,7 @@ module kp_dma_ring #(
       segment_addr_reg <= 32'd0;
       free_reg         <= {FREE_W{1'b0}};
     end else begin
-      recompute_reg    <= {recompute_reg[0], reg_commit};
+      recompute_reg    <= {recompute_reg[0], reg_commit || cut_full};
       diff_reg         <= {1'b0, write_reg} - {1'b0, tail_reg};
       segment_addr_reg <= base_reg + {{(32 - SEGMENT_W) {1'b0}}, issue_reg[OFFSET_W-1:3]};
 
@@ -468,9 +543,9 @@ module kp_dma_ring #(
         full_flag_reg <= (mode == MODE_FULL);
       end
 
-      if (b_hit && !stopped_reg && !resp_error) begin
+      if (b_hit && !stopped_reg && !resp_error && (entry_end != {LEN_W{1'b0}})) begin
         head_reg <= head_wrap ? {OFFSET_W{1'b0}} :
-            head_reg + {{(OFFSET_W - LEN_W) {1'b0}}, entry_slots};
+            entry_offset + {{(OFFSET_W - LEN_W) {1'b0}}, entry_end};
       end
 
       if (reg_commit) begin

@@ -46,6 +46,8 @@ struct RefSlot {
   bool end = true;
   uint64_t staged = 0;
   uint32_t offset = 0;
+  uint64_t item = 0;
+  bool cut = false;
 };
 
 struct RefBurst {
@@ -84,6 +86,14 @@ struct RefRing {
   std::deque<BurstPtr> inflight;
   std::deque<RefSlot> host;
 
+  // The item being offered, and for one that spans slots, where it started
+  uint64_t item = 0;
+  bool open = false;
+  uint32_t open_offset = 0;
+  uint64_t head_item = 0;
+  uint64_t cuts_written = 0;
+  uint64_t cuts_full = 0;
+
   uint32_t used() const { return size == 0 ? 0 : (write + size - tail) % size; }
   bool fits(uint32_t slots) const {
     return size != 0 && used() + kSlotBytes * slots + kSlotBytes <= size;
@@ -98,11 +108,41 @@ struct RefRing {
   bool threshold_hit() const { return threshold != 0 && level() >= threshold; }
   uint64_t drops() const { return drop_full + drop_error + drop_disabled; }
 
-  // Staged slots that are not in a burst go back
+  // Cuts the open item: its slots never count as host data, and the next
+  // item is written from its first slot. True when a burst held any of them.
+  bool cut_open() {
+    bool issued = false;
+    for (auto& burst : inflight) {
+      for (auto& slot : burst->slots) {
+        if (slot.item == item) {
+          slot.cut = true;
+          issued = true;
+        }
+      }
+    }
+    for (auto it = host.begin(); it != host.end();) {
+      if (it->item == item) {
+        it = host.erase(it);
+        issued = true;
+      } else {
+        ++it;
+      }
+    }
+    while (!unissued.empty() && unissued.back().item == item) unissued.pop_back();
+    write = open_offset;
+    open = false;
+    return issued;
+  }
+
+  // Staged slots that are not in a burst go back, and an open item that
+  // already has slots in bursts is cut
   uint64_t roll_back() {
     const uint64_t items = unissued_items();
-    if (!unissued.empty()) write = unissued.front().offset;
+    const bool cut = open && cut_open();
+    if (cut) ++cuts_written;
+    if (!cut && !unissued.empty()) write = unissued.front().offset;
     unissued.clear();
+    open = false;
     return items;
   }
 
@@ -1008,15 +1048,26 @@ class Testbench {
         }
       }
     }
+    if (!start && r.mode == kAccept && mode == kFull && r.open) {
+      r.cut_open();
+      ++r.cuts_full;
+    }
     r.mode = mode;
+    if (start) ++r.item;
+    if (start && mode == kAccept && !end) {
+      r.open = true;
+      r.open_offset = r.write;
+    }
     if (mode == kAccept) {
       slot.end = end;
       slot.staged = edge;
+      slot.item = r.item;
       slot.offset = r.write;
       r.write = (r.write + kSlotBytes) % r.size;
       r.unissued.push_back(slot);
     }
     if (end) {
+      r.open = false;
       r.full_flag = mode == kFull;
       if (mode == kFull) ++r.drop_full;
       if (mode == kDisabled) ++r.drop_disabled;
@@ -1100,10 +1151,18 @@ class Testbench {
     if (r.stopped) {
       r.drop_error += burst->items;
     } else if ((resp & 2) == 0) {
-      r.head = (r.head + kSlotBytes * static_cast<uint32_t>(burst->slots.size())) % r.size;
-      if (r.head == 0) ++stats_[id].wraps;
+      // The head moves to the end of the last whole item in the burst
+      for (const auto& slot : burst->slots) {
+        if (!slot.end) continue;
+        const uint32_t head = (slot.offset + kSlotBytes) % r.size;
+        if (head < r.head || head == 0) ++stats_[id].wraps;
+        r.head = head;
+        r.head_item = slot.item;
+      }
       r.written += burst->items;
-      for (const auto& slot : burst->slots) r.host.push_back(slot);
+      for (const auto& slot : burst->slots) {
+        if (!slot.cut) r.host.push_back(slot);
+      }
     } else {
       r.enable = false;
       r.stopped = true;
@@ -1112,6 +1171,10 @@ class Testbench {
           std::max(stats_[id].later_bursts_at_error, r.inflight.size());
       r.err_addr = burst->addr;
       r.err_resp = static_cast<uint32_t>(resp);
+      // Slots written after the last whole item are written over from the head
+      for (auto it = r.host.begin(); it != r.host.end();) {
+        it = it->item > r.head_item ? r.host.erase(it) : it + 1;
+      }
       r.drop_error += burst->items + r.roll_back();
     }
   }

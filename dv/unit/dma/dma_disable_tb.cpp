@@ -145,6 +145,7 @@ int main(int argc, char** argv) {
     tb.expect_write(ring_reg(ring, KP_RING_CTRL), KP_RING_CTRL_ENABLE, true);
   }
   tb.require(staged_drops > 3, "staged items dropped by a disable");
+  tb.require(tb.ref(kTrace).cuts_written > 0, "trace cut by a disable after some of its bursts");
   tb.aw_pattern.kind = dma::ReadyPattern::kShortRuns;
   tb.run(5000);
   tb.drain();

@@ -38,8 +38,14 @@ void directed_error(dma::Testbench& tb, int ring, int resp) {
   tb.run(4);
   const uint32_t err_lo = tb.read(ring_reg(ring, KP_RING_ERR_ADDR_LO));
   const uint32_t head = tb.read(ring_reg(ring, KP_RING_HEAD));
-  tb.bench().check(err_lo == static_cast<uint32_t>(tb.ref(ring).base + head),
-                   "ERR_ADDR 0x%08x is not the head 0x%x", err_lo, head);
+  // The head stays at the end of the last whole item, which for records is
+  // the failed burst and for traces may lie before it
+  if (ring == kRecord) {
+    tb.bench().check(err_lo == static_cast<uint32_t>(tb.ref(ring).base + head),
+                     "ERR_ADDR 0x%08x is not the head 0x%x", err_lo, head);
+  } else {
+    tb.bench().check(head == tb.ref(ring).head, "HEAD 0x%x, reference 0x%x", head, tb.ref(ring).head);
+  }
   tb.expect_write(ring_reg(ring, KP_RING_CTRL), KP_RING_CTRL_ENABLE, true);
   const uint32_t restarted = tb.read(ring_reg(ring, KP_RING_STATUS));
   tb.bench().check((restarted & KP_RING_STATUS_STOPPED) == 0, "STOPPED still set after restart");
@@ -102,5 +108,6 @@ int main(int argc, char** argv) {
   tb.require(tb.ref(kTrace).errors > 5, "trace ring errors");
   tb.require(tb.protocol_errors() > 20, "stray responses");
   tb.check_all();
+  tb.require(tb.ref(kTrace).cuts_written > 5, "traces cut by an error after some of their bursts");
   return tb.finish();
 }

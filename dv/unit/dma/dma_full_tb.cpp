@@ -75,6 +75,7 @@ int main(int argc, char** argv) {
   tb.drain();
   tb.require(tb.stats(kRecord).wraps > 100, "wraps of a 256-byte record ring");
   tb.require(tb.stats(kTrace).wraps > 10, "wraps of a 256-byte trace ring");
+  tb.require(tb.ref(kTrace).cuts_full > 10, "overlong traces cut as full");
   tb.check_all();
   return tb.finish();
 }
