@@ -228,7 +228,12 @@ of the plan added findings R1 to R6.
        after some bursts of a trace were written leaves those slots in the
        ring and moves the head past them, so the host reads the next header
        at the wrong place.
-     - None in the design yet. The specification tells software to rewrite
-       ``SIZE`` before enabling the ring again, and the README lists it as a
-       known issue.
-     - None yet.
+     - The head moves only to the end of the last whole item in an OKAY
+       burst, so it never stops inside a trace. A trace cut by a disable after
+       some of its slots were in bursts is written over from its first slot,
+       and after an error writing restarts at the head. A trace that outgrows
+       the space its header reserved is cut the same way.
+     - ``dma_disable``, ``dma_error`` and ``dma_full`` (traces cut by a
+       disable, by errors and by overlong sources, host memory checked up to
+       every head read), and ``top_capture_ring_cases`` for an error on the
+       trace ring at the top level.

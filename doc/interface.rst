@@ -1012,12 +1012,14 @@ counted in ``WRITTEN`` when the burst holding its last slot is OKAY. A trace
 dropped as full, while disabled, or while stopped is counted once in
 ``DROP_FULL``, ``DROP_DISABLED`` or ``DROP_ERROR``, when its last beat arrives.
 A trace cut by clearing ``ENABLE`` or by an error response after some of its
-bursts were issued is counted once, in ``DROP_DISABLED`` or ``DROP_ERROR``,
-when its last beat arrives. The slots of it that were already written stay in
-the ring and the head moves past them, so the host can't find the next header
-after a cut trace. Software that clears ``ENABLE`` of the trace ring while
-traces may be in flight, or that finds the ring stopped, rewrites ``SIZE``
-before enabling it again, which sets head and tail to 0.
+slots were taken into bursts is counted once, in ``DROP_DISABLED`` or
+``DROP_ERROR``, when its last beat arrives. The head never moves into a trace
+(section Host rings), so the slots of a cut trace that were already written lie
+beyond the head, and the next trace is written over them from the cut trace's
+first slot. The host therefore only ever sees whole traces. A trace that sends
+more slots than its header counts (a faulty source) is cut in the same way
+when it has used the slots it was given at its header, and is counted once in
+``DROP_FULL``.
 
 Host rings
 ----------
@@ -1045,22 +1047,28 @@ rings share the address channel with a round-robin arbiter. The staging buffer
 holds at least two full bursts (16 records); when it is full, the record stream
 waits, which stalls retire.
 
-The head advances by a burst when that burst's write response is OKAY, in issue
-order per ring. ``RING_STATUS.IDLE`` is set when the ring has no staged record
-and no burst in flight.
+When a burst's write response is OKAY the head moves to the end of the last
+whole record or trace in that burst, in issue order per ring. A record is one
+slot, so on the record ring the head moves by the whole burst. On the trace
+ring a burst that holds no trace's last slot leaves the head where it is, so
+the head always lies at the end of a trace. ``RING_STATUS.IDLE`` is set when
+the ring has no staged record and no burst in flight.
 
 When ``ENABLE`` is clear the ring takes no new burst. Records offered to a
 disabled ring are accepted, discarded and counted in ``DROP_DISABLED``, so
 histograms and rates keep running without a record ring. Clearing ``ENABLE``
 counts the staged records that are not yet in a burst as ``DROP_DISABLED`` and
-lets the bursts in flight finish. Setting ``ENABLE`` starts writing at the head. If bursts from before the ring
-was disabled are still in flight, writing continues after them.
+lets the bursts in flight finish. Setting ``ENABLE`` starts writing at the
+head. If bursts from before the ring was disabled are still in flight, writing
+continues after them, except that a trace cut by the disable is written over
+from its first slot (section Trace format).
 ``BASE`` and ``SIZE`` can be written only while the ring is disabled and idle,
 and writing either sets head, write offset and tail to 0.
 
 An SLVERR or DECERR response stops the ring: ``ENABLE`` clears,
 ``RING_STATUS.STOPPED`` sets, ``ERR_ADDR`` latches the burst's address, the
-error interrupt sets and the head stays at that burst. Every record of the failed
+error interrupt sets and the head stays at the end of the last whole record or
+trace before that burst. Every record of the failed
 burst, of the ring's later bursts in flight, of its staged records and every
 record offered while stopped is counted in ``DROP_ERROR``. Setting ``ENABLE``
 again is refused with PSLVERR while the ring has a burst in flight. Once

@@ -131,7 +131,6 @@ been run.
 |---|---|
 | `top_fault_baseline_ramp_after_trigger_min` fails | The pile-up inspector is not built, so a baseline ramp that starts after the trigger sets no SHIFT reason and the gamma is classed NEUTRON. Listed in `dv/known_issues.txt`. |
 | Pile-up, coincidence, histograms, rates and live time | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
-| Trace cut by disabling the trace ring or by an error | The slots of the trace already written stay in the ring and the head moves past them, so the host loses the trace framing. Software rewrites `SIZE` before enabling the ring again (Trace format in the interface specification). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
