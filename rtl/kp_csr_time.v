@@ -5,7 +5,9 @@
 // 32-bit increment. A PPS edge at k shows up behind the synchronizer in the
 // cycle before edge k+2, which is the edge that must see TIME_LOAD, so time_now
 // is switched to the load value in that cycle while the halves take it plus
-// one. time_lagged is a delay line of time_now, which stays exact however close
+// one. The load value plus one is formed when the load registers are written,
+// so that synthesis cannot share one incrementer behind the late load select.
+// time_lagged is a delay line of time_now, which stays exact however close
 // together the loads come.
 `include "kp_defs.vh"
 
@@ -45,6 +47,8 @@ module kp_csr_time #(
   reg  [HI_W-1:0] load_hi_reg;
   reg             load_lo_last_reg;
   reg             load_lo_before_last_reg;
+  reg  [LO_W-1:0] load_lo_next_reg;
+  reg  [HI_W-1:0] load_hi_next_reg;
   reg             armed_reg;
   reg  [LO_W-1:0] count_lo_reg;
   reg  [HI_W-1:0] count_hi_reg;
@@ -62,14 +66,19 @@ module kp_csr_time #(
       load_hi_reg <= {HI_W{1'b0}};
       load_lo_last_reg <= 1'b0;
       load_lo_before_last_reg <= 1'b0;
+      load_lo_next_reg <= LO_ONE;
+      load_hi_next_reg <= {HI_W{1'b0}};
     end else begin
       if (load_lo_write) begin
         load_lo_reg <= wdata;
         load_lo_last_reg <= (wdata == LO_LAST);
         load_lo_before_last_reg <= (wdata == LO_BEFORE_LAST);
+        load_lo_next_reg <= wdata + LO_ONE;
+        load_hi_next_reg <= load_hi_reg + {{(HI_W - 1) {1'b0}}, (wdata == LO_LAST)};
       end
       if (load_hi_write) begin
         load_hi_reg <= wdata[HI_W-1:0];
+        load_hi_next_reg <= wdata[HI_W-1:0] + {{(HI_W - 1) {1'b0}}, load_lo_last_reg};
       end
     end
   end
@@ -113,8 +122,8 @@ module kp_csr_time #(
       count_hi_reg <= {HI_W{1'b0}};
       count_lo_last_reg <= 1'b0;
     end else if (load_now) begin
-      count_lo_reg <= load_lo_reg + LO_ONE;
-      count_hi_reg <= load_hi_reg + {{(HI_W - 1) {1'b0}}, load_lo_last_reg};
+      count_lo_reg <= load_lo_next_reg;
+      count_hi_reg <= load_hi_next_reg;
       count_lo_last_reg <= load_lo_before_last_reg;
     end else begin
       count_lo_reg <= count_lo_reg + LO_ONE;
