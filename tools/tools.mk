@@ -70,6 +70,7 @@ SYNTH_CELL_LIBS = asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$(MACRO_CELLS)))
 SYNTH_DIR = $(BUILD_DIR)/synth/$(1)
 SYNTH_THREADS ?= $(shell nproc)
+SYNTH_SDC ?= syn/synth.sdc
 
 .PHONY: synth $(addprefix synth-,$(BUILDS))
 
@@ -81,7 +82,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 	@rm -rf $(call SYNTH_DIR,$*) && mkdir -p $(call SYNTH_DIR,$*)
 	@set +e; \
 	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
-	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc syn/constraints.sdc --same-polarity \
+	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) --same-polarity \
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
 	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
