@@ -199,6 +199,8 @@ void Harness::observe_and_clock() {
     } else if (apb_current_) {
         apb_access_phase_ = true;
     }
+    for (auto& hook : after_edge)
+        hook();
 }
 
 void Harness::cycle() {
@@ -479,6 +481,11 @@ void Harness::check_counters(const CheckOptions& options) {
                 "stimulus met a slot that may or may not be free (%llu times)",
                 (unsigned long long)model.ambiguous());
     bench.check(model.triggers() > 0, "no trigger at all");
+}
+
+std::map<std::string, TopTest>& extra_top_tests() {
+    static std::map<std::string, TopTest> table;
+    return table;
 }
 
 int Harness::finish() {

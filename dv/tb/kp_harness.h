@@ -9,6 +9,8 @@
 #pragma once
 
 #include <deque>
+#include <functional>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -115,9 +117,13 @@ class Harness {
     // PPS high from an index for a number of cycles
     std::vector<std::pair<int64_t, int>> pps_pulses;
 
+    // Called after every edge out of reset, once the model has taken it
+    std::vector<std::function<void()>> after_edge;
+
     // Measured figures
     uint64_t records_checked = 0;
     bool rst_n() const { return rst_n_; }
+    const LaneSample& lane_sample(int c) const { return lane_now_[c]; }
 
   private:
     void drive();
@@ -136,5 +142,12 @@ class Harness {
     uint64_t next_poll_ = 0;
     LaneSample lane_now_[kNumChannels];
 };
+
+// Tests kept in files of their own register here
+struct TopTest {
+    std::function<void(Harness&)> run;
+    uint64_t max_cycles = 0;
+};
+std::map<std::string, TopTest>& extra_top_tests();
 
 }  // namespace kp

@@ -59,6 +59,7 @@ class Lane {
     }
 
     int offset() const { return offset_; }
+    const std::vector<Pulse>& pulses() const { return pulses_; }
 
   private:
     double gaussian();

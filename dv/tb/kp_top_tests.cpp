@@ -1003,12 +1003,19 @@ std::string test_name(int argc, char** argv) {
 
 int main(int argc, char** argv) {
     const std::string name = test_name(argc, argv);
+    TopTest test;
     const auto found = tests().find(name);
-    if (found == tests().end()) {
-        std::printf("FAIL kp_top: no test named '%s'\n", name.c_str());
-        return 1;
+    if (found != tests().end()) {
+        test = TopTest{found->second.first, found->second.second};
+    } else {
+        const auto extra = extra_top_tests().find(name);
+        if (extra == extra_top_tests().end()) {
+            std::printf("FAIL kp_top: no test named '%s'\n", name.c_str());
+            return 1;
+        }
+        test = extra->second;
     }
-    Harness h(argc, argv, name.c_str(), found->second.second);
-    found->second.first(h);
+    Harness h(argc, argv, name.c_str(), test.max_cycles);
+    test.run(h);
     return h.finish();
 }

@@ -6,7 +6,9 @@
 # long for CI.
 
 TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
-    dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp
+    dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
+    dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp \
+    dv/tb/kp_top_tests_count.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Hand-worked cases of the forest model; the registry builds a design model for
@@ -20,7 +22,8 @@ TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
     reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
     tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
-    fault_baseline_ramp_after_trigger:19 fault_gap:20
+    fault_baseline_ramp_after_trigger:19 fault_gap:20 \
+    live_time:22
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
