@@ -55,11 +55,14 @@ void HistModel::clear_bank(int bank) {
     bank_[bank].records = 0;
 }
 
+// Only the spectrum words marked in spectrum_read, when given, were read
 HistDifference compare_hist(const HistBank& expected, const std::vector<uint32_t>& spectrum,
-                            const std::vector<uint32_t>& map, int report_limit) {
+                            const std::vector<uint32_t>& map, int report_limit,
+                            const std::vector<uint8_t>* spectrum_read) {
     HistDifference difference;
     int reported = 0;
     for (size_t i = 0; i < spectrum.size() && i < expected.spectrum.size(); i++) {
+        if (spectrum_read && !(*spectrum_read)[i]) continue;
         if (spectrum[i] == expected.spectrum[i]) continue;
         difference.spectrum_words++;
         if (reported++ < report_limit)

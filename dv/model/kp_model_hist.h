@@ -77,6 +77,7 @@ struct HistDifference {
     uint64_t map_words = 0;
 };
 HistDifference compare_hist(const HistBank& expected, const std::vector<uint32_t>& spectrum,
-                            const std::vector<uint32_t>& map, int report_limit);
+                            const std::vector<uint32_t>& map, int report_limit,
+                            const std::vector<uint8_t>* spectrum_read = nullptr);
 
 }  // namespace kp
