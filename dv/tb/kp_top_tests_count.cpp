@@ -6,18 +6,12 @@
 
 #include "../model/kp_model_hist.h"
 #include "../model/kp_model_rate.h"
-#include "kp_harness.h"
+#include "kp_top_tests.h"
 #include "kp_true_live.h"
 
 using namespace kp;
 
 namespace {
-
-constexpr bool kFullBuild = TB_ENABLE_COINC && TB_ENABLE_WAVE && TB_ENABLE_PSD_MAP;
-
-void check_corner(Harness& h, bool reached, const char* corner) {
-    h.bench.check(reached, "stimulus missed its corner: %s", corner);
-}
 
 // Back-to-back reads of consecutive words; each access takes two cycles plus the wait states
 std::vector<uint32_t> read_words(Harness& h, uint32_t address, size_t count, size_t* refused = nullptr) {
@@ -65,30 +59,6 @@ void attach_rate_model(Harness& h, RateModel& rate) {
     });
 }
 
-// The standard set-up with changes to the channel words, run started
-void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes = 16384) {
-    for (int c = 0; c < kNumChannels; c++) {
-        ChannelSetup setup = standard_channel(h.lanes[c].offset());
-        change(c, setup);
-        h.configure_channel(c, setup);
-    }
-    h.commit();
-    h.load_bank(1, shape_forest(8, false));
-    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
-    h.start_ring(ring_bytes);
-    h.set_run(true);
-}
-
-void start(Harness& h, uint32_t ring_bytes = 16384) {
-    start_with(h, [](int, ChannelSetup&) {}, ring_bytes);
-}
-
-void finish_checks(Harness& h, const CheckOptions& options = {}) {
-    h.drain();
-    h.check_records(options);
-    h.check_counters(options);
-}
-
 // Live time
 
 // A pulse triggers within five edges of its arm. An arm on noise riding the tail of a piled-up
@@ -119,7 +89,7 @@ void live_time_run(Harness& h, int intervals, int64_t interval) {
     h.run(uint64_t(last - h.model.index()) + 200);
     const int64_t end = h.model.index();
     const auto& latches = rate.latches();
-    check_corner(h, int(latches.size()) == intervals + 1, "every PPS edge latched");
+    expect_corner(h, int(latches.size()) == intervals + 1, "every PPS edge latched");
     double worst = 0, worst_noise_free = 0;
     uint64_t arms = 0, timeouts = 0, noise_free_timeouts = 0;
     for (int c = 0; c < kNumChannels; c++) {
@@ -357,8 +327,8 @@ void hist_poisson(Harness& h) {
     host.read_frozen();
     finish_checks(h);
     host.check();
-    check_corner(h, first_after == h.model.events().size() && first_after > 500, "every record in the snapshot");
-    check_corner(h, host.counted() > 300, "records counted by class");
+    expect_corner(h, first_after == h.model.events().size() && first_after > 500, "every record in the snapshot");
+    expect_corner(h, host.counted() > 300, "records counted by class");
 }
 
 // Use case 4's histogram part: the boundary banks swap mid-run and every record is searched with
@@ -378,7 +348,7 @@ void hist_boundary_swap(Harness& h) {
     host.read_frozen(false);
     finish_checks(h);
     host.check();
-    check_corner(h, swap > 100 && last > swap + 100, "records searched with each boundary bank");
+    expect_corner(h, swap > 100 && last > swap + 100, "records searched with each boundary bank");
 }
 
 // Snapshots while sixteen channels close together, so records retire back to back at the full
@@ -387,8 +357,7 @@ void hist_boundary_swap(Harness& h) {
 void hist_snapshot_rate(Harness& h) {
     HistHost host(h);
     h.reset();
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[c] = Lane(named_seed("quiet" + std::to_string(c), h.seed), h.lanes[c].offset(), 0.0);
+    quiet_lanes(h);
     h.standard_setup(0);
     host.set_shifts();
     host.clear_both();
@@ -418,8 +387,8 @@ void hist_snapshot_rate(Harness& h) {
     bool inside = false;
     for (uint64_t split : splits)
         inside |= split % kNumChannels != 0;
-    check_corner(h, inside, "a snapshot between two records of one burst");
-    check_corner(h, h.model.events().size() == size_t(rounds * kNumChannels), "sixteen records in every burst");
+    expect_corner(h, inside, "a snapshot between two records of one burst");
+    expect_corner(h, h.model.events().size() == size_t(rounds * kNumChannels), "sixteen records in every burst");
 }
 
 // CLEAR: refusals and CLEARING while it runs, HIST_CLEARED at w + 2048, every bin 0 after it.
@@ -484,19 +453,17 @@ void hist_clear(Harness& h) {
     finish_checks(h);
     host.check();
     std::printf("clear: %d window reads refused, %d answered\n", refused_reads, accepted_reads);
-    check_corner(h, refused_reads > 900 && accepted_reads > 10, "reads on both sides of the clear");
+    expect_corner(h, refused_reads > 900 && accepted_reads > 10, "reads on both sides of the clear");
 }
 
-struct Registrar {
-    Registrar() {
-        auto& table = extra_top_tests();
-        table["live_time"] = {live_time, 400000};
-        table["live_time_long"] = {live_time_long, 5000000};
-        table["hist_poisson"] = {hist_poisson, 900000};
-        if (kFullBuild) table["hist_boundary_swap"] = {hist_boundary_swap, 600000};
-        table["hist_snapshot_rate"] = {hist_snapshot_rate, 1500000};
-        table["hist_clear"] = {hist_clear, 800000};
-    }
-} registrar;
+
+const TopTestEntry kTests[] = {
+    {"live_time", live_time, 400000},
+    {"live_time_long", live_time_long, 5000000},
+    {"hist_poisson", hist_poisson, 900000},
+    {"hist_boundary_swap", hist_boundary_swap, 600000},
+    {"hist_snapshot_rate", hist_snapshot_rate, 1500000},
+    {"hist_clear", hist_clear, 800000},
+};
 
 }  // namespace
