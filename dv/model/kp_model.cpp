@@ -451,6 +451,7 @@ void BlockModel::reset() {
     table_faults_ = 0;
     swap_edge_ = INT64_MIN / 2;
     done_.clear();
+    coinc.reset();
     time_ = previous_time_ = time_load_ = 0;
     time_armed_ = false;
     std::fill(std::begin(pps_), std::end(pps_), false);
@@ -488,19 +489,7 @@ std::vector<Event> BlockModel::events() const {
     std::vector<Event> sorted = done_;
     std::sort(sorted.begin(), sorted.end(), [](const Event& a, const Event& b) { return a.before(b); });
 
-    // Multiplicity counts the non-paddle channels that triggered within the window, itself included
-    if (build.coinc)
-        for (Event& event : sorted) {
-            uint32_t channels = 0;
-            for (const Event& other : done_)
-                if (std::llabs(other.trigger_edge - event.trigger_edge) <= build.coinc_window) {
-                    if (other.reasons & (1u << kPaddle))
-                        event.veto = true;
-                    else
-                        channels |= 1u << other.channel;
-                }
-            event.mult = __builtin_popcount(channels);
-        }
+    if (build.coinc) coinc.apply(sorted);
     return sorted;
 }
 
@@ -543,6 +532,7 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         run_ = data & 1;
         return true;
     }
+    if (address == 0x05000 && build.coinc) coinc.write_window(index_ - 1, data);
     if (address == 0x00C) {
         if (data & 1)
             for (ChannelModel& c : channel_)

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "kp_forest.h"
+#include "kp_model_coinc.h"
 
 namespace kp {
 
@@ -254,6 +255,7 @@ class BlockModel {
     uint64_t table_faults() const { return table_faults_; }
 
     BuildOptions build;
+    CoincModel coinc;
 
   private:
     struct TreeBank {

@@ -1,4 +1,4 @@
-// Reference rate counters: live, dead and elapsed cycles, class and reason counts, PPS latching
+// Reference rate counters: intervals between PPS latches, live and dead time, record counts
 #pragma once
 
 #include <cstdint>
@@ -15,40 +15,48 @@ struct RateSet {
     uint64_t live[kNumChannels] = {};
     uint64_t dead[kNumChannels] = {};
     uint32_t cls[kNumChannels][4] = {};
-    uint32_t reason[kNumChannels][kNumReasons] = {};
-    uint32_t veto[kNumChannels] = {};
-    uint32_t rob_drop[kNumChannels] = {};
+    uint32_t vetoed[kNumChannels] = {};
+    uint32_t reason[kNumReasons] = {};
+
+    // Reasons 9 and 10 of an event that a close-time reason cancelled depend on the forest's timing
+    uint32_t reason_maybe[kNumReasons] = {};
+    uint32_t records = 0;
 };
 
-// Class and reason counts of one retired event; vetoed events count as vetoes, not by class
-void rate_count(RateSet& set, const Event& event);
+// Records first to last - 1 of the retired records in order, counted by class, veto and reason
+void rate_count_records(RateSet& set, const std::vector<Event>& records, uint64_t first, uint64_t last);
 
 class RateModel {
   public:
-    // Edges from a PPS edge at k to the edge that latches
+    // A PPS edge at k latches at edge k + 2; live and dead lag the interval by three indices
     static constexpr int kLatchLag = 2;
+    static constexpr int kLiveLag = 3;
+
+    struct Latch {
+        int64_t pps_edge;
+        int64_t edge;
+        RateSet cycles;
+    };
 
     void reset();
 
     // After the block model took index n, with pps as sampled at edge n
     void edge(const BlockModel& model, int64_t n, bool pps);
 
-    // Latches so far, as the index of the latching edge; a set covers the indices from the
-    // previous latch (or reset) up to the one before its own latch
-    const std::vector<int64_t>& latches() const { return latch_index_; }
-    const RateSet& cycles_of(size_t latch) const { return cycles_[latch]; }
-    RateSet running_cycles() const;
-    int64_t pps_edges() const { return pps_edges_; }
+    const std::vector<Latch>& latches() const { return latches_; }
 
   private:
+    struct Cumulative {
+        uint64_t live[kNumChannels];
+        uint64_t dead[kNumChannels];
+    };
+    Cumulative through(int64_t index) const;
+
     bool pps_[2] = {};
-    int64_t pps_edges_ = 0;
-    int64_t latch_due_ = -1;
-    RateSet start_{};
-    int64_t start_index_ = 0;
-    RateSet now_{};
-    std::vector<int64_t> latch_index_;
-    std::vector<RateSet> cycles_;
+    Cumulative recent_[8] = {};
+    Cumulative start_{};
+    int64_t start_edge_ = 0;
+    std::vector<Latch> latches_;
 };
 
 }  // namespace kp

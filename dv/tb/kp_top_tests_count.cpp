@@ -35,12 +35,6 @@ std::vector<uint32_t> read_words(Harness& h, uint32_t address, size_t count, siz
     return words;
 }
 
-uint64_t read48(Harness& h, uint32_t address) {
-    const uint64_t low = h.read(address);
-    const uint64_t high = h.read(address + 4) & 0xFFFF;
-    return high << 32 | low;
-}
-
 // PPS high for width cycles from an index; an edge is taken at the first of them
 void pps_pulse(Harness& h, int64_t index, int width = 3) { h.pps_pulses.push_back({index, width}); }
 
@@ -49,79 +43,6 @@ bool pps_at(const Harness& h, int64_t index) {
         if (index >= pulse.first && index < pulse.first + pulse.second) return true;
     return false;
 }
-
-// The rate model follows every edge the block model takes
-void attach_rate_model(Harness& h, RateModel& rate) {
-    rate.reset();
-    h.after_edge.push_back([&h, &rate]() {
-        const int64_t n = h.model.index() - 1;
-        rate.edge(h.model, n, pps_at(h, n));
-    });
-}
-
-// Live time
-
-// A pulse triggers within five edges of its arm. An arm on noise riding the tail of a piled-up
-// pulse never triggers, and a short timeout keeps the dead time it costs small.
-constexpr int kArmTimeout = 6;
-
-// Use case 3's live-time part: 2 Mcps per channel, PPS intervals of a fixed length, and every
-// channel's live cycles within 0.1% of the live time the harness finds from its own stimulus
-void live_time_run(Harness& h, int intervals, int64_t interval) {
-    RateModel rate;
-    h.reset();
-    attach_rate_model(h, rate);
-    std::vector<std::vector<int16_t>> driven(kNumChannels);
-    h.after_edge.push_back([&h, &driven]() {
-        for (int c = 0; c < kNumChannels; c++)
-            driven[size_t(c)].push_back(h.lane_sample(c).x);
-    });
-    start_with(h, [](int, ChannelSetup& s) { s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64); },
-               65536);
-    const int64_t run_index = h.model.index();
-
-    const int64_t first = run_index + 200;
-    const int64_t last = first + intervals * interval + 400;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[c].poisson(1.0 / 250, first, last, 0.4, 300, 3000);
-    for (int i = 0; i <= intervals; i++)
-        pps_pulse(h, first + 200 + i * interval);
-    h.run(uint64_t(last - h.model.index()) + 200);
-    const int64_t end = h.model.index();
-    const auto& latches = rate.latches();
-    expect_corner(h, int(latches.size()) == intervals + 1, "every PPS edge latched");
-    double worst = 0, worst_noise_free = 0;
-    uint64_t arms = 0, timeouts = 0, noise_free_timeouts = 0;
-    for (int c = 0; c < kNumChannels; c++) {
-        const ChannelConfig& config = h.model.channel(c).config;
-        std::vector<double> samples;
-        for (int64_t n = run_index - TrueLiveTime::kLead; n < end; n++)
-            samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].offset()));
-        const TrueLiveTime truth(samples, config, run_index, end);
-        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end);
-        arms += truth.arms();
-        timeouts += truth.timeouts();
-        noise_free_timeouts += noise_free.timeouts();
-        for (size_t i = 1; i < latches.size(); i++) {
-            const uint64_t model_live = rate.cycles_of(i).live[c];
-            const uint64_t true_live = truth.live(latches[i - 1], latches[i]);
-            const double error = std::fabs(double(model_live) - double(true_live)) / double(true_live);
-            worst = std::max(worst, error);
-            const double ideal = double(noise_free.live(latches[i - 1], latches[i]));
-            worst_noise_free = std::max(worst_noise_free, std::fabs(double(model_live) - ideal) / ideal);
-            h.bench.check(error <= 0.001, "interval %zu channel %d: model live %llu, true live %llu (%.4f%%)", i, c,
-                          (unsigned long long)model_live, (unsigned long long)true_live, 100 * error);
-        }
-    }
-    std::printf("live time: worst error %.4f%% over %d intervals of %lld cycles, %llu arms, %llu arm timeouts\n",
-                100 * worst, intervals, (long long)interval, (unsigned long long)arms, (unsigned long long)timeouts);
-    std::printf("live time against the noise-free pulse sum: worst error %.4f%%, %llu arm timeouts there\n",
-                100 * worst_noise_free, (unsigned long long)noise_free_timeouts);
-}
-
-void live_time(Harness& h) { live_time_run(h, 2, 50000); }
-
-void live_time_long(Harness& h) { live_time_run(h, 4, 1000000); }
 
 // Histograms
 
@@ -457,6 +378,739 @@ void hist_clear(Harness& h) {
 }
 
 
+// Reset while a clear runs: a window read in the first cycle after reset returns bank 1, the
+// frozen bank, and every bin of it is either 0 or its count from before; the registers are reset
+void hist_reset_clear(Harness& h) {
+    HistHost host(h);
+    hist_start(h, host);
+
+    // Records in bank 1, which a snapshot then freezes, so that bank 1 is frozen before and after reset
+    poisson_pulses(h, 8000);
+    h.run(8500);
+    h.drain();
+    h.bench.check((h.read(KP_HIST_STATUS) & KP_HIST_STATUS_LIVE) == 1, "bank 1 not live before the snapshot");
+    host.snapshot();
+    finish_checks(h);
+    const std::vector<uint32_t> before = read_words(h, KP_HIST_SPECTRUM(0, 0, 0), kSpectrumWords);
+    std::vector<uint32_t> map_before;
+    if (TB_ENABLE_PSD_MAP) map_before = read_words(h, KP_HIST_MAP(0, 0), kMapWords);
+
+    const ApbAccess clear = h.write(KP_HIST_CTRL, KP_HIST_CMD_CLEAR);
+    h.bench.check(!clear.slverr, "CLEAR refused");
+    h.run(700);
+    h.reset(6);
+
+    // First cycle after reset: a bin that held a count
+    size_t probe = 0;
+    for (size_t i = 0; i < before.size(); i++)
+        if (before[i] != 0) {
+            probe = i;
+            break;
+        }
+    auto first = h.post(KP_HIST_SPECTRUM(0, 0, 0) + uint32_t(4 * probe), 0, false);
+    h.cycle();
+    h.bench.check(h.bench.dut->s_apb_psel, "no APB setup in the first cycle after reset");
+    while (!first->done)
+        h.cycle();
+    h.bench.check(!first->slverr && (first->rdata == 0 || first->rdata == before[probe]),
+                  "window read right after reset: 0x%08x, count before %u", first->rdata, before[probe]);
+
+    // Partly cleared, never anything else
+    const std::vector<uint32_t> after = read_words(h, KP_HIST_SPECTRUM(0, 0, 0), kSpectrumWords);
+    size_t cleared = 0, kept = 0, wrong = 0;
+    for (size_t i = 0; i < after.size(); i++) {
+        if (before[i] == 0) {
+            wrong += after[i] != 0;
+            continue;
+        }
+        cleared += after[i] == 0;
+        kept += after[i] == before[i];
+        wrong += after[i] != 0 && after[i] != before[i];
+    }
+    if (TB_ENABLE_PSD_MAP) {
+        const std::vector<uint32_t> map_after = read_words(h, KP_HIST_MAP(0, 0), kMapWords);
+        for (size_t i = 0; i < map_after.size(); i++)
+            wrong += map_after[i] != 0 && map_after[i] != map_before[i];
+    }
+    h.bench.check(wrong == 0, "%zu bins neither 0 nor their count after a reset in mid-clear", wrong);
+    std::printf("reset in mid-clear: %zu counted bins cleared, %zu kept\n", cleared, kept);
+    expect_corner(h, cleared + kept > 50, "bins with counts in the frozen bank");
+
+    // Registers back at their reset values, HIST_CLEARED never set
+    h.bench.check(h.read(KP_HIST_STATUS) == 0, "HIST_STATUS after reset");
+    h.bench.check(h.read(KP_HIST_SNAP_SEQUENCE) == 0, "HIST_SNAP_SEQUENCE after reset");
+    h.bench.check(h.read(KP_HIST_SHIFT(4)) == 0, "HIST_SHIFT after reset");
+    if (TB_ENABLE_PSD_MAP) {
+        h.bench.check(h.read(KP_PSD_STATUS) == 0, "PSD_STATUS after reset");
+        h.bench.check(h.read(KP_PSD_SWAP_SEQUENCE) == 0, "PSD_SWAP_SEQUENCE after reset");
+        h.bench.check(h.read(KP_PSD_BOUNDARY(1, 40)) == 0, "boundary after reset");
+    }
+    h.run(2200);
+    h.bench.check(!(h.read(KP_IRQ_STATUS) & KP_IRQ_HIST_CLEARED), "HIST_CLEARED set by a clear that reset stopped");
+}
+
+// The minimal build refuses the map part of the window and the boundary region, and keeps the
+// spectra and the histogram control page
+void hist_minimal_refused(Harness& h) {
+    h.reset();
+    for (uint32_t address : {KP_HIST_MAP(0, 0), KP_HIST_MAP(255, 127), KP_HIST_MAP(100, 3)}) {
+        bool slverr = false;
+        const uint32_t value = h.read(address, &slverr);
+        h.bench.check(slverr && value == 0, "map read 0x%05x: 0x%08x%s", address, value, slverr ? "" : " accepted");
+    }
+    for (uint32_t address : {KP_PSD_BOUNDARY(0, 0), KP_PSD_BOUNDARY(1, 126), KP_PSD_CTRL, KP_PSD_STATUS,
+                             KP_PSD_SWAP_SEQUENCE, 0x0C4FCu}) {
+        bool slverr = false;
+        h.read(address, &slverr);
+        const ApbAccess w = h.write(address, 1);
+        h.bench.check(slverr && w.slverr, "boundary region 0x%05x answered without PSLVERR", address);
+    }
+    bool slverr = false;
+    h.read(KP_HIST_SPECTRUM(15, 2, 2047), &slverr);
+    h.bench.check(!slverr, "last spectrum bin refused on the minimal build");
+    h.expect_write(KP_HIST_SHIFT(3), 7, false, "HIST_SHIFT");
+    h.bench.check(h.read(KP_HIST_SHIFT(3)) == 7, "HIST_SHIFT does not read back");
+    h.expect_write(KP_HIST_CTRL, 3, true, "HIST_CTRL command 3");
+    h.expect_write(KP_HIST_SPECTRUM(0, 0, 0), 1, true, "window write");
+    h.bench.check(!kFullBuild, "hist_minimal_refused runs on the minimal build only");
+}
+
+// Rates
+
+// One latched set as the host reads it, between two reads of RATE_LATCHES that agree
+struct LatchedSet {
+    uint32_t latches = 0;
+    uint32_t sequence = 0;
+    uint32_t rob_drops = 0;
+    uint32_t ring_drops = 0;
+    RateSet counts;
+    int64_t first_edge = 0;
+    int64_t last_edge = 0;
+};
+
+LatchedSet read_latched(Harness& h) {
+    LatchedSet set;
+    size_t refused = 0;
+    auto read = [&h, &refused](uint32_t address) {
+        bool slverr = false;
+        const uint32_t value = h.read(address, &slverr);
+        refused += slverr;
+        return value;
+    };
+    for (int attempt = 0; attempt < 4; attempt++) {
+        auto first = h.post(KP_RATE_LATCHES, 0, false);
+        while (!first->done)
+            h.cycle();
+        refused += first->slverr;
+        set.first_edge = first->index;
+        set.latches = first->rdata;
+        set.sequence = read(KP_RATE_SEQUENCE) & 0xFFFF;
+        set.counts.elapsed = read(KP_RATE_ELAPSED_LO) | uint64_t(read(KP_RATE_ELAPSED_HI) & 0xFFFF) << 32;
+        set.rob_drops = read(KP_RATE_ROB_DROPS);
+        set.ring_drops = read(KP_RATE_RING_DROPS);
+        for (int r = 0; r < kNumReasons; r++)
+            set.counts.reason[r] = read(KP_RATE_REASON(r));
+        for (int c = 0; c < kNumChannels; c++) {
+            size_t words_refused = 0;
+            const std::vector<uint32_t> words = read_words(h, KP_COUNTER_ADDR(c, 0), 8, &words_refused);
+            refused += words_refused;
+            set.counts.live[c] = KP_CNT_LIVE(words[0], words[2]);
+            set.counts.dead[c] = KP_CNT_DEAD(words[1], words[2]);
+            for (int k = 0; k < 4; k++)
+                set.counts.cls[c][k] = words[3 + size_t(k)];
+            set.counts.vetoed[c] = words[7];
+        }
+        auto last = h.post(KP_RATE_LATCHES, 0, false);
+        while (!last->done)
+            h.cycle();
+        set.last_edge = last->index;
+        h.bench.check(refused == 0, "%zu reads of the latched set refused", refused);
+        if (last->rdata == set.latches) return set;
+        refused = 0;
+    }
+    h.bench.check(false, "RATE_LATCHES changed during four reads of the latched set in a row");
+    return set;
+}
+
+// The sets the host read, checked against the model once every record of the run is known
+class RateHost {
+  public:
+    explicit RateHost(Harness& h) : h_(h) {
+        h_.after_edge.push_back([this]() {
+            const int64_t n = h_.model.index() - 1;
+            model_.edge(h_.model, n, pps_at(h_, n));
+        });
+    }
+
+    // After a reset of the block, which loses the running interval and the latched set
+    void restart() {
+        model_.reset();
+        sets_.clear();
+    }
+
+    void read() { sets_.push_back(read_latched(h_)); }
+
+    // Waits for the latch of a PPS edge and reads its set
+    void read_after(int64_t pps_index) {
+        while (h_.model.index() < pps_index + 8)
+            h_.cycle();
+        read();
+    }
+
+    const RateModel& model() const { return model_; }
+    const std::vector<LatchedSet>& sets() const { return sets_; }
+
+    // Ring drops by sequence number, for runs whose host ring saw every written record
+    void count_ring_drops_from_host() { ring_drops_from_host_ = true; }
+
+    void check(uint64_t rob_drops_total = 0) {
+        const std::vector<Event> records = h_.model.events();
+        std::vector<uint8_t> received;
+        if (ring_drops_from_host_) {
+            received.assign(records.size() + 1, 0);
+            for (const auto& record : h_.received) {
+                const uint64_t number = HistModel::unwrap(0, KP_REC_SEQUENCE(record.data()));
+                if (number < received.size()) received[size_t(number)] = 1;
+            }
+        }
+        const auto& latches = model_.latches();
+        uint64_t previous = 0;
+        uint32_t previous_latches = 0;
+        uint64_t rob_drops = 0;
+        int mismatches = 0;
+        for (const LatchedSet& seen : sets_) {
+            if (seen.latches == 0) {
+                expect_zero(seen);
+                continue;
+            }
+            const size_t i = size_t(seen.latches - 1);
+            if (i >= latches.size()) {
+                h_.bench.check(false, "RATE_LATCHES %u, the model latched %zu times", seen.latches, latches.size());
+                continue;
+            }
+            const RateSet& cycles = latches[i].cycles;
+            const uint64_t first = previous;
+            const uint64_t next = HistModel::unwrap(previous, seen.sequence);
+            rob_drops += seen.rob_drops;
+
+            // Elapsed, live and dead on every latch the host read
+            h_.bench.check(seen.counts.elapsed == cycles.elapsed, "latch %u: ELAPSED %llu, model %llu", seen.latches,
+                           (unsigned long long)seen.counts.elapsed, (unsigned long long)cycles.elapsed);
+            for (int c = 0; c < kNumChannels; c++) {
+                h_.bench.check(seen.counts.live[c] + seen.counts.dead[c] == seen.counts.elapsed,
+                               "latch %u channel %d: live %llu + dead %llu != elapsed %llu", seen.latches, c,
+                               (unsigned long long)seen.counts.live[c], (unsigned long long)seen.counts.dead[c],
+                               (unsigned long long)seen.counts.elapsed);
+                if (seen.counts.live[c] != cycles.live[c] || seen.counts.dead[c] != cycles.dead[c])
+                    if (mismatches++ < 8)
+                        h_.bench.check(false, "latch %u channel %d: live %llu dead %llu, model %llu and %llu",
+                                       seen.latches, c, (unsigned long long)seen.counts.live[c],
+                                       (unsigned long long)seen.counts.dead[c], (unsigned long long)cycles.live[c],
+                                       (unsigned long long)cycles.dead[c]);
+            }
+
+            // Record counts only where the previous latch was read too, so the interval's records are known
+            if (seen.latches == previous_latches + 1) check_records(seen, records, first, next, received);
+            previous = next;
+            previous_latches = seen.latches;
+            intervals_checked_++;
+        }
+        h_.bench.check(mismatches == 0, "%d live or dead counts differ from the model", mismatches);
+
+        // Every drop in exactly one interval, once the last interval has closed
+        if (rob_drops_total != ~0ull)
+            h_.bench.check(rob_drops == rob_drops_total, "ROB_DROPS over the intervals %llu, ROB_DROP counters %llu",
+                           (unsigned long long)rob_drops, (unsigned long long)rob_drops_total);
+    }
+
+    int intervals_checked() const { return intervals_checked_; }
+    uint64_t ring_drops_seen() const { return ring_drops_seen_; }
+
+  private:
+    void expect_zero(const LatchedSet& seen) {
+        bool zero = seen.sequence == 0 && seen.counts.elapsed == 0 && seen.rob_drops == 0 && seen.ring_drops == 0;
+        for (int c = 0; c < kNumChannels; c++)
+            zero = zero && seen.counts.live[c] == 0 && seen.counts.dead[c] == 0 && seen.counts.vetoed[c] == 0;
+        h_.bench.check(zero, "latched set not 0 before the first PPS edge");
+    }
+
+    void check_records(const LatchedSet& seen, const std::vector<Event>& records, uint64_t first, uint64_t next,
+                       const std::vector<uint8_t>& received) {
+        RateSet want;
+        rate_count_records(want, records, first, next);
+        for (int c = 0; c < kNumChannels; c++) {
+            for (int k = 0; k < 4; k++)
+                h_.bench.check(seen.counts.cls[c][k] == want.cls[c][k], "latch %u channel %d class %d: %u, model %u",
+                               seen.latches, c, k, seen.counts.cls[c][k], want.cls[c][k]);
+            h_.bench.check(seen.counts.vetoed[c] == want.vetoed[c], "latch %u channel %d VETOED %u, model %u",
+                           seen.latches, c, seen.counts.vetoed[c], want.vetoed[c]);
+        }
+        for (int r = 0; r < kNumReasons; r++)
+            h_.bench.check(seen.counts.reason[r] >= want.reason[r] &&
+                               seen.counts.reason[r] <= want.reason[r] + want.reason_maybe[r],
+                           "latch %u REASON_%d %u, model %u (+%u that timing may add)", seen.latches, r,
+                           seen.counts.reason[r], want.reason[r], want.reason_maybe[r]);
+        if (!received.empty()) {
+            uint32_t dropped = 0;
+            for (uint64_t i = first; i < next && i < received.size(); i++)
+                dropped += !received[size_t(i)];
+            h_.bench.check(seen.ring_drops == dropped, "latch %u RING_DROPS %u, %u records missing from the host",
+                           seen.latches, seen.ring_drops, dropped);
+            ring_drops_seen_ += dropped;
+        }
+    }
+
+    Harness& h_;
+    RateModel model_;
+    std::vector<LatchedSet> sets_;
+    bool ring_drops_from_host_ = false;
+    int intervals_checked_ = 0;
+    uint64_t ring_drops_seen_ = 0;
+};
+
+uint64_t rob_drop_total(Harness& h) {
+    uint64_t total = 0;
+    for (int c = 0; c < kNumChannels; c++)
+        total += h.read(KP_COUNTER_ADDR(c, KP_CNT_ROB_DROP));
+    return total;
+}
+
+// Every counter against the model over a Poisson run with PPS edges 20,000 cycles apart
+void rate_counters(Harness& h) {
+    h.reset();
+    RateHost host(h);
+    start(h, 16384);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 400, first, first + 60000, 0.4, 300, 3000);
+    host.read();
+    for (int i = 0; i < 4; i++) {
+        const int64_t edge = first + 1000 + 20000 * i;
+        pps_pulse(h, edge);
+        host.read_after(edge);
+    }
+    h.run(uint64_t(std::max<int64_t>(0, first + 60500 - h.model.index())));
+    finish_checks(h);
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.count_ring_drops_from_host();
+    host.check(rob_drop_total(h));
+    expect_corner(h, host.intervals_checked() == 5, "five latched sets read");
+}
+
+// Bursts of sixteen noise-free pulses closing together, so that sixteen records retire back to
+// back; round r puts its PPS edge r - 12 cycles after the round before's, sweeping the latch
+// across the burst and the cycles around it
+std::vector<int64_t> pps_sweep(Harness& h, RateHost& host, int rounds, int64_t offset) {
+    std::vector<int64_t> edges;
+    for (int round = 0; round < rounds; round++) {
+        const int64_t at = h.model.index() + 300;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(make_pulse(double(at), 900 + 120 * (c % 6), (c + round) & 1));
+        const int64_t edge = at + offset + round;
+        pps_pulse(h, edge);
+        edges.push_back(edge);
+        host.read_after(edge);
+        h.run(300);
+    }
+    return edges;
+}
+
+// Latch splits that fall inside a burst of sixteen records
+int splits_inside_bursts(const RateHost& host) {
+    int inside = 0;
+    for (const LatchedSet& set : host.sets())
+        inside += set.sequence % kNumChannels != 0;
+    return inside;
+}
+
+// PPS at every phase of a burst of retires
+void rate_pps_retire(Harness& h) {
+    h.reset();
+    RateHost host(h);
+    quiet_lanes(h);
+    start(h, 16384);
+    pps_sweep(h, host, 48, 199);
+    finish_checks(h);
+    host.count_ring_drops_from_host();
+    host.check(rob_drop_total(h));
+    std::printf("%d latches split a burst\n", splits_inside_bursts(host));
+    expect_corner(h, splits_inside_bursts(host) >= 10, "latches inside bursts of retires");
+    expect_corner(h, host.intervals_checked() == 48, "every latched set read");
+}
+
+// PPS at every phase of a burst of ring drops, with the record ring full at every latch: a 1 KiB
+// ring the host leaves alone holds 31 records, and every later record is dropped as full at its
+// handover
+void rate_pps_ring_full(Harness& h) {
+    h.reset();
+    RateHost host(h);
+    quiet_lanes(h);
+    h.consume = false;
+    start(h, 1024);
+    int full_at_latch = 0;
+    const int rounds = 40;
+    for (int round = 0; round < rounds; round++) {
+        const int64_t at = h.model.index() + 300;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(make_pulse(double(at), 900 + 120 * (c % 6), (c + round) & 1));
+        const int64_t edge = at + 199 + round;
+        pps_pulse(h, edge);
+        while (h.model.index() < edge + 2)
+            h.cycle();
+
+        // The ring was full at the latch when head and tail stood one record apart around it
+        const uint32_t head = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD));
+        const uint32_t tail = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_TAIL));
+        const bool full = (h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS)) & KP_RING_STATUS_FULL) != 0;
+        full_at_latch += round > 0 && head == 1024 - 32 && tail == 0 && full;
+        host.read();
+        h.run(300);
+    }
+    h.consume = true;
+    h.drain();
+    h.check_records(CheckOptions{false, false});
+    h.check_counters(CheckOptions{false, false});
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.count_ring_drops_from_host();
+    host.check(rob_drop_total(h));
+    std::printf("%d latches with the ring full, %d split a burst, %llu ring drops\n", full_at_latch,
+                splits_inside_bursts(host), (unsigned long long)host.ring_drops_seen());
+    expect_corner(h, full_at_latch == rounds - 1, "record ring full at every latch after the first burst");
+    expect_corner(h, splits_inside_bursts(host) >= 8, "latches inside bursts of ring drops");
+}
+
+// PPS edges three edges apart, the closest the specification allows, and a third right after
+void rate_back_to_back(Harness& h) {
+    h.reset();
+    RateHost host(h);
+    start(h, 16384);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 400, first, first + 12000, 0.4, 300, 3000);
+    for (int round = 0; round < 3; round++) {
+        const int64_t edge = first + 2000 + 4000 * round;
+        pps_pulse(h, edge, 2);
+        pps_pulse(h, edge + 3, 2);
+        if (round == 2) pps_pulse(h, edge + 6, 2);
+        host.read_after(edge + 6);
+    }
+    h.run(uint64_t(first + 12500 - h.model.index()));
+    finish_checks(h);
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.check(rob_drop_total(h));
+
+    bool three = false;
+    for (const LatchedSet& set : host.sets())
+        three |= set.counts.elapsed == 3;
+    expect_corner(h, host.model().latches().size() == 8, "eight latches from eight PPS edges");
+    expect_corner(h, three, "a latched interval of three edges");
+    h.bench.check(host.sets().back().latches == 8, "RATE_LATCHES %u after eight PPS edges",
+                  host.sets().back().latches);
+}
+
+// Reset in mid-interval loses it; an access in the first cycle after reset reads 0, and the first
+// interval after reset counts from edge 0 with indices -3 to -1 dead
+void rate_reset(Harness& h) {
+    h.reset();
+    RateHost host(h);
+    start(h, 16384);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 400, first, first + 8000, 0.4, 300, 3000);
+    pps_pulse(h, first + 3000);
+    host.read_after(first + 3000);
+    h.run(uint64_t(first + 6000 - h.model.index()));
+    host.check(~0ull);
+
+    h.reset(6);
+    host.restart();
+    auto access = h.post(KP_RATE_LATCHES, 0, false);
+    h.cycle();
+    h.bench.check(h.bench.dut->s_apb_psel, "no APB setup in the first cycle after reset");
+    while (!access->done)
+        h.cycle();
+    h.bench.check(access->rdata == 0 && !access->slverr, "RATE_LATCHES right after reset 0x%08x%s", access->rdata,
+                  access->slverr ? " with PSLVERR" : "");
+    host.read();
+
+    // A PPS edge early in the set-up, then a checked run
+    pps_pulse(h, 600);
+    host.read_after(600);
+    h.received.clear();
+    h.standard_setup(0);
+    h.start_ring(16384);
+    h.set_run(true);
+    const int64_t again = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 400, again, again + 8000, 0.4, 300, 3000);
+    pps_pulse(h, again + 4000);
+    host.read_after(again + 4000);
+    h.run(uint64_t(again + 8500 - h.model.index()));
+    finish_checks(h);
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.check(rob_drop_total(h));
+    expect_corner(h, !host.model().latches().empty() && host.model().latches()[0].edge == 602,
+                  "a first latch at edge 602 after reset");
+}
+
+// The neutron rate alarm at, just below and just above its threshold: each window gets a number
+// of neutron-like pulses on channel 2, and the model says how many became neutron records
+void rate_alarm(Harness& h) {
+    constexpr uint32_t kThreshold = 4;
+    constexpr uint32_t kWindow = 60000;
+    h.reset();
+    start(h, 16384);
+    quiet_lanes(h);
+    h.expect_write(KP_IRQ_ENABLE, KP_IRQ_ALARM, false, "IRQ_ENABLE");
+    h.expect_write(KP_RATE_ALARM_THRESHOLD, kThreshold, false, "ALARM_THRESHOLD");
+
+    bool below = false, at = false, above = false;
+    for (int pulses : {3, 4, 5, 2, 6}) {
+        const ApbAccess start_window = h.write(KP_RATE_ALARM_WINDOW, kWindow);
+        h.bench.check(!start_window.slverr, "ALARM_WINDOW refused");
+        const size_t before = h.model.events().size();
+        int fired_after = -1;
+        for (int p = 0; p < pulses; p++) {
+            h.lanes[2].add_pulse(make_pulse(double(h.model.index() + 100), 1500, true));
+            h.run(900);
+            const bool alarm = h.read(KP_RATE_ALARM_STATUS) & KP_RATE_ALARM;
+            if (alarm && fired_after < 0) fired_after = p + 1;
+
+            // Cleared at once, so that a second firing in the window would show
+            if (alarm) {
+                h.expect_write(KP_RATE_ALARM_STATUS, KP_RATE_ALARM, false, "ALARM_STATUS clear");
+                h.bench.check(h.bench.dut->irq, "irq low with ALARM set and enabled");
+                h.expect_write(KP_IRQ_STATUS, KP_IRQ_ALARM, false, "IRQ_STATUS clear");
+                if (fired_after != p + 1) h.bench.check(false, "alarm fired twice in one window");
+            }
+        }
+        h.bench.check(start_window.index + int64_t(kWindow) > h.model.index(), "pulses ran past the window");
+
+        // Neutron records of this window in the model, in order
+        const std::vector<Event> events = h.model.events();
+        int neutrons = 0, reached = -1;
+        for (size_t i = before; i < events.size(); i++)
+            if (events[i].cls == kNeutron && !events[i].veto && ++neutrons == int(kThreshold)) reached = int(i - before) + 1;
+        h.bench.check(fired_after == reached, "window of %d pulses, %d neutron records: alarm after pulse %d, model %d",
+                      pulses, neutrons, fired_after, reached);
+        below |= neutrons == int(kThreshold) - 1;
+        at |= neutrons == int(kThreshold);
+        above |= neutrons == int(kThreshold) + 1;
+    }
+    h.expect_write(KP_RATE_ALARM_WINDOW, 0, false, "ALARM_WINDOW off");
+    h.lanes[2].add_pulse(make_pulse(double(h.model.index() + 100), 1500, true));
+    h.run(900);
+    h.bench.check(!(h.read(KP_RATE_ALARM_STATUS) & KP_RATE_ALARM), "alarm fired with ALARM_WINDOW 0");
+    finish_checks(h);
+    expect_corner(h, below && at && above, "windows just below, at and just above the threshold");
+}
+
+// Coincidence
+
+void coinc_reset(Harness& h, int window) {
+    h.build.coinc = true;
+    h.build.coinc_window = window;
+    h.model.build = h.build;
+    h.reset();
+    quiet_lanes(h);
+}
+
+// Pairs of channels triggering W and W + 1 samples apart, either way round, against the model;
+// the pulses are noise-free and alike, so triggers lie exactly as far apart as the pulses
+void coinc_pairs(Harness& h, int window) {
+    coinc_reset(h, window);
+    start(h, 16384);
+    h.expect_write(KP_COINC_WINDOW, uint32_t(window), false, "COINC_WINDOW");
+    const int spacing[] = {window, window + 1, -window, -(window + 1), 0, window - 1};
+    double at = double(h.model.index()) + 400;
+    for (int k = 0; k < 6; k++) {
+        for (int pair = 0; pair < 8; pair++) {
+            const int a = 2 * pair, b = 2 * pair + 1;
+            const double start_b = at + spacing[(k + pair) % 6] + 0.25 * pair;
+            h.lanes[a].add_pulse(make_pulse(at + 0.25 * pair, 1200, pair & 1));
+            h.lanes[b].add_pulse(make_pulse(start_b, 1200, pair & 1));
+        }
+        at += 700 + 2 * window;
+    }
+    h.run(uint64_t(at - double(h.model.index())) + 1000);
+    finish_checks(h);
+
+    int exact = 0, beyond = 0;
+    for (const Event& event : h.model.events())
+        for (const Event& other : h.model.events()) {
+            if (other.channel != (event.channel ^ 1)) continue;
+            exact += std::llabs(other.t - event.t) == window;
+            beyond += std::llabs(other.t - event.t) == window + 1;
+        }
+    expect_corner(h, exact >= 8 && beyond >= 8, "triggers exactly W and W + 1 apart, both ways");
+}
+
+void coinc_window(Harness& h) { coinc_pairs(h, 20); }
+
+void coinc_window_255(Harness& h) { coinc_pairs(h, 255); }
+
+// Sixteen non-paddle channels in one cycle give MULT 16 on every event
+void coinc_all_channels(Harness& h) {
+    coinc_reset(h, 4);
+    start(h, 16384);
+    h.expect_write(KP_COINC_WINDOW, 4, false, "COINC_WINDOW");
+    for (int round = 0; round < 3; round++) {
+        const double at = double(h.model.index()) + 400;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(make_pulse(at, 1000 + 50 * c, (c + round) & 1));
+        h.run(900);
+    }
+    finish_checks(h);
+    int sixteen = 0;
+    for (const Event& event : h.model.events())
+        sixteen += event.mult == 16;
+    expect_corner(h, sixteen == 3 * kNumChannels, "MULT 16 on every event");
+}
+
+// A paddle on channel 15 vetoes the events around its triggers: VETO in the records, vetoed events
+// out of the class spectra and the class counts and counted in VETOED
+void coinc_paddle(Harness& h) {
+    coinc_reset(h, 30);
+    HistHost hist(h);
+    start_with(h, [](int c, ChannelSetup& s) {
+        if (c == 15) s.word[0] |= KP_CH_CTRL_PADDLE;
+    });
+    hist.set_shifts();
+    hist.clear_both();
+    h.expect_write(KP_COINC_WINDOW, 30, false, "COINC_WINDOW");
+    for (int round = 0; round < 12; round++) {
+        const double at = double(h.model.index()) + 400;
+        for (int c = 0; c < 15; c++)
+            if ((c + round) % 3 == 0) h.lanes[c].add_pulse(make_pulse(at + 3 * c, 1100 + 40 * c, (c + round) & 1));
+        if (round % 2 == 0) h.lanes[15].add_muon(at + 10 + 2 * round);
+        h.run(900);
+    }
+    finish_checks(h);
+    hist.snapshot();
+    hist.read_frozen();
+    hist.check();
+    check_reason_counts(h);
+
+    int vetoed = 0, clean = 0;
+    for (const Event& event : h.model.events()) {
+        vetoed += event.veto && event.channel != 15;
+        clean += !event.veto;
+    }
+    expect_corner(h, vetoed >= 20 && clean >= 20, "vetoed and clean events");
+}
+
+// The minimal build: MULT 0 and no veto with a paddle channel, and the coincidence page refused
+void coinc_minimal(Harness& h) {
+    h.reset();
+    start_with(h, [](int c, ChannelSetup& s) {
+        if (c == 15) s.word[0] |= KP_CH_CTRL_PADDLE;
+    });
+    const ApbAccess write = h.write(KP_COINC_WINDOW, 30);
+    bool slverr = false;
+    h.read(KP_COINC_WINDOW, &slverr);
+    h.bench.check(write.slverr && slverr, "coincidence page answered without PSLVERR on the minimal build");
+    for (int round = 0; round < 4; round++) {
+        const double at = double(h.model.index()) + 400;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(make_pulse(at + c, 1200, c & 1));
+        h.run(900);
+    }
+    finish_checks(h);
+    for (const auto& record : h.received)
+        h.bench.check(KP_REC_MULT(record.data()) == 0 && !KP_REC_VETO(record.data()),
+                      "channel %u: MULT %u VETO %u on the minimal build", KP_REC_CHANNEL(record.data()),
+                      KP_REC_MULT(record.data()), KP_REC_VETO(record.data()));
+    expect_corner(h, h.received.size() == size_t(4 * kNumChannels), "every event of a paddle round recorded");
+}
+
+// Live time
+
+// A pulse triggers within five edges of its arm. An arm on noise riding the tail of a piled-up
+// pulse never triggers, and a short timeout keeps the dead time it costs small.
+constexpr int kArmTimeout = 6;
+
+// Use case 3's live-time part: 2 Mcps per channel, PPS intervals of a fixed length, and every
+// channel's live cycles within 0.1% of the live time the harness finds from its own stimulus
+void live_time_run(Harness& h, int intervals, int64_t interval) {
+    h.reset();
+    RateHost host(h);
+    std::vector<std::vector<int16_t>> driven(kNumChannels);
+    h.after_edge.push_back([&h, &driven]() {
+        for (int c = 0; c < kNumChannels; c++)
+            driven[size_t(c)].push_back(h.lane_sample(c).x);
+    });
+    start_with(h, [](int, ChannelSetup& s) { s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64); },
+               65536);
+    const int64_t run_index = h.model.index();
+
+    const int64_t first = run_index + 200;
+    const int64_t last = first + intervals * interval + 400;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[c].poisson(1.0 / 250, first, last, 0.4, 300, 3000);
+    for (int i = 0; i <= intervals; i++) {
+        const int64_t edge = first + 200 + i * interval;
+        pps_pulse(h, edge);
+        h.run(uint64_t(edge - h.model.index()));
+        host.read_after(edge);
+    }
+    h.run(uint64_t(last - h.model.index()) + 200);
+    const int64_t end = h.model.index();
+    host.check(~0ull);
+
+    // The design's live count of every interval read, against the harness's own
+    const auto& latches = host.model().latches();
+    const int lag = RateModel::kLiveLag;
+    double worst = 0, worst_noise_free = 0, worst_model = 0;
+    uint64_t arms = 0, timeouts = 0;
+    int compared = 0;
+    for (int c = 0; c < kNumChannels; c++) {
+        const ChannelConfig& config = h.model.channel(c).config;
+        std::vector<double> samples;
+        for (int64_t n = run_index - TrueLiveTime::kLead; n < end; n++)
+            samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].offset()));
+        const TrueLiveTime truth(samples, config, run_index, end);
+        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end);
+        arms += truth.arms();
+        timeouts += truth.timeouts();
+        for (size_t i = 1; i < latches.size(); i++) {
+            const double model_live = double(latches[i].cycles.live[c]);
+            const double true_live = double(truth.live(latches[i - 1].edge - lag, latches[i].edge - lag));
+            worst_model = std::max(worst_model, std::fabs(model_live - true_live) / true_live);
+        }
+        for (const LatchedSet& set : host.sets()) {
+            const size_t i = size_t(set.latches) - 1;
+            if (set.latches < 2 || i >= latches.size()) continue;
+            const int64_t from = latches[i - 1].edge - lag, to = latches[i].edge - lag;
+            const double seen = double(set.counts.live[c]);
+            const double true_live = double(truth.live(from, to));
+            const double ideal = double(noise_free.live(from, to));
+            const double error = std::fabs(seen - true_live) / true_live;
+            worst = std::max(worst, error);
+            worst_noise_free = std::max(worst_noise_free, std::fabs(seen - ideal) / ideal);
+            compared++;
+            h.bench.check(error <= 0.001, "interval %u channel %d: LIVE %.0f, true live %.0f (%.4f%%)", set.latches, c,
+                          seen, true_live, 100 * error);
+        }
+    }
+    expect_corner(h, compared == intervals * kNumChannels, "every interval of every channel read");
+    std::printf("live time: worst error %.4f%% over %d intervals of %lld cycles, %llu arms, %llu arm timeouts\n",
+                100 * worst, intervals, (long long)interval, (unsigned long long)arms, (unsigned long long)timeouts);
+    std::printf("live time against the noise-free pulse sum: worst error %.4f%%\n", 100 * worst_noise_free);
+    std::printf("live time of the model against the harness: worst error %.4f%%\n", 100 * worst_model);
+}
+
+void live_time(Harness& h) { live_time_run(h, 2, 50000); }
+
+void live_time_long(Harness& h) { live_time_run(h, 4, 1000000); }
+
 const TopTestEntry kTests[] = {
     {"live_time", live_time, 400000},
     {"live_time_long", live_time_long, 5000000},
@@ -464,6 +1118,56 @@ const TopTestEntry kTests[] = {
     {"hist_boundary_swap", hist_boundary_swap, 600000},
     {"hist_snapshot_rate", hist_snapshot_rate, 1500000},
     {"hist_clear", hist_clear, 800000},
+    {"hist_reset_clear", hist_reset_clear, 1200000},
+    {"hist_minimal_refused", hist_minimal_refused, 50000},
+    {"rate_counters", rate_counters, 600000},
+    {"rate_pps_retire", rate_pps_retire, 800000},
+    {"rate_pps_ring_full", rate_pps_ring_full, 800000},
+    {"rate_back_to_back", rate_back_to_back, 400000},
+    {"rate_reset", rate_reset, 400000},
+    {"rate_alarm", rate_alarm, 400000},
+    {"coinc_window", coinc_window, 300000},
+    {"coinc_window_255", coinc_window_255, 300000},
+    {"coinc_all_channels", coinc_all_channels, 300000},
+    {"coinc_paddle", coinc_paddle, 800000},
+    {"coinc_minimal", coinc_minimal, 300000},
 };
 
 }  // namespace
+
+namespace kp {
+
+// Reason and class counts of a whole run, latched by one PPS edge after it has drained; for runs
+// with input faults, where every affected event must be counted by reason
+void check_reason_counts(Harness& h) {
+    const uint32_t before = h.read(KP_RATE_LATCHES);
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    while (h.model.index() < edge + 8)
+        h.cycle();
+    const LatchedSet set = read_latched(h);
+    h.bench.check(set.latches == before + 1, "RATE_LATCHES %u after one PPS edge, %u before", set.latches, before);
+
+    // The records since the previous latch; a run without one counts from reset
+    const std::vector<Event> records = h.model.events();
+    h.bench.check(before == 0, "reason counts need a run without an earlier PPS edge");
+    h.bench.check(HistModel::unwrap(0, set.sequence) == records.size() % 65536, "RATE_SEQUENCE %u for %zu records",
+                  set.sequence, records.size());
+    RateSet want;
+    rate_count_records(want, records, 0, records.size());
+    for (int r = 0; r < kNumReasons; r++) {
+        h.bench.check(set.counts.reason[r] >= want.reason[r] && set.counts.reason[r] <= want.reason[r] + want.reason_maybe[r],
+                      "REASON_%d %u, model %u (+%u that timing may add)", r, set.counts.reason[r], want.reason[r],
+                      want.reason_maybe[r]);
+        if (want.reason[r]) std::printf("REASON_%d: %u records\n", r, set.counts.reason[r]);
+    }
+    for (int c = 0; c < kNumChannels; c++) {
+        for (int k = 0; k < 4; k++)
+            h.bench.check(set.counts.cls[c][k] == want.cls[c][k], "channel %d class %d: %u, model %u", c, k,
+                          set.counts.cls[c][k], want.cls[c][k]);
+        h.bench.check(set.counts.vetoed[c] == want.vetoed[c], "channel %d VETOED %u, model %u", c,
+                      set.counts.vetoed[c], want.vetoed[c]);
+    }
+}
+
+}  // namespace kp

@@ -7,8 +7,8 @@
 
 TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
-    dv/tb/kp_top_fault_tests.cpp dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp \
-    dv/tb/kp_true_live.cpp dv/tb/kp_top_tests_count.cpp
+    dv/tb/kp_top_fault_tests.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp \
+    dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_top_tests_count.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Hand-worked cases of the forest model; the registry builds a design model for
@@ -22,8 +22,14 @@ TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
     reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
     tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
-    fault_baseline_ramp_after_trigger:19 fault_gap:20 \
-    live_time:22
+    fault_baseline_ramp_after_trigger:19 fault_gap:20
+
+# Histograms, rates and coincidence
+TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear:35 \
+    rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54
+TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_refused:36 \
+    rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
+    rate_alarm:46 coinc_minimal:55 live_time:22
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
@@ -31,6 +37,15 @@ $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$
 $(foreach test,$(TOP_FULL),$(eval top_$(call top_test,$(test)).rtl := -f $(RTL_LIST.full)))
 $(foreach test,$(TOP_MINIMAL),$(call add_test,top_$(call top_test,$(test))_min,kp_top,$(TOP_TB),$(TOP_MIN_PARAMS),$(call top_seed,$(test))))
 $(foreach test,$(TOP_MINIMAL),$(eval top_$(call top_test,$(test))_min.rtl := -f $(RTL_LIST.minimal)))
+
+# Use case 3's live time over four intervals of 1,000,000 cycles, outside CI
+.PHONY: live-time-long
+live-time-long: build-top_live_time_min
+	@mkdir -p $(BUILD_DIR)/top_live_time_long_min
+	mk/run_test.sh 3600 $(BUILD_DIR)/top_live_time_long_min $(abspath $(call model_dir,top_live_time_min))/obj/Vdut \
+	    +test=live_time_long +seed=23
+	@cat $(BUILD_DIR)/top_live_time_long_min/status
+	@test "$$(cat $(BUILD_DIR)/top_live_time_long_min/status)" = pass
 
 # Use case 1 on a model of its own, outside CI
 top_use_case_rate_min.seed := 21
