@@ -61,6 +61,23 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
      - APB driver (an access can start in the first cycle after reset), host
        ring consumer (reads HEAD, copies the records from the tail, writes
        TAIL), record checker and counter checks, and a cycle watchdog.
+   * - ``dv/model/kp_model_coinc``
+     - MULT and VETO of every trigger from all triggers within its own
+       ``W``, with the ``t + 11`` rule for COINC_WINDOW writes. It is on in
+       the coincidence tests only, until the design's full build has the unit.
+   * - ``dv/model/kp_model_hist``
+     - Spectra and PSD map of both banks, replayed after the run on the
+       retired records in order. Snapshot and boundary swap split the records
+       at the sequence numbers the design reports, and the ratio bin is the
+       seven-step search as written, so decreasing boundaries are covered.
+   * - ``dv/model/kp_model_rate``
+     - Latch edges, elapsed, live and dead per interval from the model's
+       per-index live count, and the class, veto and reason counts of a range
+       of records.
+   * - ``dv/tb/kp_true_live``
+     - The harness's own live time of a lane: the arm, trigger and event-end
+       rules applied to the samples it drove, above the lane's true offset,
+       or to the noise-free pulse sum.
 
 The record checker walks the host's records in ring order against the model's
 events in close order. Every field is compared, SEQUENCE and SHIFT included.
@@ -345,12 +362,199 @@ The build column gives the shipped builds a test runs on.
      - failing (known issue: the pile-up inspector is not built, and the
        design classes all eight ramp events NEUTRON)
 
+Histograms, rates and coincidence
+---------------------------------
+
+These tests are in ``dv/tb/kp_top_tests_count.cpp``. The histogram, rate and
+coincidence units are not in the design yet, so every test below fails today
+and is listed in ``dv/known_issues.txt``. The models and checks are complete
+against the specification and were run against the design as it stands, which
+answers PSLVERR in those spaces.
+
+A histogram test logs what the host does (HIST_SHIFT, boundaries, SNAPSHOT,
+SWAP, CLEAR, window reads) and replays the log on the model after the run,
+once every record is known. The sequence numbers in HIST_SNAP_SEQUENCE and
+PSD_SWAP_SEQUENCE say which records went into which bank, so the check is
+exact even when a snapshot lands inside a burst of retires. Before counting,
+every test clears both banks (CLEAR, SNAPSHOT, CLEAR), because their contents
+are unknown after power-up. Channels use HIST_SHIFT 9, 10 and 11 in turn, so
+the standard pulses spread over the spectrum and the largest totals land in
+bin 2047. Boundary bank 1 rises in even steps from ``0x0200``, and bank 0
+rises too but halves every seventeenth boundary, so the search meets
+decreasing boundaries.
+
+A rate test reads every latched set after its PPS edge, between two reads of
+RATE_LATCHES that must agree. Elapsed, live and dead are compared with the
+model for every set, and live plus dead must equal elapsed on every channel.
+The class, veto and reason counts are compared for every interval whose
+previous latch was read too. The records of an interval are those between two
+RATE_SEQUENCE values. ROB_DROPS summed over the intervals must equal the
+channels' ROB_DROP counters, and RING_DROPS must equal the sequence numbers in
+the interval that never reached the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``hist_poisson``
+     - both
+     - A 40,000-cycle Poisson run, one snapshot after it, and the whole frozen
+       bank read back bin by bin (spectra, and the map on the full build);
+       every record in the snapshot.
+     - Histograms
+     - failing, unit not built
+   * - ``hist_boundary_swap``
+     - full
+     - Use case 4's histogram part: boundary bank 0 loaded while bank 1 is
+       active (writes to the active bank refused), SWAP mid-run, and the map
+       read back with each record searched with one complete bank, split at
+       PSD_SWAP_SEQUENCE.
+     - PSD map; use case 4
+     - failing, unit not built
+   * - ``hist_snapshot_rate``
+     - minimal
+     - Eight bursts of sixteen noise-free pulses closing together, so records
+       retire back to back, with a snapshot a few cycles later each round; the
+       bins the records can reach are read after each snapshot, the whole
+       bank after the last. No record lost or counted twice, and at least one
+       snapshot falls inside a burst.
+     - Banks, Requests that meet
+     - failing, unit not built
+   * - ``hist_clear``
+     - both
+     - CLEAR after a run: window reads back to back through the clear, each
+       refused (returning 0) exactly when it completes in ``[w + 1, w + 2050]``,
+       SNAPSHOT and CLEAR refused during it, CLEARING seen, the irq for
+       HIST_CLEARED at ``w + 2048`` or one edge later, and every bin 0 after it.
+     - Snapshot and clear, Interrupts
+     - failing, unit not built
+   * - ``hist_reset_clear``
+     - full
+     - Reset 700 cycles into a clear of bank 1: a window read in the first
+       cycle after reset, every bin either 0 or its old count, no
+       HIST_CLEARED, and the histogram and boundary registers at reset values.
+     - Histograms (Reset)
+     - failing, unit not built
+   * - ``hist_minimal_refused``
+     - minimal
+     - Map reads refused with 0, the boundary region refused for reads and
+       writes, the spectra and HIST_SHIFT still answered, command 3 and
+       window writes refused.
+     - Histogram registers, Error outcomes
+     - failing, unit not built
+   * - ``rate_counters``
+     - both
+     - Poisson run with PPS edges 20,000 cycles apart and one after the
+       drain: every latched count against the model, the set before the first
+       PPS edge reading 0.
+     - Rates and live time
+     - failing, unit not built
+   * - ``rate_pps_retire``
+     - minimal
+     - 48 bursts of sixteen records retiring back to back, the PPS edge one
+       cycle later each round, sweeping the latch across the burst; at least
+       ten latches split a burst.
+     - Intervals
+     - failing, unit not built
+   * - ``rate_pps_ring_full``
+     - minimal
+     - The same sweep with a 1 KiB record ring the host leaves alone, so every
+       record after the 31st is dropped as full at its handover. HEAD, TAIL
+       and RING_STATUS.FULL show the ring full at every latch after the first
+       burst, and RING_DROPS follows the missing sequence numbers.
+     - Intervals; requirements corner case
+     - failing, unit not built
+   * - ``rate_back_to_back``
+     - minimal
+     - PPS edges three edges apart (pairs and a triple) among Poisson
+       traffic: a latch for each, RATE_LATCHES jumping by the edges the host
+       missed, and a latched interval of three edges.
+     - Reading the latched set
+     - failing, unit not built
+   * - ``rate_reset``
+     - minimal
+     - Reset in mid-interval under traffic, RATE_LATCHES read in the first
+       cycle after reset (0, no PSLVERR), the set reading 0 before the first
+       PPS edge, then a first interval counted from edge 0 with indices -3 to
+       -1 dead.
+     - Rates and live time (Reset)
+     - failing, unit not built
+   * - ``rate_alarm``
+     - minimal
+     - ALARM_THRESHOLD 4 and windows of 60,000 cycles with 3, 4, 5, 2 and 6
+       neutron-like pulses: the alarm fires after the pulse whose record is
+       the model's fourth neutron, at most once a window, with IRQ ALARM, and
+       never with ALARM_WINDOW 0.
+     - Neutron rate alarm
+     - failing, unit not built
+   * - ``live_time``
+     - minimal
+     - Use case 3's live time: Poisson 2 Mcps per channel, PPS every 50,000
+       cycles, LIVE of every channel and interval within 0.1% of the harness's
+       own live time. ARM_TIMEOUT is 6 here (a pulse triggers within five
+       edges of its arm), because every arm that times out costs
+       ``ARM_TIMEOUT + 1`` dead cycles. ``make live-time-long`` runs four
+       intervals of 1,000,000 cycles outside CI.
+     - Events and live time; use case 3, DR10
+     - failing, unit not built, and the model itself misses 0.1% (below)
+   * - ``coinc_window``, ``coinc_window_255``
+     - full
+     - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
+       ``W - 1`` samples apart with noise-free pulses, for ``W`` of 20 and
+       255; MULT and VETO of every record.
+     - Coincidence
+     - failing, unit not built
+   * - ``coinc_all_channels``
+     - full
+     - All sixteen channels triggering in one cycle, three times: MULT 16 on
+       every record.
+     - Coincidence
+     - failing, unit not built
+   * - ``coinc_paddle``
+     - full
+     - Channel 15 a paddle with saturated muon pulses near half of the rounds:
+       VETO in the records, vetoed records out of the spectra, and VETOED,
+       class and reason counts from one PPS latch after the run.
+     - Coincidence, Counts
+     - failing, unit not built
+   * - ``coinc_minimal``
+     - minimal
+     - A paddle channel on the minimal build: MULT 0 and VETO 0 on every
+       record, the coincidence page refused.
+     - Coincidence
+     - failing, unit not built
+
+``check_reason_counts`` (declared in ``dv/tb/kp_top_tests.h``) latches a
+drained run with one PPS edge and checks every REASON counter, the class and
+VETOED counts against the model. The use-case-2 run calls it so that every
+affected event is seen counted by reason over APB.
+
+Live time at 2 Mcps
+~~~~~~~~~~~~~~~~~~~
+
+The model's live count follows section Events and live time exactly, and over
+four intervals of 1,000,000 cycles (``make live-time-long``, seed 23) its
+worst channel and interval is 0.38% from the harness's live time, and 0.88%
+from the live time of the noise-free pulse sum. Both miss the 0.1% of use
+case 3. The counting is not at fault. When a pulse piles up late in an event,
+its tail is still near ARM_THR when the event ends, and noise crosses the
+threshold upward. The channel arms, the CFD never fires and the arm times out:
+21,303 of 142,930 arms did so. Each such arm is dead time that the harness
+cannot place to the cycle unless it restores the baseline exactly as the
+design does, and now and then it changes which pulse is accepted next. An arm
+hysteresis in the trigger would remove most of these arms.
+
 Not built yet
 -------------
 
-These need units that are not in the design yet (pile-up inspector,
-coincidence, histograms, capture) or rules the specification does not yet
-give. The stimulus hooks exist in ``kp_stimulus``.
+These need units that are not in the design yet (pile-up inspector, capture)
+or rules the specification does not yet give. The stimulus hooks exist in
+``kp_stimulus``.
 
 .. list-table::
    :header-rows: 1
@@ -363,16 +567,6 @@ give. The stimulus hooks exist in ``kp_stimulus``.
      - A second pulse in the pre-gate window, in the gate after the peak and
        in the post-gate window: PU_PRE, PU_IN, PU_POST, class fixed at close.
      - pile-up inspector and its exact rules; DR8
-   * - ``coincidence``
-     - Multiplicity within the window and a paddle veto; MULT and VETO.
-     - coincidence unit and its registers
-   * - ``histograms``
-     - Spectra and PSD map bins against the model, snapshot and clear.
-     - histogram unit and its register layout
    * - ``capture``
      - Captured traces equal the stimulus bit for bit; CAPTURED bit.
      - capture unit; use case 5
-   * - ``live_time``
-     - Live and dead cycles per channel against the harness's own count
-       (use case 3).
-     - the rate unit's register layout

@@ -11,14 +11,8 @@ void rate_count_records(RateSet& set, const std::vector<Event>& records, uint64_
             set.vetoed[event.channel]++;
         else
             set.cls[event.channel][event.cls]++;
-        const bool cancelled = event.reasons & kCancelReasons;
-        for (int r = 0; r < kNumReasons; r++) {
-            if (!((event.reasons >> r) & 1)) continue;
-            if (cancelled && (r == kForest || r == kTable))
-                set.reason_maybe[r]++;
-            else
-                set.reason[r]++;
-        }
+        for (int r = 0; r < kNumReasons; r++)
+            set.reason[r] += (event.reasons >> r) & 1;
     }
 }
 

@@ -17,9 +17,6 @@ struct RateSet {
     uint32_t cls[kNumChannels][4] = {};
     uint32_t vetoed[kNumChannels] = {};
     uint32_t reason[kNumReasons] = {};
-
-    // Reasons 9 and 10 of an event that a close-time reason cancelled depend on the forest's timing
-    uint32_t reason_maybe[kNumReasons] = {};
     uint32_t records = 0;
 };
 

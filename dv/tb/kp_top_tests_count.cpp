@@ -646,10 +646,8 @@ class RateHost {
                            seen.latches, c, seen.counts.vetoed[c], want.vetoed[c]);
         }
         for (int r = 0; r < kNumReasons; r++)
-            h_.bench.check(seen.counts.reason[r] >= want.reason[r] &&
-                               seen.counts.reason[r] <= want.reason[r] + want.reason_maybe[r],
-                           "latch %u REASON_%d %u, model %u (+%u that timing may add)", seen.latches, r,
-                           seen.counts.reason[r], want.reason[r], want.reason_maybe[r]);
+            h_.bench.check(seen.counts.reason[r] == want.reason[r], "latch %u REASON_%d %u, model %u", seen.latches,
+                           r, seen.counts.reason[r], want.reason[r]);
         if (!received.empty()) {
             uint32_t dropped = 0;
             for (uint64_t i = first; i < next && i < received.size(); i++)
@@ -1156,9 +1154,8 @@ void check_reason_counts(Harness& h) {
     RateSet want;
     rate_count_records(want, records, 0, records.size());
     for (int r = 0; r < kNumReasons; r++) {
-        h.bench.check(set.counts.reason[r] >= want.reason[r] && set.counts.reason[r] <= want.reason[r] + want.reason_maybe[r],
-                      "REASON_%d %u, model %u (+%u that timing may add)", r, set.counts.reason[r], want.reason[r],
-                      want.reason_maybe[r]);
+        h.bench.check(set.counts.reason[r] == want.reason[r], "REASON_%d %u, model %u", r, set.counts.reason[r],
+                      want.reason[r]);
         if (want.reason[r]) std::printf("REASON_%d: %u records\n", r, set.counts.reason[r]);
     }
     for (int c = 0; c < kNumChannels; c++) {

@@ -128,6 +128,7 @@ been run.
 |---|---|
 | `top_fault_baseline_ramp_after_trigger_min` fails | The pile-up inspector is not built, so a baseline ramp that starts after the trigger sets no SHIFT reason and the gamma is classed NEUTRON. Listed in `dv/known_issues.txt`. |
 | Pile-up, coincidence, histograms, rates and live time, waveform capture | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
+| Live time at 2 Mcps per channel | The model, which counts live time exactly as specified, is 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piles up late in an event crosses ARM_THR after the event ends, and about 15% of arms then time out without a trigger. The trigger has no arm hysteresis to stop this. |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
