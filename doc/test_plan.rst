@@ -465,8 +465,8 @@ the interval that never reached the host.
      - minimal
      - The same sweep with a 1 KiB record ring the host leaves alone, so every
        record after the 31st is dropped as full at its handover. HEAD, TAIL
-       and RING_STATUS.FULL show the ring full at every latch after the first
-       burst, and RING_DROPS follows the missing sequence numbers.
+       and RING_STATUS.FULL show the ring full at every latch from the third
+       round on, and RING_DROPS follows the missing sequence numbers.
      - Intervals; requirements corner case
      - failing, unit not built
    * - ``rate_back_to_back``

@@ -758,11 +758,12 @@ void rate_pps_ring_full(Harness& h) {
         while (h.model.index() < edge + 2)
             h.cycle();
 
-        // The ring was full at the latch when head and tail stood one record apart around it
+        // Full at the latch when head and tail stand one record apart just after it. The latch of
+        // round 1 comes before that round's records retire, so the ring fills in round 2.
         const uint32_t head = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD));
         const uint32_t tail = h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_TAIL));
         const bool full = (h.read(KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS)) & KP_RING_STATUS_FULL) != 0;
-        full_at_latch += round > 0 && head == 1024 - 32 && tail == 0 && full;
+        full_at_latch += round >= 2 && head == 1024 - 32 && tail == 0 && full;
         host.read();
         h.run(300);
     }
@@ -777,7 +778,7 @@ void rate_pps_ring_full(Harness& h) {
     host.check(rob_drop_total(h));
     std::printf("%d latches with the ring full, %d split a burst, %llu ring drops\n", full_at_latch,
                 splits_inside_bursts(host), (unsigned long long)host.ring_drops_seen());
-    expect_corner(h, full_at_latch == rounds - 1, "record ring full at every latch after the first burst");
+    expect_corner(h, full_at_latch == rounds - 2, "record ring full at every latch from round 2");
     expect_corner(h, splits_inside_bursts(host) >= 8, "latches inside bursts of ring drops");
 }
 
