@@ -582,6 +582,9 @@ std::vector<Event> BlockModel::events() const {
     std::sort(sorted.begin(), sorted.end(), [](const Event& a, const Event& b) { return a.before(b); });
 
     if (build.coinc) coinc.apply(sorted);
+    if (captured_bit)
+        for (Event& event : sorted)
+            event.captured = captured_bit(event);
     return sorted;
 }
 

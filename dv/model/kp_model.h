@@ -5,6 +5,7 @@
 #include <cstddef>
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "kp_forest.h"
@@ -281,6 +282,9 @@ class BlockModel {
 
     BuildOptions build;
     CoincModel coinc;
+
+    // CAPTURED of an event, from the capture model when a test runs one
+    std::function<bool(const Event&)> captured_bit;
 
   private:
     struct TreeBank {
