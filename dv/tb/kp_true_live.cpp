@@ -48,15 +48,19 @@ TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfi
     const bool any_gate = config.last_gate_end() != INT_MIN || config.peak.enabled();
     const int64_t reach = (any_gate ? config.close_offset() : -64) + 65;
     bool armed = false;
+    bool rearmed = true;
     int64_t arm = 0;
     int64_t end = -1;
     int64_t last_t = INT64_MIN / 2;
     for (int64_t n = first; n < last; n++) {
+        // After an event the signal must fall below half the arm level before the next arm
+        if (!armed && n > end && y_at(n) < level / 2) rearmed = true;
         const bool blocked = n >= last_t + 2 && n <= last_t + 8;
-        const bool available = !armed && n > end && !blocked;
+        const bool available = !armed && rearmed && n > end && !blocked;
         const bool arms = available && y_at(n - 1) < level && level <= y_at(n);
         if (arms) {
             armed = true;
+            rearmed = false;
             arm = n;
             arms_++;
         }

@@ -8,10 +8,9 @@
 
 namespace kp {
 
-// The arm, trigger and event-end rules applied to the lane's signal above its offset, in 14.6,
-// from index first on. The signal is either the noise-free pulse sum or the samples as driven;
-// the difference between the two is the dead time that noise adds, mostly arms on the decaying
-// tail of a piled-up pulse that time out.
+// The arm, re-arm, trigger and event-end rules applied to the lane's signal above its offset, in
+// 14.6, from index first on. The signal is either the noise-free pulse sum or the samples as
+// driven; the difference between the two is the dead time that noise adds.
 class TrueLiveTime {
   public:
     static constexpr int kLead = 40;
