@@ -627,100 +627,19 @@ affected event is seen counted by reason over APB.
 Live time at 2 Mcps
 ~~~~~~~~~~~~~~~~~~~
 
-The model's live count follows section Events and live time exactly, and over
-four intervals of 1,000,000 cycles (``make live-time-long``, seed 23) its
-worst channel and interval is 0.38% from the harness's live time, and 0.88%
-from the live time of the noise-free pulse sum. Both miss the 0.1% of use
-case 3. The counting is not at fault. When a pulse piles up late in an event,
-its tail is still near ARM_THR when the event ends, and noise crosses the
-threshold upward. The channel arms, the CFD never fires and the arm times out:
-21,303 of 142,930 arms did so. Each such arm is dead time that the harness
-cannot place to the cycle unless it restores the baseline exactly as the
-design does, and now and then it changes which pulse is accepted next. An arm
-hysteresis in the trigger would remove most of these arms.
-   * - ``use_case_psd_short``
-     - minimal
-     - The use-case-3 path on 1,920 pulses: every record against the model,
-       and the files for the reference written. ``use_case_psd`` is the full
-       run of section Use case 3 reference (``make top-psd``, not in CI).
-     - Use case 3
-     - passing; full run 0.306 % against 0.298 %
-   * - ``bank_swap_edges``
-     - both
-     - Six SWAPs, each among noise-free pulses on all sixteen channels one
-       sample apart, so that triggers fall at the edges before, at and after
-       the SWAP completes. Records of triggers at ``w - 1`` and ``w`` carry the
-       old bank and at ``w + 1`` the new one, with the class of that bank's
-       (inverted) forest. At least three triggers at each of the three edges.
-     - Bank use, Requests that meet; use case 4
-     - passing
-   * - ``close_order``
-     - both
-     - Noise-free pulse pairs: three pairs whose gates close in the same cycle
-       and two a cycle apart with the higher channel closing first. Records
-       leave in channel order for the first and in close order for the second,
-       so a design that sorts by channel alone fails.
-     - Event order and drops, Requests that meet
-     - passing
-   * - ``reconfigure``
-     - minimal
-     - Use case 4: Poisson pulses at 1 Mcps a channel for 240,000 cycles with
-       AXI back-pressure. The idle tree bank is reloaded with another forest
-       and swapped in every 9,000 cycles, and all sixteen channels get a new
-       set (arm threshold, CFD, tail gate, ToT threshold, tail choice) and a
-       plain COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
-       features against the model, which takes each change at the edge the
-       specification gives. No gap in SEQUENCE or TRIGGERS. At least 20 swaps
-       and 15 commits, over 1,000 events on each bank and each channel set.
-       Histogram boundary swaps are not in it yet.
-     - Bank use, Configuration and commit; use case 4
-     - passing (27 swaps, 18 commits, 4,985 events)
-   * - ``capture_poisson``
-     - full
-     - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all
-       selected with prescales 0 to 16, AXI ready low half the time on both
-       rings. Six shapes (LENGTH, PRE) of (1, 0), (64, 0), (1000, 64),
-       (1024, 64), (100, 64) and (1024, 0), each written while engines are
-       busy, and a prescale rewritten in every phase. Valid gaps and
-       over-range runs on some lanes fall inside traces. Section Capture
-       checks on every trace, CAPTURED on every record. Corners: traces of
-       each length and both PRE values, invalid and over-range samples in
-       traces, skips with both engines busy, triggers passed over.
-     - Waveform capture, Trace format; use case 5
-     - passing (1,196 candidates, 438 traces, 645 settled by the design)
-   * - ``capture_poisson_ready``
-     - full
-     - As ``capture_poisson`` with the bus always ready and a trace ring
-       FLUSH_TIMEOUT of 1, so the last beat of a trace reaches the bus soon
-       after the DMA master takes it. At least four in five candidates must
-       be decided by the model alone (section Capture checks).
-     - Waveform capture; use case 5
-     - passing (1,159 candidates, 487 traces, 143 settled by the design)
-   * - ``capture_ring_cases``
-     - full
-     - Sparse pulses on four selected channels: six traces to a disabled trace
-       ring (DROP_DISABLED, CAPTURED still set, no trace burst), nine to a
-       1 KiB ring the host does not read (six written, three DROP_FULL,
-       RING_DROP), then SLVERR on a trace burst (ring stopped, TRC_ERROR,
-       DROP_ERROR), SIZE rewritten and two more traces checked.
-     - Trace format, Host rings, Error outcomes
-     - passing (six written and three DROP_FULL at the full ring)
-   * - ``capture_reset``
-     - full
-     - Reset while an engine captures a 1,024-sample trace, and again while
-       its beats drain under back-pressure; a WAVE_SHAPE read in the first
-       cycle after each reset returns the reset value, and the counters,
-       prescale and trace ring head are 0. Then a checked run whose sequence
-       starts at 0.
-     - Waveform capture, Reset
-     - passing (54 traces after the resets)
-   * - ``capture_minimal``
-     - minimal
-     - CAPTURE set on every channel: CAPTURED 0 in every record, PSLVERR for
-       reads and writes across the capture region, no trace burst and no trace
-       written.
-     - Waveform capture, Register map
-     - passing
+Before the re-arm condition of section Arm, the model's live count, which
+follows section Events and live time exactly, was 0.38% from the harness's
+live time in the worst channel and interval over four intervals of 1,000,000
+cycles (``make live-time-long``, seed 23), and 0.88% from the live time of the
+noise-free pulse sum. Both missed the 0.1% of use case 3, and the counting was
+not at fault. When a pulse piled up late in an event, its tail was still near
+ARM_THR when the event ended, and noise crossed the threshold upward. The
+channel armed, the CFD never fired and the arm timed out, which 21,303 of
+142,930 arms did. Such an arm is dead time that the harness cannot place to
+the cycle unless it restores the baseline exactly as the design does. The
+re-arm condition keeps these tails from arming, and the harness's own live
+time applies it. The figure is to be measured again once the model and the
+trigger have it.
 
 Not built yet
 -------------

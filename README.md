@@ -131,7 +131,7 @@ been run.
 |---|---|
 | `top_fault_baseline_ramp_after_trigger_min` fails | The pile-up inspector is not built, so a baseline ramp that starts after the trigger sets no SHIFT reason and the gamma is classed NEUTRON. Listed in `dv/known_issues.txt`. |
 | Pile-up, coincidence, histograms, rates and live time | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
-| Live time at 2 Mcps per channel | The model, which counts live time exactly as specified, is 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piles up late in an event crosses ARM_THR after the event ends, and about 15% of arms then time out without a trigger. The trigger has no arm hysteresis to stop this. |
+| Live time at 2 Mcps per channel | Before the re-arm condition of section Arm, the model (which counts live time exactly as specified) was 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piled up late in an event crossed ARM_THR after the event ended, and about 15% of arms then timed out. The re-arm condition is meant to stop this, and the figure is to be measured again once the model and the trigger have it. |
 | Trace cut by disabling the trace ring or by an error | The slots of the trace already written stay in the ring and the head moves past them, so the host loses the trace framing. Software rewrites `SIZE` before enabling the ring again (Trace format in the interface specification). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
