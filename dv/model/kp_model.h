@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "kp_forest.h"
+#include "kp_model_coinc.h"
 
 namespace kp {
 
@@ -280,6 +281,7 @@ class BlockModel {
     uint64_t table_faults() const { return table_faults_; }
 
     BuildOptions build;
+    CoincModel coinc;
 
     // CAPTURED of an event, from the capture model when a test runs one
     std::function<bool(const Event&)> captured_bit;
