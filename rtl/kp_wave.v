@@ -397,7 +397,7 @@ module kp_wave (
   endgenerate
 
   // Trace stream. The first engine to offer a beat owns the stream until its
-  // last beat; engines that offer first beats together go oldest first.
+  // last beat, and engines that offer their first beats together go oldest first.
   reg  locked_reg;
   reg  owner_reg;
   wire pick;

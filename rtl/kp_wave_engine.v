@@ -8,7 +8,7 @@ module kp_wave_engine (
     input wire clk,
     input wire rst_n,
 
-    // Start, from the decision stage
+    // Start from the decision stage, with the timestamp a cycle later
     input wire                      start,
     input wire [  `KP_CH_IDX_W-1:0] start_channel,
     input wire [`KP_WAVE_PRE_W-1:0] start_pre,
