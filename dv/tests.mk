@@ -155,6 +155,7 @@ WAVE_RTL := rtl/kp_ram_sp.v rtl/kp_ram_1r1w.v rtl/kp_fifo.v rtl/kp_dma_counter.v
 WAVE_TESTS := wave_shapes wave_random wave_backpressure wave_prescale wave_regs wave_reset
 $(foreach test,$(WAVE_TESTS),$(call add_test,$(test),kp_wave,dv/unit/wave/$(test)_tb.cpp,,1))
 $(foreach test,$(WAVE_TESTS),$(eval $(test).rtl := $(WAVE_RTL)))
+SIM_TESTS += wave_shapes wave_regs wave_reset
 
 # Top level
 include dv/tb/top_tests.mk

@@ -119,6 +119,7 @@ requirements.
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate | met, 50 ps | 0 ps or better | `make synth-full` |
+| Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 82 tests of which one is a known failure, 30 mutant rows) on 8 cores | 384 s | 10 minutes | `bash .ci/run` |
 | Mutant rows (deliberate test bugs on copies of the RTL) | 27 killed, 2 waived, 1 known | 30 rows, at most 2 waived | `make mutants` |
 
