@@ -138,7 +138,6 @@ been run.
 | Live time at 2 Mcps per channel | Before the re-arm condition of section Arm, the model (which counts live time exactly as specified) was 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piled up late in an event crossed ARM_THR after the event ended, and about 15% of arms then timed out. The re-arm condition is meant to stop this, and the figure is to be measured again once the model and the trigger have it. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Coincidence, histograms, rates and live time | Not built yet (see above). The live-time figure of use case 3 is not measured. |
-| Trace cut by disabling the trace ring or by an error | The slots of the trace already written stay in the ring and the head moves past them, so the host loses the trace framing. Software rewrites `SIZE` before enabling the ring again (Trace format in the interface specification). |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 12 % (`make test-top_capture_poisson_ready`). The lower bound it uses assumes the DMA master takes at most one trace beat a cycle, which the specification does not state. |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
