@@ -946,9 +946,12 @@ taken before it since reset modulo 2^16, so a gap in the host's sequence is a
 trace dropped at the ring. Traces taken at the same edge are numbered in
 channel order. Traces enter the ring whole and one at a time, in the order in
 which their captures end. Two captures that end at the same edge go in
-sequence order. A capture ends at edge ``t - PRE + LENGTH + 131``, when the
-last sample is in the engine's buffer, and its header enters the trace stream a
-few cycles later.
+sequence order. A capture ends at edge ``e = t - PRE + LENGTH + 131``, when
+the last sample is in the engine's buffer. An engine reads its buffer for at
+most one beat every two cycles, so a trace of ``B`` beats has its header taken
+by the DMA master at edge ``e + 4`` at the earliest and its last beat at edge
+``e + 2*B + 2`` at the earliest. Beats held back by the DMA master can then
+follow each other in consecutive cycles, one beat a cycle at most.
 
 A decision at edge ``d`` shows in ``WAVE_STATUS`` and ``WAVE_SEQUENCE`` for
 reads that complete at edge ``d + 1`` or later, and in ``WAVE_TAKEN`` and

@@ -29,6 +29,7 @@ struct Stats {
   uint64_t stalled_beats = 0;
   uint64_t gap_samples_in_traces = 0;
   uint64_t pre_reset_samples = 0;
+  uint64_t fastest_traces = 0;
   std::vector<std::pair<int, int>> shapes;
 };
 
@@ -333,8 +334,16 @@ class Testbench : public kp::Bench<Vdut> {
         break;
       }
     }
-    check(first_edge_ > trace.end_edge, "trace %u sent from edge %" PRId64 ", before its capture ends at %" PRId64,
+    check(first_edge_ >= trace.end_edge + 4,
+          "trace %u sent from edge %" PRId64 ", before four edges after its capture end at %" PRId64,
           trace.sequence, first_edge_, trace.end_edge);
+    const int64_t beats = static_cast<int64_t>(expected.size());
+    check(model.edge() >= trace.end_edge + 2 * beats + 2,
+          "trace %u ended at edge %" PRId64 ", before %" PRId64 " beats could leave the engine",
+          trace.sequence, model.edge(), beats);
+    if (model.edge() == trace.end_edge + 2 * beats + 2 && first_edge_ == trace.end_edge + 4) {
+      ++stats.fastest_traces;
+    }
     ++stats.traces;
     stats.shapes.push_back({trace.length, trace.pre});
     for (int k = 0; k < trace.length; ++k) {

@@ -28,5 +28,6 @@ int main(int argc, char** argv) {
     tb.require(seen == 3, "three traces of every shape");
   }
   tb.require(tb.stats.gap_samples_in_traces > 0, "invalid samples inside traces");
+  tb.require(tb.stats.fastest_traces > 0, "traces sent at the full rate of an engine");
   return tb.finish();
 }
