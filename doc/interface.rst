@@ -521,7 +521,11 @@ the test abstain, so it cannot turn a good event into a SHIFT reject. The guard
 samples catch a pulse that starts just before ``t + E + 16`` and reaches ``T``
 a sample or two later. A pulse too small to give an edge can still move ``M``,
 by up to about ``T/2`` for the pulse shapes of the use cases, so
-``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too.
+``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too. ``M`` also holds
+the event's own tail, so ``SHIFT_LIMIT`` has to stand above the tail of the
+largest clean pulse at the end of the gate. For example, a 3000 LSB pulse with
+a slow component of 25% and 40 samples stands about 5 LSB high 200 samples
+after its trigger, so a 200-sample gate needs a limit of about 10 LSB for it.
 
 An event with no enabled gate has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
 are clear and its SHIFT field reads ``0x8000``.
