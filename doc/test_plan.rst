@@ -491,6 +491,18 @@ the interval that never reached the host.
      - Checks
      - Specification, review
      - Status
+   * - ``count_model``
+     - none
+     - Hand-worked cases of the three models: spectrum bins with SHIFT 6 and
+       the clamp, ratio bins with every boundary at one half, on even steps
+       and with a dip on and off the search path; bank order after clear,
+       snapshot and clear, two records in one bin, REJECT and vetoed records
+       left out; MULT 16 in one cycle, a channel counted once, ``W`` and
+       ``W + 1``, a paddle vetoing itself, the ``t + 11`` rule of a window
+       write; latch edges and elapsed for PPS edges at 10, 30 and 33, live
+       plus dead, and veto before class in the counts.
+     - Histograms, Coincidence, Rates and live time
+     - passing
    * - ``hist_poisson``
      - both
      - A 40,000-cycle Poisson run, one snapshot after it, and the whole frozen

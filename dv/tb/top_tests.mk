@@ -14,9 +14,11 @@ TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 # Use cases 3 and 4, capture and the corner tests
 TOP_TB += dv/model/kp_model_wave.cpp dv/tb/kp_trace_ring.cpp dv/tb/kp_top_tests_uc.cpp dv/tb/kp_top_tests_wave.cpp
 
-# Hand-worked cases of the forest model; the registry builds a design model for
-# every test, so this one takes the smallest module and never uses it
+# Hand-worked cases of the models; the registry builds a design model for every
+# test, so these take the smallest module and never use it
 $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_forest.cpp,WIDTH=1,1)
+$(call add_test,count_model,kp_sync,dv/model/kp_model_count_test.cpp dv/model/kp_forest.cpp \
+    dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp,WIDTH=1,1)
 
 # name:seed
 TOP_FULL := single_pulse:1 register_reset:1 poisson:2 bank_swap:7
