@@ -8,7 +8,8 @@
 TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
     dv/tb/kp_top_fault_tests.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp \
-    dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_top_tests_count.cpp
+    dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_count_host.cpp \
+    dv/tb/kp_top_tests_count.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Use cases 3 and 4, capture and the corner tests
