@@ -521,7 +521,11 @@ the test abstain, so it cannot turn a good event into a SHIFT reject. The guard
 samples catch a pulse that starts just before ``t + E + 16`` and reaches ``T``
 a sample or two later. A pulse too small to give an edge can still move ``M``,
 by up to about ``T/2`` for the pulse shapes of the use cases, so
-``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too.
+``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too. ``M`` also holds
+the event's own tail, so ``SHIFT_LIMIT`` has to stand above the tail of the
+largest clean pulse at the end of the gate. For example, a 3000 LSB pulse with
+a slow component of 25% and 40 samples stands about 5 LSB high 200 samples
+after its trigger, so a 200-sample gate needs a limit of about 10 LSB for it.
 
 An event with no enabled gate has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
 are clear and its SHIFT field reads ``0x8000``.
@@ -946,9 +950,12 @@ taken before it since reset modulo 2^16, so a gap in the host's sequence is a
 trace dropped at the ring. Traces taken at the same edge are numbered in
 channel order. Traces enter the ring whole and one at a time, in the order in
 which their captures end. Two captures that end at the same edge go in
-sequence order. A capture ends at edge ``t - PRE + LENGTH + 131``, when the
-last sample is in the engine's buffer, and its header enters the trace stream a
-few cycles later.
+sequence order. A capture ends at edge ``e = t - PRE + LENGTH + 131``, when
+the last sample is in the engine's buffer. An engine reads its buffer for at
+most one beat every two cycles, so a trace of ``B`` beats has its header taken
+by the DMA master at edge ``e + 4`` at the earliest and its last beat at edge
+``e + 2*B + 2`` at the earliest. Beats held back by the DMA master can then
+follow each other in consecutive cycles, one beat a cycle at most.
 
 A decision at edge ``d`` shows in ``WAVE_STATUS`` and ``WAVE_SEQUENCE`` for
 reads that complete at edge ``d + 1`` or later, and in ``WAVE_TAKEN`` and
