@@ -476,18 +476,25 @@ The build column gives the shipped builds a test runs on.
      - Event order and drops, Requests that meet
      - passing
    * - ``reconfigure``
-     - minimal
-     - Use case 4: Poisson pulses at 1 Mcps a channel for 240,000 cycles with
-       AXI back-pressure. The idle tree bank is reloaded with another forest
-       and swapped in every 9,000 cycles, and all sixteen channels get a new
-       set (arm threshold, CFD, tail gate, ToT threshold, tail choice) and a
-       plain COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
+     - both
+     - Use case 4: Poisson pulses at 1 Mcps a channel with AXI back-pressure.
+       The idle tree bank is reloaded with another forest and swapped in
+       every 9,000 cycles, and all sixteen channels get a new set (arm
+       threshold, CFD, tail gate, ToT threshold, tail choice) and a plain
+       COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
        features against the model, which takes each change at the edge the
-       specification gives. No gap in SEQUENCE or TRIGGERS. At least 20 swaps
-       and 15 commits, over 1,000 events on each bank and each channel set.
-       Histogram boundary swaps are not in it yet.
-     - Bank use, Configuration and commit; use case 4
-     - passing (27 swaps, 18 commits, 4,985 events)
+       specification gives. No gap in SEQUENCE or TRIGGERS. Over 1,000 events
+       on each bank and each channel set. On the full build (150,000 cycles)
+       the idle boundary bank is also reloaded and swapped every 11,000
+       cycles and a PPS latch falls every 17,000. The histograms of the whole
+       run (touched spectrum bins and the whole map) and every latched set are
+       then checked against the histogram and rate models, which split the
+       records at PSD_SWAP_SEQUENCE and at each latch's sequence number. The
+       minimal build runs 240,000 cycles without the counter part.
+     - Bank use, Configuration and commit, PSD map, Rates; use case 4
+     - minimal passing (27 swaps, 18 commits, 4,985 events); full failing
+       (histogram and rate units not built; 17 tree swaps, 11 commits, 14
+       boundary swaps and 9 latches reached, 3,149 records match)
    * - ``capture_poisson``
      - full
      - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all

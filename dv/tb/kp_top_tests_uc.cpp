@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <fstream>
 
+#include "kp_count_host.h"
 #include "kp_top_tests.h"
 
 namespace kp {
@@ -336,21 +337,36 @@ void wait_bank_free(Harness& h, int bank) {
     h.bench.check(h.model.bank_held(bank) == 0, "bank %d still held 5,000 cycles after a swap", bank);
 }
 
-void reconfigure(Harness& h) {
+// With counters, the boundary banks also swap mid-run, PPS latches fall among the changes, and the
+// histograms and latched sets are checked against their models at the end
+void reconfigure_run(Harness& h, bool counters, int64_t length) {
     h.reset();
+    HistHost hist(h);
+    RateHost rate(h);
     h.standard_setup(0);
+    if (counters) {
+        hist.set_shifts();
+        if (TB_ENABLE_PSD_MAP) {
+            hist.load_boundaries(0, true);
+            hist.load_boundaries(1);
+            hist.swap_boundaries();
+        }
+        hist.clear_both();
+    }
     h.start_ring(16384);
     h.axi.max_run = 200;
     h.set_run(true);
+    if (counters) rate.read();
     const int64_t first = h.model.index() + 300;
-    const int64_t length = 240000;
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[c].poisson(1.0 / 500, first, first + length, 0.4, 300, 3000);
 
-    // A bank swap every 9,000 cycles with the idle bank reloaded in between, and a commit of new channel
-    // sets every 13,000 cycles, each on all channels at once
-    int swaps = 0, commits = 0, variant = 1;
+    // A tree bank swap every 9,000 cycles with the idle bank reloaded in between, a commit of new channel
+    // sets every 13,000 cycles, each on all channels at once, and with counters a boundary bank swap every
+    // 11,000 cycles and a PPS latch every 17,000
+    int swaps = 0, commits = 0, boundary_swaps = 0, latches = 0, variant = 1;
     int64_t next_swap = first + 4000, next_commit = first + 8500;
+    int64_t next_boundary = first + 6000, next_pps = first + 2500;
     while (h.model.index() < first + length) {
         if (h.model.index() >= next_swap) {
             const int idle = 1 - h.model.active_bank();
@@ -365,29 +381,61 @@ void reconfigure(Harness& h) {
             h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
             commits++;
             next_commit += 13000;
+        } else if (counters && TB_ENABLE_PSD_MAP && h.model.index() >= next_boundary) {
+            hist.load_boundaries(boundary_swaps & 1);
+            hist.swap_boundaries();
+            boundary_swaps++;
+            next_boundary += 11000;
+        } else if (counters && h.model.index() >= next_pps - 50) {
+            pps_pulse(h, next_pps);
+            rate.read_after(next_pps);
+            latches++;
+            next_pps += 17000;
         } else {
-            h.run(100);
+            h.run(50);
         }
     }
     h.run(500);
-    h.drain();
-    h.check_records(CheckOptions{});
-    h.check_counters(CheckOptions{});
+    finish_checks(h);
     h.bench.check((h.read(KP_COMMIT) & 0xFFFF) == 0, "channels still pending a set after the run");
 
-    // Every bank and channel set in use, and events on both sides of each change
+    // Histograms of the whole run and a last latched set
+    if (counters) {
+        hist.snapshot();
+        hist.read_frozen_bins();
+        if (TB_ENABLE_PSD_MAP) hist.read_frozen(false);
+        hist.check();
+        const int64_t edge = h.model.index() + 10;
+        pps_pulse(h, edge);
+        rate.read_after(edge);
+        rate.count_ring_drops_from_host();
+        rate.check(rob_drop_total(h));
+    }
+
+    // Every bank and channel set in use
     int per_bank[2] = {}, per_tail[2] = {};
     for (const Event& event : h.model.events()) {
         per_bank[event.bank]++;
         per_tail[event.tail_sel & 1]++;
     }
-    std::printf("%d swaps, %d commits, %llu triggers, bank 0 %d, bank 1 %d, tail1 %d, tail2 %d\n", swaps, commits,
-                (unsigned long long)h.model.triggers(), per_bank[0], per_bank[1], per_tail[0], per_tail[1]);
+    std::printf("%d swaps, %d commits, %d boundary swaps, %d latches, %llu triggers, bank 0 %d, bank 1 %d, "
+                "tail1 %d, tail2 %d\n",
+                swaps, commits, boundary_swaps, latches, (unsigned long long)h.model.triggers(), per_bank[0],
+                per_bank[1], per_tail[0], per_tail[1]);
+    const int want = int(length / 12000);
     expect_corner(h,
-                  swaps >= 20 && commits >= 15 && per_bank[0] > 1000 && per_bank[1] > 1000 && per_tail[0] > 1000 &&
-                      per_tail[1] > 1000,
+                  swaps >= want && commits >= want * 2 / 3 && per_bank[0] > 1000 && per_bank[1] > 1000 &&
+                      per_tail[0] > 1000 && per_tail[1] > 1000,
                   "swaps, commits and events on both banks and both channel sets");
+    if (counters) {
+        expect_corner(h, latches >= want / 2 && (boundary_swaps >= want / 2 || !TB_ENABLE_PSD_MAP),
+                      "boundary swaps and PPS latches among the changes");
+        expect_corner(h, hist.counted() > 1000, "records counted in the histograms");
+    }
 }
+
+// The minimal build has no map, and its run stays without the histogram and rate units until they are built
+void reconfigure(Harness& h) { reconfigure_run(h, kFullBuild, kFullBuild ? 150000 : 240000); }
 
 const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},

@@ -24,7 +24,7 @@ $(call add_test,count_model,kp_sync,dv/model/kp_model_count_test.cpp dv/model/kp
 # name:seed
 TOP_FULL := single_pulse:1 register_reset:1 poisson:2 bank_swap:7
 TOP_FULL += close_two:3 bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_cases:28 capture_reset:29 \
-    capture_poisson_ready:31 capture_meets:32
+    capture_poisson_ready:31 capture_meets:32 reconfigure:26
 TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit:1 \
     poisson:2 close_two:3 close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 \
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
