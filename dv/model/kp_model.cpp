@@ -316,6 +316,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
                 break;
             }
         event.pu_off = config.pu_thr == 0;
+        for (int64_t j = arm_index_ - kGuard; j < arm_index_; j++)
+            if (j >= 0) event.frozen_before_arm |= at(j).busy;
         const int late = std::max(kShiftSamples + kShiftGuard, config.pu_post);
         const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + late;
         open_.push_back(Open{event, config, false, event.t + std::max(config.close_offset(), late_end)});

@@ -112,6 +112,7 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    uint8_t frozen_before_arm = 0;
     ForestResult forest{};
 
     bool before(const Event& other) const {
@@ -153,7 +154,6 @@ class ChannelModel {
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
-    int busy_at(int64_t index) const { return at(index).busy; }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);

@@ -70,53 +70,63 @@ void Lane::add_muon(double start, int saturated_samples) {
     faults_.push_back(Fault{Fault::kSaturate, first, first + saturated_samples - 1, 0, 0, 0, 0});
 }
 
+double Lane::pulse_value(const Pulse& pulse, double n) {
+    const double tau = n - pulse.start;
+    if (tau < 0) return 0;
+    const double fast = (1.0 - pulse.shape.slow_fraction) * std::exp(-tau / pulse.shape.fast);
+    const double slow = pulse.shape.slow_fraction * std::exp(-tau / pulse.shape.slow);
+    return pulse.amplitude * (fast + slow) * (1.0 - std::exp(-tau / pulse.shape.rise));
+}
+
+double Lane::level(int64_t n) const {
+    double value = offset_;
+    for (const Fault& f : faults_) {
+        if (f.kind != Fault::kRamp || n < f.first) continue;
+        value += f.slope * double(std::min(n, f.last) - f.first);
+    }
+    return value;
+}
+
+double Lane::undershoot(int64_t n) const {
+    double value = 0;
+    for (const Fault& f : faults_)
+        if (f.kind == Fault::kUndershoot && n >= f.first && n <= f.last)
+            value += f.depth * std::exp(-double(n - f.first) / 60.0);
+    return value;
+}
+
+bool Lane::altered(int64_t first, int64_t last) const {
+    const auto at = std::lower_bound(altered_.begin(), altered_.end(), first);
+    return at != altered_.end() && *at <= last;
+}
+
 LaneSample Lane::sample(int64_t n) {
-    double value = offset_ + noise_lsb_ * gaussian();
+    double value = level(n) - undershoot(n) + noise_lsb_ * gaussian();
 
     // Pulses, each cut off after 20 slow time constants
     while (first_live_ < pulses_.size() && pulses_[first_live_].start + 20 * pulses_[first_live_].shape.slow < n)
         first_live_++;
-    for (size_t i = first_live_; i < pulses_.size() && pulses_[i].start <= n; i++) {
-        const Pulse& p = pulses_[i];
-        const double tau = double(n) - p.start;
-        const double fast = (1.0 - p.shape.slow_fraction) * std::exp(-tau / p.shape.fast);
-        const double slow = p.shape.slow_fraction * std::exp(-tau / p.shape.slow);
-        value += p.amplitude * (fast + slow) * (1.0 - std::exp(-tau / p.shape.rise));
-    }
+    for (size_t i = first_live_; i < pulses_.size() && pulses_[i].start <= n; i++)
+        value += pulse_value(pulses_[i], double(n));
 
     LaneSample lane;
     lane.valid = true;
     bool overrange = false;
     for (const Fault& f : faults_) {
-        if (f.kind == Fault::kRamp && n > f.last) value += f.slope * double(f.last - f.first);
         if (n < f.first || n > f.last) continue;
-        switch (f.kind) {
-        case Fault::kRamp:
-            value += f.slope * double(n - f.first);
-            break;
-        case Fault::kUndershoot:
-            value -= f.depth * std::exp(-double(n - f.first) / 60.0);
-            break;
-        case Fault::kValidGap:
-            lane.valid = false;
-            break;
-        case Fault::kSaturate:
-            value = 9000;
-            break;
-        case Fault::kOverrange:
-            overrange = true;
-            break;
-        default:
-            break;
-        }
+        if (f.kind == Fault::kValidGap) lane.valid = false;
+        if (f.kind == Fault::kOverrange) overrange = true;
+        if (f.kind == Fault::kSaturate) value = 9000;
     }
 
     long code = std::lround(value);
     if (code > 8191 || code < -8192) overrange = true;
     code = std::clamp(code, -8192l, 8191l);
+    const long clean = code;
     for (const Fault& f : faults_)
         if (f.kind == Fault::kStuckBit && n >= f.first && n <= f.last)
             code = f.value ? (code | (1l << f.bit)) : (code & ~(1l << f.bit));
+    if (code != clean && (altered_.empty() || altered_.back() < n)) altered_.push_back(n);
     lane.x = int16_t(code & 0x2000 ? (code | ~0x3FFFl) : (code & 0x3FFF));
     lane.overrange = overrange;
     return lane;

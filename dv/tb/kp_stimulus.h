@@ -55,10 +55,19 @@ class Lane {
     // A cosmic muon: a large pulse held at full scale, with over-range, for a number of samples
     void add_muon(double start, int saturated_samples = 40);
 
+    // Noise-free parts of the signal, in LSB: one pulse, the offset with its ramps, and undershoot
+    static double pulse_value(const Pulse& pulse, double n);
+    double level(int64_t n) const;
+    double undershoot(int64_t n) const;
+
+    // Whether a stuck bit changed some sample from first to last
+    bool altered(int64_t first, int64_t last) const;
+
     // After a reset, sample indices start again from 0
     void restart() {
         pulses_.clear();
         faults_.clear();
+        altered_.clear();
         first_live_ = 0;
     }
 
@@ -76,6 +85,7 @@ class Lane {
     std::vector<Pulse> pulses_;
     std::vector<Fault> faults_;
     size_t first_live_ = 0;
+    std::vector<int64_t> altered_;
     bool spare_ready_ = false;
     double spare_ = 0;
 };

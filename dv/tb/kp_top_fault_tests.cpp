@@ -1,11 +1,147 @@
 // Lane fault and input fault tests of kp_top
+#include <algorithm>
+#include <climits>
 #include <cmath>
+#include <random>
 
 #include "kp_top_tests.h"
 
 using namespace kp;
 
 namespace {
+
+// What the stimulus did inside an event's span: invalid or saturated samples, a stuck bit that
+// changed a sample, a level (baseline ramp or another pulse) more than 8 LSB off the frozen
+// baseline, or undershoot that drove a tail integral negative. A pulse starting within 3 samples
+// of the event's own pulse merges with it and is no pile-up, and pulses under 150 LSB are left out
+// of the level, because their peak stays under the 40 LSB pile-up threshold.
+enum Harm { kHarmGap = 1, kHarmSaturated = 2, kHarmStuck = 4, kHarmLevel = 8, kHarmUndershoot = 16 };
+constexpr double kLevelTolerance = 8.0;
+constexpr double kVisibleAmplitude = 150.0;
+constexpr double kMerged = 3.0;
+
+// The event's own pulse starts a few samples before its trigger at most
+const Pulse* own_pulse(const std::vector<Pulse>& pulses, int64_t t) {
+    const Pulse* own = nullptr;
+    for (const Pulse& p : pulses)
+        if (p.start >= double(t - 8) && p.start <= double(t + 1) && (own == nullptr || own->start < p.start - kMerged))
+            own = &p;
+    return own;
+}
+
+bool pile_up(const Pulse& pulse, const Pulse* own) {
+    return own == nullptr || std::fabs(pulse.start - own->start) > kMerged;
+}
+
+int harm(const Harness& h, const Event& event) {
+    const ChannelConfig& config = h.model.channel(event.channel).config;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return 0;
+    const int64_t first = event.t + config.first_gate_start();
+    const int64_t last = event.t + last_end;
+    const Lane& lane = h.lanes[size_t(event.channel)];
+
+    int result = 0;
+    for (const Fault& f : lane.faults()) {
+        if (f.last < first || f.first > last) continue;
+        if (f.kind == Fault::kValidGap) result |= kHarmGap;
+        if (f.kind == Fault::kSaturate || f.kind == Fault::kOverrange) result |= kHarmSaturated;
+    }
+    if (lane.altered(first, last)) result |= kHarmStuck;
+    bool undershoot = false;
+    for (int64_t j = first; j <= last && !undershoot; j++)
+        undershoot = lane.undershoot(j) > 0;
+    for (int g = 2; g < 5 && undershoot; g++)
+        if (config.gate[g].enabled() && event.feature[g] < 0) result |= kHarmUndershoot;
+
+    // Pulses that reach the span, in start order
+    const std::vector<Pulse>& pulses = lane.pulses();
+    auto begin = std::lower_bound(pulses.begin(), pulses.end(), double(first) - 1000.0,
+                                  [](const Pulse& p, double start) { return p.start < start; });
+    auto end = std::upper_bound(pulses.begin(), pulses.end(), double(last),
+                                [](double start, const Pulse& p) { return start < p.start; });
+    const std::vector<Pulse> near(begin, end);
+    const Pulse* own = own_pulse(near, event.t);
+    for (int64_t j = first; j <= last; j++) {
+        double level = lane.level(j);
+        for (const Pulse& p : near)
+            if (pile_up(p, own) && p.amplitude >= kVisibleAmplitude) level += Lane::pulse_value(p, double(j));
+        if (std::fabs(level - event.baseline / 64.0) > kLevelTolerance) {
+            result |= kHarmLevel;
+            break;
+        }
+    }
+    return result;
+}
+
+// No other pulse starts near the event's windows
+bool quiet(const Harness& h, const Event& event) {
+    const ChannelConfig& config = h.model.channel(event.channel).config;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return false;
+    const double first = double(event.t + config.first_gate_start() - config.pu_pre - 8);
+    const double last = double(event.t + last_end + kShiftSamples + kShiftGuard + 8);
+    const std::vector<Pulse>& pulses = h.lanes[size_t(event.channel)].pulses();
+    const Pulse* own = own_pulse(pulses, event.t);
+    for (const Pulse& p : pulses)
+        if (pile_up(p, own) && p.start >= first && p.start <= last) return false;
+    return true;
+}
+
+struct HarmCount {
+    int harmed = 0;
+    int good = 0;
+    int good_flagged = 0;
+};
+
+// Every harmed event is REJECT in its record, and a good event (unharmed and quiet) carries no reason
+HarmCount check_harm(Harness& h, bool good_unflagged) {
+    std::map<std::pair<int, uint64_t>, Record> by_event;
+    for (const Record& record : h.received)
+        by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
+
+    HarmCount count;
+    int missed = 0, model_missed = 0;
+    for (const Event& event : h.model.events()) {
+        const auto found = by_event.find({event.channel, event.timestamp});
+        if (found == by_event.end()) continue;
+        const uint32_t* w = found->second.data();
+        const int damage = harm(h, event);
+        if (damage != 0) {
+            count.harmed++;
+            if (event.reasons == 0 && model_missed++ < 10)
+                std::printf("  channel %d t %lld harm 0x%x: no reason in the model either\n", event.channel,
+                            (long long)event.t, damage);
+            if (KP_REC_CLASS(w) != KP_CLASS_REJECT && missed++ < 10)
+                std::printf("  channel %d t %lld harm 0x%x: class %u reasons 0x%03x, model reasons 0x%03x\n",
+                            event.channel, (long long)event.t, damage, KP_REC_CLASS(w), KP_REC_REASONS(w),
+                            event.reasons);
+            h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld harmed (0x%x) but NEUTRON",
+                          event.channel, (long long)event.t, damage);
+        } else if (quiet(h, event)) {
+            count.good++;
+            if (KP_REC_REASONS(w) != 0 || event.reasons != 0) {
+                count.good_flagged++;
+                if (good_unflagged && count.good_flagged <= 10)
+                    std::printf("  channel %d t %lld good event with reasons 0x%03x, model 0x%03x\n", event.channel,
+                                (long long)event.t, KP_REC_REASONS(w), event.reasons);
+            }
+        }
+    }
+    h.bench.check(missed == 0, "%d harmed events not REJECT, %d of them without a reason in the model", missed,
+                  model_missed);
+    if (good_unflagged)
+        h.bench.check(count.good_flagged == 0, "%d of %d good events flagged", count.good_flagged, count.good);
+    std::printf("harmed events %d, good events %d of which %d flagged\n", count.harmed, count.good,
+                count.good_flagged);
+    return count;
+}
+
+// Use-case settings on every channel, then the run
+void start_use_case(Harness& h, uint32_t ring_bytes = 16384) {
+    start_with(
+        h, [&h](int c, ChannelSetup& s) { s = use_case_channel(h.lanes[size_t(c)].offset()); }, ring_bytes);
+}
 
 // Undershoot after the pulse drives the late tail gates negative: NEG_TAIL, never NEUTRON
 void fault_undershoot(Harness& h) {
@@ -156,6 +292,7 @@ void fault_gap(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         check_lane_status(h, c, "after the gaps");
     finish_checks(h);
+    check_harm(h, false);
 
     int gap_events = 0, clean_events = 0;
     for (const Event& event : h.model.events()) {
@@ -241,6 +378,7 @@ void fault_drift(Harness& h) {
             h.lanes[c].add_pulse(make_pulse(double(base) + 700.0 * k + 29.0 * c + 0.41 * k, 1500, (k + c) & 1));
     h.run(700 * kPulses + 600);
     finish_checks(h);
+    check_harm(h, false);
 
     int by_distance = 0, by_slope_only = 0, control = 0;
     for (const Event& event : h.model.events()) {
@@ -276,6 +414,7 @@ void fault_baseline_ramp_after_trigger(Harness& h) {
     }
     h.run(700 * kNumChannels + 1000);
     finish_checks(h);
+    check_harm(h, false);
 
     int shifted = 0;
     for (const Event& event : h.model.events())
@@ -289,7 +428,180 @@ void fault_baseline_ramp_after_trigger(Harness& h) {
         }
 }
 
+// Use case 2
+
+// Muons held at full scale for 40 samples on channels 0 to 7 among ordinary pulses, at the
+// use-case settings: every muon event OVERRANGE, and the isolated pulses around them clean
+void fault_muon(Harness& h) {
+    h.reset();
+    start_use_case(h);
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++)
+        for (int k = 0; k < 6; k++) {
+            const double at = base + 900.0 * k + 37.0 * c + 0.29 * k;
+            if (c < 8)
+                h.lanes[size_t(c)].add_muon(at);
+            else
+                h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, (k + c) & 1));
+            h.lanes[size_t(c)].add_pulse(make_pulse(at + 450, 300 + 400 * k, (k + c) & 1));
+        }
+    h.run(900 * 6 + 37 * kNumChannels + 800);
+    finish_checks(h);
+    check_harm(h, true);
+
+    int muons = 0;
+    for (const Event& event : h.model.events())
+        if (event.channel < 8 && event.feature[5] > 64 * 5000) {
+            muons++;
+            h.bench.check(event.reasons & (1u << kOverrange), "channel %d muon at %lld without OVERRANGE",
+                          event.channel, (long long)event.t);
+        }
+    expect_corner(h, muons == 48, "a trigger on every muon");
+}
+
+// A stuck bit that appears between two events at 1 Mcps, under small (60 to 200 LSB) and large (1000
+// to 3000 LSB) pulses: bit 2 at 0 on channels 0 to 3, bit 5 at 1 on 4 to 7, bit 9 at 0 on 8 to 11
+void fault_stuck_rate(Harness& h) {
+    constexpr int64_t kCycles = 60000;
+    h.reset();
+    start_use_case(h);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++) {
+        Lane& lane = h.lanes[size_t(c)];
+        lane.poisson(1.0 / 1000, first, first + kCycles, 0.4, 60, 200);
+        lane.poisson(1.0 / 1000, first, first + kCycles, 0.4, 1000, 3000);
+        if (c >= 12) continue;
+
+        // The bit sticks in the first wide gap between pulses after a third of the run
+        const std::vector<Pulse>& pulses = lane.pulses();
+        int64_t at = first + kCycles / 3;
+        for (size_t i = 1; i < pulses.size(); i++)
+            if (pulses[i - 1].start > double(at) && pulses[i].start - pulses[i - 1].start > 700) {
+                at = int64_t(pulses[i - 1].start) + 330;
+                break;
+            }
+        const int bit = c < 4 ? 2 : (c < 8 ? 5 : 9);
+        lane.add_fault(Fault{Fault::kStuckBit, at, first + kCycles + 1000, bit, c >= 4 && c < 8, 0, 0});
+    }
+    h.run(uint64_t(kCycles) + 500);
+    finish_checks(h);
+    const HarmCount count = check_harm(h, false);
+
+    int stuck = 0, before_window = 0;
+    for (const Event& event : h.model.events()) {
+        if (!(event.reasons & (1u << kStuck))) continue;
+        stuck++;
+        const int64_t window = h.model.channel(event.channel).first_stuck_index();
+        before_window += window < 0 || event.trigger_edge <= window + 6;
+    }
+    std::printf("STUCK events %d, %d of them before a window flagged the bit\n", stuck, before_window);
+    expect_corner(h, count.harmed >= 40, "events changed by a stuck bit");
+    expect_corner(h, before_window >= 12, "STUCK events before the first window flagged the bit");
+}
+
+// A second pulse swept across the tail gates, 13 to 199 samples after the first, over 64 events
+void fault_pileup_tail(Harness& h) {
+    h.reset();
+    start_use_case(h);
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++)
+        for (int k = 0; k < 4; k++) {
+            const int step = 4 * c + k;
+            const double at = base + 1000.0 * k + 61.0 * c;
+            h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, false));
+            h.lanes[size_t(c)].add_pulse(make_pulse(at + 13 + 186.0 * step / 63.0, 300 + 20 * step, false));
+        }
+    h.run(4000 + 61 * kNumChannels + 800);
+    finish_checks(h);
+    const HarmCount count = check_harm(h, true);
+
+    int inside = 0;
+    for (const Event& event : h.model.events())
+        inside += (event.reasons >> kPileupIn) & 1;
+    expect_corner(h, count.harmed == 64, "every pair harms its event");
+    expect_corner(h, inside == 64, "PU_IN on every pair in the model");
+}
+
+// Poisson pulses at 1 Mcps with 3 LSB noise at the use-case settings and no fault: pile-up is flagged,
+// and no event without another pulse near its windows carries a reason
+void clean_use_case(Harness& h) {
+    h.reset();
+    start_use_case(h);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + 60000, 0.4, 300, 3000);
+    h.run(60500);
+    finish_checks(h);
+    const HarmCount count = check_harm(h, true);
+    expect_corner(h, count.good >= 500, "good events");
+    expect_corner(h, count.harmed >= 100, "piled-up events");
+}
+
+// Use case 2 acceptance: the six faults mixed into Poisson pulses at 1 Mcps on every channel
+void use_case_faults(Harness& h, int64_t cycles) {
+    h.reset();
+    start_use_case(h);
+    const int64_t first = h.model.index() + 300;
+    const int64_t last = first + cycles;
+    std::mt19937_64 random(named_seed("faults", h.seed));
+    auto uniform = [&random](double low, double high) {
+        return low + (high - low) * double(random() >> 11) / double(uint64_t(1) << 53);
+    };
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, last, 0.4, 300, 3000);
+
+    for (int64_t at = first + 1000; at < last - 1000; at += 2000 + int64_t(uniform(0, 2000))) {
+        // Muons, valid gaps and undershoot
+        h.lanes[0].add_muon(double(at) + uniform(0, 1));
+        h.lanes[1].add_muon(double(at) + uniform(500, 900));
+        for (int c : {4, 5}) {
+            const int64_t gap = at + int64_t(uniform(0, 1500));
+            h.lanes[size_t(c)].add_fault(Fault{Fault::kValidGap, gap, gap + int64_t(uniform(1, 101)) - 1, 0, 0, 0, 0});
+        }
+        for (int c : {8, 9}) {
+            const double pulse = double(at) + uniform(0, 1500);
+            h.lanes[size_t(c)].add_pulse(make_pulse(pulse, 800, true));
+            h.lanes[size_t(c)].add_fault(Fault{Fault::kUndershoot, int64_t(pulse) + 25, int64_t(pulse) + 400, 0, 0, 0,
+                                               uniform(40, 200)});
+        }
+
+        // Pile-up inside the tail gate of a pulse
+        for (int c : {10, 11}) {
+            const double pulse = double(at) + uniform(0, 1500);
+            h.lanes[size_t(c)].add_pulse(make_pulse(pulse, uniform(800, 2500), c & 1));
+            h.lanes[size_t(c)].add_pulse(make_pulse(pulse + uniform(13, 199), uniform(300, 2000), false));
+        }
+    }
+
+    // Stuck bits from a third of the run, ramps of +/-200 LSB from a half
+    h.lanes[2].add_fault(Fault{Fault::kStuckBit, first + cycles / 3, last + 1000, 3, 0, 0, 0});
+    h.lanes[3].add_fault(Fault{Fault::kStuckBit, first + cycles / 3 + 777, last + 1000, 6, 1, 0, 0});
+    h.lanes[6].add_fault(Fault{Fault::kRamp, first + cycles / 2, first + cycles / 2 + 2000, 0, 0, 0.1, 0});
+    h.lanes[7].add_fault(Fault{Fault::kRamp, first + cycles / 2, first + cycles / 2 + 20000, 0, 0, -0.01, 0});
+
+    h.run(uint64_t(cycles) + 500);
+    finish_checks(h);
+    const HarmCount count = check_harm(h, false);
+
+    uint64_t reasons[12] = {};
+    for (const Event& event : h.model.events())
+        for (int bit = 0; bit < 12; bit++)
+            reasons[bit] += (event.reasons >> bit) & 1;
+    std::printf("reasons in the model:");
+    for (int bit = 0; bit < 12; bit++)
+        std::printf(" %llu", (unsigned long long)reasons[bit]);
+    std::printf("\n");
+    for (int bit : {kStuck, kGap, kOverrange, kDrift, kNegativeTail, kPileupIn, kShift})
+        expect_corner(h, reasons[bit] > 0, "every fault reason in the run");
+    expect_corner(h, count.harmed >= 200, "harmed events");
+}
+
 const TopTestEntry kTests[] = {
+    {"fault_muon", fault_muon, 200000},
+    {"fault_stuck_rate", fault_stuck_rate, 300000},
+    {"fault_pileup_tail", fault_pileup_tail, 200000},
+    {"clean_use_case", clean_use_case, 300000},
+    {"use_case_faults", [](Harness& h) { use_case_faults(h, 200000); }, 800000},
     {"fault_undershoot", fault_undershoot, 300000},
     {"fault_stuck_bit", fault_stuck_bit, 200000},
     {"fault_overrange_run", fault_overrange_run, 200000},

@@ -108,6 +108,31 @@ void poisson(Harness& h) { poisson_run(h, 60000, 0); }
 
 void use_case_rate(Harness& h) { poisson_run(h, 2000000, 1000); }
 
+// Forest rate: Poisson pulses offered at 2 Mcps on each channel with a 100-sample long gate, so that
+// the sixteen channels together trigger at 16 Mcps or more, for at least 100,000 events
+void forest_rate(Harness& h) {
+    constexpr int64_t kCycles = 2800000;
+    h.reset();
+    for (int c = 0; c < kNumChannels; c++)
+        h.configure_channel(c, standard_channel(h.lanes[size_t(c)].offset(), 100));
+    h.commit();
+    h.load_bank(1, shape_forest(8, false));
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
+    h.start_ring(65536);
+    h.set_run(true);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 250, first, first + kCycles, 0.4, 300, 3000);
+    h.run(uint64_t(kCycles) + 500);
+    finish_checks(h);
+
+    const double rate = 500.0 * double(h.model.triggers()) / double(kCycles);
+    const uint32_t latency = h.read(KP_CLASS_LATENCY_MAX) & 0xFF;
+    std::printf("%llu triggers in %lld cycles: %.2f Mcps at 500 MHz, class latency max %u cycles\n",
+                (unsigned long long)h.model.triggers(), (long long)kCycles, rate, latency);
+    expect_corner(h, rate >= 16.0 && h.model.triggers() >= 100000, "16 Mcps for 100,000 events");
+}
+
 void axi_backpressure(Harness& h) {
     h.axi.b_delay_max = 300;
     poisson_run(h, 60000, 1000);
@@ -669,6 +694,7 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"single_pulse", {single_pulse, 200000}},
         {"poisson", {poisson, 600000}},
         {"use_case_rate", {use_case_rate, 6000000}},
+        {"forest_rate", {forest_rate, 4000000}},
         {"close_two", {close_two, 300000}},
         {"close_six", {close_six, 300000}},
         {"close_all", {close_all, 300000}},

@@ -2,26 +2,29 @@
 #
 # The testbench takes the test's name from its folder (top_NAME on the full
 # build, top_NAME_min on the minimal one) or from +test=NAME. The tests of a
-# build share one model. "make top-long" runs the use-case run, which is too
-# long for CI.
+# build share one model. "make top-long" runs the use-case and forest rate runs,
+# which are too long for CI.
 
 TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
-    dv/tb/kp_top_fault_tests.cpp
+    dv/tb/kp_top_fault_tests.cpp dv/tb/kp_top_corner_tests.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Hand-worked cases of the forest model; the registry builds a design model for
 # every test, so this one takes the smallest module and never uses it
 $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_forest.cpp,WIDTH=1,1)
 
-# name:seed
-TOP_FULL := single_pulse:1 register_reset:1 poisson:2 bank_swap:7
-TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit:1 \
-    poisson:2 close_two:3 close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 \
-    ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \
-    reset_mid_traffic:6 drain_then_reset:13 bank_swap:7 fault_undershoot:14 \
-    tree_load_rules:1 time_load:15 fault_stuck_bit:16 fault_overrange_run:17 fault_drift:18 \
-    fault_baseline_ramp_after_trigger:19 fault_gap:20
+# name:seed. Every test runs on the full build, the product, and on the minimal
+# build, which adds the refusals of the units it leaves out.
+TOP_TESTS := single_pulse:1 register_reset:1 baseline_commit:1 poisson:2 close_two:3 \
+    close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 ring_full:9 ring_disabled:10 \
+    axi_slverr:5 axi_decerr:11 stray_response:12 reset_mid_traffic:6 drain_then_reset:13 \
+    bank_swap:7 tree_load_rules:1 time_load:15 close_reasons:27 zero_total:28 \
+    trigger_in_freeze:29 fault_undershoot:14 fault_stuck_bit:16 fault_overrange_run:17 \
+    fault_drift:18 fault_baseline_ramp_after_trigger:19 fault_gap:20 fault_muon:22 \
+    fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26
+TOP_FULL := $(TOP_TESTS)
+TOP_MINIMAL := $(TOP_TESTS) minimal_refused:1
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
@@ -30,25 +33,24 @@ $(foreach test,$(TOP_FULL),$(eval top_$(call top_test,$(test)).rtl := -f $(RTL_L
 $(foreach test,$(TOP_MINIMAL),$(call add_test,top_$(call top_test,$(test))_min,kp_top,$(TOP_TB),$(TOP_MIN_PARAMS),$(call top_seed,$(test))))
 $(foreach test,$(TOP_MINIMAL),$(eval top_$(call top_test,$(test))_min.rtl := -f $(RTL_LIST.minimal)))
 
-# Use case 1 on a model of its own, outside CI
-top_use_case_rate_min.seed := 21
-top_use_case_rate_min.wall := 3600
-TOP_LONG_DIR := $(BUILD_DIR)/top_use_case_rate_min
+# Long runs outside CI, on the models of the CI tests: use case 1 on the minimal
+# build and the forest rate on the full build
+define TOP_LONG_ENTRY
+$(1).top := kp_top
+$(1).tb := $(TOP_TB)
+$(1).params := $(2)
+$(1).seed := $(3)
+$(1).wall := 3600
+$(1).rtl := -f $(4)
+endef
+$(eval $(call TOP_LONG_ENTRY,top_use_case_rate_min,$(TOP_MIN_PARAMS),21,$(RTL_LIST.minimal)))
+$(eval $(call TOP_LONG_ENTRY,top_forest_rate,,30,$(RTL_LIST.full)))
+TOP_LONG := top_use_case_rate_min top_forest_rate
+$(foreach test,$(TOP_LONG),$(eval $(call TEST_RULES,$(test),$(call model_dir,$(test)))))
 
-.PHONY: build-top-long top-long
-build-top-long:
-	@mkdir -p $(TOP_LONG_DIR)
-	@rm -f $(TOP_LONG_DIR)/model/Vdut
-	-$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(TOP_LONG_DIR)/model --top-module kp_top \
-	    $(addprefix -G,$(TOP_MIN_PARAMS)) \
-	    -CFLAGS "-I$(abspath dv/common) $(addprefix -DTB_,$(TOP_MIN_PARAMS))" \
-	    +incdir+rtl -f $(MACRO_LIST) $(CHECKERS) -f $(RTL_LIST.minimal) $(abspath $(TOP_TB)) \
-	    > $(TOP_LONG_DIR)/model.log 2>&1 && \
-	  $(MAKE) --no-print-directory -C $(TOP_LONG_DIR)/model -f Vdut.mk $(VERILATOR_MAKE_VARS) \
-	    >> $(TOP_LONG_DIR)/model.log 2>&1
-
-$(TOP_LONG_DIR)/status: build-top-long
-$(eval $(call STATUS_RULES,top_use_case_rate_min,$(TOP_LONG_DIR),test -x $(TOP_LONG_DIR)/model/Vdut && ln -sfn model $(TOP_LONG_DIR)/obj,top-long))
+.PHONY: top-long
+top-long: $(foreach test,$(TOP_LONG),$(BUILD_DIR)/$(test)/status)
+	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TOP_LONG)
 
 # Top-level tests that also run under the second simulator (make sim)
 SIM_TESTS += top_single_pulse_min top_close_two_min
