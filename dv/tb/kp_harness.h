@@ -127,6 +127,7 @@ class Harness {
     // Measured figures
     uint64_t records_checked = 0;
     bool rst_n() const { return rst_n_; }
+    const LaneSample& lane_sample(int channel) const { return lane_now_[channel]; }
 
   private:
     void drive();
