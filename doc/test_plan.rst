@@ -40,16 +40,27 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        table load rules, VALIDATE, CLEAR and SWAP with the 32-cycle hold of
        the old bank; the time base and its PPS load. The commit's dead indices
        and the indices after reset and after a trigger that cannot arm are
-       modelled. The lane detectors are exact: stuck-bit windows, over-range
-       runs, GAP_SEEN, drift by distance and by slope, and the BL_REF capture
-       as RUN rises. Coincidence and the pile-up inspector are off, as in the
-       design, so MULT, VETO, PU_POST, SHIFT, PU_PRE and PU_IN are 0.
+       modelled. The lane detectors are exact: stuck-bit windows and the
+       stuck verdict over each event's span, over-range runs, GAP_SEEN, drift
+       by distance and by slope on the baseline of index ``t + 1``, and the
+       BL_REF capture as RUN rises. So is the pile-up inspector: its edge
+       detector, PU_PRE, PU_IN, PU_POST and the shift test with its abstain
+       value. Gate words follow their enable bit, and a word the register
+       refuses leaves the shadow as it was. A commit is not taken at
+       ``t + 2`` to ``t + 8``. Each event keeps why the restorer was frozen in
+       the 16 candidates before its arm, for the corner tests. The span
+       verdict and the pile-up inspector are switched on in ``BuildOptions``
+       together with their units in the design, and coincidence is off, so
+       MULT and VETO are 0.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
        a per-lane offset, Poisson arrivals, and fault windows (valid gaps,
-       over-range runs, stuck bits, baseline ramps, undershoot). Every lane
-       draws from a seed named after the lane and the test seed.
+       over-range runs, stuck bits, baseline ramps, undershoot, and muons held
+       at full scale with over-range for 40 samples). Every lane draws from a
+       seed named after the lane and the test seed. It also gives the
+       noise-free level of the lane, each pulse on its own and the samples a
+       stuck bit changed, for the harm check.
    * - ``dv/tb/kp_axi_slave``
      - Host memory behind an AXI4 write slave. AWREADY and WREADY can be low
        half the time in runs of up to 1,000 cycles. B responses are delayed at
@@ -74,12 +85,9 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
      - The floating-point reference classifier of use case 3 (NumPy).
 
 The record checker walks the host's records in ring order against the model's
-events in close order. Every field is compared, SEQUENCE and SHIFT included.
-A test can switch the model's pile-up inspector on to expect the SHIFT reason
-before the design has it. The SHIFT field is then not compared, because the
-specification does not define the pre-gate level it is measured from.
-FOREST and TABLE are ignored when a cancelling reason is set, because the
-specification leaves it to timing whether the forest finished first. At the
+events in close order. Every field is compared, SEQUENCE, SHIFT and PU_POST
+included, and FOREST and TABLE are compared too when a close-time reason has
+cancelled the forest (they must then be clear). At the
 end of a test every channel's TRIGGERS must equal the model's triggers, and
 WRITTEN plus DROP_FULL, DROP_ERROR, DROP_DISABLED and every channel's ROB_DROP
 must equal the total, so each trigger gives exactly one record or one counted
@@ -118,9 +126,68 @@ gates from 13, 30 and 60 to 199, peak window [-4, 20] and ToT threshold 40 LSB.
 BL_REF is the lane offset. CH_DRIFT and CH_FAULT are 0, so the drift,
 stuck-bit and over-range run detectors are off, and the pile-up threshold and
 SHIFT_LIMIT are at their top values. These flags only appear in the tests
-written for them. Bank 1 holds eight trees that split on
+written for them, although the SHIFT field is measured on every event. Every
+window is written with its enable bit set, and a disabled window as start 1,
+end 0 with the bit clear, which both the old and the new gate rule take as
+disabled. Bank 1 holds eight trees that split on
 peak and then test ``100*tail1 >= b*total``, and the run starts on bank 1
 because bank 0 is active after reset and cannot be loaded.
+
+Use-case settings
+~~~~~~~~~~~~~~~~~
+
+The use-case-2 tests turn every detector on at levels that 3 LSB noise and
+clean pulses of up to 3,000 LSB never reach:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Setting
+     - Value
+     - Why
+   * - PU_THR, PRE_WINDOW, POST_WINDOW
+     - 40 LSB, 255, 64
+     - The pre-gate window covers the tail of a pulse that arrived while the
+       channel could not arm.
+   * - SHIFT_LIMIT
+     - 10 LSB
+     - A 3,000 LSB neutron still stands 5 LSB high after a 200-sample gate.
+   * - DRIFT_DIST, DRIFT_SLOPE
+     - 40 LSB, 4 LSB
+     -
+   * - HOLDOFF, FREEZE_TIMEOUT
+     - 300, 1,000
+     - Slow tails stay out of the baseline. The event still ends at ``t + 300``.
+   * - OVR_RUN_LIMIT
+     - 100
+     - Longer than a muon's 40 samples.
+   * - STUCK_WINDOW
+     - 0
+     - A window that ends on a pulse's first samples flags a middle bit (see
+       known issues), so only the verdict over each event's span runs.
+   * - GATE_TAIL3
+     - disabled
+     - From sample 60, noise drives the tail of a 300 LSB pulse negative
+       about one time in fifty.
+
+Harm check
+~~~~~~~~~~
+
+The use-case-2 tests judge each event from the stimulus, independently of the
+model. An event is harmed when, inside its span, a sample is invalid or
+saturated, a stuck bit changed a sample, undershoot drove an enabled tail
+integral negative, or the noise-free level (lane offset, ramps and the other
+pulses) stands more than 8 LSB from the event's frozen baseline. A pulse that
+starts within 3 samples of the event's own pulse merges with it and is no
+pile-up, and a pulse under 150 LSB is left out of the level, because its
+peak stays under the 40 LSB pile-up threshold. Every harmed event must be
+REJECT in its record and none may be NEUTRON. An event that is not harmed and
+has no other pulse from 8 samples before its pre-gate window to 8 samples
+after its shift samples is good, and where a test asks for it, no good event
+may carry a reason. The check prints how many harmed events the model itself
+left without a reason, which tells a gap in the specification from a fault
+in the design.
 
 Capture checks
 ~~~~~~~~~~~~~~
@@ -200,12 +267,14 @@ CI, where ``use_case_psd_short`` runs the same path on 1,920 pulses.
 Running the tests
 -----------------
 
-``make test`` runs every test below except ``use_case_rate``, which
-``make top-long`` runs on a model of its own. The tests of one build share a
-model. A test is registered as ``top_NAME`` on the full build and
-``top_NAME_min`` on the minimal build, takes its name from its folder, and
-has a fixed seed in the registry. It prints the seed, ``PASS`` or ``FAIL``,
-and exits non-zero on failure.
+``make test`` runs every test below except ``use_case_rate`` and
+``forest_rate``, which ``make top-long`` runs on the same models. The tests of
+one build share a model. A test is registered as ``top_NAME`` on the full
+build and ``top_NAME_min`` on the minimal build, takes its name from its
+folder, and has a fixed seed in the registry. It prints the seed, ``PASS`` or
+``FAIL``, and exits non-zero on failure. The full build is the product, so
+every test runs on it, and the minimal build runs them too, with
+``minimal_refused`` on top.
 
 Tests
 -----
@@ -262,19 +331,19 @@ The build column gives the shipped builds a test runs on.
      - Event order and drops, Requests that meet, Evaluation
      - passing, CLASS_LATENCY_MAX 13 (bound 22)
    * - ``close_six``
-     - minimal
+     - both
      - Six channels closing in one cycle, three groups, post-gate windows 0
        and 2.
      - Requests that meet; DR2
      - passing, CLASS_LATENCY_MAX 21 (bound 40)
    * - ``close_all``
-     - minimal
+     - both
      - All sixteen channels closing in one cycle, twice, beyond the seven
        closes the use-case latency is given for; records in channel order.
      - Requests that meet; DR1, DR2
      - passing, CLASS_LATENCY_MAX 41 (bound 80)
    * - ``pulse_pairs``
-     - minimal
+     - both
      - Pairs spaced 8 to 330 samples, across the holdoff (64) and the event
        end (t + 264), channels staggered by 37 samples: one trigger per
        accepted pulse, exact integrals with the second pulse inside or outside
@@ -282,46 +351,46 @@ The build column gives the shipped builds a test runs on.
      - Events and live time; DR4
      - passing
    * - ``axi_backpressure``
-     - minimal
+     - both
      - The Poisson run with ready low half the time in runs of up to 1,000
        cycles and B responses delayed up to 300 cycles; no drops.
      - Host rings; DR11
      - passing, CLASS_LATENCY_MAX 17
    * - ``ring_full``
-     - minimal
+     - both
      - A 1 KiB ring the host does not read: exactly 31 records written, the
        rest DROP_FULL, RING_STATUS.FULL and IRQ RING_DROP set; then the host
        reads, and SEQUENCE gaps match the drops.
      - Host rings, Interrupts
      - passing
    * - ``ring_disabled``
-     - minimal
+     - both
      - A disabled record ring: every record counted in DROP_DISABLED, no
        burst issued, the ROB drains.
      - Host rings
      - passing
    * - ``axi_slverr``, ``axi_decerr``
-     - minimal
+     - both
      - An error response on the fourth record burst with others in flight:
        ring stopped, ENABLE clear, ERR_ADDR equal to the head, response code,
        REC_ERROR; records plus drops equal triggers; re-enable after idle.
      - Host rings, Error outcomes; DR9
      - passing
    * - ``stray_response``
-     - minimal
+     - both
      - Two write responses for no burst in flight (IDs 0 and 1):
        DMA_PROTOCOL_ERRORS counts them and traffic is unaffected.
      - Reset, Error outcomes; DR7
      - passing
    * - ``reset_mid_traffic``
-     - minimal
+     - both
      - Reset while a burst and an APB access are open, with the AXI slave
        reset too; an ID read in the first cycle after reset; then a full
        checked run.
      - Reset; DR7
      - passing
    * - ``drain_then_reset``
-     - minimal
+     - both
      - RUN cleared, ring disabled, IDLE awaited, then the block reset alone
        with the slave left running; a checked run after it and no protocol
        error.
@@ -335,7 +404,7 @@ The build column gives the shipped builds a test runs on.
      - Bank use, Requests that meet; use case 4
      - passing
    * - ``baseline_commit``
-     - minimal
+     - both
      - CH_BASELINE read back to back at reset settings, through plain commits
        and through pulses; a read at edge ``e`` must return B of sample
        ``e - 1``.
@@ -352,7 +421,7 @@ The build column gives the shipped builds a test runs on.
      - Register map, Reset
      - passing
    * - ``tree_load_rules``
-     - minimal
+     - both
      - Every load rule against the model: the active bank refused, count 0
        and 9, node 31, TYPE 3, child kind 3, backward and out-of-range
        children, the failed flag until CLEAR, VALIDATE with a referenced node
@@ -364,14 +433,14 @@ The build column gives the shipped builds a test runs on.
      - Load rules, Bank use
      - passing
    * - ``time_load``
-     - minimal
+     - both
      - TIME_LOAD taken two edges after a PPS edge, timestamps of triggers on
        both sides of it, TIME_CTRL clearing, PPS and TIME_LOADED status, an
        unarmed PPS edge, and a TIME_LO and TIME_HI pair.
      - Time base
      - passing
    * - ``fault_undershoot``
-     - minimal
+     - both
      - Undershoot after a neutron-like pulse drives late tail gates negative:
        NEG_TAIL and REJECT in the records, never NEUTRON.
      - Close-time flags; use case 2
@@ -383,7 +452,7 @@ The build column gives the shipped builds a test runs on.
      - Register map
      - passing
    * - ``fault_stuck_bit``
-     - minimal
+     - both
      - 256-sample windows. Bit 3 stuck at 0 under 1500 LSB pulses (range
        rule), and bit 12 stuck at 1 on a lane at -70 LSB under 900 LSB pulses
        (higher-order rule): CH_LANE_STATUS, LANE_FAULT, every event after the
@@ -398,15 +467,15 @@ The build column gives the shipped builds a test runs on.
      - Input faults
      - passing
    * - ``fault_gap``
-     - minimal
+     - both
      - Valid gaps of 1 to 100 samples before, inside and after each channel's
        event span, with a second pulse 350 samples on: GAP in the records,
        triggers and integrals against the model, GAP_SEEN cleared and set
-       again.
+       again, and the harm check (use case 2).
      - Input faults, Conditioned signal, Error outcomes
      - passing
    * - ``fault_overrange_run``
-     - minimal
+     - both
      - OVR_RUN_LIMIT 20 against over-range runs of 8, 20, 21 and 40 samples, a
        run split by one invalid sample, and a run of 100 with the detector
        off; saturated pulses under the runs give OVERRANGE; OVR_FAULT,
@@ -414,7 +483,7 @@ The build column gives the shipped builds a test runs on.
      - Input faults, Interrupts
      - passing
    * - ``fault_drift``
-     - minimal
+     - both
      - +/-200 LSB baseline ramps, slow (0.01 LSB a sample) and fast (0.1 LSB
        a sample), with DRIFT_DIST 40 LSB and DRIFT_SLOPE 5 LSB, BL_REF written
        on even channels and captured as RUN rises on odd ones; events flagged
@@ -423,14 +492,96 @@ The build column gives the shipped builds a test runs on.
      - Input faults
      - passing
    * - ``fault_baseline_ramp_after_trigger``
-     - minimal
+     - both
      - A 200 LSB ramp at 0.1 LSB a sample from 20 samples after the trigger of
        a 1500 LSB gamma with a 200-sample gate, SHIFT_LIMIT 5 LSB: REJECT with
-       SHIFT, never NEUTRON. The model's pile-up inspector is on.
-     - Close-time flags, Input faults; use case 2
+       SHIFT, never NEUTRON, and the harm check.
+     - Close-time flags, Pile-up inspector; use case 2
      - failing (known issue: the pile-up inspector is not built, and the
        design classes all eight ramp events NEUTRON)
-
+   * - ``close_reasons``
+     - both
+     - Every close-time reason on a channel of its own, three events each:
+       STUCK (bit 3 stuck at 0), GAP, OVERRANGE (a muon), DRIFT (BL_REF 100
+       LSB off), NONPOS (total gate disabled), NEG_TAIL (undershoot), PU_PRE
+       (a pulse that cannot arm before the next event), PU_IN, SHIFT (a ramp
+       after the trigger), FOREST (a reject leaf on a large peak), TABLE (a
+       sixth test) and PADDLE; PU_POST on an event that stays unflagged, a
+       measured SHIFT field, and a clean channel with no reason.
+     - Close-time flags, Pile-up inspector, List-mode record
+     - failing (known issue: the pile-up inspector is not built)
+   * - ``zero_total``
+     - both
+     - Noise-free lanes and a total gate at [400, 500] that sums exactly 0
+       on channels 0 to 7: NONPOS, FOREST and TABLE clear, and TREE_FAULTS
+       counting only the sixth tests of channels 8 to 15, whose forest on the
+       total runs to the end. The forest's tests on the total come after
+       close, so the cancel stops them.
+     - Close-time flags, Evaluation
+     - passing
+   * - ``trigger_in_freeze``
+     - both
+     - Triggers while the restorer is frozen: 70 samples after a pulse that
+       could not arm because RUN was clear (level freeze, and a control pair
+       with the freeze off), 1 to 10 samples after valid gaps of 1 to 30, and
+       3 to 12 samples after the end of an event held open by a holdoff of
+       300. Each corner is checked on the model's record of why the restorer
+       was frozen before the arm, and every record against the model.
+     - Baseline restorer, Events and live time
+     - passing
+   * - ``fault_muon``
+     - both
+     - Use-case settings. Muons held at full scale with over-range for 40
+       samples on channels 0 to 7, ordinary pulses on the others, and a
+       pulse of 300 to 2,300 LSB 450 samples after each: every muon event
+       OVERRANGE, the harm check, and no reason on any good event.
+     - Close-time flags; use case 2
+     - passing
+   * - ``fault_stuck_rate``
+     - both
+     - Use-case settings, Poisson pulses at 1 Mcps per channel, half small
+       (60 to 200 LSB) and half large (1,000 to 3,000 LSB). A bit sticks in a
+       quiet stretch between two events: bit 2 at 0, bit 5 at 1, bit 9 at 0
+       on four channels each. The harm check, and STUCK on events before any
+       window could flag the bit.
+     - Input faults; use case 2
+     - failing (known issue: the span verdict is not built; the verdict also
+       misses bit 9 at 0 under pulses peaking at 512 to 1023 LSB)
+   * - ``fault_pileup_tail``
+     - both
+     - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
+       199 samples after a 1500 LSB gamma over 64 events: PU_IN on all 64,
+       the harm check, none NEUTRON.
+     - Pile-up inspector; use case 2
+     - failing (known issue: the pile-up inspector is not built)
+   * - ``clean_use_case``
+     - both
+     - Use-case settings, Poisson pulses at 1 Mcps per channel with 3 LSB
+       noise and no fault: the harm check (natural pile-up flagged) and no
+       reason on any of the more than 500 good events.
+     - Use case 2
+     - failing (known issue: the pile-up inspector is not built)
+   * - ``use_case_faults``
+     - both
+     - Use case 2 acceptance: Poisson pulses at 1 Mcps on every channel for
+       200,000 cycles with the six faults mixed in, muons (0, 1), stuck bits
+       from a third of the run (2, 3), valid gaps of 1 to 100 (4, 5), ramps of
+       +200 LSB fast and -200 LSB slow from half the run (6, 7), undershoot of
+       40 to 200 LSB (8, 9) and pile-up in the tail gate (10, 11): every
+       harmed event REJECT in its record, none NEUTRON, and every fault reason
+       present. The reason counters of the rate unit join when it is built.
+     - Use case 2
+     - failing (known issue: neither the pile-up inspector nor the span
+       verdict is built)
+   * - ``forest_rate``
+     - full
+     - Poisson pulses offered at 2 Mcps on each channel with a 100-sample
+       long gate for 2,800,000 cycles, so that the sixteen channels together
+       trigger at 16 Mcps or more for at least 100,000 events: every record
+       against the model, zero ROB and ring drops, and the trigger rate
+       printed. Not in CI (``make top-long``).
+     - Classification; requirements' forest rate
+     - see Long runs
    * - ``use_case_psd_short``
      - minimal
      - The use-case-3 path on 1,920 pulses: every record against the model,
@@ -510,8 +661,8 @@ The build column gives the shipped builds a test runs on.
 Not built yet
 -------------
 
-These need units that are not in the design yet (pile-up inspector,
-coincidence, histograms) or rules the specification does not yet
+These need units that are not in the design yet (coincidence, histograms)
+or rules the specification does not yet
 give. The stimulus hooks exist in ``kp_stimulus``.
 
 .. list-table::
@@ -521,10 +672,6 @@ give. The stimulus hooks exist in ``kp_stimulus``.
    * - Test
      - What it will check
      - Waits for
-   * - ``pileup``
-     - A second pulse in the pre-gate window, in the gate after the peak and
-       in the post-gate window: PU_PRE, PU_IN, PU_POST, class fixed at close.
-     - pile-up inspector and its exact rules; DR8
    * - ``coincidence``
      - Multiplicity within the window and a paddle veto; MULT and VETO.
      - coincidence unit and its registers

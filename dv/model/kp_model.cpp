@@ -201,7 +201,7 @@ void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
     }
 }
 
-// Change of B over its last eight updates in effect at t, scaled to the span
+// Change of B over its last eight updates in effect at index t, scaled to the span
 bool ChannelModel::drift_slope_exceeded(int64_t t) const {
     if (config.drift_slope == 0) return false;
     int last = -1;
@@ -302,10 +302,10 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.close = event.t + config.close_offset();
         event.bank = active_bank;
         event.tail_sel = config.tail_sel;
-        event.baseline = at(event.t).baseline;
-        event.drift_distance =
-            config.drift_dist != 0 && std::llabs(int64_t(event.baseline) - bl_ref_) > config.drift_dist;
-        event.drift_slope = drift_slope_exceeded(event.t);
+        // Drift is judged on the B in effect for the trigger index t + 1
+        event.baseline = baseline;
+        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - bl_ref_) > config.drift_dist;
+        event.drift_slope = drift_slope_exceeded(n);
         for (int bit = 0; bit <= 12; bit++)
             if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
         const int64_t s0 = cfd(event.t);

@@ -734,6 +734,9 @@ std::string test_name(int argc, char** argv) {
     std::string folder = path.substr(0, obj);
     folder = folder.substr(folder.rfind('/') + 1);
     if (folder.rfind("top_", 0) == 0) folder = folder.substr(4);
+
+    // A test whose own name ends like a build suffix (ring_full) keeps it
+    if (tests().count(folder) || extra_top_tests().count(folder)) return folder;
     for (const char* suffix : {"_minimal", "_min", "_full"}) {
         const std::string s = suffix;
         if (folder.size() > s.size() && folder.compare(folder.size() - s.size(), s.size(), s) == 0)
