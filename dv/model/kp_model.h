@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "kp_forest.h"
+#include "kp_model_coinc.h"
 
 namespace kp {
 
@@ -122,13 +123,13 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence, the pile-up inspector and the stuck verdict over an event's span are not in the
+// Coincidence and the pile-up inspector are not in the
 // design yet, so they are off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
     bool pileup = false;
-    bool span_stuck = false;
+    bool span_stuck = true;
 };
 
 // Pile-up detector marks per index
@@ -280,6 +281,7 @@ class BlockModel {
     uint64_t table_faults() const { return table_faults_; }
 
     BuildOptions build;
+    CoincModel coinc;
 
     // CAPTURED of an event, from the capture model when a test runs one
     std::function<bool(const Event&)> captured_bit;

@@ -582,6 +582,7 @@ void use_case_faults(Harness& h, int64_t cycles) {
     h.run(uint64_t(cycles) + 500);
     finish_checks(h);
     const HarmCount count = check_harm(h, false);
+    check_reason_counts(h);
 
     uint64_t reasons[12] = {};
     for (const Event& event : h.model.events())
