@@ -48,10 +48,7 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        value. Gate words follow their enable bit, and a word the register
        refuses leaves the shadow as it was. A commit is not taken at
        ``t + 2`` to ``t + 8``. Each event keeps why the restorer was frozen in
-       the 16 candidates before its arm, for the corner tests. The span
-       verdict and the pile-up inspector are switched on in ``BuildOptions``
-       together with their units in the design, and coincidence is off, so
-       MULT and VETO are 0.
+       the 16 candidates before its arm, for the corner tests.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
@@ -144,9 +141,7 @@ BL_REF is the lane offset. CH_DRIFT and CH_FAULT are 0, so the drift,
 stuck-bit and over-range run detectors are off, and the pile-up threshold and
 SHIFT_LIMIT are at their top values. These flags only appear in the tests
 written for them, although the SHIFT field is measured on every event. Every
-window is written with its enable bit set, and a disabled window as start 1,
-end 0 with the bit clear, which both the old and the new gate rule take as
-disabled. Bank 1 holds eight trees that split on
+window is written with its enable bit set. Bank 1 holds eight trees that split on
 peak and then test ``100*tail1 >= b*total``, and the run starts on bank 1
 because bank 0 is active after reset and cannot be loaded.
 
@@ -518,8 +513,7 @@ The build column gives the shipped builds a test runs on.
        a 1500 LSB gamma with a 200-sample gate, SHIFT_LIMIT 5 LSB: REJECT with
        SHIFT, never NEUTRON, and the harm check.
      - Close-time flags, Pile-up inspector; use case 2
-     - failing (known issue: the pile-up inspector is not built, and the
-       design classes all eight ramp events NEUTRON)
+     - passing
    * - ``close_reasons``
      - both
      - Every close-time reason on a channel of its own, three events each:
@@ -530,7 +524,7 @@ The build column gives the shipped builds a test runs on.
        sixth test) and PADDLE; PU_POST on an event that stays unflagged, a
        measured SHIFT field, and a clean channel with no reason.
      - Close-time flags, Pile-up inspector, List-mode record
-     - failing (known issue: the pile-up inspector is not built)
+     - passing
    * - ``zero_total``
      - both
      - Noise-free lanes and a total gate at [400, 500] that sums exactly 0
@@ -566,22 +560,23 @@ The build column gives the shipped builds a test runs on.
        on four channels each. The harm check, and STUCK on events before any
        window could flag the bit.
      - Input faults; use case 2
-     - failing (known issue: the span verdict is not built; the verdict also
-       misses bit 9 at 0 under pulses peaking at 512 to 1023 LSB)
+     - failing (known issue: the span verdict misses bit 9 at 0 under pulses
+       peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
+       the other 592 harmed events are REJECT)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
        199 samples after a 1500 LSB gamma over 64 events: PU_IN on all 64,
        the harm check, none NEUTRON.
      - Pile-up inspector; use case 2
-     - failing (known issue: the pile-up inspector is not built)
+     - passing
    * - ``clean_use_case``
      - both
      - Use-case settings, Poisson pulses at 1 Mcps per channel with 3 LSB
        noise and no fault: the harm check (natural pile-up flagged) and no
        reason on any of the more than 500 good events.
      - Use case 2
-     - failing (known issue: the pile-up inspector is not built)
+     - passing, 414 harmed events flagged, 662 good events unflagged
    * - ``use_case_faults``
      - both
      - Use case 2 acceptance: Poisson pulses at 1 Mcps on every channel for
@@ -593,8 +588,8 @@ The build column gives the shipped builds a test runs on.
        present, and the rate unit's reason, class and veto counts over APB
        against the model.
      - Use case 2
-     - failing (known issue: neither the pile-up inspector nor the span
-       verdict is built)
+     - failing (known issue: the rate unit is not built, so its counts cannot
+       be read); every one of the 2,134 harmed events is REJECT in its record
    * - ``forest_rate``
      - full
      - Poisson pulses offered at 2 Mcps on each channel with a 100-sample

@@ -361,7 +361,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         }
     for (size_t i = 0; i < open_.size();) {
         if (open_[i].closed && n >= open_[i].emit) {
-            if (build_.pileup) inspect_pileup(open_[i].event, open_[i].config);
+            inspect_pileup(open_[i].event, open_[i].config);
             done.push_back(open_[i].event);
             open_.erase(open_.begin() + long(i));
         } else {
@@ -423,7 +423,7 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
             else if (at(j).overrange)
                 reasons |= 1u << kOverrange;
         }
-    if ((event.reasons & (1u << kStuck)) || (build_.span_stuck && stuck_over_span(config, t))) reasons |= 1u << kStuck;
+    if ((event.reasons & (1u << kStuck)) || stuck_over_span(config, t)) reasons |= 1u << kStuck;
     if (event.drift_distance || event.drift_slope) reasons |= 1u << kDrift;
     if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
     for (int g = 2; g < 5; g++)

@@ -123,13 +123,10 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence and the pile-up inspector are not in the
-// design yet, so they are off by default
+// Coincidence is not in the design yet, so it is off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
-    bool pileup = false;
-    bool span_stuck = true;
 };
 
 // Pile-up detector marks per index

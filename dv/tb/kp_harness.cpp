@@ -37,21 +37,18 @@ void record_fields(const uint32_t* w, long long field[kFields]) {
 
 // Settings shared by the tests
 
-// Bit 31 enables a window; the design before the enable bit ignores it and takes end >= start as enabled
-uint32_t gate_word(int start, int end) { return KP_GATE(start, end) | 1u << 31; }
-
 ChannelSetup standard_channel(int offset_lsb, int long_gate) {
     ChannelSetup s;
     s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(6) | KP_CH_CTRL_TAIL_SEL(0);
     s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(256);
     s.word[2] = KP_CH_CFD_FRACTION(16) | KP_CH_CFD_DELAY(3);
     s.word[3] = KP_CH_TIMING_ARM_TMO(32) | KP_CH_TIMING_HOLDOFF(64);
-    s.word[4] = gate_word(-8, long_gate - 1);
-    s.word[5] = gate_word(-8, 12);
-    s.word[6] = gate_word(13, long_gate - 1);
-    s.word[7] = gate_word(30, long_gate - 1);
-    s.word[8] = gate_word(60, long_gate - 1);
-    s.word[9] = gate_word(-4, 20);
+    s.word[4] = KP_GATE(-8, long_gate - 1);
+    s.word[5] = KP_GATE(-8, 12);
+    s.word[6] = KP_GATE(13, long_gate - 1);
+    s.word[7] = KP_GATE(30, long_gate - 1);
+    s.word[8] = KP_GATE(60, long_gate - 1);
+    s.word[9] = KP_GATE(-4, 20);
     s.word[10] = 40;
 
     // Pile-up threshold at its top so that only fault tests see pile-up
@@ -77,7 +74,7 @@ ChannelSetup use_case_channel(int offset_lsb) {
     ChannelSetup s = standard_channel(offset_lsb);
     s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(1000);
     s.word[3] = KP_CH_TIMING_ARM_TMO(32) | KP_CH_TIMING_HOLDOFF(300);
-    s.word[8] = kGateOff;
+    s.word[8] = KP_GATE_OFF;
     s.word[11] = 255u | 64u << 8 | 40u << 16;
     s.word[12] = uint32_t(40 * 64) | uint32_t(4 * 64) << 16;
     s.word[14] = 10 * 64;
@@ -107,7 +104,6 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     : bench(argc, argv, name, max_cycles), axi(0) {
     seed = bench.random();
     axi = AxiSlave(named_seed("axi", seed));
-    build.pileup = true;
     model = BlockModel(build);
     for (int c = 0; c < kNumChannels; c++)
         lanes.emplace_back(named_seed("lane" + std::to_string(c), seed), 100 + 7 * c, 3.0);

@@ -52,9 +52,6 @@ struct ChannelSetup {
     uint32_t word[16] = {};
 };
 
-uint32_t gate_word(int start, int end);
-// Start 1 and end 0 with the enable bit clear, a disabled window under either rule
-constexpr uint32_t kGateOff = 1;
 ChannelSetup standard_channel(int offset_lsb, int long_gate = 200);
 ChannelSetup use_case_channel(int offset_lsb);
 ForestBank shape_forest(int trees, bool inverted);

@@ -56,7 +56,7 @@ void close_reasons(Harness& h) {
             s.word[13] = uint32_t((h.lanes[size_t(c)].offset() + 100) * 64);
             break;
         case kNoTotal:
-            s.word[4] = kGateOff;
+            s.word[4] = KP_GATE_OFF;
             break;
         case kShiftChannel:
             s.word[14] = 5 * 64;
@@ -144,7 +144,7 @@ void zero_total(Harness& h) {
     quiet_lanes(h);
     for (int c = 0; c < kNumChannels; c++) {
         ChannelSetup s = standard_channel(h.lanes[size_t(c)].offset());
-        if (c < 8) s.word[4] = gate_word(400, 500);
+        if (c < 8) s.word[4] = KP_GATE(400, 500);
         h.configure_channel(c, s);
     }
     h.commit();

@@ -398,8 +398,6 @@ void fault_drift(Harness& h) {
 // A gamma with a 200-sample gate and a 200 LSB ramp at 0.1 LSB a sample from 20 samples after the
 // trigger: the tail integrals look neutron-like, and only the post-gate SHIFT check rejects it
 void fault_baseline_ramp_after_trigger(Harness& h) {
-    h.build.pileup = true;
-    h.model.build = h.build;
     h.reset();
     start_with(h, [](int, ChannelSetup& s) { s.word[14] = 5 * 64; });
 
