@@ -356,7 +356,7 @@ module kp_top #(
 
   // Waveform capture
   wire [NUM_SLOTS-1:0] capture_valid;
-  wire [NUM_SLOTS-1:0] captured;
+  wire [NUM_SLOTS-1:0] capture_captured;
 
   generate
     if (ENABLE_WAVE) begin : g_wave
@@ -383,7 +383,7 @@ module kp_top #(
           .slot_time      (slot_time),
           .slot_release   (slot_release),
           .capture_valid  (capture_valid),
-          .captured       (captured),
+          .captured       (capture_captured),
           .m_trc_valid    (trc_valid),
           .m_trc_ready    (trc_ready),
           .m_trc_data     (trc_data),
@@ -411,7 +411,7 @@ module kp_top #(
       assign trc_data = {`KP_AXI_DATA_W{1'b0}};
       assign trc_last = 1'b0;
       assign capture_valid = {NUM_SLOTS{1'b1}};
-      assign captured = {NUM_SLOTS{1'b0}};
+      assign capture_captured = {NUM_SLOTS{1'b0}};
     end
   endgenerate
 
@@ -429,7 +429,7 @@ module kp_top #(
 
       assign late[`KP_LATE_PU_POST] = pu_post[sl];
       assign late[`KP_LATE_VETO] = coinc_veto[sl];
-      assign late[`KP_LATE_CAPTURED] = captured[sl];
+      assign late[`KP_LATE_CAPTURED] = capture_captured[sl];
       assign late[`KP_LATE_MULT_LSB+:MULT_W] = coinc_mult[sl*MULT_W+:MULT_W];
       assign late[`KP_LATE_SHIFT_LSB+:SHIFT_W] = pu_shift[sl*SHIFT_W+:SHIFT_W];
       assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = late;
