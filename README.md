@@ -142,7 +142,7 @@ been run.
 | Stuck-bit windows cut through pulses | A lane window that ends on the first samples of a fast rise, or holds a muon's flat top without its decay, sees higher bits change while a middle bit stays constant, and flags that bit on a clean lane. At 1 Mcps this makes `STUCK_WINDOW` unusable; the use-case settings keep the windows off and rely on the per-event verdict. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, kp_channel leaves 736 ps at 2,000 ps with no endpoint under 200 ps (`make margin TOP=kp_channel`); the other units have not been measured that way. |
+| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, kp_channel leaves 732 ps at 2,000 ps with no endpoint under 200 ps (`make margin TOP=kp_channel`); the other units have not been measured that way. |
 | Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
