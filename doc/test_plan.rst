@@ -451,6 +451,100 @@ The build column gives the shipped builds a test runs on.
      - Close-time flags, Input faults; use case 2
      - failing (known issue: the pile-up inspector is not built, and the
        design classes all eight ramp events NEUTRON)
+   * - ``use_case_psd_short``
+     - minimal
+     - The use-case-3 path on 1,920 pulses: every record against the model,
+       and the files for the reference written. ``use_case_psd`` is the full
+       run of section Use case 3 reference (``make top-psd``, not in CI).
+     - Use case 3
+     - passing; full run 0.306 % against 0.298 %
+   * - ``bank_swap_edges``
+     - both
+     - Six SWAPs, each among noise-free pulses on all sixteen channels one
+       sample apart, so that triggers fall at the edges before, at and after
+       the SWAP completes. Records of triggers at ``w - 1`` and ``w`` carry the
+       old bank and at ``w + 1`` the new one, with the class of that bank's
+       (inverted) forest. At least three triggers at each of the three edges.
+     - Bank use, Requests that meet; use case 4
+     - passing
+   * - ``close_order``
+     - both
+     - Noise-free pulse pairs: three pairs whose gates close in the same cycle
+       and two a cycle apart with the higher channel closing first. Records
+       leave in channel order for the first and in close order for the second,
+       so a design that sorts by channel alone fails.
+     - Event order and drops, Requests that meet
+     - passing
+   * - ``reconfigure``
+     - minimal
+     - Use case 4: Poisson pulses at 1 Mcps a channel for 240,000 cycles with
+       AXI back-pressure. The idle tree bank is reloaded with another forest
+       and swapped in every 9,000 cycles, and all sixteen channels get a new
+       set (arm threshold, CFD, tail gate, ToT threshold, tail choice) and a
+       plain COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
+       features against the model, which takes each change at the edge the
+       specification gives. No gap in SEQUENCE or TRIGGERS. At least 20 swaps
+       and 15 commits, over 1,000 events on each bank and each channel set.
+       Histogram boundary swaps are not in it yet.
+     - Bank use, Configuration and commit; use case 4
+     - passing (27 swaps, 18 commits, 4,985 events)
+   * - ``capture_poisson``
+     - full
+     - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all
+       selected with prescales 0 to 16, AXI ready low half the time on both
+       rings. Six shapes (LENGTH, PRE) of (1, 0), (64, 0), (1000, 64),
+       (1024, 64), (100, 64) and (1024, 0), each written while engines are
+       busy, and a prescale rewritten in every phase. Valid gaps and
+       over-range runs on some lanes fall inside traces. Section Capture
+       checks on every trace, CAPTURED on every record. Corners: traces of
+       each length and both PRE values, invalid and over-range samples in
+       traces, skips with both engines busy, triggers passed over.
+     - Waveform capture, Trace format; use case 5
+     - passing (1,196 candidates, 438 traces, 645 settled by the design)
+   * - ``capture_poisson_ready``
+     - full
+     - As ``capture_poisson`` with the bus always ready and a trace ring
+       FLUSH_TIMEOUT of 1, so the last beat of a trace reaches the bus soon
+       after the DMA master takes it. At least four in five candidates must
+       be decided by the model alone (section Capture checks).
+     - Waveform capture; use case 5
+     - passing (1,159 candidates, 487 traces, 143 settled by the design)
+   * - ``capture_ring_cases``
+     - full
+     - Sparse pulses on four selected channels: six traces to a disabled trace
+       ring (DROP_DISABLED, CAPTURED still set, no trace burst), nine to a
+       1 KiB ring the host does not read (six written, three DROP_FULL,
+       RING_DROP), then SLVERR on a trace burst (ring stopped, TRC_ERROR,
+       DROP_ERROR), SIZE rewritten and two more traces checked.
+     - Trace format, Host rings, Error outcomes
+     - passing (six written and three DROP_FULL at the full ring)
+   * - ``capture_reset``
+     - full
+     - Reset while an engine captures a 1,024-sample trace, and again while
+       its beats drain under back-pressure; a WAVE_SHAPE read in the first
+       cycle after each reset returns the reset value, and the counters,
+       prescale and trace ring head are 0. Then a checked run whose sequence
+       starts at 0.
+     - Waveform capture, Reset
+     - passing (54 traces after the resets)
+   * - ``capture_meets``
+     - full
+     - Noise-free pulses with host polling paused, so that register writes
+       can be timed to the edge: three selected channels triggering at one
+       edge (two taken in channel order, the third skipped), a WAVE_PRESCALE
+       write completing at ``t + 11`` of a trigger that the old count passes
+       over, and WAVE_SHAPE writes completing at ``t + 11`` (the decision
+       takes the new shape) and at the decision edge ``t + 12`` (it keeps the
+       old one). Each write is checked to complete at its edge.
+     - Waveform capture, Requests that meet
+     - passing (every candidate decided by the model)
+   * - ``capture_minimal``
+     - minimal
+     - CAPTURE set on every channel: CAPTURED 0 in every record, PSLVERR for
+       reads and writes across the capture region, no trace burst and no trace
+       written.
+     - Waveform capture, Register map
+     - passing
 
 Histograms, rates and coincidence
 ---------------------------------
