@@ -390,8 +390,12 @@ The lane detectors run on the raw samples of the channel, whether or not it is
 enabled. Each setting of 0 turns its detector off, so after reset they are all
 off.
 
-* Stuck bit. The lane is cut into windows of ``STUCK_WINDOW`` consecutive
-  valid samples (invalid samples are skipped and do not end a window). At the
+* Stuck bit. The lane is cut into windows of consecutive valid samples
+  (invalid samples are skipped and do not end a window). A window ends with
+  the first valid sample that gives it at least ``STUCK_WINDOW`` samples and
+  is not over threshold (section Baseline restorer, with the set in effect for
+  that sample). A window therefore never ends inside a pulse and holds the
+  pulse's decay, which the rule below relies on. At the
   end of a window, bit ``i`` of ``x`` (0 to 12) is stuck when it had one value
   over the whole window while either the window's range ``max(x) - min(x)``
   exceeded ``2^(i+1)``, or some higher-order bit (``i+1`` to 13) changed. A
