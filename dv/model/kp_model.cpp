@@ -136,6 +136,7 @@ void ChannelModel::take_config(int64_t n) {
     bl_ref_ = config.bl_ref;
     window_count_ = 0;
     take_index_ = n;
+    rearmed_ = true;
     pending_pu_thr_.emplace_back(n + 2, config.pu_thr);
 }
 
@@ -268,12 +269,17 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     const bool has_slot = slot_free(n + 2, uncertain);
     const bool blocked =
         n <= 2 || (n >= take_index_ && n <= take_index_ + 2) || (n >= last_t_ + 2 && n <= last_t_ + 8);
-    const bool open = config.enable && run && lane.valid && !inside && !blocked;
+
+    // Re-armed once the signal is under half the arm threshold after an event
+    if (!rearmed_ && !armed_ && n > event_end_ && lane.valid && now.y < level / 2) rearmed_ = true;
+    const bool open =
+        config.enable && run && lane.valid && !inside && !blocked && (rearmed_ || !build_.rearm);
     const bool available = open && has_slot;
     if (open && !has_slot && uncertain) ambiguous++;
     const bool arm = available && y_at(n - 1) < level && level <= now.y;
     if (arm) {
         armed_ = true;
+        rearmed_ = false;
         arm_index_ = n;
         inside = true;
     }

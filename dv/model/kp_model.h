@@ -123,10 +123,11 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence is not in the design yet, so it is off by default
+// Coincidence and the re-arm condition are not in the design yet, so they are off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
+    bool rearm = false;
 };
 
 // Pile-up detector marks per index
@@ -244,6 +245,7 @@ class ChannelModel {
 
     // Arm and event
     bool armed_ = false;
+    bool rearmed_ = true;
     int64_t arm_index_ = 0;
     int64_t event_end_ = -1;
     struct Open {
