@@ -262,6 +262,15 @@ The first engine to offer a beat owns the trace stream until its last beat, so
 traces never interleave, and two engines that finish in the same cycle go
 oldest first.
 
+A trace is up to 65 slots and spans several bursts of the trace ring, so the
+DMA master keeps, with each burst in flight, the number of slots up to the last
+item that ends in it. An OKAY response moves the head only to that point, and
+the host never sees part of a trace. When a disable cuts a trace that already
+has slots in bursts, the ring's write and issue offsets go back to the trace's
+first slot and the next trace is written over the cut one. A trace that sends
+more slots than its header reserved is cut the same way. After an error the
+ring restarts at the head, which is the end of the last whole trace.
+
 Memories
 --------
 
