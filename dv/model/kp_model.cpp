@@ -136,6 +136,7 @@ void ChannelModel::take_config(int64_t n) {
     bl_ref_ = config.bl_ref;
     window_count_ = 0;
     take_index_ = n;
+    rearmed_ = true;
     pending_pu_thr_.emplace_back(n + 2, config.pu_thr);
 }
 
@@ -201,7 +202,7 @@ void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
     }
 }
 
-// Change of B over its last eight updates in effect at t, scaled to the span
+// Change of B over its last eight updates in effect at index t, scaled to the span
 bool ChannelModel::drift_slope_exceeded(int64_t t) const {
     if (config.drift_slope == 0) return false;
     int last = -1;
@@ -268,12 +269,17 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     const bool has_slot = slot_free(n + 2, uncertain);
     const bool blocked =
         n <= 2 || (n >= take_index_ && n <= take_index_ + 2) || (n >= last_t_ + 2 && n <= last_t_ + 8);
-    const bool open = config.enable && run && lane.valid && !inside && !blocked;
+
+    // Re-armed once the signal is under half the arm threshold after an event
+    if (!rearmed_ && !armed_ && n > event_end_ && lane.valid && now.y < level / 2) rearmed_ = true;
+    const bool open =
+        config.enable && run && lane.valid && !inside && !blocked && (rearmed_ || !build_.rearm);
     const bool available = open && has_slot;
     if (open && !has_slot && uncertain) ambiguous++;
     const bool arm = available && y_at(n - 1) < level && level <= now.y;
     if (arm) {
         armed_ = true;
+        rearmed_ = false;
         arm_index_ = n;
         inside = true;
     }
@@ -302,10 +308,10 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.close = event.t + config.close_offset();
         event.bank = active_bank;
         event.tail_sel = config.tail_sel;
-        event.baseline = at(event.t).baseline;
-        event.drift_distance =
-            config.drift_dist != 0 && std::llabs(int64_t(event.baseline) - bl_ref_) > config.drift_dist;
-        event.drift_slope = drift_slope_exceeded(event.t);
+        // Drift is judged on the B in effect for the trigger index t + 1
+        event.baseline = baseline;
+        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - bl_ref_) > config.drift_dist;
+        event.drift_slope = drift_slope_exceeded(n);
         for (int bit = 0; bit <= 12; bit++)
             if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
         const int64_t s0 = cfd(event.t);
@@ -316,6 +322,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
                 break;
             }
         event.pu_off = config.pu_thr == 0;
+        for (int64_t j = arm_index_ - kGuard; j < arm_index_; j++)
+            if (j >= 0) event.frozen_before_arm |= at(j).busy;
         const int late = std::max(kShiftSamples + kShiftGuard, config.pu_post);
         const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + late;
         open_.push_back(Open{event, config, false, event.t + std::max(config.close_offset(), late_end)});
@@ -359,7 +367,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         }
     for (size_t i = 0; i < open_.size();) {
         if (open_[i].closed && n >= open_[i].emit) {
-            if (build_.pileup) inspect_pileup(open_[i].event, open_[i].config);
+            inspect_pileup(open_[i].event, open_[i].config);
             done.push_back(open_[i].event);
             open_.erase(open_.begin() + long(i));
         } else {
@@ -421,7 +429,7 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
             else if (at(j).overrange)
                 reasons |= 1u << kOverrange;
         }
-    if ((event.reasons & (1u << kStuck)) || (build_.span_stuck && stuck_over_span(config, t))) reasons |= 1u << kStuck;
+    if ((event.reasons & (1u << kStuck)) || stuck_over_span(config, t)) reasons |= 1u << kStuck;
     if (event.drift_distance || event.drift_slope) reasons |= 1u << kDrift;
     if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
     for (int g = 2; g < 5; g++)

@@ -114,6 +114,7 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    uint8_t frozen_before_arm = 0;
     ForestResult forest{};
 
     bool before(const Event& other) const {
@@ -122,13 +123,11 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence and the pile-up inspector are not in the
-// design yet, so they are off by default
+// Coincidence and the re-arm condition are not in the design yet, so they are off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
-    bool pileup = false;
-    bool span_stuck = true;
+    bool rearm = false;
 };
 
 // Pile-up detector marks per index
@@ -155,7 +154,6 @@ class ChannelModel {
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
-    int busy_at(int64_t index) const { return at(index).busy; }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
@@ -247,6 +245,7 @@ class ChannelModel {
 
     // Arm and event
     bool armed_ = false;
+    bool rearmed_ = true;
     int64_t arm_index_ = 0;
     int64_t event_end_ = -1;
     struct Open {
