@@ -21,6 +21,13 @@ foreach lib $libs {
 }
 read_rtl -top $top {*}$include_dirs {*}$files
 read_sdc syn/constraints.sdc
+
+# Count the load of a signal that reaches four or more data pins and buffer
+# it where time asks. By default such a net is left to layout and timed with
+# one cell driving every pin, so a shared memory address reads several
+# nanoseconds late.
+set_layout_estimate -figures {pin_trees 4}
 synthesize -goal speed
+
 report_worst_slack -as_given
-report_checks -path_count 200 -format end -slack_max $margin -as_given
+report_checks -path_count 100000 -format end -slack_max $margin -as_given

@@ -151,4 +151,5 @@ margin: check-lists
 	grep -v -E '^(worst slack|Endpoint |no path is found)' $(MARGIN_DIR)/$(TOP).out > $(MARGIN_DIR)/$(TOP).log || true; \
 	python3 tools/run_verdict.py script $(MARGIN_DIR)/$(TOP).json $(MARGIN_DIR)/$(TOP).log $$code; \
 	grep -q '^worst slack' $(MARGIN_DIR)/$(TOP).txt || { echo "margin: no worst slack in the report"; exit 1; }; \
-	cat $(MARGIN_DIR)/$(TOP).txt
+	cat $(MARGIN_DIR)/$(TOP).txt; \
+	echo "endpoints under $(MARGIN_PS) ps: $$(grep -c '^Endpoint ' $(MARGIN_DIR)/$(TOP).txt)"
