@@ -131,3 +131,20 @@ SIM_TESTS += $(DMA_TESTS)
 
 # Top level
 include dv/tb/top_tests.mk
+
+# Histograms and PSD map
+HIST_RTL := rtl/kp_ram_sp.v rtl/kp_mul32x16.v rtl/kp_hist_rmw.v rtl/kp_hist_search.v rtl/kp_hist.v
+$(call add_test,hist_random,kp_hist,dv/unit/hist/hist_random_tb.cpp,,1)
+hist_random.rtl := $(HIST_RTL)
+$(call add_test,hist_rate,kp_hist,dv/unit/hist/hist_rate_tb.cpp,,1)
+$(call add_test,hist_saturate,kp_hist,dv/unit/hist/hist_saturate_tb.cpp,COUNT_W=4,1)
+hist_rate.rtl := $(HIST_RTL)
+hist_saturate.rtl := $(HIST_RTL)
+$(call add_test,hist_swap,kp_hist,dv/unit/hist/hist_swap_tb.cpp,,1)
+hist_swap.rtl := $(HIST_RTL)
+$(call add_test,hist_clear,kp_hist,dv/unit/hist/hist_clear_tb.cpp,,1)
+hist_clear.rtl := $(HIST_RTL)
+$(call add_test,hist_random_seed2,kp_hist,dv/unit/hist/hist_random_tb.cpp,,2)
+$(call add_test,hist_minimal,kp_hist,dv/unit/hist/hist_random_tb.cpp,ENABLE_PSD_MAP=0,3)
+hist_random_seed2.rtl := $(HIST_RTL)
+hist_minimal.rtl := $(HIST_RTL)

@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'ch_live'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'trc_ready'*"
+
+// The histogram counters' checker keeps its bins in associative arrays, which
+// take no nonblocking assignment, so its clocked block assigns them blocking.
+lint_off -rule BLKSEQ -file "*dv/checkers/kp_hist_rmw_checker.sv"

@@ -108,6 +108,24 @@
 `define KP_REC_SEQ_LSB       240
 `define KP_REC_SEQ_W         16
 
+// Histograms and PSD map
+`define KP_HIST_BINS         2048
+`define KP_HIST_BIN_W        11
+`define KP_HIST_CLASSES      3
+`define KP_HIST_SPECTRA      48
+`define KP_HIST_SPECTRUM_W   6
+`define KP_HIST_SHIFT_W      5
+`define KP_HIST_COUNT_W      32
+`define KP_HIST_CMD_SNAPSHOT 2'd1
+`define KP_HIST_CMD_CLEAR    2'd2
+`define KP_PSD_ENERGY_W      8
+`define KP_PSD_RATIO_W       7
+`define KP_PSD_PIECES        16
+`define KP_PSD_PIECE_W       4
+`define KP_PSD_BOUNDARY_W    16
+`define KP_PSD_BOUNDARIES    127
+`define KP_PSD_STEPS         7
+
 // Tree node word
 `define KP_NODE_W            64
 `define KP_NODE_TYPE_LSB     62
