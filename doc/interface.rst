@@ -248,7 +248,7 @@ channel is inside the event for every index in ``[a, e]``.
 The channel is live at ``n`` when it is available and does not arm at ``n``.
 Every other index is dead: disabled, stopped, invalid lane, inside an event
 (including the arm itself and arm timeouts) or both slots held. Live and dead
-cycles are counted per channel.
+cycles are counted per channel (section Rates and live time).
 
 Gates and features
 ~~~~~~~~~~~~~~~~~~
@@ -348,15 +348,14 @@ enabled. The peak window is not part of the span.
      - An enabled tail integral is negative.
    * - 6
      - PU_PRE
-     - A second pulse was seen in the pre-gate quiet window.
+     - A pulse edge in the pre-gate window (section Pile-up inspector).
    * - 7
      - PU_IN
-     - A second rising edge was seen in the gate after the first peak.
+     - A pulse edge in the span after a peak (section Pile-up inspector).
    * - 8
      - SHIFT
-     - The mean of the first 16 samples after the event's last gate differs
-       from the frozen baseline by more than ``SHIFT_LIMIT``. Known 16 samples
-       after close plus a fixed latency, within the class latency budget.
+     - The level after the last gate is too far from the frozen baseline
+       (section Pile-up inspector). Known after close.
    * - 9
      - FOREST
      - A tree ended in a reject leaf.
@@ -367,9 +366,10 @@ enabled. The peak window is not part of the span.
      - PADDLE
      - The channel is a muon paddle (``CH_CTRL.PADDLE``).
 
-An event with any reason set is REJECT. Bits 0 to 8 and 11 cancel the event's
-forest work, so an event rejected before its forest finishes has bits 9 and 10
-clear. A node read from the host waits at most 7 cycles plus one pass of its
+An event with any reason set is REJECT. Bits 0 to 7 and 11 are known at close
+and cancel the event's forest work, so an event rejected by them has bits 9 and
+10 clear. SHIFT comes later and cancels nothing, so a SHIFT event still reports
+bits 9 and 10 of its forest. A node read from the host waits at most 7 cycles plus one pass of its
 evaluator.
 
 Input faults
@@ -422,21 +422,124 @@ off.
   ``B`` is captured at every index at which ``CTRL.RUN`` rises, and when
   ``CH_BL_REF[31]`` is set the last captured value (0 if ``RUN`` has not risen
   since reset) is the reference instead of the programmed ``BL_REF``.
-* Shift. See reason SHIFT. The shift measured between the pre-gate and the
-  post-gate quiet levels is also written into the record as a late field.
 
 Any ``STUCK`` or ``OVR_FAULT`` status bit sets ``IRQ_STATUS.LANE_FAULT`` while
 it is set.
 
-The pile-up inspector is not built yet, so reasons PU_PRE, PU_IN and SHIFT are
-always 0, and so are the record fields SHIFT and PU_POST.
+Pile-up inspector
+~~~~~~~~~~~~~~~~~
+
+The pile-up inspector looks for other pulses around each event and checks that
+the signal has come back to the frozen baseline after the event's last gate. It
+works on ``y[n]`` with the pile-up threshold ``T = 64*PU_THR``, where
+``PU_THR`` is ``CH_PILEUP[29:16]`` in LSB. Its windows are placed around the
+span ``[t + S, t + E]`` of section Close-time flags, where ``S`` is the
+smallest start and ``E`` the largest end offset of the enabled gates.
+
+**Edges and peaks.** Each channel has one edge detector, which runs on every
+index, inside and outside events. It is either rising, following a maximum, or
+falling, following a minimum, and it holds a reference level ``r``. After reset
+it is falling with ``r = 0``. At each index ``n`` with ``v[n] = 1``:
+
+* falling: when ``y[n] >= r + T`` there is an edge at ``n``, the detector
+  becomes rising and ``r = y[n]``. Otherwise ``r = max(0, min(r, y[n]))``.
+* rising: when ``y[n] <= r - T`` there is a peak at ``n``, the detector
+  becomes falling and ``r = max(0, y[n])``. Otherwise ``r = max(r, y[n])``.
+
+An index with ``v[n] = 0`` changes nothing and has neither edge nor peak. With
+``PU_THR = 0`` the detector stays falling with ``r = 0`` and finds nothing. It
+uses the ``PU_THR`` of the channel's active set, and a set taken at index ``j``
+reaches the detector at index ``j + 2``.
+
+A pulse rising from the baseline therefore gives its edge at the first sample
+at or above ``T``, and a pulse on the tail of another gives its edge once it
+stands ``T`` above the lowest point of that tail since the first one's peak.
+Because ``r`` stays at or above 0 while falling, the recovery from an undershoot
+is not an edge. A pulse clipped at full scale holds the detector rising through
+its flat top and gives one peak on its fall. Noise needs a swing of ``T`` to
+give an edge, so ``T`` should stand well clear of it. With 3 LSB rms noise and
+``PU_THR`` of 40 LSB, the value the top-level tests use for the arm
+threshold, no single pulse gives a second edge.
+
+**Windows.** Each event uses the ``PRE_WINDOW`` (``CH_PILEUP[7:0]``),
+``POST_WINDOW`` (``CH_PILEUP[15:8]``), gates and ``SHIFT_LIMIT`` it latched at
+its trigger, and whether its ``PU_THR`` was 0. A window of length 0 is empty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Result
+     - Indices
+     - Set when
+   * - PU_PRE
+     - ``t + S - PRE_WINDOW`` to ``t + S - 1``
+     - The detector finds an edge in the window.
+   * - PU_IN
+     - ``t + S`` to ``t + E``
+     - The detector finds an edge at ``n`` in the window and a peak at some
+       index from ``t + min(S, 0)`` to ``n - 1``.
+   * - PU_POST
+     - ``t + E + 1`` to ``t + E + POST_WINDOW``
+     - The detector finds an edge in the window.
+   * - SHIFT
+     - ``t + E + 1`` to ``t + E + 16``, and two guard samples to ``t + E + 18``
+     - Below.
+
+The pre-gate window can reach 319 samples before the trigger. A peak before the
+trigger only counts for PU_IN when it lies inside the span, so the event's own
+pulse, whose edge comes before its peak, never sets PU_IN by itself. The
+earliest gate has to open before the event's own edge, or that edge falls in
+the pre-gate window.
+
+**Baseline shift.** With ``M = floor(Q / 16)``, where ``Q`` is the sum of ``y``
+over ``t + E + 1`` to ``t + E + 16``, ``M`` is the mean level after the last
+gate minus the frozen baseline, in 1/64 LSB. The test abstains when any of
+these holds:
+
+* the ``PU_THR`` latched at the trigger is 0;
+* one of the 16 samples is not valid;
+* the detector finds an edge from ``t + E + 1`` to ``t + E + 18``.
+
+When the test abstains, the record field SHIFT reads ``0x8000`` and reason SHIFT
+is clear. Otherwise SHIFT reads ``M`` clamped to -32767..32767, and reason SHIFT
+is set when ``SHIFT_LIMIT`` is not 0 and ``M > SHIFT_LIMIT`` or
+``M < -SHIFT_LIMIT``. A later pulse that gives an edge in the 18 samples makes
+the test abstain, so it cannot turn a good event into a SHIFT reject. The guard
+samples catch a pulse that starts just before ``t + E + 16`` and reaches ``T``
+a sample or two later. A pulse too small to give an edge can still move ``M``,
+by up to about ``T/2`` for the pulse shapes of the use cases, so
+``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too.
+
+An event with no enabled gate has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
+are clear and its SHIFT field reads ``0x8000``.
+
+For example, with the total gate at [-8, 199], the other gates inside it and
+``CH_PILEUP = 0x0028_4020`` (``PU_THR`` 40 LSB, post-gate window 64, pre-gate
+window 32), an event with ``t = 1000`` has its pre-gate window at 960 to 991,
+its span at 992 to 1199, its shift samples at 1200 to 1215 with guards at 1216
+and 1217, and its post-gate window at 1200 to 1263.
+
+**Timing.** PU_PRE and PU_IN are known at close. The SHIFT verdict is known 17
+cycles after sample ``t + E`` is integrated, and PU_POST and the SHIFT field
+``max(17, POST_WINDOW + 1)`` cycles after it. The class waits for the SHIFT
+verdict (section Evaluation).
+
+**Reset and commit.** A reset puts the detector back to falling with ``r = 0``
+and clears every window. An event open at the reset is lost with its slot
+(section Reset), and no index before the reset holds an edge for a later event.
+A commit taken while a slot is open does not change that slot's windows,
+``SHIFT_LIMIT`` or ``PU_THR`` test. The detector itself follows the new
+``PU_THR`` from index ``j + 2``, also inside the post-gate window of an open
+slot. A channel takes a set only outside its events, so only pre-gate and
+post-gate windows can see such a change.
 
 Late fields
 ~~~~~~~~~~~
 
-After close, a slot still waits for its late fields: the post-gate pile-up
-verdict, the measured baseline shift, the coincidence multiplicity and veto, and
-the waveform-capture bit. They are written into the record and never change the
+After close, a slot still waits for its late fields: PU_POST and the SHIFT
+field of the pile-up inspector, the coincidence multiplicity and veto, and the
+waveform-capture bit. They are written into the record and never change the
 class. A unit that is left out of the build reports its late fields as ready
 with no flag, so multiplicity reads 0 without coincidence.
 
@@ -636,6 +739,12 @@ The close comes five cycles after the last gate's final sample is integrated,
 and the integrals are final one cycle after it, so nodes on them fire up to four
 cycles before close. The use-case forest keeps ``k <= 2``.
 
+The class also waits for the SHIFT verdict (section Pile-up inspector). It is
+known 17 cycles after the span's last sample is integrated, which is 12 cycles
+after close when the peak window ends inside the span. That raises the figure
+for an event alone with ``k = 1`` to 17 cycles and the table entry for one close
+with ``k = 1`` to 12, and leaves the other entries as they are.
+
 ``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
 the last gate's final sample is integrated to the cycle the class is known.
 Every event counts, including events dropped at the reorder buffer. A class
@@ -649,6 +758,51 @@ The class is 0 GAMMA, 1 NEUTRON, 2 AMBIGUOUS or 3 REJECT. An event with any
 reason bit set is REJECT. Otherwise the forest's class stands. The class is
 fixed within 40 cycles of the last gate end for the use-case forest and never
 changes afterwards.
+
+Coincidence
+-----------
+
+The coincidence unit tells each event how many detector cells fired together
+with it and whether a muon paddle fired nearby. It works on the triggers of
+all sixteen channels. Every channel has the same pipeline, so triggers reach
+the unit in the order and with the spacing of their trigger samples ``t``.
+
+A trigger is a paddle trigger when ``CH_CTRL.PADDLE`` is set in the active
+configuration its slot latches, which is the case exactly when its event has
+reason PADDLE. For a trigger ``i`` at sample ``t_i`` with window ``W``:
+
+* ``MULT`` is the number of distinct channels that have a trigger ``j`` which
+  is not a paddle trigger and has ``|t_j - t_i| <= W``. Trigger ``i`` itself
+  is included, so a lone event of a cell has ``MULT = 1``;
+* ``VETO`` is set when some paddle trigger ``j`` has ``|t_j - t_i| <= W``.
+  Trigger ``i`` is included here too, so every paddle event has ``VETO = 1``
+  and counts only other channels in its ``MULT``.
+
+Every trigger counts, whether its event later becomes a record, is dropped at
+the reorder buffer or is REJECT. A channel with two triggers in the window
+counts once. With sixteen non-paddle channels firing in one cycle every one of
+their events has ``MULT = 16``. ``W`` is ``COINC_WINDOW``, 0 to 255, and with
+``W = 0`` only triggers of the same sample count.
+
+Each trigger uses the ``W`` in effect at its own trigger edge ``t_i + 11``, on
+both sides of its window. A ``COINC_WINDOW`` write that completes at edge
+``w`` applies to the triggers with ``t_i + 11 >= w``. Because of this a pair of
+triggers near the edge of the window may count for one of them and not for the
+other while ``W`` changes.
+
+The result of a trigger is ready at edge ``t_i + W + 12``, one edge after the
+last trigger that can fall in its window. ``MULT`` and ``VETO`` are late
+fields, so they never change the class. The event's record waits for them, and
+an event with short gates stays in the reorder buffer up to ``W`` cycles
+longer than it would without coincidence. The histograms and the rate counts
+keep vetoed records out of the class spectra and class counts.
+
+With ``ENABLE_COINC = 0`` the unit is not built. ``MULT`` is 0, ``VETO`` is 0,
+the result is ready at once and the coincidence region answers PSLVERR.
+
+Reset clears the window register and the memory of past triggers, so a trigger
+shortly after reset sees no trigger from before it. A coincidence register
+access may start in the first cycle after reset.
 
 Event order and drops
 ---------------------
@@ -699,7 +853,7 @@ lower address. Bytes are little endian.
      - A paddle triggered within the coincidence window.
    * - ``[63]``
      - PU_POST
-     - Pile-up in the post-gate quiet window.
+     - A pulse edge in the post-gate window (section Pile-up inspector).
    * - ``[95:64]``
      - TOTAL
      - Feature total.
@@ -727,8 +881,9 @@ lower address. Bytes are little endian.
      - Reject reasons, section Close-time flags.
    * - ``[235:220]``
      - SHIFT
-     - Baseline shift across the event, signed 10.6 LSB, saturated; 0 until
-       measured.
+     - Level after the last gate minus the frozen baseline, signed 10.6 LSB,
+       clamped to -32767..32767; ``0x8000`` when the test abstained (section
+       Pile-up inspector).
    * - ``[239:236]``
      - reserved
      - 0.
@@ -738,19 +893,131 @@ lower address. Bytes are little endian.
        dropped at the ring still takes a number, so a gap in the host's
        sequence is a ring drop.
 
+Waveform capture
+----------------
+
+Waveform capture keeps raw traces of selected events for training and
+inspection. Two capture engines each hold one trace of up to 1,024 samples. A
+trace starts ``PRE`` samples before the trigger sample ``t`` and holds
+``LENGTH`` samples in all, so it covers indices ``t - PRE`` through
+``t - PRE + LENGTH - 1``. Every sample is taken exactly as it arrived at the
+port, as the 16-bit word ``{valid, over-range, data[13:0]}``, whether or not it
+was valid, and whatever the channel's configuration. A sample with an index
+below 0 (before the end of reset) is captured as 0. ``PRE`` and ``LENGTH`` are
+fields of ``WAVE_SHAPE`` and apply to every channel.
+
+A channel is selected when ``CH_CTRL.CAPTURE`` is set in its active
+configuration (the set the slot latches at the trigger). Each channel has a
+prescale ``N`` (``WAVE_PRESCALE``) and a count that starts at 0. Every trigger
+of a selected channel is a candidate when the count is 0, and then advances the
+count by one, back to 0 when it reaches ``N``. ``N`` of 0 or 1 makes every
+trigger a candidate, and ``N = 3`` makes the first, fourth, seventh and so on.
+Triggers of a channel that is not selected leave its count alone. Writing
+``WAVE_PRESCALE`` of a channel sets its count to 0, so its next selected
+trigger is a candidate.
+
+The count of a channel is read and advanced at edge ``t + 11`` for a trigger
+of sample ``t``, and the decision is made at edge ``t + 12``. The
+candidates of that edge take the free engines in channel order, lowest first
+(two channels can trigger at the same edge). A candidate that finds no free
+engine is skipped and counted in ``WAVE_SKIPPED``. An engine that takes a
+candidate is busy from that edge. It captures the trace, then sends it to the
+trace ring, and it is free again for a decision at the edge after the trace's
+last beat has been taken by the DMA master. Because the DMA master takes beats
+as its staging has room, that edge depends on the trace ring's traffic and is
+not fixed. A trace sent to a full, disabled or stopped ring is dropped there
+and still frees its engine.
+
+Each trace that an engine takes gets a sequence number, the number of traces
+taken before it since reset modulo 2^16, so a gap in the host's sequence is a
+trace dropped at the ring. Traces taken at the same edge are numbered in
+channel order. Traces enter the ring whole and one at a time, in the order in
+which their captures end. Two captures that end at the same edge go in
+sequence order. A capture ends at edge ``t - PRE + LENGTH + 131``, when the
+last sample is in the engine's buffer, and its header enters the trace stream a
+few cycles later.
+
+A decision at edge ``d`` shows in ``WAVE_STATUS`` and ``WAVE_SEQUENCE`` for
+reads that complete at edge ``d + 1`` or later, and in ``WAVE_TAKEN`` and
+``WAVE_SKIPPED`` from edge ``d + 2``.
+
+The event's record carries the outcome in ``CAPTURED``: 1 when an engine took
+the trace, 0 when the channel was not selected, the prescale passed over the
+trigger or the trace was skipped. The bit is known at edge ``t + 12``, long
+before the event can close, so it never delays a record. A captured trace
+whose record is later dropped at the reorder buffer or at the record ring is
+still sent, and a trace dropped at the trace ring still has ``CAPTURED`` set in
+its record.
+
+A ``WAVE_SHAPE`` write that completes at edge ``w`` applies to decisions from
+edge ``w + 1``. An engine keeps the shape it took at its decision. A
+``WAVE_PRESCALE`` write that completes at edge ``t + 11`` of a trigger leaves
+the trigger to be judged with the old count and sets the count to 0.
+
+When ``ENABLE_WAVE = 0`` there are no engines, ``CAPTURED`` is always 0, the
+trace ring receives nothing and the whole waveform capture region answers
+PSLVERR.
+
+Reset stops capture at once. A trace being captured or sent is lost and is not
+counted anywhere, and its partial beats are discarded by the DMA master, which
+is reset with it. After reset both engines are free, the counters, the
+sequence number and every prescale count are 0, and ``WAVE_SHAPE`` and
+``WAVE_PRESCALE`` hold their reset values. A register access in the first cycle
+after reset completes normally.
+
 Trace format
 ------------
 
-A trace is a 32-byte header followed by its samples, each 16 bits
-``{valid, over-range, sample[13:0]}``, eight to a beat in time order from the
-low bits, padded with zero to a multiple of 32 bytes. The header holds the
-trigger timestamp in ``[47:0]``, the channel in ``[51:48]``, the sample count in
-``[75:64]``, the pre-trigger count in ``[86:80]`` and the trace sequence number
-in ``[111:96]``; other bits are 0. A trace takes ``1 + ceil(samples/16)``
-32-byte slots counting its header, and its fit is checked at the header. It is
-counted in ``WRITTEN`` when the burst holding its last slot is OKAY. A trace cut
-by clearing ``ENABLE``, by an error or by a full ring is counted once, when its
-last beat arrives.
+A trace is a 32-byte header followed by its samples, padded with zero to a
+multiple of 32 bytes. A trace of ``L`` samples is ``1 + ceil(L/16)`` slots of
+32 bytes and ``2 + 2*ceil(L/16)`` beats of 16 bytes. A trace of 1 sample takes
+two slots, and one of 1,024 samples takes 65. The header holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - ``[47:0]``
+     - TIMESTAMP
+     - Time counter of the trigger sample ``t``, as in the event's record.
+   * - ``[51:48]``
+     - CHANNEL
+     - Channel number.
+   * - ``[75:64]``
+     - LENGTH
+     - Samples in the trace, 1 to 1,024.
+   * - ``[86:80]``
+     - PRE
+     - Samples before the trigger sample, 0 to 64.
+   * - ``[111:96]``
+     - SEQUENCE
+     - Trace sequence number.
+   * - other
+     - reserved
+     - 0.
+
+Sample ``k`` of the trace (index ``t - PRE + k``) is bits
+``[16*(k mod 8) + 15 : 16*(k mod 8)]`` of beat ``2 + floor(k/8)``, in the
+order ``{valid, over-range, data[13:0]}`` from bit 15 down. Bits after the
+last sample are 0. For example a trace with ``PRE = 2`` and ``LENGTH = 20``
+has sample ``t`` in bits ``[47:32]`` of beat 2 and six beats in all, of which
+the last holds nothing but zeros.
+
+A trace's fit is checked at its header against the free space of the ring
+(section Host rings), and a trace that does not fit is dropped whole. It is
+counted in ``WRITTEN`` when the burst holding its last slot is OKAY. A trace
+dropped as full, while disabled, or while stopped is counted once in
+``DROP_FULL``, ``DROP_DISABLED`` or ``DROP_ERROR``, when its last beat arrives.
+A trace cut by clearing ``ENABLE`` or by an error response after some of its
+bursts were issued is counted once, in ``DROP_DISABLED`` or ``DROP_ERROR``,
+when its last beat arrives. The slots of it that were already written stay in
+the ring and the head moves past them, so the host can't find the next header
+after a cut trace. Software that clears ``ENABLE`` of the trace ring while
+traces may be in flight, or that finds the ring stopped, rewrites ``SIZE``
+before enabling it again, which sets head and tail to 0.
 
 Host rings
 ----------
@@ -930,6 +1197,118 @@ once or not at all. Every other bin keeps its count. A histogram access may
 start in the first cycle after reset. A window read then returns the count of
 bank 1, the frozen bank.
 
+Rates and live time
+-------------------
+
+The rate unit counts live and dead time, events and drops, and raises the
+neutron rate alarm. Its counts run over intervals from one PPS edge to the
+next. At each PPS edge every running count is copied to a latched set in one
+cycle and the running counts restart from 0. The host reads the latched set
+over APB at its leisure, until the next PPS edge replaces it. Each record and
+each drop is counted in one interval only, so the latched sets add up to the
+totals.
+
+Intervals
+~~~~~~~~~
+
+Latch edge ``L`` is ``k + 2`` for a PPS edge at ``k`` (section Time base),
+the edge at which a time load would take effect. Interval ``i`` runs from the
+previous latch edge (or edge 0 after reset) up to edge ``L - 1``. Everything
+that happens at edge ``L`` or later belongs to the next interval.
+
+* Elapsed counts the edges of the interval, ``L`` minus the previous latch
+  edge. The first interval after reset counts from edge 0, so its elapsed is
+  ``L``.
+* A channel's live and dead counts cover the indices ``n`` with ``n + 3`` in
+  the interval. Each index adds one to live when the channel is live at ``n``
+  (section Events and live time) and one to dead otherwise. Indices -3 to -1,
+  counted in the first interval after reset, are dead. So live plus dead equals
+  elapsed in every interval and on every channel. For a PPS edge at ``k`` the
+  interval ends with index ``k - 2``, and the next starts with index ``k - 1``.
+* A record counts when it is handed over (section Histograms), in the interval
+  of its handover edge. ``RATE_SEQUENCE`` holds the ``SEQUENCE`` of the first
+  record of the next interval, so the host can place every record near a PPS
+  edge.
+* A ring drop counts in the interval of the edge at which it is decided: the
+  handover edge for a record dropped as full, disabled or stopped, the edge of
+  the write response for the records of a burst that fails or that returns
+  while the ring is stopped, the edge of the failing response for the staged
+  records, and the completing edge of the ``RING_CTRL`` write that clears
+  ``ENABLE`` for the staged records it discards.
+* A reorder-buffer drop counts in the interval in which its channel's
+  ``ROB_DROP`` counter takes it. The sum of ``ROB_DROP`` over the channels, as
+  read at edge ``L``, equals the sum of ``ROB_DROPS`` over the intervals up to
+  the one that ends at ``L - 1``.
+
+The counts are 32 bits and saturate at ``0xFFFFFFFF``, except elapsed, live
+and dead, which are 48 bits and wrap (after 6.5 days without a PPS edge).
+
+Counts
+~~~~~~
+
+Records are counted on their channel by class and veto. A record with
+``VETO = 1`` counts in ``VETOED`` whatever its class, and any other record in
+``GAMMA``, ``NEUTRON``, ``AMBIGUOUS`` or ``REJECT`` by its ``CLASS``. The five
+counts of a channel therefore add up to its records. Every reason bit set in
+a record's ``REASONS`` adds one to that reason's global count, vetoed or not,
+so an event with three reasons counts under each of them. A record dropped
+later at the ring has been handed over and is counted like the others.
+
+Drops are counted globally. ``ROB_DROPS`` counts events dropped at the reorder
+buffer, and ``RING_DROPS`` counts records dropped at the record ring, as full,
+disabled or by an error. Per channel the running ``ROB_DROP`` counters serve.
+With the records and the drops, every trigger is counted once: in the class
+counts of its channel, or in ``ROB_DROPS``. A record that is also in
+``RING_DROPS`` still has its class count.
+
+Reading the latched set
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The latched registers change only when a PPS edge latches. Physically the set
+is copied at edge ``k + 3``, and a rate register read returns the value one
+edge before it completes, so a read that completes at edge ``k + 5`` or later
+returns the new set and one that completes earlier returns the previous set.
+``IRQ_STATUS.PPS`` is seen from edge ``k + 3``, and any read that software
+starts after it sees the new set.
+
+``RATE_LATCHES`` counts the latches since reset. Software that must read a
+consistent set reads ``RATE_LATCHES``, then the counts, then ``RATE_LATCHES``
+again, and reads the set once more when the two differ. When PPS edges come
+faster than the host reads, each one replaces the latched set, and the host
+sees the skipped intervals as a jump in ``RATE_LATCHES``. Their counts are
+lost from the latched sets, but the running ``TRIGGERS`` and ``ROB_DROP``
+counters and the ring counters still hold them. Two PPS edges are at least
+three edges apart, and the unit latches every one of them.
+
+Neutron rate alarm
+~~~~~~~~~~~~~~~~~~
+
+The alarm counts neutron records in windows of ``ALARM_WINDOW`` edges.
+A neutron record is a record with ``CLASS`` NEUTRON and ``VETO = 0`` on any
+channel, and it belongs to the window of its handover edge. The alarm fires
+when the count of a window reaches ``ALARM_THRESHOLD``, which sets
+``ALARM_STATUS.ALARM`` and ``IRQ_STATUS.ALARM``. It fires at most once a
+window. ``ALARM_STATUS`` stays set until software clears it. Both are seen
+from reads that complete at edge ``d + 3``, where ``d`` is the handover edge
+of the record that reached the threshold. For example, with
+``ALARM_THRESHOLD = 3`` a window with three neutron records fires on the
+third, and a window with two does not fire.
+
+A write to ``ALARM_WINDOW`` or ``ALARM_THRESHOLD`` that completes at edge
+``w`` starts a new window at ``w``, whatever the old window had counted. Window
+``j`` then holds the handover edges ``w + j*ALARM_WINDOW`` to
+``w + (j+1)*ALARM_WINDOW - 1``. The windows are not tied to PPS. The alarm is
+off while either register is 0, which both are after reset.
+
+Reset
+~~~~~
+
+Reset clears every running and latched count, ``RATE_LATCHES``,
+``RATE_SEQUENCE``, the alarm registers and its window. The interval that
+follows starts at edge 0. A reset in mid-interval loses that interval's counts,
+and the latched set reads 0 until the first PPS edge after reset. A rate
+register access may start in the first cycle after reset and reads 0.
+
 Interrupts
 ----------
 
@@ -959,7 +1338,7 @@ holds.
      - Trace ring stopped by an error response.
    * - 4
      - ALARM
-     - Neutron rate alarm.
+     - Neutron rate alarm (section Rates and live time).
    * - 5
      - PPS
      - A PPS edge.
@@ -1013,8 +1392,8 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Waveform capture
      - PSLVERR when ``ENABLE_WAVE = 0``.
    * - ``0x04000``
-     - Counters
-     - ``0x40`` bytes per channel.
+     - Counters and rates
+     - ``0x40`` bytes per channel up to ``0x043FF``, then the rate unit.
    * - ``0x05000``
      - Coincidence
      - PSLVERR when ``ENABLE_COINC = 0``.
@@ -1032,9 +1411,12 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
 
 Any other address, and the whole space of a unit that is not built, answers
-with PSLVERR. Waveform capture, coincidence, the histograms, the PSD
-boundaries and the rate unit's latched counters are not built yet, so their
-spaces answer PSLVERR in every build for now.
+with PSLVERR. An access to the space of waveform capture, the rate unit,
+coincidence or the histograms is passed to that unit, which may insert wait
+states and answers it like the other regions. The words ``0x20`` to ``0x3C``
+of the counter pages are the running counters below and are answered
+without wait states. Until a unit is built its whole space answers PSLVERR in
+every build.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -1195,8 +1577,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_PILEUP
      - RW
      - 0
-     - ``[7:0]`` pre-gate window, ``[15:8]`` post-gate window (samples),
-       ``[29:16]`` pile-up threshold (LSB).
+     - ``[7:0]`` PRE_WINDOW, ``[15:8]`` POST_WINDOW (samples), ``[29:16]``
+       PU_THR (LSB, 0 turns the inspector off).
    * - ``0x30``
      - CH_DRIFT
      - RW
@@ -1212,7 +1594,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_SHIFT
      - RW
      - 0
-     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB).
+     - ``[15:0]`` SHIFT_LIMIT (10.6 LSB, 0 turns reason SHIFT off).
    * - ``0x3C``
      - CH_FAULT
      - RW
@@ -1335,12 +1717,62 @@ Offsets from the ring's base (``0x02000`` record, ``0x02040`` trace).
 ``0x02080`` DMA_PROTOCOL_ERRORS (RO) counts write responses that matched no
 burst in flight. Counters saturate at ``0xFFFFFFFF``.
 
+Waveform capture registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The capture page runs from ``0x03000`` to ``0x030FF``. The rest of its region
+answers PSLVERR, and so does the whole region when ``ENABLE_WAVE = 0``.
+Counters saturate at ``0xFFFFFFFF``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x03000``
+     - WAVE_SHAPE
+     - RW
+     - ``0x00100100``
+     - ``[10:0]`` LENGTH, samples in a trace. ``[22:16]`` PRE, samples before
+       the trigger sample. Refused when LENGTH is 0 or above 1,024, when PRE
+       is above 64, or when PRE is not below LENGTH.
+   * - ``0x03004``
+     - WAVE_STATUS
+     - RO
+     - 0
+     - ``[1:0]`` engine busy, one bit per engine.
+   * - ``0x03008``
+     - WAVE_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` sequence number of the next trace taken.
+   * - ``0x0300C``
+     - WAVE_TAKEN
+     - RO
+     - 0
+     - Traces taken by an engine.
+   * - ``0x03010``
+     - WAVE_SKIPPED
+     - RO
+     - 0
+     - Candidates skipped because both engines were busy.
+   * - ``0x03040 + 4*c``
+     - WAVE_PRESCALE
+     - RW
+     - 0
+     - ``[15:0]`` prescale ``N`` of channel ``c``. A write sets the channel's
+       count to 0.
+
 Counter registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets from ``0x04000 + 0x40*c``. The running counters below count from reset.
-Live, dead, class and reason counters latched at PPS belong to the rate unit and
-take the offsets ``0x00`` to ``0x1C`` of the same page.
+Offsets from ``0x04000 + 0x40*c``. The words ``0x00`` to ``0x1C`` hold the
+channel's part of the latched set of section Rates and live time. The running
+counters at ``0x20`` and ``0x24`` count from reset.
 
 .. list-table::
    :header-rows: 1
@@ -1351,6 +1783,46 @@ take the offsets ``0x00`` to ``0x1C`` of the same page.
      - Type
      - Reset
      - Fields
+   * - ``0x00``
+     - LIVE_LO
+     - RO
+     - 0
+     - Live cycles ``[31:0]`` of the latched interval.
+   * - ``0x04``
+     - DEAD_LO
+     - RO
+     - 0
+     - Dead cycles ``[31:0]``.
+   * - ``0x08``
+     - LIVE_DEAD_HI
+     - RO
+     - 0
+     - ``[15:0]`` live ``[47:32]``, ``[31:16]`` dead ``[47:32]``.
+   * - ``0x0C``
+     - GAMMA
+     - RO
+     - 0
+     - Records of class GAMMA, not vetoed.
+   * - ``0x10``
+     - NEUTRON
+     - RO
+     - 0
+     - Records of class NEUTRON, not vetoed.
+   * - ``0x14``
+     - AMBIGUOUS
+     - RO
+     - 0
+     - Records of class AMBIGUOUS, not vetoed.
+   * - ``0x18``
+     - REJECT
+     - RO
+     - 0
+     - Records of class REJECT, not vetoed.
+   * - ``0x1C``
+     - VETOED
+     - RO
+     - 0
+     - Vetoed records of any class.
    * - ``0x20``
      - TRIGGERS
      - RO
@@ -1361,6 +1833,98 @@ take the offsets ``0x00`` to ``0x1C`` of the same page.
      - RO
      - 0
      - Events of the channel dropped at the reorder buffer.
+
+Rate registers
+~~~~~~~~~~~~~~
+
+The rate page runs from ``0x04400`` to ``0x044FF``, and the rest of the region
+up to ``0x04FFF`` answers PSLVERR. Reads of the rate page and of the words
+``0x00`` to ``0x1C`` of the counter pages take one wait state and return the
+value one edge before the read completes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 8 52
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x04400``
+     - RATE_LATCHES
+     - RO
+     - 0
+     - Latches since reset, wrapping.
+   * - ``0x04404``
+     - RATE_SEQUENCE
+     - RO
+     - 0
+     - ``[15:0]`` ``SEQUENCE`` of the first record after the latch, which is
+       the number of records handed over before the latch edge, modulo 2^16.
+   * - ``0x04408``
+     - ELAPSED_LO
+     - RO
+     - 0
+     - Elapsed cycles ``[31:0]`` of the latched interval.
+   * - ``0x0440C``
+     - ELAPSED_HI
+     - RO
+     - 0
+     - ``[15:0]`` elapsed ``[47:32]``.
+   * - ``0x04410``
+     - ROB_DROPS
+     - RO
+     - 0
+     - Events dropped at the reorder buffer in the interval, all channels.
+   * - ``0x04414``
+     - RING_DROPS
+     - RO
+     - 0
+     - Records dropped at the record ring in the interval.
+   * - ``0x04420``
+     - ALARM_WINDOW
+     - RW
+     - 0
+     - Window length in cycles. 0 turns the alarm off.
+   * - ``0x04424``
+     - ALARM_THRESHOLD
+     - RW
+     - 0
+     - Neutron records in a window that fire the alarm. 0 turns it off.
+   * - ``0x04428``
+     - ALARM_STATUS
+     - W1C
+     - 0
+     - ``[0]`` ALARM, set when the alarm fires.
+   * - ``0x04440 + 4*r``
+     - REASON_r
+     - RO
+     - 0
+     - Records with reject reason ``r`` (0 to 11, section Close-time flags)
+       in the interval.
+
+Coincidence registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The coincidence page runs from ``0x05000`` to ``0x050FF``, and the rest of its
+region answers PSLVERR, as does the whole region when ``ENABLE_COINC = 0``.
+Accesses take one wait state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 8 8 52
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x05000``
+     - COINC_WINDOW
+     - RW
+     - 0
+     - ``[7:0]`` window ``W`` in samples.
 
 Tree registers
 ~~~~~~~~~~~~~~
@@ -1535,6 +2099,8 @@ Error outcomes
      - Ring stopped, ``ERR_ADDR``, ``DROP_ERROR``, REC_ERROR or TRC_ERROR.
    * - Write response for no burst in flight
      - Ignored, ``DMA_PROTOCOL_ERRORS``.
+   * - Both capture engines busy at a candidate trigger
+     - Trace skipped, ``CAPTURED`` 0, ``WAVE_SKIPPED``.
    * - Gate or peak window written with an offset outside -64..1023, or
        enabled with ``end < start``
      - PSLVERR, shadow unchanged.
@@ -1550,6 +2116,11 @@ Error outcomes
      - PSLVERR, returns 0.
    * - Count at ``0xFFFFFFFF``
      - The bin stays at ``0xFFFFFFFF``.
+   * - Rate or coincidence access outside its page
+     - PSLVERR, no change. A refused read returns 0.
+   * - Rate count at ``0xFFFFFFFF``
+     - The count stays at ``0xFFFFFFFF`` until the next latch restarts it.
+       Elapsed, live and dead wrap at 2^48.
 
 Requests that meet
 ------------------
@@ -1596,6 +2167,15 @@ Requests that meet
      - It matches no burst and is counted in ``DMA_PROTOCOL_ERRORS``.
    * - Write responses of both rings in one order or the other
      - Free. Each ring's head follows its own issue order.
+   * - Capture candidates of several channels at one edge
+     - They take the free engines in channel order, lowest first, and the
+       rest are skipped.
+   * - Trace's last beat taken at the edge before a decision
+     - The engine is free for that decision.
+   * - ``WAVE_PRESCALE`` write at edge ``t + 11`` of a trigger of that channel
+     - The trigger is judged with the old count, then the count is 0.
+   * - ``WAVE_SHAPE`` write at a decision edge
+     - The decision takes the old shape.
    * - Records in one histogram bin at any spacing
      - Each is counted.
    * - Record handed over at the edge a ``SNAPSHOT`` completes
@@ -1611,3 +2191,26 @@ Requests that meet
      - Waits until they are done, at most 40 cycles after the swap.
    * - Records handed over while a clear runs
      - Counted in the live bank. The clear touches only the frozen bank.
+   * - Record handed over at the latch edge ``k + 2``
+     - Counted in the new interval. Its ``SEQUENCE`` equals the latched
+       ``RATE_SEQUENCE``.
+   * - Ring drop or reorder-buffer drop at the latch edge
+     - Counted in the new interval.
+   * - PPS latch while the record ring is full
+     - Nothing special. Each record dropped as full is counted in
+       ``RING_DROPS`` and in its class count, both in the interval of its
+       handover.
+   * - Two PPS edges before the host reads the latched set
+     - The second set replaces the first. ``RATE_LATCHES`` shows the jump.
+   * - Latched register read completing at edge ``k + 3`` or ``k + 4``
+     - Returns the previous set. From ``k + 5`` on it returns the new one.
+   * - ``ALARM_STATUS`` clear near the firing for a record handed over at
+       edge ``d``
+     - A clear that completes at edge ``d + 1`` leaves the status set, and one
+       that completes at ``d + 2`` or later clears it.
+   * - Alarm register write at the handover edge of a neutron record
+     - The record counts in the new window.
+   * - Neutron record that reaches the threshold on the last edge of a window
+     - The alarm fires. The next record starts the next window's count.
+   * - ``COINC_WINDOW`` write at edge ``t + 11`` of a trigger
+     - The trigger takes the new window.
