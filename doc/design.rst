@@ -76,9 +76,13 @@ Units
    * - ``kp_wave``
      - Waveform capture: lane history, prescales, two capture engines
        (``kp_wave_engine``) and the trace stream.
-   * - ``kp_pu``, ``kp_coinc``, ``kp_hist``, ``kp_rate``
-     - Pile-up inspection, coincidence and veto, histograms, live time and
-       rates. These come later (see the README for what is built).
+   * - ``kp_hist``
+     - Spectra and PSD map in two banks of one-port memories
+       (``kp_hist_rmw``), the ratio search (``kp_hist_search``), snapshot
+       and clear.
+   * - ``kp_pu``, ``kp_coinc``, ``kp_rate``
+     - Pile-up inspection, coincidence and veto, live time and rates. These
+       come later (see the README for what is built).
 
 The life of an event
 --------------------
@@ -234,6 +238,53 @@ The first engine to offer a beat owns the trace stream until its last beat, so
 traces never interleave, and two engines that finish in the same cycle go
 oldest first.
 
+Histograms
+----------
+
+``kp_hist`` watches the retire stream between the reorder buffer and the DMA
+master and counts every record that is handed over, so it needs no ready of
+its own and can never stall retire. A record is binned in the cycle after the
+handover (shift and clamp of the total), then waits for an even cycle. All
+memory reads happen on even cycles and all writes on odd ones, which is how we
+fit a read-modify-write into one-port macros at one record every two cycles.
+The count is read in the issue cycle, incremented with saturation two cycles
+later and written in the third. A record two cycles behind another in the same
+bin would read before the first write lands, so the increment stage takes the
+value from the write stage when the bin, memory and bank match. Records further
+apart read the memory after the write.
+
+The map's ratio bin comes from seven search steps, one per
+``kp_mul32x16`` instance. A step forms ``boundary * total`` in three cycles
+while we pick both boundaries the next step may probe, and in the fourth cycle
+the comparison with ``tail * 2^16`` chooses one of them. The search takes 28
+cycles and accepts a record every cycle, so the map write is issued on an even
+cycle too. Boundaries sit in flops (two banks of 127 x 16 bits). Every record
+carries the boundary bank and the histogram bank it latched at the handover,
+so a swap or a snapshot between two records is atomic without stopping the
+stream.
+
+Because the map write of a record trails its handover by up to 35 cycles, the
+bank that a snapshot freezes still takes writes for a while. Window reads and
+a clear therefore wait 40 cycles after a snapshot, and a boundary write waits
+while searches still use its bank (32 cycles after the last record that
+latched it). The clear writes zero into one row of all 64 memories of the
+frozen bank each cycle, so it takes 2,048 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Path
+     - Cycles after the handover edge
+   * - Spectrum bin known
+     - 1
+   * - Spectrum read, increment, write
+     - 2 or 3, then 4 or 5, then 5 or 6
+   * - Ratio search
+     - 2 or 3 to 30 or 31
+   * - Map read, write
+     - 30 or 31, then 33 or 34
+
 Memories
 --------
 
@@ -250,9 +301,9 @@ Memories
    * - Reorder buffer payload
      - 64 x 256, 1R1W
      - 4 x fakeregfile_64x64
-   * - Histograms (later)
-     - 2 banks x 64 x 2048 x 32
-     - fakeram7_2048x39
+   * - Histograms
+     - 2 banks x (48 spectra + 16 map pieces) x 2048 x 32, one port
+     - 128 x fakeram7_2048x39 (96 without the PSD map)
    * - Trace buffers
      - 2 x 256 x 64, one port (1,024 samples each)
      - 2 x 2 x fakeram7_256x32

@@ -232,3 +232,61 @@ of the plan added findings R1 to R6.
        ``SIZE`` before enabling the ring again, and the README lists it as a
        known issue.
      - None yet.
+   * - H1
+     - high
+     - Read and write on one port. With the write a fixed distance after the
+       read, some record spacing always lands a read on a write of the same
+       memory (write three cycles after the read meets a record three cycles
+       later), and one of the two accesses is lost.
+     - Reads are issued on even cycles only and writes fall on odd ones. A
+       record that arrives on an odd cycle waits one cycle, which the retire
+       spacing of two cycles always allows.
+     - ``hist_random`` (records at every spacing from 2 up, checked against
+       the reference), checkers ``a_read_or_write`` and ``a_issue_even``.
+   * - H2
+     - high
+     - Lost count on a repeated bin. A record two cycles behind one in the
+       same bin reads the memory before the first write lands and writes the
+       same count back.
+     - The count is forwarded from the write stage when the keys match, so
+       the second record adds to the value being written.
+     - ``hist_rate`` (one record every two cycles, half of them in a few hot
+       bins, every count exact), checker ``a_forwarded_base``.
+   * - H3
+     - high
+     - Snapshot with records in flight. A record handed over just before the
+       snapshot reaches its map bin up to 35 cycles later, so a window read
+       or a clear started at once missed it or was overwritten by it.
+     - Window reads and the start of a clear wait until 40 cycles after the
+       snapshot. The specification states the wait.
+     - ``hist_clear`` (reads of the latest records' bins and a clear right
+       after each snapshot), checkers ``a_read_drained`` and
+       ``a_clear_drained``.
+   * - H4
+     - high
+     - Boundary write under a search. After a swap the old bank becomes
+       writable, but records handed over before the swap still search with it
+       for up to 22 cycles, so one record could be binned with boundaries of
+       two contents.
+     - The old bank is held from each record's capture until its search has
+       read its last boundary, and a write to it waits. Holding from the
+       search's first step was too late for a write right behind the swap.
+     - ``hist_swap`` (400 swaps at both phases of the stream, each followed
+       at once by a write to the old bank), checker ``a_boundary_free``.
+   * - H5
+     - medium
+     - Window read at the end of a clear. A read is decided two cycles before
+       it completes, so a read completing just after the clear ends still
+       read the bank while the last rows were being zeroed.
+     - Requests are refused by the edge at which they are decided, which the
+       specification gives for each kind.
+     - ``hist_clear`` (status, window read, snapshot and clear decided at
+       every edge around the last edge of a clear).
+   * - H6
+     - low
+     - Reset in mid-clear leaves the frozen bank partly zeroed, and records
+       within 40 cycles of a reset may be lost.
+     - None. Memories are not reset. The specification states both outcomes,
+       and software clears both banks after a reset.
+     - ``hist_clear`` (reset 1,000 cycles into a clear, first-cycle access
+       after reset, bins either zero or kept), ``hist_random``.

@@ -27,4 +27,7 @@ rtl/kp_dma_ring.v
 rtl/kp_dma.v
 rtl/kp_wave_engine.v
 rtl/kp_wave.v
+rtl/kp_hist_rmw.v
+rtl/kp_hist_search.v
+rtl/kp_hist.v
 rtl/kp_top.v

@@ -34,6 +34,7 @@ module kp_hist_rmw #(
   localparam DATA_W = `KP_HIST_COUNT_W;
   localparam ADDR_W = `KP_HIST_BIN_W;
   localparam NUM_BANKS = 2;
+  localparam NUM_SELECT = 1 << RAM_IDX_W;
   localparam KEY_W = 1 + RAM_IDX_W + ADDR_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
@@ -78,7 +79,7 @@ module kp_hist_rmw #(
       wire                 side_here;
       wire [   ADDR_W-1:0] addr;
       wire [   DATA_W-1:0] wdata;
-      wire [   DATA_W-1:0] rdata      [0:NUM_RAMS-1];
+      wire [   DATA_W-1:0] rdata      [0:NUM_SELECT-1];
       reg  [RAM_IDX_W-1:0] select_reg;
 
       assign side_here = (side_read || side_clear) && (side_bank == bank);
@@ -109,6 +110,11 @@ module kp_hist_rmw #(
             .wdata(wdata),
             .rdata(rdata[ram])
         );
+      end
+
+      // Unused select codes read zero, so the mux has no undefined inputs
+      for (ram = NUM_RAMS; ram < NUM_SELECT; ram = ram + 1) begin : g_none
+        assign rdata[ram] = {DATA_W{1'b0}};
       end
 
       // Memory whose read data the next cycle wants

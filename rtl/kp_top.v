@@ -158,6 +158,7 @@ module kp_top #(
   wire                                 hist_reg_ready;
   wire [                         31:0] hist_reg_rdata;
   wire                                 hist_reg_error;
+  wire                                 hist_cleared;
 
   // Interrupt sources
   wire [                `KP_IRQ_W-1:0] irq_set;
@@ -259,13 +260,6 @@ module kp_top #(
   assign coinc_reg_ready = 1'b1;
   assign coinc_reg_error = 1'b1;
   assign coinc_reg_rdata = 32'd0;
-
-  // Histogram registers
-  wire unused_hist_reg;
-  assign unused_hist_reg = &{1'b0, hist_reg_valid, hist_reg_write, hist_reg_addr, hist_reg_wdata};
-  assign hist_reg_ready  = 1'b1;
-  assign hist_reg_error  = 1'b1;
-  assign hist_reg_rdata  = 32'd0;
 
   // Channels
   genvar ch;
@@ -481,6 +475,25 @@ module kp_top #(
       .m_axi_bready (m_axi_bready)
   );
 
+  // Histograms watch the retire stream and never hold it
+  kp_hist #(
+      .ENABLE_PSD_MAP(ENABLE_PSD_MAP)
+  ) u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_rec_valid(rec_valid),
+      .s_rec_ready(rec_ready),
+      .s_rec_data (rec_data),
+      .s_reg_valid(hist_reg_valid),
+      .s_reg_write(hist_reg_write),
+      .s_reg_addr (hist_reg_addr),
+      .s_reg_wdata(hist_reg_wdata),
+      .s_reg_ready(hist_reg_ready),
+      .s_reg_rdata(hist_reg_rdata),
+      .s_reg_error(hist_reg_error),
+      .cleared    (hist_cleared)
+  );
+
   // Interrupt sources
   assign irq_set[`KP_IRQ_REC_THRESHOLD] = dma_irq[0];
   assign irq_set[`KP_IRQ_REC_ERROR]     = dma_irq[1];
@@ -492,7 +505,7 @@ module kp_top #(
   assign irq_set[`KP_IRQ_ROB_DROP]      = |rob_drop;
   assign irq_set[`KP_IRQ_RING_DROP]     = dma_irq[4];
   assign irq_set[`KP_IRQ_TABLE_FAULT]   = table_fault;
-  assign irq_set[`KP_IRQ_HIST_CLEARED]  = 1'b0;
+  assign irq_set[`KP_IRQ_HIST_CLEARED]  = hist_cleared;
   assign irq_set[`KP_IRQ_TIME_LOADED]   = 1'b0;
 
 endmodule

@@ -564,8 +564,8 @@ void baseline_commit(Harness& h) {
     h.bench.check(mismatches == 0, "%d baseline reads differ from the model", mismatches);
 }
 
-// Past the capture page, coincidence, histograms, PSD boundaries and the rate unit's latched counters
-const uint32_t kUnbuilt[] = {0x03100u, 0x05000u, 0x08000u, 0x0C000u, 0x80000u, 0x04000u, 0x0401Cu, 0x043C0u};
+// Past the capture page, coincidence and the rate unit's latched counters
+const uint32_t kUnbuilt[] = {0x03100u, 0x05000u, 0x04000u, 0x0401Cu, 0x043C0u};
 
 // Reset values of the specification's register tables
 void register_reset(Harness& h) {
@@ -606,6 +606,15 @@ void register_reset(Harness& h) {
         table.push_back({KP_WAVE_SHAPE, 0x00100100u});
         for (int c = 0; c < kNumChannels; c++)
             table.push_back({KP_WAVE_PRESCALE(c), 0});
+    }
+    for (uint32_t address : {KP_HIST_CTRL, KP_HIST_STATUS, KP_HIST_SNAP_SEQUENCE})
+        table.push_back({address, 0});
+    for (int c = 0; c < kNumChannels; c++)
+        table.push_back({KP_HIST_SHIFT(c), 0});
+    if (TB_ENABLE_PSD_MAP) {
+        for (uint32_t address : {KP_PSD_CTRL, KP_PSD_STATUS, KP_PSD_SWAP_SEQUENCE, KP_PSD_BOUNDARY(0, 0),
+                                 KP_PSD_BOUNDARY(1, 126)})
+            table.push_back({address, 0});
     }
     for (uint32_t ring : {KP_RING_RECORD, KP_RING_TRACE})
         for (uint32_t reg = 0; reg <= 0x38; reg += 4)
@@ -661,7 +670,7 @@ void register_reset(Harness& h) {
 // The minimal build refuses the spaces of the units it leaves out
 void minimal_refused(Harness& h) {
     h.reset();
-    for (uint32_t address : {0x03000u, 0x03004u, 0x05000u, 0x05010u, 0x0C000u, 0x0C1FCu}) {
+    for (uint32_t address : {0x03000u, 0x03004u, 0x05000u, 0x05010u, 0x0C000u, 0x0C1FCu, 0xE0000u}) {
         bool slverr = false;
         h.read(address, &slverr);
         h.bench.check(slverr, "read 0x%05x accepted", address);
