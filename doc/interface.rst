@@ -206,8 +206,8 @@ Arm
 ~~~
 
 The channel is available at ``n`` when ``ENABLE``, ``CTRL.RUN`` and ``v[n]``
-are set, it is not inside an event, no arm is pending and one of its two slots
-is free. A ``CTRL.RUN`` write that completes at edge ``w`` governs arming from
+are set, it is not inside an event, no arm is pending, it is re-armed (below)
+and one of its two slots is free. A ``CTRL.RUN`` write that completes at edge ``w`` governs arming from
 index ``w``. The slots are seen as they stand two cycles after index ``n`` is
 taken. A trigger for sample ``t`` holds a slot from index ``t + 2``, so the
 channel does not arm at ``t + 2`` to ``t + 8`` while the trigger travels to the
@@ -216,6 +216,16 @@ It does not take a committed set at those indices either (section Configuration
 and commit).
 Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
 ``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
+
+An arm clears the re-armed state. The channel is re-armed again at the first
+valid index ``n`` after the end ``e`` of the event (or of the aborted event)
+with ``y[n] < 32*ARM_THR``, half the arm threshold, and stays re-armed until it
+next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
+also re-armed after reset and from any index at which it takes a committed
+set. This keeps the noisy tail of a pulse that piled up late in an event from
+arming the channel when the event ends. A normal pulse has decayed below half
+the threshold long before its event ends, so the channel is usually re-armed
+at ``e + 1``.
 
 Constant-fraction trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -247,7 +257,8 @@ channel is inside the event for every index in ``[a, e]``.
 
 The channel is live at ``n`` when it is available and does not arm at ``n``.
 Every other index is dead: disabled, stopped, invalid lane, inside an event
-(including the arm itself and arm timeouts) or both slots held. Live and dead
+(including the arm itself and arm timeouts), not yet re-armed after an event, or
+both slots held. Live and dead
 cycles are counted per channel (section Rates and live time).
 
 Gates and features
@@ -459,7 +470,8 @@ is not an edge. A pulse clipped at full scale holds the detector rising through
 its flat top and gives one peak on its fall. Noise needs a swing of ``T`` to
 give an edge, so ``T`` should stand well clear of it. With 3 LSB rms noise and
 ``PU_THR`` of 40 LSB, the value the top-level tests use for the arm
-threshold, no single pulse gives a second edge.
+threshold, no single pulse gives a second edge, saturated pulses included
+(``make test-pu_noise``).
 
 **Windows.** Each event uses the ``PRE_WINDOW`` (``CH_PILEUP[7:0]``),
 ``POST_WINDOW`` (``CH_PILEUP[15:8]``), gates and ``SHIFT_LIMIT`` it latched at
@@ -522,7 +534,8 @@ and 1217, and its post-gate window at 1200 to 1263.
 
 **Timing.** PU_PRE and PU_IN are known at close. The SHIFT verdict is known 17
 cycles after sample ``t + E`` is integrated, and PU_POST and the SHIFT field
-``max(17, POST_WINDOW + 1)`` cycles after it. The class waits for the SHIFT
+``max(18, POST_WINDOW + 1)`` cycles after it. Every result is held until the
+slot is released. The class waits for the SHIFT
 verdict (section Evaluation).
 
 **Reset and commit.** A reset puts the detector back to falling with ``r = 0``

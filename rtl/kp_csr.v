@@ -184,7 +184,7 @@ module kp_csr #(
   wire    [NUM_UNITS-1:0] unit_valid;
   wire    [NUM_UNITS-1:0] unit_ready;
   wire    [NUM_UNITS-1:0] unit_error;
-  wire    [         31:0] unit_rdata     [0:NUM_UNITS-1];
+  wire    [         31:0] unit_rdata      [0:NUM_UNITS-1];
   reg     [         31:0] forward_rdata;
   wire                    forward_ready;
   wire                    forward_error;
@@ -215,6 +215,7 @@ module kp_csr #(
   wire                    global_write;
   wire    [          9:0] global_word;
   wire    [         31:0] channel_rdata;
+  wire                    channel_refused;
   wire    [         31:0] counter_rdata;
   wire    [         31:0] load_lo;
   wire    [         15:0] load_hi;
@@ -376,6 +377,7 @@ module kp_csr #(
       .reg_word       (addr_reg[6:2]),
       .reg_wdata      (wdata_reg),
       .reg_rdata      (channel_rdata),
+      .reg_refused    (channel_refused),
       .commit         (global_write && (global_word == WORD_COMMIT) && wdata_reg[0]),
       .pending        (ch_cfg_pending),
       .ch_cfg_shadow  (ch_cfg_shadow),
@@ -489,6 +491,7 @@ module kp_csr #(
 
   assign s_apb_prdata = (state_reg == STATE_FORWARD) ? forward_rdata : own_rdata;
 
-  assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_FORWARD) ? forward_error : error_reg);
+  assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_FORWARD) ? forward_error :
+      (error_reg || channel_refused));
 
 endmodule
