@@ -132,6 +132,7 @@ been run.
 
 | Item | Reason |
 |---|---|
+| Live time at 2 Mcps per channel | Before the re-arm condition of section Arm, the model (which counts live time exactly as specified) was 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piled up late in an event crossed ARM_THR after the event ended, and about 15% of arms then timed out. The re-arm condition is meant to stop this, and the figure is to be measured again once the model and the trigger have it. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Coincidence, histograms, rates and live time | Not built yet (see above). Use case 3 (NumPy reference classifier, live time within 0.1%) and use case 5 are not measured. |
 | Trace cut by disabling the trace ring or by an error | The slots of the trace already written stay in the ring and the head moves past them, so the host loses the trace framing. Software rewrites `SIZE` before enabling the ring again (Trace format in the interface specification). |
