@@ -114,6 +114,7 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    uint8_t frozen_before_arm = 0;
     ForestResult forest{};
 
     bool before(const Event& other) const {
@@ -122,13 +123,10 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence and the pile-up inspector are not in the
-// design yet, so they are off by default
+// Coincidence is not in the design yet, so it is off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
-    bool pileup = false;
-    bool span_stuck = true;
 };
 
 // Pile-up detector marks per index
@@ -155,7 +153,6 @@ class ChannelModel {
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
-    int busy_at(int64_t index) const { return at(index).busy; }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);

@@ -52,8 +52,8 @@ struct ChannelSetup {
     uint32_t word[16] = {};
 };
 
-uint32_t gate_word(int start, int end);
 ChannelSetup standard_channel(int offset_lsb, int long_gate = 200);
+ChannelSetup use_case_channel(int offset_lsb);
 ForestBank shape_forest(int trees, bool inverted);
 
 struct RingCounters {
