@@ -207,18 +207,19 @@ Capture checks
 An engine becomes free at the edge after the DMA master has taken the last
 beat of its trace, which the specification leaves to the trace ring's traffic.
 The capture model therefore holds each busy engine between two edges. It is
-surely busy until its capture has ended and every beat of its trace could have
-been taken, one a cycle, and surely free after the last beat of the trace was
-written on the bus (the DMA master took it no later). A candidate that meets
+surely busy until every beat of its trace could have been taken, and surely
+free after the last beat of the trace was written on the bus (the DMA master
+took it no later). A candidate that meets
 an engine between those edges may be taken or skipped, and the model follows
 the design's choice, read from the record's CAPTURED bit or, for a record
 that was dropped, from the presence of the trace. Every other candidate is
 decided by the model alone, and a design choice that the two edges rule out
 fails the test. The tests print how many candidates the design settled.
-The earliest edge also follows the order of the trace stream. Traces enter it
-whole in the order their captures end, a header no earlier than the edge
-after its capture ends, and we take the DMA master to accept at most one beat
-a cycle.
+The earliest edge also follows the trace stream. A trace's last beat is taken
+no earlier than ``2*B + 2`` edges after its capture ends (``B`` beats), and no
+earlier than ``B`` edges after the last beat of the trace ahead of it, because
+traces enter the ring whole in the order their captures end and the DMA master
+takes at most one beat a cycle.
 
 Each trace the host reads must belong to a candidate the model took, carry
 its SEQUENCE, LENGTH and PRE, arrive in the order the captures end, hold
@@ -655,15 +656,15 @@ The build column gives the shipped builds a test runs on.
        each length and both PRE values, invalid and over-range samples in
        traces, skips with both engines busy, triggers passed over.
      - Waveform capture, Trace format; use case 5
-     - passing (1,196 candidates, 438 traces, 645 settled by the design)
+     - passing (1,194 candidates, 436 traces, 571 settled by the design)
    * - ``capture_poisson_ready``
      - full
      - As ``capture_poisson`` with the bus always ready and a trace ring
        FLUSH_TIMEOUT of 1, so the last beat of a trace reaches the bus soon
-       after the DMA master takes it. At least four in five candidates must
+       after the DMA master takes it. At least nine in ten candidates must
        be decided by the model alone (section Capture checks).
      - Waveform capture; use case 5
-     - passing (1,159 candidates, 487 traces, 143 settled by the design)
+     - passing (1,159 candidates, 487 traces, 27 settled by the design)
    * - ``capture_ring_cases``
      - full
      - Sparse pulses on four selected channels: six traces to a disabled trace

@@ -51,8 +51,8 @@ void WaveModel::resolve(const std::function<int(const WaveTrigger&)>& observed,
         int64_t latest = 0;
     };
 
-    // Traces enter the stream whole, in the order their captures end, and the DMA master takes at most
-    // one beat a cycle, so a trace's last beat goes no earlier than the chain of traces ahead of it allows
+    // Traces enter the ring whole, in the order their captures end. A trace's last beat is taken no earlier
+    // than 2 * beats + 2 after its capture ends, and no earlier than one beat a cycle after the traces ahead
     auto earliest_free = [this](size_t index) {
         const WaveDecision& mine = decisions_[index];
         auto ahead = [](const WaveDecision* a, const WaveDecision* b) {
@@ -64,7 +64,7 @@ void WaveModel::resolve(const std::function<int(const WaveTrigger&)>& observed,
         std::sort(chain.begin(), chain.end(), ahead);
         int64_t last_beat = INT64_MIN / 2;
         for (const WaveDecision* d : chain)
-            last_beat = std::max(d->capture_end() + 1, last_beat + 1) + d->beats() - 1;
+            last_beat = std::max(d->capture_end() + 2 * d->beats() + 2, last_beat + d->beats());
         return last_beat + 1;
     };
     Engine engine[kWaveEngines];
@@ -136,7 +136,7 @@ void WaveModel::resolve(const std::function<int(const WaveTrigger&)>& observed,
                 Engine& e = engine[d.engine];
                 e.busy = true;
                 e.decision = decisions_.size();
-                e.earliest = d.capture_end() + d.beats() + 1;
+                e.earliest = d.capture_end() + 2 * d.beats() + 3;
                 e.latest = freed_by(candidate);
                 if (e.latest < e.earliest) error(candidate, "its last beat was on the bus before the capture ended");
             } else {

@@ -105,8 +105,8 @@ void capture_poisson_run(Harness& h, bool backpressure) {
     expect_corner(h, trace.wave.skipped() > 0, "candidates skipped with both engines busy");
     expect_corner(h, trace.wave.passed_over() > 0, "triggers passed over by the prescale");
     if (!backpressure)
-        expect_corner(h, trace.wave.uncertain() * 5 < trace.wave.decisions().size(),
-                      "four in five candidates decided by the model alone");
+        expect_corner(h, trace.wave.uncertain() * 10 < trace.wave.decisions().size(),
+                      "nine in ten candidates decided by the model alone");
 }
 
 void capture_poisson(Harness& h) { capture_poisson_run(h, true); }
