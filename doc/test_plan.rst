@@ -207,18 +207,19 @@ Capture checks
 An engine becomes free at the edge after the DMA master has taken the last
 beat of its trace, which the specification leaves to the trace ring's traffic.
 The capture model therefore holds each busy engine between two edges. It is
-surely busy until its capture has ended and every beat of its trace could have
-been taken, one a cycle, and surely free after the last beat of the trace was
-written on the bus (the DMA master took it no later). A candidate that meets
+surely busy until every beat of its trace could have been taken, and surely
+free after the last beat of the trace was written on the bus (the DMA master
+took it no later). A candidate that meets
 an engine between those edges may be taken or skipped, and the model follows
 the design's choice, read from the record's CAPTURED bit or, for a record
 that was dropped, from the presence of the trace. Every other candidate is
 decided by the model alone, and a design choice that the two edges rule out
 fails the test. The tests print how many candidates the design settled.
-The earliest edge also follows the order of the trace stream. Traces enter it
-whole in the order their captures end, a header no earlier than the edge
-after its capture ends, and we take the DMA master to accept at most one beat
-a cycle.
+The earliest edge also follows the trace stream. A trace's last beat is taken
+no earlier than ``2*B + 2`` edges after its capture ends (``B`` beats), and no
+earlier than ``B`` edges after the last beat of the trace ahead of it, because
+traces enter the ring whole in the order their captures end and the DMA master
+takes at most one beat a cycle.
 
 Each trace the host reads must belong to a candidate the model took, carry
 its SEQUENCE, LENGTH and PRE, arrive in the order the captures end, hold
@@ -624,18 +625,25 @@ The build column gives the shipped builds a test runs on.
      - Event order and drops, Requests that meet
      - passing
    * - ``reconfigure``
-     - minimal
-     - Use case 4: Poisson pulses at 1 Mcps a channel for 240,000 cycles with
-       AXI back-pressure. The idle tree bank is reloaded with another forest
-       and swapped in every 9,000 cycles, and all sixteen channels get a new
-       set (arm threshold, CFD, tail gate, ToT threshold, tail choice) and a
-       plain COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
+     - both
+     - Use case 4: Poisson pulses at 1 Mcps a channel with AXI back-pressure.
+       The idle tree bank is reloaded with another forest and swapped in
+       every 9,000 cycles, and all sixteen channels get a new set (arm
+       threshold, CFD, tail gate, ToT threshold, tail choice) and a plain
+       COMMIT every 13,000 cycles. Every record's BANK, CLASS, TAIL and
        features against the model, which takes each change at the edge the
-       specification gives. No gap in SEQUENCE or TRIGGERS. At least 20 swaps
-       and 15 commits, over 1,000 events on each bank and each channel set.
-       Histogram boundary swaps are not in it yet.
-     - Bank use, Configuration and commit; use case 4
-     - passing (27 swaps, 18 commits, 4,985 events)
+       specification gives. No gap in SEQUENCE or TRIGGERS. Over 1,000 events
+       on each bank and each channel set. On the full build (150,000 cycles)
+       the idle boundary bank is also reloaded and swapped every 11,000
+       cycles and a PPS latch falls every 17,000. The histograms of the whole
+       run (touched spectrum bins and the whole map) and every latched set are
+       then checked against the histogram and rate models, which split the
+       records at PSD_SWAP_SEQUENCE and at each latch's sequence number. The
+       minimal build runs 240,000 cycles without the counter part.
+     - Bank use, Configuration and commit, PSD map, Rates; use case 4
+     - minimal passing (27 swaps, 18 commits, 4,985 events); full failing
+       (histogram and rate units not built; 17 tree swaps, 11 commits, 14
+       boundary swaps and 9 latches reached, 3,149 records match)
    * - ``capture_poisson``
      - full
      - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all
@@ -648,15 +656,15 @@ The build column gives the shipped builds a test runs on.
        each length and both PRE values, invalid and over-range samples in
        traces, skips with both engines busy, triggers passed over.
      - Waveform capture, Trace format; use case 5
-     - passing (1,196 candidates, 438 traces, 645 settled by the design)
+     - passing (1,194 candidates, 436 traces, 571 settled by the design)
    * - ``capture_poisson_ready``
      - full
      - As ``capture_poisson`` with the bus always ready and a trace ring
        FLUSH_TIMEOUT of 1, so the last beat of a trace reaches the bus soon
-       after the DMA master takes it. At least four in five candidates must
+       after the DMA master takes it. At least nine in ten candidates must
        be decided by the model alone (section Capture checks).
      - Waveform capture; use case 5
-     - passing (1,159 candidates, 487 traces, 143 settled by the design)
+     - passing (1,159 candidates, 487 traces, 27 settled by the design)
    * - ``capture_ring_cases``
      - full
      - Sparse pulses on four selected channels: six traces to a disabled trace
