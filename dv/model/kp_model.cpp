@@ -168,7 +168,7 @@ void ChannelModel::clear_lane_status(int64_t edge, uint32_t bits) {
 }
 
 // Stuck-bit windows, over-range runs and GAP_SEEN on the raw lane
-void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
+void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane, bool over) {
     if (!lane.valid) {
         set_lane_status(kLaneGapBit, n);
         overrange_run_ = 0;
@@ -176,7 +176,8 @@ void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
     }
 
     overrange_run_ = lane.overrange ? overrange_run_ + 1 : 0;
-    if (config.ovr_run_limit != 0 && overrange_run_ > config.ovr_run_limit) set_lane_status(kLaneOverrangeBit, n);
+    if (config.ovr_run_limit != 0 && overrange_run_ > config.ovr_run_limit)
+        set_lane_status(kLaneOverrangeBit, n + kOverrangeLag);
 
     if (config.stuck_window == 0) return;
     const uint32_t raw = uint32_t(uint16_t(lane.x)) & 0x3FFF;
@@ -189,6 +190,7 @@ void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
     window_min_ = std::min(window_min_, int(lane.x));
     window_max_ = std::max(window_max_, int(lane.x));
     if (++window_count_ < config.stuck_window) return;
+    if (build_.quiet_window_end && over) return;
 
     window_count_ = 0;
     const uint32_t changed = window_ones_ & window_zeros_;
@@ -196,8 +198,8 @@ void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane) {
         const bool constant = !((changed >> bit) & 1);
         const bool higher_changed = (changed >> (bit + 1)) != 0;
         if (constant && (window_max_ - window_min_ > (1 << (bit + 1)) || higher_changed)) {
-            set_lane_status(bit, n);
-            if (first_stuck_ < 0) first_stuck_ = n;
+            set_lane_status(bit, n + kStuckLag);
+            if (first_stuck_ < 0) first_stuck_ = n + kStuckLag;
         }
     }
 }
@@ -248,7 +250,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     // BL_REF capture as RUN rises
     if (run && !run_before_ && config.bl_ref_capture) bl_ref_ = baseline;
     run_before_ = run;
-    lane_detectors(n, lane);
+    const bool over = lane.valid && 64 * int32_t(lane.x) - baseline >= config.arm_level();
+    lane_detectors(n, lane, over);
     Past& now = history_[size_t(n & (kHistory - 1))];
     now.x = lane.x;
     now.valid = lane.valid;

@@ -123,11 +123,13 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence and the re-arm condition are not in the design yet, so they are off by default
+// Coincidence, the re-arm condition and stuck windows that end only on a sample under the arm
+// threshold are not in the design yet, so they are off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
     bool rearm = false;
+    bool quiet_window_end = false;
 };
 
 // Pile-up detector marks per index
@@ -144,6 +146,10 @@ constexpr int kLaneOverrangeBit = 16;
 constexpr int kLaneGapBit = 17;
 constexpr int kLaneStatusBits = 18;
 
+// Edges from a window's last sample, or from the sample that passes the run limit, to the status bit
+constexpr int kStuckLag = 6;
+constexpr int kOverrangeLag = 4;
+
 // A slot is surely held up to its close and may be held up to this many cycles later
 int slot_release_bound(const ChannelConfig& config, const BuildOptions& build);
 
@@ -154,11 +160,14 @@ class ChannelModel {
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
+    int32_t conditioned_at(int64_t index) const { return y_at(index); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
     void late_shadow_write(int64_t edge);
-    int64_t first_stuck_index() const { return first_stuck_; }
+    // Edge at which a window first set a STUCK bit, -1 if none has
+    int64_t first_stuck_edge() const { return first_stuck_; }
+    int64_t take_index() const { return take_index_; }
 
     ChannelConfig config;
     uint32_t shadow[16] = {};
@@ -196,7 +205,7 @@ class ChannelModel {
     int64_t cfd(int64_t index) const;
     bool slot_free(int64_t n, bool& uncertain) const;
     void take_config(int64_t n);
-    void lane_detectors(int64_t n, const LaneSample& lane);
+    void lane_detectors(int64_t n, const LaneSample& lane, bool over);
     void set_lane_status(int bit, int64_t n);
     bool drift_slope_exceeded(int64_t t) const;
     void pileup_detector(int64_t n, const Past& now);

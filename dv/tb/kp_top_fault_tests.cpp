@@ -239,10 +239,10 @@ void fault_stuck_bit(Harness& h) {
     finish_checks(h);
 
     // The design's records after the first window that saw bit 12 stuck
-    const int64_t flagged = h.model.channel(kNegative).first_stuck_index();
+    const int64_t flagged = h.model.channel(kNegative).first_stuck_edge();
     expect_corner(h, flagged > fault_start && flagged <= fault_start + 2 * kWindow, "bit 12 seen stuck");
-    expect_corner(h, h.model.channel(kRange).first_stuck_index() > 0, "bit 3 seen stuck");
-    expect_corner(h, h.model.channel(kClean).first_stuck_index() < 0 && h.model.channel(kOff).first_stuck_index() < 0,
+    expect_corner(h, h.model.channel(kRange).first_stuck_edge() > 0, "bit 3 seen stuck");
+    expect_corner(h, h.model.channel(kClean).first_stuck_edge() < 0 && h.model.channel(kOff).first_stuck_edge() < 0,
                   "no stuck bit on the clean lane or with the window off");
     int stuck_records = 0;
     for (const auto& record : records_of(h, kNegative)) {
@@ -263,7 +263,7 @@ void fault_stuck_bit(Harness& h) {
     for (const Event& event : h.model.events())
         for (int c : {kNegative, kRange})
             if (event.channel == c &&
-                std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_index()) <= kStatusSlack)
+                std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_edge()) <= kStatusSlack)
                 h.bench.check(false, "trigger of channel %d at edge %lld next to its first stuck window end", c,
                               (long long)event.trigger_edge);
 }
@@ -426,6 +426,48 @@ void fault_baseline_ramp_after_trigger(Harness& h) {
         }
 }
 
+// Stuck windows of 256 samples on clean lanes whose window ends on the first sample of a 1500 LSB
+// pulse (channels 0 to 7) or inside a muon's flat top (8 to 11): no bit is stuck, so neither
+// CH_LANE_STATUS nor any record may show STUCK
+void stuck_window_edges(Harness& h) {
+    constexpr int kWindow = 256;
+    h.reset();
+    start_with(h, [](int c, ChannelSetup& s) {
+        if (c < 12) s.word[15] = uint32_t(kWindow) << 8;
+    });
+
+    // A plain commit restarts every window at its take index j, so the first one ends at j + 255
+    h.commit(false);
+    int64_t window_end[kNumChannels] = {};
+    for (int c = 0; c < 12; c++) {
+        window_end[c] = h.model.channel(c).take_index() + kWindow - 1;
+        if (c < 8)
+            h.lanes[size_t(c)].add_pulse(make_pulse(double(window_end[c]) - 0.6, 1500, c & 1));
+        else
+            h.lanes[size_t(c)].add_muon(double(window_end[c]) - 20);
+    }
+    h.run(3 * kWindow + 600);
+    for (int c = 0; c < kNumChannels; c++)
+        check_lane_status(h, c, "after the windows");
+    finish_checks(h);
+
+    for (int c = 0; c < 12; c++) {
+        const ChannelModel& channel = h.model.channel(c);
+        const int level = channel.config.arm_level();
+        const int32_t last = channel.conditioned_at(window_end[c]);
+        if (c < 8)
+            expect_corner(h, last >= level && channel.conditioned_at(window_end[c] - 1) < level,
+                          "the 256th sample of a window is a pulse's first over the arm threshold");
+        else
+            expect_corner(h, last >= 64 * 7000, "the 256th sample of a window is on a muon's flat top");
+        h.bench.check(channel.first_stuck_edge() < 0, "channel %d: a window flagged a stuck bit at edge %lld", c,
+                      (long long)channel.first_stuck_edge());
+    }
+    for (const Record& record : h.received)
+        h.bench.check(!(KP_REC_REASONS(record.data()) & KP_REASON_STUCK), "channel %u record with STUCK",
+                      KP_REC_CHANNEL(record.data()));
+}
+
 // Use case 2
 
 // Muons held at full scale for 40 samples on channels 0 to 7 among ordinary pulses, at the
@@ -489,8 +531,8 @@ void fault_stuck_rate(Harness& h) {
     for (const Event& event : h.model.events()) {
         if (!(event.reasons & (1u << kStuck))) continue;
         stuck++;
-        const int64_t window = h.model.channel(event.channel).first_stuck_index();
-        before_window += window < 0 || event.trigger_edge <= window + 6;
+        const int64_t window = h.model.channel(event.channel).first_stuck_edge();
+        before_window += window < 0 || event.trigger_edge < window;
     }
     std::printf("STUCK events %d, %d of them before a window flagged the bit\n", stuck, before_window);
     expect_corner(h, count.harmed >= 40, "events changed by a stuck bit");
@@ -596,6 +638,7 @@ void use_case_faults(Harness& h, int64_t cycles) {
 }
 
 const TopTestEntry kTests[] = {
+    {"stuck_window_edges", stuck_window_edges, 100000},
     {"fault_muon", fault_muon, 200000},
     {"fault_stuck_rate", fault_stuck_rate, 300000},
     {"fault_pileup_tail", fault_pileup_tail, 200000},
