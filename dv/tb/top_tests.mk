@@ -36,7 +36,7 @@ TOP_MINIMAL := $(TOP_TESTS) minimal_refused:1
 
 # Use cases 3 and 4, capture and the corner tests of waveform capture
 TOP_FULL += bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_cases:28 capture_reset:29 \
-    capture_poisson_ready:31 capture_meets:32
+    capture_poisson_ready:31 capture_meets:32 reconfigure:26
 TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26 capture_minimal:30
 
 # Histograms, rates and coincidence
