@@ -137,6 +137,7 @@ pu_windows.args := +profile=windows
 pu_random.args := +profile=random
 pu_random_seed2.args := +profile=random
 pu_noise.args := +profile=noise
+SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
