@@ -309,8 +309,8 @@ elaboration and test.
 Long runs
 ~~~~~~~~~
 
-``make top-long`` runs two tests on the models of the CI tests. They take about
-ten minutes each on a loaded machine.
+``make top-long`` runs two tests on the models of the CI tests. Together they
+took 12 minutes of wall time on a loaded machine (11 minutes of CPU).
 
 .. list-table::
    :header-rows: 1
@@ -320,10 +320,12 @@ ten minutes each on a loaded machine.
      - Result
      - Target
    * - ``use_case_rate_min``
-     - USE_CASE_RESULT
+     - 41,625 records checked field by field, 0 ROB and ring drops,
+       CLASS_LATENCY_MAX 19
      - 0 drops, 40 cycles
    * - ``forest_rate``
-     - FOREST_RESULT
+     - 105,183 triggers in 2,800,000 cycles (18.8 Mcps), every record
+       checked, 0 ROB and ring drops, CLASS_LATENCY_MAX 20
      - 16 Mcps, 0 drops
 
 Tests

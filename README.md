@@ -113,7 +113,10 @@ requirements.
 | Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
 | Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
+| Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
+| Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON; the rate unit's reason counts not read yet | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
+| Use case 2, stuck bits between events under small and large pulses at 1 Mcps | 592 of 595 harmed events REJECT; 3 classed NEUTRON (bit 9 stuck at 0 under pulses peaking at 512 to 1023 LSB, see known issues) | none NEUTRON | `make test-top_fault_stuck_rate` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
 | Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
