@@ -115,6 +115,8 @@ requirements.
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
+| Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
+| Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
 | Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
