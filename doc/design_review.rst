@@ -386,3 +386,16 @@ of the plan added findings R1 to R6.
        and software clears both banks after a reset.
      - ``hist_clear`` (reset 1,000 cycles into a clear, first-cycle access
        after reset, bins either zero or kept), ``hist_random``.
+   * - H7
+     - high
+     - Memory inputs miss the clock. One address and data bus per bank
+       drives 48 macros, selected between the pipeline and the side port in
+       the same cycle as the side-port decision. The synthesis margin run on
+       ``kp_hist`` gives a worst slack of -3,543 ps, every one of its 200 worst
+       endpoints an address or data pin of a macro. The ratio search alone
+       has 627 ps to spare.
+     - None yet. The plan is to register each bank's address, data and
+       enables next to the macros, duplicated per group of macros, and move
+       the side-port read one cycle after its decision, which adds a wait
+       state to window reads.
+     - ``make margin TOP=kp_hist`` and ``make margin TOP=kp_hist_search``.
