@@ -387,15 +387,16 @@ of the plan added findings R1 to R6.
      - ``hist_clear`` (reset 1,000 cycles into a clear, first-cycle access
        after reset, bins either zero or kept), ``hist_random``.
    * - H7
-     - high
-     - Memory inputs miss the clock. One address and data bus per bank
-       drives 48 macros, selected between the pipeline and the side port in
-       the same cycle as the side-port decision. The synthesis margin run on
-       ``kp_hist`` gives a worst slack of -3,543 ps, every one of its 200 worst
-       endpoints an address or data pin of a macro. The ratio search alone
-       has 627 ps to spare.
-     - None yet. The plan is to register each bank's address, data and
-       enables next to the macros, duplicated per group of macros, and move
-       the side-port read one cycle after its decision, which adds a wait
-       state to window reads.
+     - medium
+     - Memory inputs miss the clock before layout. One address and data bus
+       per bank drives 48 macros. The synthesis margin run on ``kp_hist``
+       gives a worst slack of -3,543 ps, every one of its 200 worst endpoints
+       a macro address or data pin. On the worst path the logic from the
+       register-port state takes 449 ps, and a single small gate then drives
+       48 macro pins (261 fF) in 4,995 ps, because synthesis inserts no
+       buffer tree. The ratio search alone has 627 ps to spare.
+     - None yet. Buffering at placement should close it, but no layout of
+       the unit has been run. The fallback is to register each bank's
+       address, data and enables next to the macros, duplicated per group of
+       macros.
      - ``make margin TOP=kp_hist`` and ``make margin TOP=kp_hist_search``.
