@@ -113,9 +113,13 @@ requirements.
 | Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
 | Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
+| Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
+| Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON; the rate unit's reason counts not read yet | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
+| Use case 2, stuck bits between events under small and large pulses at 1 Mcps | 592 of 595 harmed events REJECT; 3 classed NEUTRON (bit 9 stuck at 0 under pulses peaking at 512 to 1023 LSB, see known issues) | none NEUTRON | `make test-top_fault_stuck_rate` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
-| Use case 5: traces under Poisson traffic on 16 channels, AXI ready low half the time on both rings, six trace shapes | 438 traces equal to the port samples bit for bit, CAPTURED right in 2,492 records | bit for bit | `make test-top_capture_poisson` |
+| Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
+| Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
 | Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
@@ -146,11 +150,13 @@ been run.
 | Live time at 2 Mcps per channel | Before the re-arm condition of section Arm, the model (which counts live time exactly as specified) was 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piled up late in an event crossed ARM_THR after the event ended, and about 15% of arms then timed out. The re-arm condition is meant to stop this, and the figure is to be measured again once the model and the trigger have it. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Coincidence, histograms, rates and live time | Not built yet (see above). The live-time figure of use case 3 is not measured. |
-| Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 12 % (`make test-top_capture_poisson_ready`). |
+| Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
+| Histogram memory timing | Before layout the histogram memories' address and data buses miss the 2,000 ps clock by 3,543 ps (`make margin TOP=kp_hist`), because synthesis leaves one small gate driving 48 macro pins; no layout of the unit has been run to show that buffering closes it (design review H7). |
+| Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck-bit windows cut through pulses | A lane window that ends on the first samples of a fast rise, or holds a muon's flat top without its decay, sees higher bits change while a middle bit stays constant, and flags that bit on a clean lane. At 1 Mcps this makes `STUCK_WINDOW` unusable; the use-case settings keep the windows off and rely on the per-event verdict. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
