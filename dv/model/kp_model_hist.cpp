@@ -55,15 +55,13 @@ void HistModel::clear_bank(int bank) {
     bank_[bank].records = 0;
 }
 
-// Only the spectrum words marked in spectrum_read, when given, were read
 HistDifference compare_hist(const HistBank& expected, const std::vector<uint32_t>& spectrum,
-                            const std::vector<uint32_t>& map, int report_limit,
-                            const std::vector<uint8_t>* spectrum_read) {
+                            const std::vector<uint32_t>& map, const std::vector<uint8_t>& spectrum_read,
+                            const std::vector<uint8_t>& map_read, int report_limit) {
     HistDifference difference;
     int reported = 0;
     for (size_t i = 0; i < spectrum.size() && i < expected.spectrum.size(); i++) {
-        if (spectrum_read && !(*spectrum_read)[i]) continue;
-        if (spectrum[i] == expected.spectrum[i]) continue;
+        if (!spectrum_read[i] || spectrum[i] == expected.spectrum[i]) continue;
         difference.spectrum_words++;
         if (reported++ < report_limit)
             std::printf("  spectrum channel %zu class %zu bin %zu: expected %u, seen %u\n",
@@ -71,7 +69,7 @@ HistDifference compare_hist(const HistBank& expected, const std::vector<uint32_t
                         i % kSpectrumBins, expected.spectrum[i], spectrum[i]);
     }
     for (size_t i = 0; i < map.size() && i < expected.map.size(); i++) {
-        if (map[i] == expected.map[i]) continue;
+        if (!map_read[i] || map[i] == expected.map[i]) continue;
         difference.map_words++;
         if (reported++ < report_limit)
             std::printf("  map energy %zu ratio %zu: expected %u, seen %u\n", i / kMapRatioBins, i % kMapRatioBins,

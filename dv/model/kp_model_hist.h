@@ -71,13 +71,13 @@ class HistModel {
     uint64_t counted_ = 0;
 };
 
-// Bin by bin; differing words are counted and the first few printed
+// Bin by bin over the words that were read; differing words are counted and the first few printed
 struct HistDifference {
     uint64_t spectrum_words = 0;
     uint64_t map_words = 0;
 };
 HistDifference compare_hist(const HistBank& expected, const std::vector<uint32_t>& spectrum,
-                            const std::vector<uint32_t>& map, int report_limit,
-                            const std::vector<uint8_t>* spectrum_read = nullptr);
+                            const std::vector<uint32_t>& map, const std::vector<uint8_t>& spectrum_read,
+                            const std::vector<uint8_t>& map_read, int report_limit);
 
 }  // namespace kp

@@ -41,7 +41,9 @@ class HistHost {
             const ApbAccess a = h_.write(KP_PSD_BOUNDARY(bank, i), boundary(bank, i));
             h_.bench.check(a.slverr == expect_refused, "boundary %d of bank %d %s", i, bank,
                            a.slverr ? "refused" : "accepted");
-            if (!a.slverr) ops_.push_back({Op::kBoundary, uint64_t(bank * 256 + i), boundary(bank, i)});
+            if (a.slverr) continue;
+            ops_.push_back({Op::kBoundary, uint64_t(bank * 256 + i), boundary(bank, i)});
+            boundary_[bank][i] = boundary(bank, i);
         }
     }
 
@@ -61,6 +63,7 @@ class HistHost {
         ops_.push_back({Op::kClear, 0, 0});
         h_.run(2048);
         h_.bench.check(h_.read(KP_IRQ_STATUS) & KP_IRQ_HIST_CLEARED, "HIST_CLEARED not set after the clear");
+        h_.expect_write(KP_IRQ_STATUS, KP_IRQ_HIST_CLEARED, false, "IRQ_STATUS");
         return a.index;
     }
 
@@ -71,42 +74,65 @@ class HistHost {
         clear();
     }
 
-    // Reads the frozen bank bin by bin
-    void read_frozen(bool spectra = true) {
+    // Reads the frozen bank, spectra and map each with its own stride (below); a negative stride
+    // leaves that part out
+    void read_frozen(int spectrum_stride = 1, int map_stride = 1) {
         Op op{Op::kRead, 0, 0};
-        size_t refused = 0;
-        if (spectra) op.spectrum = read_words(h_, KP_HIST_SPECTRUM(0, 0, 0), kSpectrumWords, &refused);
-        h_.bench.check(refused == 0, "%zu spectrum reads refused", refused);
-        if (TB_ENABLE_PSD_MAP) {
-            op.map = read_words(h_, KP_HIST_MAP(0, 0), kMapWords, &refused);
-            h_.bench.check(refused == 0, "%zu map reads refused", refused);
-        }
+        op.spectrum_read = spectrum_mask(spectrum_stride);
+        op.map_read = map_mask(map_stride);
+        op.spectrum = read_marked(KP_HIST_SPECTRUM(0, 0, 0), op.spectrum_read, "spectrum");
+        op.map = read_marked(KP_HIST_MAP(0, 0), op.map_read, "map");
         ops_.push_back(std::move(op));
     }
 
-    // Only the spectrum bins that the model's events so far can reach
-    void read_frozen_bins() {
-        Op op{Op::kRead, 0, 0};
-        op.spectrum.assign(kSpectrumWords, 0);
-        op.spectrum_read.assign(kSpectrumWords, 0);
-        std::vector<std::shared_ptr<ApbAccess>> accesses;
-        std::vector<size_t> words;
+    // A stride of 1 marks every bin. A larger stride marks every bin that a record of the run so
+    // far can reach, with either boundary bank, and every stride-th bin besides; 0 marks only the
+    // bins that records can reach.
+    std::vector<uint8_t> spectrum_mask(int stride) const {
+        std::vector<uint8_t> mask(kSpectrumWords, stride == 1);
+        if (stride < 0 || stride == 1) return mask;
+        for (size_t i = 0; stride > 1 && i < kSpectrumWords; i += size_t(stride))
+            mask[i] = 1;
+        for (const Event& event : h_.model.events())
+            if (event.cls != kReject)
+                mask[HistBank::spectrum_index(event.channel, event.cls,
+                                              spectrum_bin(event.feature[0], hist_shift(event.channel)))] = 1;
+        return mask;
+    }
+
+    std::vector<uint8_t> map_mask(int stride) const {
+        std::vector<uint8_t> mask(kMapWords, TB_ENABLE_PSD_MAP && stride == 1);
+        if (!TB_ENABLE_PSD_MAP || stride < 0 || stride == 1) return mask;
+        for (size_t i = 0; stride > 1 && i < kMapWords; i += size_t(stride))
+            mask[i] = 1;
         for (const Event& event : h_.model.events()) {
             if (event.cls == kReject) continue;
-            const size_t word =
-                HistBank::spectrum_index(event.channel, event.cls, spectrum_bin(event.feature[0], hist_shift(event.channel)));
-            if (op.spectrum_read[word]) continue;
-            op.spectrum_read[word] = 1;
-            words.push_back(word);
-            accesses.push_back(h_.post(KP_HIST_SPECTRUM(0, 0, 0) + uint32_t(4 * word), 0, false));
+            const int bin = spectrum_bin(event.feature[0], hist_shift(event.channel));
+            const int32_t tail = event.feature[2 + std::min(event.tail_sel, 2)];
+            for (int bank = 0; bank < 2; bank++)
+                mask[HistBank::map_index(bin / 8, map_ratio_bin(tail, event.feature[0], boundary_[bank]))] = 1;
         }
-        while (!accesses.empty() && !accesses.back()->done)
-            h_.cycle();
-        for (size_t i = 0; i < words.size(); i++) {
-            h_.bench.check(!accesses[i]->slverr, "spectrum read refused");
-            op.spectrum[words[i]] = accesses[i]->rdata;
+        return mask;
+    }
+
+    // The marked words from a base address, back to back; unmarked words read as 0
+    std::vector<uint32_t> read_marked(uint32_t base, const std::vector<uint8_t>& marked, const char* what) {
+        std::vector<uint32_t> words(marked.size(), 0);
+        std::vector<std::pair<size_t, std::shared_ptr<ApbAccess>>> accesses;
+        size_t refused = 0;
+        for (size_t i = 0; i <= marked.size(); i++) {
+            if (i < marked.size() && marked[i]) accesses.push_back({i, h_.post(base + uint32_t(4 * i), 0, false)});
+            if (accesses.empty() || (accesses.size() < 256 && i < marked.size())) continue;
+            while (!accesses.back().second->done)
+                h_.cycle();
+            for (const auto& access : accesses) {
+                words[access.first] = access.second->rdata;
+                refused += access.second->slverr || access.second->aborted;
+            }
+            accesses.clear();
         }
-        ops_.push_back(std::move(op));
+        h_.bench.check(refused == 0, "%zu %s reads refused", refused, what);
+        return words;
     }
 
     void log_clear() { ops_.push_back({Op::kClear, 0, 0}); }
@@ -136,8 +162,8 @@ class HistHost {
             case Op::kRead: {
                 read++;
                 h_.bench.check(model.frozen().known, "read %d of a bank the model does not know", read);
-                const HistDifference d = compare_hist(model.frozen(), op.spectrum, op.map, 12,
-                                                      op.spectrum_read.empty() ? nullptr : &op.spectrum_read);
+                const HistDifference d =
+                    compare_hist(model.frozen(), op.spectrum, op.map, op.spectrum_read, op.map_read, 12);
                 h_.bench.check(d.spectrum_words == 0 && d.map_words == 0,
                                "read %d: %llu spectrum and %llu map words differ from the model", read,
                                (unsigned long long)d.spectrum_words, (unsigned long long)d.map_words);
@@ -163,6 +189,7 @@ class HistHost {
         std::vector<uint32_t> spectrum;
         std::vector<uint32_t> map;
         std::vector<uint8_t> spectrum_read;
+        std::vector<uint8_t> map_read;
     };
 
     // Snapshots and swaps share one record count, which only grows
@@ -176,6 +203,7 @@ class HistHost {
 
     Harness& h_;
     std::vector<Op> ops_;
+    uint16_t boundary_[2][kBoundaries] = {};
     uint64_t last_ = 0;
     uint64_t counted_ = 0;
 };

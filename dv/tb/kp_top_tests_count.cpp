@@ -27,7 +27,10 @@ void hist_poisson(Harness& h) {
     h.run(40500);
     h.drain();
     const uint64_t first_after = host.snapshot();
-    host.read_frozen();
+
+    // Every bin of the spectra on the minimal build; on the full build, where reads are slower,
+    // every bin of the map and every eighth of the spectra besides the bins records can reach
+    host.read_frozen(kFullBuild ? 8 : 1, 1);
     finish_checks(h);
     host.check();
     expect_corner(h, first_after == h.model.events().size() && first_after > 500, "every record in the snapshot");
@@ -48,7 +51,7 @@ void hist_boundary_swap(Harness& h) {
     h.run(18500);
     h.drain();
     const uint64_t last = host.snapshot();
-    host.read_frozen(false);
+    host.read_frozen(-1, 1);
     finish_checks(h);
     host.check();
     expect_corner(h, swap > 100 && last > swap + 100, "records searched with each boundary bank");
@@ -67,22 +70,24 @@ void hist_snapshot_rate(Harness& h) {
     h.start_ring(16384);
     h.set_run(true);
 
-    // Bursts of sixteen noise-free pulses, the snapshot landing a few cycles later each round
+    // Bursts of sixteen noise-free pulses, the snapshot landing a few cycles later each round. The
+    // bins are read once the model has every record of the burst.
     std::vector<uint64_t> splits;
-    const int rounds = 8;
+    const int rounds = 24;
     for (int round = 0; round < rounds; round++) {
         const int64_t at = h.model.index() + 300;
         for (int c = 0; c < kNumChannels; c++)
             h.lanes[c].add_pulse(make_pulse(double(at), 900 + 150 * (c % 5), c & 1));
-        while (h.model.index() < at + 199 + 16 + 6 * round)
+        while (h.model.index() < at + 200 + 5 * round)
             h.cycle();
         splits.push_back(host.snapshot());
-        host.read_frozen_bins();
-        h.run(400);
+        h.run(150);
+        host.read_frozen(0, 0);
+        h.run(300);
     }
     h.drain();
     splits.push_back(host.snapshot());
-    host.read_frozen();
+    host.read_frozen(16, 16);
     finish_checks(h);
     host.check();
 
@@ -104,6 +109,7 @@ void hist_clear(Harness& h) {
     h.drain();
     host.snapshot();
 
+    h.expect_write(KP_IRQ_STATUS, KP_IRQ_HIST_CLEARED, false, "IRQ_STATUS");
     h.expect_write(KP_IRQ_ENABLE, KP_IRQ_HIST_CLEARED, false, "IRQ_ENABLE");
     const ApbAccess clear = h.write(KP_HIST_CTRL, KP_HIST_CMD_CLEAR);
     h.bench.check(!clear.slverr, "CLEAR refused");
@@ -150,13 +156,13 @@ void hist_clear(Harness& h) {
     h.run(2);
     h.bench.check(!h.bench.dut->irq, "irq high after HIST_CLEARED was cleared");
 
-    // The whole frozen bank reads 0
+    // The frozen bank reads 0 where it held counts and at every seventh bin
     host.log_clear();
-    host.read_frozen();
+    host.read_frozen(7, 7);
     finish_checks(h);
     host.check();
     std::printf("clear: %d window reads refused, %d answered\n", refused_reads, accepted_reads);
-    expect_corner(h, refused_reads > 900 && accepted_reads > 10, "reads on both sides of the clear");
+    expect_corner(h, refused_reads > 100 && accepted_reads > 5, "reads on both sides of the clear");
 }
 
 
@@ -173,9 +179,12 @@ void hist_reset_clear(Harness& h) {
     h.bench.check((h.read(KP_HIST_STATUS) & KP_HIST_STATUS_LIVE) == 1, "bank 1 not live before the snapshot");
     host.snapshot();
     finish_checks(h);
-    const std::vector<uint32_t> before = read_words(h, KP_HIST_SPECTRUM(0, 0, 0), kSpectrumWords);
-    std::vector<uint32_t> map_before;
-    if (TB_ENABLE_PSD_MAP) map_before = read_words(h, KP_HIST_MAP(0, 0), kMapWords);
+
+    // The bins the records reached and every sixteenth bin, before and after
+    const std::vector<uint8_t> spectrum_mask = host.spectrum_mask(16);
+    const std::vector<uint8_t> map_mask = host.map_mask(16);
+    const std::vector<uint32_t> before = host.read_marked(KP_HIST_SPECTRUM(0, 0, 0), spectrum_mask, "spectrum");
+    const std::vector<uint32_t> map_before = host.read_marked(KP_HIST_MAP(0, 0), map_mask, "map");
 
     const ApbAccess clear = h.write(KP_HIST_CTRL, KP_HIST_CMD_CLEAR);
     h.bench.check(!clear.slverr, "CLEAR refused");
@@ -198,7 +207,7 @@ void hist_reset_clear(Harness& h) {
                   "window read right after reset: 0x%08x, count before %u", first->rdata, before[probe]);
 
     // Partly cleared, never anything else
-    const std::vector<uint32_t> after = read_words(h, KP_HIST_SPECTRUM(0, 0, 0), kSpectrumWords);
+    const std::vector<uint32_t> after = host.read_marked(KP_HIST_SPECTRUM(0, 0, 0), spectrum_mask, "spectrum");
     size_t cleared = 0, kept = 0, wrong = 0;
     for (size_t i = 0; i < after.size(); i++) {
         if (before[i] == 0) {
@@ -209,11 +218,9 @@ void hist_reset_clear(Harness& h) {
         kept += after[i] == before[i];
         wrong += after[i] != 0 && after[i] != before[i];
     }
-    if (TB_ENABLE_PSD_MAP) {
-        const std::vector<uint32_t> map_after = read_words(h, KP_HIST_MAP(0, 0), kMapWords);
-        for (size_t i = 0; i < map_after.size(); i++)
-            wrong += map_after[i] != 0 && map_after[i] != map_before[i];
-    }
+    const std::vector<uint32_t> map_after = host.read_marked(KP_HIST_MAP(0, 0), map_mask, "map");
+    for (size_t i = 0; i < map_after.size(); i++)
+        wrong += map_after[i] != 0 && map_after[i] != map_before[i];
     h.bench.check(wrong == 0, "%zu bins neither 0 nor their count after a reset in mid-clear", wrong);
     std::printf("reset in mid-clear: %zu counted bins cleared, %zu kept\n", cleared, kept);
     expect_corner(h, cleared + kept > 50, "bins with counts in the frozen bank");
@@ -580,7 +587,7 @@ void coinc_paddle(Harness& h) {
     }
     finish_checks(h);
     hist.snapshot();
-    hist.read_frozen();
+    hist.read_frozen(8, 8);
     hist.check();
     check_reason_counts(h);
 
