@@ -29,13 +29,14 @@ TOP_TESTS := single_pulse:1 register_reset:1 baseline_commit:1 poisson:2 close_t
     bank_swap:7 tree_load_rules:1 time_load:15 close_reasons:27 zero_total:28 \
     trigger_in_freeze:29 fault_undershoot:14 fault_stuck_bit:16 fault_overrange_run:17 \
     fault_drift:18 fault_baseline_ramp_after_trigger:19 fault_gap:20 fault_muon:22 \
-    fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26
+    fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26 \
+    stuck_window_edges:33
 TOP_FULL := $(TOP_TESTS)
 TOP_MINIMAL := $(TOP_TESTS) minimal_refused:1
 
 # Use cases 3 and 4, capture and the corner tests of waveform capture
 TOP_FULL += bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_cases:28 capture_reset:29 \
-    capture_poisson_ready:31 capture_meets:32
+    capture_poisson_ready:31 capture_meets:32 reconfigure:26
 TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26 capture_minimal:30
 
 # Histograms, rates and coincidence
