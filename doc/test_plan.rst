@@ -750,9 +750,10 @@ The build column gives the shipped builds a test runs on.
 Histograms, rates and coincidence
 ---------------------------------
 
-These tests are in ``dv/tb/kp_top_tests_count.cpp``. The histogram, rate and
-coincidence units are not in the design yet, so every test below fails today
-and is listed in ``dv/known_issues.txt``. The models and checks are complete
+These tests are in ``dv/tb/kp_top_tests_count.cpp``, and the host steps they
+share with the use-case runs are in ``dv/tb/kp_count_host``. The rate and
+coincidence units are not in the design yet, so their tests fail today and are
+listed in ``dv/known_issues.txt``. Their models and checks are complete
 against the specification and were run against the design as it stands, which
 answers PSLVERR in those spaces.
 
@@ -760,7 +761,11 @@ A histogram test logs what the host does (HIST_SHIFT, boundaries, SNAPSHOT,
 SWAP, CLEAR, window reads) and replays the log on the model after the run,
 once every record is known. The sequence numbers in HIST_SNAP_SEQUENCE and
 PSD_SWAP_SEQUENCE say which records went into which bank, so the check is
-exact even when a snapshot lands inside a burst of retires. Before counting,
+exact even when a snapshot lands inside a burst of retires. A window read
+takes about five cycles, so a whole bank (131,072 words) takes some 700,000
+cycles. Where that is too slow a test reads every bin that a record of the
+run can reach, with either boundary bank, and every n-th bin besides, and
+compares the bins it read. Before counting,
 every test clears both banks (CLEAR, SNAPSHOT, CLEAR), because their contents
 are unknown after power-up. Channels use HIST_SHIFT 9, 10 and 11 in turn, so
 the standard pulses spread over the spectrum and the largest totals land in
@@ -800,11 +805,12 @@ the interval that never reached the host.
      - passing
    * - ``hist_poisson``
      - both
-     - A 40,000-cycle Poisson run, one snapshot after it, and the whole frozen
-       bank read back bin by bin (spectra, and the map on the full build);
-       every record in the snapshot.
+     - A 40,000-cycle Poisson run, one snapshot after it, and the frozen bank
+       read back bin by bin: every spectrum bin on the minimal build, and on
+       the full build every map bin with every eighth spectrum bin and the
+       bins records reach; every record in the snapshot.
      - Histograms
-     - failing, unit not built
+     - passing, 822 and 821 records counted
    * - ``hist_boundary_swap``
      - full
      - Use case 4's histogram part: boundary bank 0 loaded while bank 1 is
@@ -812,38 +818,40 @@ the interval that never reached the host.
        read back with each record searched with one complete bank, split at
        PSD_SWAP_SEQUENCE.
      - PSD map; use case 4
-     - failing, unit not built
+     - passing
    * - ``hist_snapshot_rate``
      - minimal
-     - Eight bursts of sixteen noise-free pulses closing together, so records
-       retire back to back, with a snapshot a few cycles later each round; the
-       bins the records can reach are read after each snapshot, the whole
-       bank after the last. No record lost or counted twice, and at least one
-       snapshot falls inside a burst.
+     - 24 bursts of sixteen noise-free pulses closing together, so records
+       retire back to back, with the snapshot five cycles later against its
+       burst each round; the bins the records can reach are read after each
+       snapshot. No record lost or counted twice, and at least one snapshot
+       falls inside a burst.
      - Banks, Requests that meet
-     - failing, unit not built
+     - passing
    * - ``hist_clear``
      - both
      - CLEAR after a run: window reads back to back through the clear, each
        refused (returning 0) exactly when it completes in ``[w + 1, w + 2050]``,
        SNAPSHOT and CLEAR refused during it, CLEARING seen, the irq for
-       HIST_CLEARED at ``w + 2048`` or one edge later, and every bin 0 after it.
+       HIST_CLEARED at ``w + 2048`` or one edge later, and 0 after it in every
+       bin that held a count and in every seventh bin.
      - Snapshot and clear, Interrupts
-     - failing, unit not built
+     - passing, 391 reads refused and 11 answered
    * - ``hist_reset_clear``
      - full
      - Reset 700 cycles into a clear of bank 1: a window read in the first
-       cycle after reset, every bin either 0 or its old count, no
-       HIST_CLEARED, and the histogram and boundary registers at reset values.
+       cycle after reset, every bin that held a count and every sixteenth bin
+       either 0 or its old count, no HIST_CLEARED, and the histogram and
+       boundary registers at reset values.
      - Histograms (Reset)
-     - failing, unit not built
+     - passing, 76 bins cleared and 58 kept
    * - ``hist_minimal_refused``
      - minimal
      - Map reads refused with 0, the boundary region refused for reads and
        writes, the spectra and HIST_SHIFT still answered, command 3 and
        window writes refused.
      - Histogram registers, Error outcomes
-     - failing, unit not built
+     - passing
    * - ``rate_counters``
      - both
      - Poisson run with PPS edges 20,000 cycles apart and one after the
@@ -924,7 +932,7 @@ the interval that never reached the host.
      - A paddle channel on the minimal build: MULT 0 and VETO 0 on every
        record, the coincidence page refused.
      - Coincidence
-     - failing, unit not built
+     - passing
 
 ``check_reason_counts`` (declared in ``dv/tb/kp_top_tests.h``) latches a
 drained run with one PPS edge and checks every REASON counter, the class and

@@ -402,8 +402,7 @@ void reconfigure_run(Harness& h, bool counters, int64_t length) {
     // Histograms of the whole run and a last latched set
     if (counters) {
         hist.snapshot();
-        hist.read_frozen_bins();
-        if (TB_ENABLE_PSD_MAP) hist.read_frozen(false);
+        hist.read_frozen(0, 1);
         hist.check();
         const int64_t edge = h.model.index() + 10;
         pps_pulse(h, edge);
