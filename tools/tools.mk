@@ -72,6 +72,10 @@ SYNTH_DIR = $(BUILD_DIR)/synth/$(1)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_SDC ?= syn/synth.sdc
 
+# Units kept apart in synthesis, so that cells and area are reported per unit
+SYNTH_UNITS.minimal := kp_channel kp_tree kp_rob kp_dma kp_csr kp_hist kp_rate
+SYNTH_UNITS.full := $(SYNTH_UNITS.minimal) kp_coinc kp_wave
+
 .PHONY: synth $(addprefix synth-,$(BUILDS))
 
 synth: $(addprefix synth-,$(BUILDS))
@@ -84,6 +88,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
 	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) --same-polarity \
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
+	    $(addprefix --keep ,$(SYNTH_UNITS.$*)) \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
 	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
 	code=$$?; set -e; \
