@@ -512,10 +512,9 @@ The build column gives the shipped builds a test runs on.
        a stuck lane with the window off stay clear. After the fault ends, a
        clear holds and later pulses are clean. Then a plain commit restarts
        the windows, and CH_LANE_STATUS is polled across the first window end
-       of a new fault. The specification gives no delay from a window's last
-       sample to the status bit, so a read accepts the model's status of any
-       of the last eight indices (the design shows the bit 5 to 7 cycles
-       after the window's last sample).
+       of a new fault. Every CH_LANE_STATUS read must equal the model's status
+       as it stood before the read's edge, with a window's bits set at edge
+       ``w + 6`` and OVR_FAULT at ``n + 4``, cycle for cycle.
      - Input faults
      - passing
    * - ``fault_gap``

@@ -166,21 +166,16 @@ uint32_t fault_word(int overrange_run_limit, int stuck_window) {
     return uint32_t(overrange_run_limit & 0xFF) | uint32_t(stuck_window & 0xFFFF) << 8;
 }
 
-// The specification gives no delay from a window's last sample to the status bit, and the
-// design shows it 5 to 7 cycles later, so a bit set within the last 8 indices may or may not show
-constexpr int kStatusSlack = 8;
-
 void check_lane_status(Harness& h, int channel, const char* when) {
     const uint32_t mask = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
     auto access = h.post(KP_CH_ADDR(channel, KP_CH_LANE_STATUS), 0, false);
     while (!access->done)
         h.cycle();
+    // The read returns the status as it stood before its own edge
     const uint32_t seen = access->rdata & mask;
-    bool match = false;
-    for (int64_t index = access->index - kStatusSlack; index <= access->index; index++)
-        match |= seen == (h.model.channel(channel).lane_status(index) & mask);
-    h.bench.check(match, "%s: channel %d CH_LANE_STATUS 0x%05x at edge %lld, model 0x%05x", when, channel, seen,
-                  (long long)access->index, h.model.channel(channel).lane_status(access->index) & mask);
+    const uint32_t want = h.model.channel(channel).lane_status(access->index - 1) & mask;
+    h.bench.check(seen == want, "%s: channel %d CH_LANE_STATUS 0x%05x at edge %lld, model 0x%05x", when, channel, seen,
+                  (long long)access->index, want);
 }
 
 void check_lane_fault_irq(Harness& h, bool expected, const char* when) {
@@ -258,14 +253,6 @@ void fault_stuck_bit(Harness& h) {
         if (KP_REC_REASONS(record.data()) & KP_REASON_STUCK)
             h.bench.check(KP_REC_CLASS(record.data()) != KP_CLASS_NEUTRON, "STUCK record classed NEUTRON");
     expect_corner(h, stuck_records >= 3, "records with STUCK after bit 12 stuck");
-
-    // A trigger right at a flagging window end would make the stimulus ambiguous
-    for (const Event& event : h.model.events())
-        for (int c : {kNegative, kRange})
-            if (event.channel == c &&
-                std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_edge()) <= kStatusSlack)
-                h.bench.check(false, "trigger of channel %d at edge %lld next to its first stuck window end", c,
-                              (long long)event.trigger_edge);
 }
 
 // Valid gaps of 1 to 100 samples before, inside and after each channel's event span
