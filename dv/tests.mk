@@ -129,5 +129,24 @@ $(foreach test,$(DMA_TESTS),$(call add_test,$(test),kp_dma,dv/unit/dma/$(test)_t
 $(foreach test,$(DMA_TESTS),$(eval $(test).rtl := $(DMA_RTL)))
 SIM_TESTS += $(DMA_TESTS)
 
+# Rates and live time
+RATE_RTL := rtl/kp_rate_counter.v rtl/kp_rate.v
+RATE_TB := dv/unit/rate/rate_tb.cpp
+RATE_TESTS := random pps_phase back_to_back reset alarm
+$(foreach test,$(RATE_TESTS),$(call add_test,rate_$(test),kp_rate,$(RATE_TB),,1))
+$(foreach test,$(RATE_TESTS),$(eval rate_$(test).rtl := $(RATE_RTL)))
+$(foreach test,$(RATE_TESTS),$(eval rate_$(test).args := +test=$(test)))
+$(call add_test,rate_narrow,kp_rate,$(RATE_TB),COUNT_W=6 TIME_W=10,2)
+rate_narrow.rtl := $(RATE_RTL)
+rate_narrow.args := +test=random
+SIM_TESTS += rate_pps_phase rate_alarm
+
+# Coincidence
+COINC_TB := dv/unit/coinc/coinc_tb.cpp
+COINC_TESTS := random window_edges all_channels paddle window_limits reset
+$(foreach test,$(COINC_TESTS),$(call add_test,coinc_$(test),kp_coinc,$(COINC_TB),,1))
+$(foreach test,$(COINC_TESTS),$(eval coinc_$(test).args := +test=$(test)))
+SIM_TESTS += coinc_window_edges coinc_paddle
+
 # Top level
 include dv/tb/top_tests.mk

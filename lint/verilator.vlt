@@ -7,3 +7,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'ch_live'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'trc_ready'*"
+
+// The running interval counts of kp_rate are read only by its bound checker,
+// which compares live plus dead with elapsed in every cycle.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_rate.v" -match "*'*_running'*"

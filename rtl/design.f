@@ -25,4 +25,7 @@ rtl/kp_csr.v
 rtl/kp_dma_counter.v
 rtl/kp_dma_ring.v
 rtl/kp_dma.v
+rtl/kp_rate_counter.v
+rtl/kp_rate.v
+rtl/kp_coinc.v
 rtl/kp_top.v

@@ -29,6 +29,8 @@ module kp_channel (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [ `KP_BASELINE_W-1:0] baseline,
     output wire                       live,
+    // CH_CTRL.PADDLE of the active set, as a slot latches it at its trigger
+    output wire                       paddle,
 
     // Slots
     output wire [                `KP_SLOTS_PER_CH-1:0] slot_busy,
@@ -61,6 +63,7 @@ module kp_channel (
   end
 
   assign cfg_take = take;
+  assign paddle   = cfg_reg[`KP_CFG_PADDLE];
 
   // Conditioning and trigger
   reg  [  SAMPLE_W-1:0] stuck_reg;

@@ -36,6 +36,9 @@ module kp_dma (
     // trace error, ring drop
     output wire [4:0] irq_event,
 
+    // Records dropped at the record ring in the previous cycle
+    output wire [7:0] rec_drop_items,
+
     // AXI4 write master
     output wire [  `KP_AXI_ID_W-1:0] m_axi_awid,
     output wire [`KP_AXI_ADDR_W-1:0] m_axi_awaddr,
@@ -127,6 +130,7 @@ module kp_dma (
   wire [     NUM_RINGS-1:0] ring_threshold;
   wire [     NUM_RINGS-1:0] ring_error;
   wire [     NUM_RINGS-1:0] ring_drop;
+  wire [               7:0] ring_drop_items     [0:NUM_RINGS-1];
 
   // Trace beats paired into slots
   reg                       trace_low_valid_reg;
@@ -452,10 +456,13 @@ module kp_dma (
           .inflight     (ring_inflight[ring]),
           .irq_threshold(ring_threshold[ring]),
           .irq_error    (ring_error[ring]),
-          .irq_drop     (ring_drop[ring])
+          .irq_drop     (ring_drop[ring]),
+          .drop_items   (ring_drop_items[ring])
       );
     end
   endgenerate
+
+  assign rec_drop_items = ring_drop_items[RING_RECORD];
 
   assign irq_event = {
     |ring_drop,

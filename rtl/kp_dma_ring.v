@@ -57,7 +57,8 @@ module kp_dma_ring #(
     output wire [3:0] inflight,
     output wire       irq_threshold,
     output wire       irq_error,
-    output wire       irq_drop
+    output wire       irq_drop,
+    output wire [7:0] drop_items
 );
 
   localparam OFFSET_W = 19;
@@ -150,6 +151,7 @@ module kp_dma_ring #(
 
   // Counter increments
   reg                          drop_any_reg;
+  reg     [               7:0] drop_items_reg;
   reg     [   COUNT_INC_W-1:0] written_inc;
   reg     [   COUNT_INC_W-1:0] drop_full_inc;
   reg     [   COUNT_INC_W-1:0] drop_error_inc;
@@ -576,6 +578,19 @@ module kp_dma_ring #(
       drop_error_inc = drop_error_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, unissued_items_next};
     end
   end
+
+  // Records dropped this cycle, for the rate unit
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drop_items_reg <= 8'd0;
+    end else begin
+      drop_items_reg <= {{(8 - COUNT_INC_W) {1'b0}}, drop_full_inc} +
+          {{(8 - COUNT_INC_W) {1'b0}}, drop_error_inc} +
+          {{(8 - COUNT_INC_W) {1'b0}}, drop_disabled_inc};
+    end
+  end
+
+  assign drop_items = drop_items_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -9,9 +9,11 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <memory>
 #include <random>
 #include <string>
+#include <utility>
 #include <vector>
 
 namespace kp {
@@ -161,5 +163,32 @@ class Bench {
   int errors_ = 0;
   std::mt19937_64 rng_;
 };
+
+// Named tests of one testbench. The +test=NAME plusarg picks one, and without
+// it the first runs. Each prints its own verdict, with the note's text added.
+using TestList = std::vector<std::pair<std::string, std::function<void()>>>;
+
+template <typename Model>
+int run_tests(Bench<Model>& bench, const TestList& tests,
+              const std::function<std::string()>& note = nullptr) {
+  const char* arg = bench.dut->contextp()->commandArgsPlusMatch("test=");
+  const std::string wanted = arg[0] != '\0' ? std::string(arg + 6) : tests.front().first;
+  bool found = false;
+  for (const auto& test : tests) {
+    if (test.first != wanted) continue;
+    found = true;
+    const int before = bench.errors();
+    test.second();
+    const int errors = bench.errors() - before;
+    std::printf("%s %s: %d errors%s\n", errors == 0 ? "PASS" : "FAIL", test.first.c_str(), errors,
+                note ? note().c_str() : "");
+  }
+  bench.check(found, "no test named %s", wanted.c_str());
+  const int code = bench.finish();
+#if VM_COVERAGE
+  bench.dut->contextp()->coveragep()->write("coverage.dat");
+#endif
+  return code;
+}
 
 }  // namespace kp

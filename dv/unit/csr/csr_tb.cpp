@@ -440,7 +440,8 @@ class CsrBench {
       ready[unit] = *pins(unit).ready;
     }
     bench_.tick();
-    for (int unit = 0; unit < kUnits; ++unit) unit_after_edge(*units_[unit], valid[unit], ready[unit]);
+    for (int unit = 0; unit < kUnits; ++unit)
+      unit_after_edge(*units_[unit], valid[unit], ready[unit]);
     return sample;
   }
 
@@ -928,9 +929,9 @@ class CsrBench {
   void test_refused() {
     start();
     activity_.event_percent = 5;
-    const Space spaces[] = {Space::kGlobal, Space::kChannel, Space::kCounter, Space::kTree,
-                            Space::kDma,    Space::kWave,    Space::kRate,    Space::kCoinc,
-                            Space::kHist};
+    const Space spaces[] = {Space::kGlobal, Space::kChannel, Space::kCounter,
+                            Space::kTree,   Space::kDma,     Space::kWave,
+                            Space::kRate,   Space::kCoinc,   Space::kHist};
     // Writes with a strobe low, in every space that this build has
     for (Space space : spaces) {
       if (!built(space)) continue;
