@@ -1,9 +1,8 @@
 `verilator_config
 // Lint waivers, each with its reason on the line above it.
 
-// The live flags, the time counter, the slot busy flags and the trace ready of
-// kp_top feed the rate, coincidence and capture units, which are not built yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'ch_live'*"
+// The time counter, the slot busy flags and the trace ready of kp_top feed the
+// capture unit, which is not built yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'trc_ready'*"

@@ -74,6 +74,7 @@ module kp_top #(
   wire [    NUM_CH*`KP_BASELINE_W-1:0] ch_baseline;
   wire [                   NUM_CH-1:0] ch_live;
   wire [                   NUM_CH-1:0] ch_trigger;
+  wire [                   NUM_CH-1:0] ch_paddle;
 
   // Slot buses
   wire [                NUM_SLOTS-1:0] slot_busy;
@@ -130,6 +131,8 @@ module kp_top #(
   wire [                         31:0] dma_reg_rdata;
   wire                                 dma_reg_error;
   wire [                          4:0] dma_irq;
+  wire [                          7:0] rec_drop_items;
+  wire                                 rate_irq_alarm;
   wire                                 wave_reg_valid;
   wire                                 wave_reg_write;
   wire [           `KP_REG_ADDR_W-1:0] wave_reg_addr;
@@ -251,22 +254,6 @@ module kp_top #(
   assign wave_reg_error  = 1'b1;
   assign wave_reg_rdata  = 32'd0;
 
-  // Rate registers
-  wire unused_rate_reg;
-  assign unused_rate_reg = &{1'b0, rate_reg_valid, rate_reg_write, rate_reg_addr, rate_reg_wdata};
-  assign rate_reg_ready  = 1'b1;
-  assign rate_reg_error  = 1'b1;
-  assign rate_reg_rdata  = 32'd0;
-
-  // Coincidence registers
-  wire unused_coinc_reg;
-  assign unused_coinc_reg = &{
-    1'b0, coinc_reg_valid, coinc_reg_write, coinc_reg_addr, coinc_reg_wdata
-  };
-  assign coinc_reg_ready = 1'b1;
-  assign coinc_reg_error = 1'b1;
-  assign coinc_reg_rdata = 32'd0;
-
   // Histogram registers
   wire unused_hist_reg;
   assign unused_hist_reg = &{1'b0, hist_reg_valid, hist_reg_write, hist_reg_addr, hist_reg_wdata};
@@ -293,6 +280,7 @@ module kp_top #(
           .status_clear   (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
           .baseline       (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
           .live           (ch_live[ch]),
+          .paddle         (ch_paddle[ch]),
           .slot_busy      (slot_busy[ch*2+:2]),
           .slot_trigger   (slot_trigger[ch*2+:2]),
           .slot_gate_end  (slot_gate_end[ch*2+:2]),
@@ -348,12 +336,61 @@ module kp_top #(
       .s_reg_error (tree_reg_error)
   );
 
-  // Pile-up and coincidence are not built yet: their results are ready with
-  // no flag, so a slot completes as soon as its class is known.
+  // Pile-up is not built yet: its results are ready with no flag
   assign shift_valid  = {NUM_SLOTS{1'b1}};
   assign shift_reject = {NUM_SLOTS{1'b0}};
-  assign late_valid   = {NUM_SLOTS{1'b1}};
-  assign slot_late    = {NUM_SLOTS * `KP_LATE_W{1'b0}};
+
+  // Coincidence
+  wire [                NUM_SLOTS-1:0] coinc_valid;
+  wire [                NUM_SLOTS-1:0] coinc_veto;
+  wire [NUM_SLOTS*`KP_LATE_MULT_W-1:0] coinc_mult;
+
+  generate
+    if (ENABLE_COINC != 0) begin : g_coinc
+      kp_coinc u_coinc (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .slot_trigger(slot_trigger),
+          .slot_release(slot_release),
+          .ch_paddle   (ch_paddle),
+          .coinc_valid (coinc_valid),
+          .coinc_veto  (coinc_veto),
+          .coinc_mult  (coinc_mult),
+          .s_reg_valid (coinc_reg_valid),
+          .s_reg_write (coinc_reg_write),
+          .s_reg_addr  (coinc_reg_addr),
+          .s_reg_wdata (coinc_reg_wdata),
+          .s_reg_ready (coinc_reg_ready),
+          .s_reg_rdata (coinc_reg_rdata),
+          .s_reg_error (coinc_reg_error)
+      );
+    end else begin : g_no_coinc
+      wire unused_coinc;
+      assign unused_coinc = &{
+        1'b0, ch_paddle, coinc_reg_valid, coinc_reg_write, coinc_reg_addr, coinc_reg_wdata
+      };
+      assign coinc_valid = {NUM_SLOTS{1'b1}};
+      assign coinc_veto = {NUM_SLOTS{1'b0}};
+      assign coinc_mult = {NUM_SLOTS * `KP_LATE_MULT_W{1'b0}};
+      assign coinc_reg_ready = 1'b1;
+      assign coinc_reg_error = 1'b1;
+      assign coinc_reg_rdata = 32'd0;
+    end
+  endgenerate
+
+  // Coincidence part of the late fields
+  assign late_valid = coinc_valid;
+  generate
+    for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
+      localparam BASE = sl * `KP_LATE_W;
+      assign slot_late[BASE+`KP_LATE_PU_POST] = 1'b0;
+      assign slot_late[BASE+`KP_LATE_VETO] = coinc_veto[sl];
+      assign slot_late[BASE+`KP_LATE_CAPTURED] = 1'b0;
+      assign slot_late[BASE+`KP_LATE_MULT_LSB+:`KP_LATE_MULT_W] =
+          coinc_mult[sl*`KP_LATE_MULT_W+:`KP_LATE_MULT_W];
+      assign slot_late[BASE+`KP_LATE_SHIFT_LSB+:`KP_LATE_SHIFT_W] = {`KP_LATE_SHIFT_W{1'b0}};
+    end
+  endgenerate
 
   kp_rob u_rob (
       .clk                (clk),
@@ -386,43 +423,64 @@ module kp_top #(
   assign trc_last  = 1'b0;
 
   kp_dma u_dma (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_rec_valid  (rec_valid),
-      .s_rec_ready  (rec_ready),
-      .s_rec_data   (rec_data),
-      .s_trc_valid  (trc_valid),
-      .s_trc_ready  (trc_ready),
-      .s_trc_data   (trc_data),
-      .s_trc_last   (trc_last),
-      .s_reg_valid  (dma_reg_valid),
-      .s_reg_write  (dma_reg_write),
-      .s_reg_addr   (dma_reg_addr),
-      .s_reg_wdata  (dma_reg_wdata),
-      .s_reg_ready  (dma_reg_ready),
-      .s_reg_rdata  (dma_reg_rdata),
-      .s_reg_error  (dma_reg_error),
-      .irq_event    (dma_irq),
-      .m_axi_awid   (m_axi_awid),
-      .m_axi_awaddr (m_axi_awaddr),
-      .m_axi_awlen  (m_axi_awlen),
-      .m_axi_awsize (m_axi_awsize),
-      .m_axi_awburst(m_axi_awburst),
-      .m_axi_awlock (m_axi_awlock),
-      .m_axi_awcache(m_axi_awcache),
-      .m_axi_awprot (m_axi_awprot),
-      .m_axi_awqos  (m_axi_awqos),
-      .m_axi_awvalid(m_axi_awvalid),
-      .m_axi_awready(m_axi_awready),
-      .m_axi_wdata  (m_axi_wdata),
-      .m_axi_wstrb  (m_axi_wstrb),
-      .m_axi_wlast  (m_axi_wlast),
-      .m_axi_wvalid (m_axi_wvalid),
-      .m_axi_wready (m_axi_wready),
-      .m_axi_bid    (m_axi_bid),
-      .m_axi_bresp  (m_axi_bresp),
-      .m_axi_bvalid (m_axi_bvalid),
-      .m_axi_bready (m_axi_bready)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s_rec_valid   (rec_valid),
+      .s_rec_ready   (rec_ready),
+      .s_rec_data    (rec_data),
+      .s_trc_valid   (trc_valid),
+      .s_trc_ready   (trc_ready),
+      .s_trc_data    (trc_data),
+      .s_trc_last    (trc_last),
+      .s_reg_valid   (dma_reg_valid),
+      .s_reg_write   (dma_reg_write),
+      .s_reg_addr    (dma_reg_addr),
+      .s_reg_wdata   (dma_reg_wdata),
+      .s_reg_ready   (dma_reg_ready),
+      .s_reg_rdata   (dma_reg_rdata),
+      .s_reg_error   (dma_reg_error),
+      .irq_event     (dma_irq),
+      .rec_drop_items(rec_drop_items),
+      .m_axi_awid    (m_axi_awid),
+      .m_axi_awaddr  (m_axi_awaddr),
+      .m_axi_awlen   (m_axi_awlen),
+      .m_axi_awsize  (m_axi_awsize),
+      .m_axi_awburst (m_axi_awburst),
+      .m_axi_awlock  (m_axi_awlock),
+      .m_axi_awcache (m_axi_awcache),
+      .m_axi_awprot  (m_axi_awprot),
+      .m_axi_awqos   (m_axi_awqos),
+      .m_axi_awvalid (m_axi_awvalid),
+      .m_axi_awready (m_axi_awready),
+      .m_axi_wdata   (m_axi_wdata),
+      .m_axi_wstrb   (m_axi_wstrb),
+      .m_axi_wlast   (m_axi_wlast),
+      .m_axi_wvalid  (m_axi_wvalid),
+      .m_axi_wready  (m_axi_wready),
+      .m_axi_bid     (m_axi_bid),
+      .m_axi_bresp   (m_axi_bresp),
+      .m_axi_bvalid  (m_axi_bvalid),
+      .m_axi_bready  (m_axi_bready)
+  );
+
+  kp_rate u_rate (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pps_pulse      (pps_pulse),
+      .ch_live        (ch_live),
+      .rec_valid      (rec_valid),
+      .rec_ready      (rec_ready),
+      .rec_data       (rec_data),
+      .rob_drop       (rob_drop),
+      .ring_drop_items(rec_drop_items),
+      .irq_alarm      (rate_irq_alarm),
+      .s_reg_valid    (rate_reg_valid),
+      .s_reg_write    (rate_reg_write),
+      .s_reg_addr     (rate_reg_addr),
+      .s_reg_wdata    (rate_reg_wdata),
+      .s_reg_ready    (rate_reg_ready),
+      .s_reg_rdata    (rate_reg_rdata),
+      .s_reg_error    (rate_reg_error)
   );
 
   // Interrupt sources
@@ -430,7 +488,7 @@ module kp_top #(
   assign irq_set[`KP_IRQ_REC_ERROR]     = dma_irq[1];
   assign irq_set[`KP_IRQ_TRC_THRESHOLD] = dma_irq[2];
   assign irq_set[`KP_IRQ_TRC_ERROR]     = dma_irq[3];
-  assign irq_set[`KP_IRQ_ALARM]         = 1'b0;
+  assign irq_set[`KP_IRQ_ALARM]         = rate_irq_alarm;
   assign irq_set[`KP_IRQ_PPS]           = pps_pulse;
   assign irq_set[`KP_IRQ_LANE_FAULT]    = |lane_fault;
   assign irq_set[`KP_IRQ_ROB_DROP]      = |rob_drop;
