@@ -183,3 +183,86 @@ of the plan added findings R1 to R6.
        to an invalid bank is refused.
      - ``tree_load`` (every refusal rule, VALIDATE, CLEAR and SWAP, the
        swap hold).
+   * - C1
+     - high
+     - A bit that sticks between two events is judged only when its lane
+       window ends, up to ``STUCK_WINDOW`` samples later. The events in
+       between carry no STUCK reason and can be classed NEUTRON.
+     - Every event is also judged on the raw samples of its own span, with
+       the rule of the windows, as a close-time STUCK reason. The raw
+       samples ride in the integrators' delay line (14 more bits on its 74
+       entries, 1,036 flops a channel, about 1,180 with the verdict).
+       A bit of weight 64 or more that sticks can also turn the noise on a
+       pulse tail into steps that arm the channel, and those events may be
+       too narrow for the rule; the lane windows catch them.
+     - ``trig_stuck_span`` (use-case settings at 1 Mcps with 3 LSB noise:
+       every event with a pulse after the fault is STUCK, none before it)
+       and ``gate_lag9`` (the verdict against the rule on random spans).
+   * - C2
+     - medium
+     - A gate with ``end < start`` meant disabled, while offsets outside
+       -64..1023 gave undefined features, so a mistyped gate silently
+       changed the event length and the features.
+     - Each gate and the peak window have an ENABLE bit. A word with an
+       offset outside -64..1023, or enabled with ``end < start``, is refused
+       with PSLVERR and the shadow keeps its value.
+     - ``csr_full`` (``gate_words``: every offset edge, enabled and not) and
+       ``gate_lag9`` (disabled windows with offsets in either order).
+   * - C3
+     - high
+     - With every gate and the peak window off and a short holdoff, an event
+       ends before its trigger reaches the integrators. A commit taken then
+       reached the integrators first, and the slot latched the new set.
+     - A channel takes no set at indices ``t + 2`` to ``t + 8`` of a
+       trigger, the indices at which it cannot arm either.
+     - ``channel_commit`` (commits behind triggers of events of at most
+       eight indices; it fails on the design without the hold).
+   * - W1
+     - high
+     - Pre-trigger samples of a trace. Waveform capture hears of a trigger 11
+       cycles after the trigger sample, and a trace may start 64 samples
+       before it. The gate delay line holds the conditioned signal, with the
+       baseline taken off and gaps replaced, so it cannot give the raw words
+       that use case 5 compares bit for bit.
+     - A 128-row history of all sixteen raw lanes in one 1R1W memory, read at
+       the address it writes, so every row comes out a fixed 131 cycles after
+       its samples. Engines copy their lane at a fixed delay and never search.
+     - ``wave_shapes`` (``PRE`` of 0, 16, 63 and 64 against the model's copy
+       of the port samples) and ``wave_random``.
+   * - W2
+     - medium
+     - Trace right after reset. The history memory is not reset, so a trace
+       whose first samples predate reset copied rows of the previous run or
+       random contents.
+     - Rows read in the first 128 cycles after reset are replaced by zero, and
+       the specification says a sample before index 0 is captured as 0.
+     - ``wave_reset`` (trigger in the first cycles after reset with
+       ``PRE = 64``, after a run that filled the history).
+   * - W3
+     - medium
+     - Interleaved traces. Two engines that finish close together would send
+       beats in turn, so the DMA master would pair beats of different traces
+       into one slot and size the ring check from the wrong header.
+     - The first engine to offer a beat owns the trace stream until its last
+       beat. Engines that finish in the same cycle go in sequence order.
+     - ``wave_shapes`` (two channels triggering at one edge) and
+       ``wave_random`` against the model's order, checker ``a_owner_kept``.
+   * - W4
+     - medium
+     - Captured bit late. Deciding the bit when a capture starts or ends
+       would hold an event's completion for up to 1,200 cycles and fill the
+       reorder buffer at 16 Mcps.
+     - The bit is decided one cycle after the slot trigger, at edge
+       ``t + 12``, and held as a level until the slot is released.
+     - ``wave_random`` (every slot's bit checked every cycle), checkers
+       ``a_decided_after_trigger`` and ``a_valid_held``.
+   * - W5
+     - medium
+     - Cut trace in the trace ring. Clearing ``ENABLE`` or an error response
+       after some bursts of a trace were written leaves those slots in the
+       ring and moves the head past them, so the host reads the next header
+       at the wrong place.
+     - None in the design yet. The specification tells software to rewrite
+       ``SIZE`` before enabling the ring again, and the README lists it as a
+       known issue.
+     - None yet.

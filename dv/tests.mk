@@ -116,6 +116,10 @@ CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
+$(call add_test,channel_commit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,,1)
+channel_commit.rtl := $(CHANNEL_RTL)
+$(call add_test,trig_stuck_span,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
+trig_stuck_span.rtl := $(CHANNEL_RTL)
 SIM_TESTS += fe_faults trig_drift
 SIM_TESTS += trig_events fe_freeze channel_random
 
@@ -147,6 +151,13 @@ COINC_TESTS := random window_edges all_channels paddle window_limits reset
 $(foreach test,$(COINC_TESTS),$(call add_test,coinc_$(test),kp_coinc,$(COINC_TB),,1))
 $(foreach test,$(COINC_TESTS),$(eval coinc_$(test).args := +test=$(test)))
 SIM_TESTS += coinc_window_edges coinc_paddle
+
+# Waveform capture
+WAVE_RTL := rtl/kp_ram_sp.v rtl/kp_ram_1r1w.v rtl/kp_fifo.v rtl/kp_dma_counter.v \
+    rtl/kp_wave_engine.v rtl/kp_wave.v
+WAVE_TESTS := wave_shapes wave_random wave_backpressure wave_prescale wave_regs wave_reset
+$(foreach test,$(WAVE_TESTS),$(call add_test,$(test),kp_wave,dv/unit/wave/$(test)_tb.cpp,,1))
+$(foreach test,$(WAVE_TESTS),$(eval $(test).rtl := $(WAVE_RTL)))
 
 # Top level
 include dv/tb/top_tests.mk

@@ -1,11 +1,10 @@
 `verilator_config
 // Lint waivers, each with its reason on the line above it.
 
-// The time counter, the slot busy flags and the trace ready of kp_top feed the
-// capture unit, which is not built yet.
+// The time counter and the slot busy flags of kp_top are kept for units that
+// do not use them yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'trc_ready'*"
 
 // The running interval counts of kp_rate are read only by its bound checker,
 // which compares live plus dead with elapsed in every cycle.

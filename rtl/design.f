@@ -28,4 +28,6 @@ rtl/kp_dma.v
 rtl/kp_rate_counter.v
 rtl/kp_rate.v
 rtl/kp_coinc.v
+rtl/kp_wave_engine.v
+rtl/kp_wave.v
 rtl/kp_top.v

@@ -247,13 +247,6 @@ module kp_top #(
 
   // Register ports of units not built yet answer every access with an error
 
-  // Waveform capture registers
-  wire unused_wave_reg;
-  assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr, wave_reg_wdata};
-  assign wave_reg_ready  = 1'b1;
-  assign wave_reg_error  = 1'b1;
-  assign wave_reg_rdata  = 32'd0;
-
   // Histogram registers
   wire unused_hist_reg;
   assign unused_hist_reg = &{1'b0, hist_reg_valid, hist_reg_write, hist_reg_addr, hist_reg_wdata};
@@ -336,6 +329,67 @@ module kp_top #(
       .s_reg_error (tree_reg_error)
   );
 
+  // Waveform capture
+  wire [NUM_SLOTS-1:0] capture_valid;
+  wire [NUM_SLOTS-1:0] captured;
+
+  generate
+    if (ENABLE_WAVE) begin : g_wave
+      wire [              NUM_CH-1:0] cfg_capture;
+      wire [NUM_SLOTS*`KP_TIME_W-1:0] slot_time;
+
+      for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_capture
+        assign cfg_capture[ch] = ch_cfg_shadow[ch*`KP_CH_CFG_W+`KP_CFG_CAPTURE];
+      end
+      for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_slot_time
+        assign slot_time[sl*`KP_TIME_W+:`KP_TIME_W] =
+            slot_meta[sl*`KP_META_W+`KP_META_TIME_LSB+:`KP_TIME_W];
+      end
+
+      kp_wave u_wave (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .s_adc_data     (s_adc_data),
+          .s_adc_valid    (s_adc_valid),
+          .s_adc_overrange(s_adc_overrange),
+          .cfg_take       (ch_cfg_take),
+          .cfg_capture    (cfg_capture),
+          .slot_trigger   (slot_trigger),
+          .slot_time      (slot_time),
+          .slot_release   (slot_release),
+          .capture_valid  (capture_valid),
+          .captured       (captured),
+          .m_trc_valid    (trc_valid),
+          .m_trc_ready    (trc_ready),
+          .m_trc_data     (trc_data),
+          .m_trc_last     (trc_last),
+          .s_reg_valid    (wave_reg_valid),
+          .s_reg_write    (wave_reg_write),
+          .s_reg_addr     (wave_reg_addr),
+          .s_reg_wdata    (wave_reg_wdata),
+          .s_reg_ready    (wave_reg_ready),
+          .s_reg_rdata    (wave_reg_rdata),
+          .s_reg_error    (wave_reg_error)
+      );
+    end else begin : g_no_wave
+      // kp_csr refuses the capture space itself, so the port never sees an access
+      wire unused_wave_reg;
+      wire unused_trc_ready;
+
+      assign unused_wave_reg = &{1'b0, wave_reg_valid, wave_reg_write, wave_reg_addr,
+                                 wave_reg_wdata};
+      assign unused_trc_ready = trc_ready;
+      assign wave_reg_ready = 1'b1;
+      assign wave_reg_error = 1'b1;
+      assign wave_reg_rdata = 32'd0;
+      assign trc_valid = 1'b0;
+      assign trc_data = {`KP_AXI_DATA_W{1'b0}};
+      assign trc_last = 1'b0;
+      assign capture_valid = {NUM_SLOTS{1'b1}};
+      assign captured = {NUM_SLOTS{1'b0}};
+    end
+  endgenerate
+
   // Pile-up is not built yet: its results are ready with no flag
   assign shift_valid  = {NUM_SLOTS{1'b1}};
   assign shift_reject = {NUM_SLOTS{1'b0}};
@@ -378,14 +432,15 @@ module kp_top #(
     end
   endgenerate
 
-  // Coincidence part of the late fields
-  assign late_valid = coinc_valid;
+  // Late fields of capture and coincidence
+  assign late_valid = capture_valid & coinc_valid;
+
   generate
     for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
       localparam BASE = sl * `KP_LATE_W;
       assign slot_late[BASE+`KP_LATE_PU_POST] = 1'b0;
       assign slot_late[BASE+`KP_LATE_VETO] = coinc_veto[sl];
-      assign slot_late[BASE+`KP_LATE_CAPTURED] = 1'b0;
+      assign slot_late[BASE+`KP_LATE_CAPTURED] = captured[sl];
       assign slot_late[BASE+`KP_LATE_MULT_LSB+:`KP_LATE_MULT_W] =
           coinc_mult[sl*`KP_LATE_MULT_W+:`KP_LATE_MULT_W];
       assign slot_late[BASE+`KP_LATE_SHIFT_LSB+:`KP_LATE_SHIFT_W] = {`KP_LATE_SHIFT_W{1'b0}};
@@ -416,11 +471,6 @@ module kp_top #(
       .class_latency_max  (class_latency_max),
       .class_latency_clear(class_latency_clear)
   );
-
-  // Waveform capture is not built yet
-  assign trc_valid = 1'b0;
-  assign trc_data  = {`KP_AXI_DATA_W{1'b0}};
-  assign trc_last  = 1'b0;
 
   kp_dma u_dma (
       .clk           (clk),

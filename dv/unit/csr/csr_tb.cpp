@@ -198,6 +198,7 @@ class CsrBench {
     run_test("reset_values", [this] { test_reset_values(); });
     run_test("access_types", [this] { test_access_types(); });
     run_test("refused", [this] { test_refused(); });
+    run_test("gate_words", [this] { test_gate_words(); });
     run_test("commit", [this] { test_commit(); });
     run_test("time_base", [this] { test_time_base(); });
     run_test("time_random", [this] { test_time_random(); });
@@ -509,7 +510,22 @@ class CsrBench {
     }
   }
 
+  // A gate or peak window word with an offset outside -64..1023, or enabled
+  // with end < start
+  static bool gate_word_refused(uint32_t offset, uint32_t wdata) {
+    if (offset < KP_CH_GATE_TOTAL || offset > KP_CH_PEAK_WINDOW) return false;
+    auto offset_of = [](uint32_t field) { return static_cast<int>(field << 20) >> 20; };
+    const int start = offset_of(wdata & 0xFFFu);
+    const int end = offset_of((wdata >> 16) & 0xFFFu);
+    const bool in_range = start >= -64 && start <= 1023 && end >= -64 && end <= 1023;
+    return !in_range || ((wdata & KP_GATE_ENABLE) != 0 && end < start);
+  }
+
   bool refused(const Transfer& t) const {
+    if (t.write && space_of(t.addr) == Space::kChannel &&
+        gate_word_refused((t.addr - KP_CHANNEL_BASE) % KP_CHANNEL_STRIDE, t.wdata)) {
+      return true;
+    }
     return (t.write && t.strb != 0xF) || space_of(t.addr) == Space::kNone;
   }
 
@@ -908,7 +924,7 @@ class CsrBench {
       for (uint32_t offset = 0; offset < KP_CHANNEL_STRIDE; offset += 4) {
         const uint32_t value =
             bench_.chance(25) ? 0xFFFFFFFFu : static_cast<uint32_t>(bench_.random());
-        write(KP_CH_ADDR(ch, offset), value);
+        access(KP_CH_ADDR(ch, offset), true, value);
         read(KP_CH_ADDR(ch, offset));
       }
     }
@@ -924,6 +940,40 @@ class CsrBench {
         read(KP_COUNTER_ADDR(ch, offset));
       }
     }
+  }
+
+  // Gate and peak window words at the edges of the offset range, enabled and
+  // not: a refused word answers PSLVERR and leaves the shadow as it was
+  void test_gate_words() {
+    start();
+    const int offsets[] = {-65, -64, -63, -1, 0, 1, 1022, 1023, 1024, 2047, -2048};
+    int accepted = 0;
+    int refused_words = 0;
+    for (int round = 0; round < 400; ++round) {
+      const int ch = static_cast<int>(bench_.below(kChannels));
+      const uint32_t offset = KP_CH_GATE_TOTAL + 4 * static_cast<uint32_t>(bench_.below(6));
+      const int start_offset = offsets[bench_.below(sizeof offsets / sizeof offsets[0])];
+      const int end_offset = offsets[bench_.below(sizeof offsets / sizeof offsets[0])];
+      uint32_t value = bench_.chance(50) ? KP_GATE(start_offset, end_offset)
+                                         : KP_GATE_OFFSETS(start_offset, end_offset);
+      if (bench_.chance(20)) value |= static_cast<uint32_t>(bench_.random()) & 0x7000F000u;
+      const uint32_t before = read(KP_CH_ADDR(ch, offset));
+      const Result result = access(KP_CH_ADDR(ch, offset), true, value);
+      const uint32_t after = read(KP_CH_ADDR(ch, offset));
+      const bool out = start_offset < -64 || start_offset > 1023 || end_offset < -64 || end_offset > 1023;
+      const bool reversed = (value & KP_GATE_ENABLE) != 0 && end_offset < start_offset;
+      bench_.check(result.error == (out || reversed), "gate word %08x at %02x: pslverr %d", value,
+                   offset, result.error);
+      if (result.error) {
+        bench_.check(after == before, "refused gate word %08x changed the shadow", value);
+        ++refused_words;
+      } else {
+        bench_.check(after == (value & kGateFields), "gate word %08x read back %08x", value, after);
+        ++accepted;
+      }
+    }
+    bench_.check(accepted > 50 && refused_words > 50, "gate words: %d accepted, %d refused", accepted,
+                 refused_words);
   }
 
   void test_refused() {
@@ -986,7 +1036,8 @@ class CsrBench {
       activity_.take_percent = 0;
       for (int i = 0; i < 10; ++i) {
         const int ch = static_cast<int>(bench_.below(kChannels));
-        write(KP_CH_ADDR(ch, 4 * bench_.below(kCfgWords)), static_cast<uint32_t>(bench_.random()));
+        access(KP_CH_ADDR(ch, 4 * bench_.below(kCfgWords)), true,
+               static_cast<uint32_t>(bench_.random()));
       }
       write(KP_COMMIT, KP_COMMIT_GO);
       bench_.check(read(KP_COMMIT) == kAllChannels, "COMMIT does not read all pending");
