@@ -60,6 +60,8 @@ module kp_top #(
 
   localparam NUM_CH = `KP_NUM_CH;
   localparam NUM_SLOTS = `KP_NUM_SLOTS;
+  localparam SHIFT_W = `KP_LATE_SHIFT_W;
+  localparam MULT_W = `KP_LATE_MULT_W;
 
   // Time base and configuration
   wire [               `KP_TIME_W-1:0] time_now;
@@ -94,9 +96,15 @@ module kp_top #(
   wire [                NUM_SLOTS-1:0] tree_bank;
   wire                                 table_fault;
 
-  // Late fields
+  // Shift verdict and late fields, in parts per unit
   wire [                NUM_SLOTS-1:0] shift_valid;
   wire [                NUM_SLOTS-1:0] shift_reject;
+  wire [                NUM_SLOTS-1:0] pu_valid;
+  wire [                NUM_SLOTS-1:0] pu_post;
+  wire [        NUM_SLOTS*SHIFT_W-1:0] pu_shift;
+  wire [                NUM_SLOTS-1:0] coinc_valid;
+  wire [                NUM_SLOTS-1:0] coinc_veto;
+  wire [         NUM_SLOTS*MULT_W-1:0] coinc_mult;
   wire [                NUM_SLOTS-1:0] late_valid;
   wire [     NUM_SLOTS*`KP_LATE_W-1:0] slot_late;
 
@@ -281,7 +289,12 @@ module kp_top #(
           .slot_final     (slot_final[ch*2*`KP_NUM_FEAT+:2*`KP_NUM_FEAT]),
           .slot_feat      (slot_feat[ch*2*`KP_SLOT_FEAT_W+:2*`KP_SLOT_FEAT_W]),
           .slot_meta      (slot_meta[ch*2*`KP_META_W+:2*`KP_META_W]),
-          .slot_release   (slot_release[ch*2+:2])
+          .slot_release   (slot_release[ch*2+:2]),
+          .shift_valid    (shift_valid[ch*2+:2]),
+          .shift_reject   (shift_reject[ch*2+:2]),
+          .pu_valid       (pu_valid[ch*2+:2]),
+          .pu_post        (pu_post[ch*2+:2]),
+          .pu_shift       (pu_shift[ch*2*SHIFT_W+:2*SHIFT_W])
       );
       assign ch_trigger[ch] = |slot_trigger[ch*2+:2];
     end
@@ -390,15 +403,7 @@ module kp_top #(
     end
   endgenerate
 
-  // Pile-up is not built yet: its results are ready with no flag
-  assign shift_valid  = {NUM_SLOTS{1'b1}};
-  assign shift_reject = {NUM_SLOTS{1'b0}};
-
-  // Coincidence
-  wire [                NUM_SLOTS-1:0] coinc_valid;
-  wire [                NUM_SLOTS-1:0] coinc_veto;
-  wire [NUM_SLOTS*`KP_LATE_MULT_W-1:0] coinc_mult;
-
+  // Coincidence part of the late fields
   generate
     if (ENABLE_COINC != 0) begin : g_coinc
       kp_coinc u_coinc (
@@ -425,25 +430,26 @@ module kp_top #(
       };
       assign coinc_valid = {NUM_SLOTS{1'b1}};
       assign coinc_veto = {NUM_SLOTS{1'b0}};
-      assign coinc_mult = {NUM_SLOTS * `KP_LATE_MULT_W{1'b0}};
+      assign coinc_mult = {NUM_SLOTS * MULT_W{1'b0}};
       assign coinc_reg_ready = 1'b1;
       assign coinc_reg_error = 1'b1;
       assign coinc_reg_rdata = 32'd0;
     end
   endgenerate
 
-  // Late fields of capture and coincidence
-  assign late_valid = capture_valid & coinc_valid;
+  // Late bus, each unit's part at its place
+  assign late_valid = pu_valid & coinc_valid & capture_valid;
 
   generate
     for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_late
-      localparam BASE = sl * `KP_LATE_W;
-      assign slot_late[BASE+`KP_LATE_PU_POST] = 1'b0;
-      assign slot_late[BASE+`KP_LATE_VETO] = coinc_veto[sl];
-      assign slot_late[BASE+`KP_LATE_CAPTURED] = captured[sl];
-      assign slot_late[BASE+`KP_LATE_MULT_LSB+:`KP_LATE_MULT_W] =
-          coinc_mult[sl*`KP_LATE_MULT_W+:`KP_LATE_MULT_W];
-      assign slot_late[BASE+`KP_LATE_SHIFT_LSB+:`KP_LATE_SHIFT_W] = {`KP_LATE_SHIFT_W{1'b0}};
+      wire [`KP_LATE_W-1:0] late;
+
+      assign late[`KP_LATE_PU_POST] = pu_post[sl];
+      assign late[`KP_LATE_VETO] = coinc_veto[sl];
+      assign late[`KP_LATE_CAPTURED] = captured[sl];
+      assign late[`KP_LATE_MULT_LSB+:MULT_W] = coinc_mult[sl*MULT_W+:MULT_W];
+      assign late[`KP_LATE_SHIFT_LSB+:SHIFT_W] = pu_shift[sl*SHIFT_W+:SHIFT_W];
+      assign slot_late[sl*`KP_LATE_W+:`KP_LATE_W] = late;
     end
   endgenerate
 
