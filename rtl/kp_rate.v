@@ -1,11 +1,12 @@
 // Live time, event rates and the neutron rate alarm
 //
-// Every input is registered into one stage first, so that a PPS pulse seen at
-// edge L splits the events exactly at L: the counters copy their running value
-// at L + 1 and restart with the events of edge L. Live and dead count the live
-// flags as they leave the channels, one per edge, so live plus dead equals the
-// elapsed edges in every interval. Register reads are taken from the stage
-// before the answer, one edge before the access completes.
+// Events are registered into one stage first, so that a PPS pulse seen at edge
+// L splits them exactly at L: the counters copy their running value at L + 1
+// and restart with the events of edge L. The live flags and the ring's drop
+// count arrive already one edge late and are counted as they come. Live and
+// dead take one flag per edge, so live plus dead equals the elapsed edges in
+// every interval. Register reads are taken one edge before the access
+// completes.
 `include "kp_defs.vh"
 
 module kp_rate #(
@@ -19,7 +20,7 @@ module kp_rate #(
     // Interval boundary
     input wire pps_pulse,
 
-    // Live flags, index n at edge n + KP_LIVE_LAG
+    // Live flags, index n in the cycle after edge n + KP_LIVE_LAG
     input wire [`KP_NUM_CH-1:0] ch_live,
 
     // Retire stream, watched
@@ -74,7 +75,6 @@ module kp_rate #(
   // Input stage
   reg                                   valid_reg;
   reg                                   latch_reg;
-  reg     [                 NUM_CH-1:0] live_reg;
   reg     [NUM_CH*NUM_CLASS_COUNTS-1:0] class_inc_reg;
   reg     [               REASON_W-1:0] reason_inc_reg;
   reg                                   record_reg;
@@ -109,7 +109,6 @@ module kp_rate #(
     if (!rst_n) begin
       valid_reg      <= 1'b0;
       latch_reg      <= 1'b0;
-      live_reg       <= {NUM_CH{1'b0}};
       class_inc_reg  <= {(NUM_CH * NUM_CLASS_COUNTS) {1'b0}};
       reason_inc_reg <= {REASON_W{1'b0}};
       record_reg     <= 1'b0;
@@ -118,7 +117,6 @@ module kp_rate #(
     end else begin
       valid_reg      <= 1'b1;
       latch_reg      <= pps_pulse;
-      live_reg       <= ch_live;
       class_inc_reg  <= class_inc;
       reason_inc_reg <= handover ? rec_reasons : {REASON_W{1'b0}};
       record_reg     <= handover;
@@ -162,7 +160,7 @@ module kp_rate #(
       ) u_live (
           .clk    (clk),
           .rst_n  (rst_n),
-          .inc    (live_reg[index]),
+          .inc    (valid_reg && ch_live[index]),
           .latch  (latch_reg),
           .running(live_running[index*TIME_W+:TIME_W]),
           .latched(live_latched[index*TIME_W+:TIME_W])
@@ -174,7 +172,7 @@ module kp_rate #(
       ) u_dead (
           .clk    (clk),
           .rst_n  (rst_n),
-          .inc    (valid_reg && !live_reg[index]),
+          .inc    (valid_reg && !ch_live[index]),
           .latch  (latch_reg),
           .running(dead_running[index*TIME_W+:TIME_W]),
           .latched(dead_latched[index*TIME_W+:TIME_W])

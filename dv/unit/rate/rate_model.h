@@ -16,7 +16,7 @@ constexpr int kNeutron = 1;
 // What the unit sees at one edge
 struct EdgeInputs {
   bool pps = false;       // pps_pulse sampled at this edge: a latch edge L
-  uint32_t live = 0;      // live flags of index e - 3
+  uint32_t live = 0;      // live flags of index e - 4, counted as of edge e - 1
   bool handover = false;  // record handed over at this edge
   int channel = 0;
   int record_class = 0;
@@ -84,9 +84,19 @@ class Model {
   void step(const EdgeInputs& in) {
     const int64_t e = edge_;
 
-    // Ring drops decided at edge e - 1 are still in an interval that ends at
-    // or after e - 1
+    // Ring drops decided at edge e - 1, and the live flags of index e - 4,
+    // which count as of edge e - 1, are still in an interval that ends at or
+    // after e - 1
     add(running_.ring_drops, in.ring_items);
+    if (e > 0) {
+      for (int ch = 0; ch < kChannels; ++ch) {
+        if ((in.live >> ch) & 1u) {
+          running_.live[ch] = (running_.live[ch] + 1) & time_mask_;
+        } else {
+          running_.dead[ch] = (running_.dead[ch] + 1) & time_mask_;
+        }
+      }
+    }
 
     // Latch copied at L, seen from L + 1
     bool latch_now = false;
@@ -101,13 +111,6 @@ class Model {
 
     // Events of edge e
     running_.elapsed = (running_.elapsed + 1) & time_mask_;
-    for (int ch = 0; ch < kChannels; ++ch) {
-      if ((in.live >> ch) & 1u) {
-        running_.live[ch] = (running_.live[ch] + 1) & time_mask_;
-      } else {
-        running_.dead[ch] = (running_.dead[ch] + 1) & time_mask_;
-      }
-    }
     bool fire = false;
     if (in.handover) {
       ++records_;
