@@ -8,20 +8,23 @@
 TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
     dv/tb/kp_top_fault_tests.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp \
-    dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_top_tests_count.cpp
+    dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_count_host.cpp \
+    dv/tb/kp_top_tests_count.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Use cases 3 and 4, capture and the corner tests
 TOP_TB += dv/model/kp_model_wave.cpp dv/tb/kp_trace_ring.cpp dv/tb/kp_top_tests_uc.cpp dv/tb/kp_top_tests_wave.cpp
 
-# Hand-worked cases of the forest model; the registry builds a design model for
-# every test, so this one takes the smallest module and never uses it
+# Hand-worked cases of the models; the registry builds a design model for every
+# test, so these take the smallest module and never use it
 $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_forest.cpp,WIDTH=1,1)
+$(call add_test,count_model,kp_sync,dv/model/kp_model_count_test.cpp dv/model/kp_forest.cpp \
+    dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp,WIDTH=1,1)
 
 # name:seed
 TOP_FULL := single_pulse:1 register_reset:1 poisson:2 bank_swap:7
 TOP_FULL += close_two:3 bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_cases:28 capture_reset:29 \
-    capture_poisson_ready:31
+    capture_poisson_ready:31 capture_meets:32
 TOP_MINIMAL := single_pulse:1 register_reset:1 minimal_refused:1 baseline_commit:1 \
     poisson:2 close_two:3 close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 \
     ring_full:9 ring_disabled:10 axi_slverr:5 axi_decerr:11 stray_response:12 \

@@ -5,6 +5,9 @@
 #include <functional>
 
 #include "Vdut.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 #include "kp_tb.h"
 #include "wave_model.h"
 
@@ -29,6 +32,7 @@ struct Stats {
   uint64_t stalled_beats = 0;
   uint64_t gap_samples_in_traces = 0;
   uint64_t pre_reset_samples = 0;
+  uint64_t fastest_traces = 0;
   std::vector<std::pair<int, int>> shapes;
 };
 
@@ -117,6 +121,13 @@ class Testbench : public kp::Bench<Vdut> {
       if (kp::Bench<Vdut>::cycle() - start > limit) fatal("traces not drained within %" PRIu64 " cycles", limit);
     }
     settings.trigger_per_mille = saved;
+  }
+
+  int finish() {
+#if VM_COVERAGE
+    dut->contextp()->coveragep()->write(dut->contextp()->coverageFilename());
+#endif
+    return kp::Bench<Vdut>::finish();
   }
 
   void require(bool condition, const char* what) {
@@ -333,8 +344,16 @@ class Testbench : public kp::Bench<Vdut> {
         break;
       }
     }
-    check(first_edge_ > trace.end_edge, "trace %u sent from edge %" PRId64 ", before its capture ends at %" PRId64,
+    check(first_edge_ >= trace.end_edge + 4,
+          "trace %u sent from edge %" PRId64 ", before four edges after its capture end at %" PRId64,
           trace.sequence, first_edge_, trace.end_edge);
+    const int64_t beats = static_cast<int64_t>(expected.size());
+    check(model.edge() >= trace.end_edge + 2 * beats + 2,
+          "trace %u ended at edge %" PRId64 ", before %" PRId64 " beats could leave the engine",
+          trace.sequence, model.edge(), beats);
+    if (model.edge() == trace.end_edge + 2 * beats + 2 && first_edge_ == trace.end_edge + 4) {
+      ++stats.fastest_traces;
+    }
     ++stats.traces;
     stats.shapes.push_back({trace.length, trace.pre});
     for (int k = 0; k < trace.length; ++k) {
