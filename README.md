@@ -121,6 +121,7 @@ requirements.
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate | met, 50 ps | 0 ps or better | `make synth-full` |
+| Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 82 tests of which one is a known failure, 30 mutant rows) on 8 cores | 384 s | 10 minutes | `bash .ci/run` |
 | Mutant rows (deliberate test bugs on copies of the RTL) | 27 killed, 2 waived, 1 known | 30 rows, at most 2 waived | `make mutants` |
@@ -139,14 +140,16 @@ been run.
 | Live time at 2 Mcps per channel | Before the re-arm condition of section Arm, the model (which counts live time exactly as specified) was 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piled up late in an event crossed ARM_THR after the event ended, and about 15% of arms then timed out. The re-arm condition is meant to stop this, and the figure is to be measured again once the model and the trigger have it. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Coincidence, histograms, rates and live time | Not built yet (see above). The live-time figure of use case 3 is not measured. |
-| Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 12 % (`make test-top_capture_poisson_ready`). The lower bound it uses assumes the DMA master takes at most one trace beat a cycle, which the specification does not state. |
+| Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 12 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
+| Stuck-bit windows cut through pulses | A lane window that ends on the first samples of a fast rise, or holds a muon's flat top without its decay, sees higher bits change while a middle bit stays constant, and flags that bit on a clean lane. At 1 Mcps this makes `STUCK_WINDOW` unusable; the use-case settings keep the windows off and rely on the per-event verdict. |
+| Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, kp_channel leaves 736 ps at 2,000 ps with no endpoint under 200 ps (`make margin TOP=kp_channel`); the other units have not been measured that way. |
+| Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, kp_channel leaves 732 ps at 2,000 ps with no endpoint under 200 ps (`make margin TOP=kp_channel`); the other units have not been measured that way. |
 | Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
