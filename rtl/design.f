@@ -33,4 +33,7 @@ rtl/kp_rate.v
 rtl/kp_coinc.v
 rtl/kp_wave_engine.v
 rtl/kp_wave.v
+rtl/kp_hist_rmw.v
+rtl/kp_hist_search.v
+rtl/kp_hist.v
 rtl/kp_top.v

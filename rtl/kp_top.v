@@ -169,6 +169,7 @@ module kp_top #(
   wire                                 hist_reg_ready;
   wire [                         31:0] hist_reg_rdata;
   wire                                 hist_reg_error;
+  wire                                 hist_cleared;
 
   // Interrupt sources
   wire [                `KP_IRQ_W-1:0] irq_set;
@@ -252,15 +253,6 @@ module kp_top #(
       .m_hist_reg_rdata   (hist_reg_rdata),
       .m_hist_reg_error   (hist_reg_error)
   );
-
-  // Register ports of units not built yet answer every access with an error
-
-  // Histogram registers
-  wire unused_hist_reg;
-  assign unused_hist_reg = &{1'b0, hist_reg_valid, hist_reg_write, hist_reg_addr, hist_reg_wdata};
-  assign hist_reg_ready  = 1'b1;
-  assign hist_reg_error  = 1'b1;
-  assign hist_reg_rdata  = 32'd0;
 
   // Channels
   genvar ch;
@@ -539,6 +531,25 @@ module kp_top #(
       .s_reg_error    (rate_reg_error)
   );
 
+  // Histograms watch the retire stream and never hold it
+  kp_hist #(
+      .ENABLE_PSD_MAP(ENABLE_PSD_MAP)
+  ) u_hist (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .s_rec_valid(rec_valid),
+      .s_rec_ready(rec_ready),
+      .s_rec_data (rec_data),
+      .s_reg_valid(hist_reg_valid),
+      .s_reg_write(hist_reg_write),
+      .s_reg_addr (hist_reg_addr),
+      .s_reg_wdata(hist_reg_wdata),
+      .s_reg_ready(hist_reg_ready),
+      .s_reg_rdata(hist_reg_rdata),
+      .s_reg_error(hist_reg_error),
+      .cleared    (hist_cleared)
+  );
+
   // Interrupt sources
   assign irq_set[`KP_IRQ_REC_THRESHOLD] = dma_irq[0];
   assign irq_set[`KP_IRQ_REC_ERROR]     = dma_irq[1];
@@ -550,7 +561,7 @@ module kp_top #(
   assign irq_set[`KP_IRQ_ROB_DROP]      = |rob_drop;
   assign irq_set[`KP_IRQ_RING_DROP]     = dma_irq[4];
   assign irq_set[`KP_IRQ_TABLE_FAULT]   = table_fault;
-  assign irq_set[`KP_IRQ_HIST_CLEARED]  = 1'b0;
+  assign irq_set[`KP_IRQ_HIST_CLEARED]  = hist_cleared;
   assign irq_set[`KP_IRQ_TIME_LOADED]   = 1'b0;
 
 endmodule
