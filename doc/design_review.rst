@@ -389,14 +389,12 @@ of the plan added findings R1 to R6.
    * - H7
      - medium
      - Memory inputs miss the clock before layout. One address and data bus
-       per bank drives 48 macros. The synthesis margin run on ``kp_hist``
-       gives a worst slack of -3,543 ps, every one of its 200 worst endpoints
-       a macro address or data pin. On the worst path the logic from the
-       register-port state takes 449 ps, and a single small gate then drives
-       48 macro pins (261 fF) in 4,995 ps, because synthesis inserts no
-       buffer tree. The ratio search alone has 627 ps to spare.
-     - None yet. Buffering at placement should close it, but no layout of
-       the unit has been run. The fallback is to register each bank's
-       address, data and enables next to the macros, duplicated per group of
-       macros.
-     - ``make margin TOP=kp_hist`` and ``make margin TOP=kp_hist_search``.
+       per bank drives 48 macros. The first synthesis margin run on
+       ``kp_hist`` gave a worst slack of -3,543 ps, every one of its 200 worst
+       endpoints a macro address or data pin, because it timed one small gate
+       driving all 48 pins (261 fF) in 4,995 ps after 449 ps of logic.
+     - None in the RTL. With the buffer trees that a layout builds
+       estimated, the margin run gives 335 ps and no endpoint under 200 ps.
+       If more room is wanted, each bank's address can be registered next to
+       its macros.
+     - ``make margin TOP=kp_hist``.
