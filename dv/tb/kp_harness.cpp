@@ -104,6 +104,7 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     : bench(argc, argv, name, max_cycles), axi(0) {
     seed = bench.random();
     axi = AxiSlave(named_seed("axi", seed));
+    build.coinc = TB_ENABLE_COINC;
     model = BlockModel(build);
     for (int c = 0; c < kNumChannels; c++)
         lanes.emplace_back(named_seed("lane" + std::to_string(c), seed), 100 + 7 * c, 3.0);
