@@ -132,6 +132,8 @@ requirements.
 | Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 534 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
 | Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 869 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_wave` |
 | Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 335 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_hist` |
+| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 804 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
+| Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 925 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 82 tests of which one is a known failure, 30 mutant rows) on 8 cores | 384 s | 10 minutes | `bash .ci/run` |
@@ -161,7 +163,7 @@ been run.
 | Stuck-bit windows cut through pulses | A lane window that ends on the first samples of a fast rise, or holds a muon's flat top without its decay, sees higher bits change while a middle bit stays constant, and flags that bit on a clean lane. At 1 Mcps this makes `STUCK_WINDOW` unusable; the use-case settings keep the windows off and rely on the per-event verdict. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Timing margins before layout | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The rate and coincidence units have not been measured on the main line yet. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 | Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
