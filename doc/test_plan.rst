@@ -304,7 +304,9 @@ in 29 s with its harm check. The 78 top-level tests of this plan, both builds
 counted, run 2.29 million cycles, about 330 CPU seconds at 7,000 cycles a
 second. On eight cores that adds about a minute and a half to CI for the two
 models and the runs together, well inside the ten minutes of lint,
-elaboration and test.
+elaboration and test. All 103 top-level tests of both builds, with the
+histogram, rate, coincidence and capture tests, took 10 minutes with three
+jobs on the shared machine, the two models included.
 
 Long runs
 ~~~~~~~~~
