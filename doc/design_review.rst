@@ -398,3 +398,49 @@ of the plan added findings R1 to R6.
        If more room is wanted, each bank's address can be registered next to
        its macros.
      - ``make margin TOP=kp_hist``.
+   * - RC1
+     - high
+     - Live time one index late. The rate unit registered the channels' live
+       flags once more before counting, but a channel already delivers the
+       flag of index ``n`` in the cycle after edge ``n + 3``. Every latched
+       interval then covered indices shifted by one, and live and dead were
+       each off by one against the specification's index rule on most
+       channels. The unit testbench shared the wrong assumption, and the
+       top-level model caught it.
+     - Live flags are counted as they arrive, as of the edge before, like
+       the ring's drop count. The live flag's timing is written at the rate
+       unit's port.
+     - ``top_rate_counters``, ``top_rate_counters_min``,
+       ``top_rate_back_to_back_min``, ``top_rate_reset_min``, and the
+       ``rate_*`` unit tests against the corrected port timing.
+   * - RC2
+     - medium
+     - A record retired near a PPS edge could be counted in either interval
+       as far as the host could tell, because the retire cycle is not seen at
+       the ports, so no test could check that each record is counted in
+       exactly one interval.
+     - Every input is registered into one stage and the latch follows the
+       PPS pulse by one cycle, so the events of the latch edge go to the new
+       interval. ``RATE_SEQUENCE`` gives the sequence number of the first
+       record of the new interval.
+     - ``rate_pps_phase`` (record, reorder-buffer drop and ring drop at
+       every offset from -3 to +3 of the latch edge), ``top_rate_counters``
+       (every set against the model by sequence number).
+   * - RC3
+     - medium
+     - A PPS edge while the host reads a latched set, or two PPS edges before
+       it reads, mixes words of two intervals in what the host collects.
+     - The latched set changes only at a latch and ``RATE_LATCHES`` counts
+       the latches. Software reads it before and after the set and reads
+       again when it moved. The read timing around a latch is specified.
+     - ``rate_back_to_back`` (latches one to three edges apart, reads started
+       at every offset around a latch), ``top_rate_back_to_back_min``.
+   * - RC4
+     - medium
+     - Ring drops come in bulk. An error response drops every record of its
+       burst and the staged ones in one cycle, which a one-step counter would
+       undercount, and the DMA unit kept its drop counts to itself.
+     - The DMA unit gives the record ring's drops of each cycle, registered,
+       and the rate unit adds them with one saturating add.
+     - ``rate_random`` and ``rate_narrow`` (up to 39 drops in a cycle,
+       saturation at 63), ``top_rate_pps_ring_full_min``.
