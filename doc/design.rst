@@ -83,9 +83,11 @@ Units
      - Spectra and PSD map in two banks of one-port memories
        (``kp_hist_rmw``), the ratio search (``kp_hist_search``), snapshot
        and clear.
-   * - ``kp_coinc``, ``kp_rate``
-     - Coincidence and veto, live time and rates. These come later (see the
-       README for what is built).
+   * - ``kp_coinc``
+     - Multiplicity and paddle veto of every trigger, from the trigger bus.
+   * - ``kp_rate``
+     - Live and dead time, class, reason and drop counts latched at PPS
+       (``kp_rate_counter``), and the neutron rate alarm.
 
 The life of an event
 --------------------
@@ -321,6 +323,53 @@ frozen bank each cycle, so it takes 2,048 cycles.
      - 2 or 3 to 30 or 31
    * - Map read, write
      - 30 or 31, then 33 or 34
+
+Coincidence
+-----------
+
+``kp_coinc`` looks only at the slot triggers. Because every channel has the
+same pipeline, two triggers that are ``d`` samples apart reach it ``d`` cycles
+apart, so the window can be counted in cycles. We split each window into its
+past and its future half. For the past half every channel keeps the age of its
+last non-paddle trigger, saturating at 255, and one more age covers the paddle
+triggers of all channels. A new trigger compares the sixteen ages with ``W`` in
+one cycle and starts a channel mask and a veto bit from them. For the future
+half the slot ORs the triggers of the next ``W`` cycles into its mask. When
+the window closes we count the mask into ``MULT`` and hold ``MULT`` and
+``VETO`` with a valid bit until the slot is released.
+
+Per slot this costs a 16-bit mask, an 8-bit down-counter and the result, about
+a thousand flops for the 32 slots. Sixteen triggers can land in one cycle, so
+every slot has its own population count. The result of a trigger at sample
+``t`` is ready at edge ``t + W + 12``, which for ``W = 255`` holds a short
+event's record in the reorder buffer about 250 cycles past its class.
+
+Rates and live time
+-------------------
+
+``kp_rate`` keeps two copies of every count, running and latched. All its
+inputs are registered into one stage, and the latch comes one cycle after the
+PPS pulse, so at the latch edge every counter copies its running value and
+restarts with the events of the PPS edge itself. Nothing is counted twice or
+lost, and live plus dead equals elapsed in every set, because each edge adds
+exactly one to live or dead. A host that wants to know where a record went
+compares its sequence number with ``RATE_SEQUENCE``. Two inputs are already a
+cycle late when they arrive, the channels' live flags and the ring's drop
+count, so they are counted as they come.
+
+A one-step count is split into two halves with a flag that says the low half
+is all ones, as in the register file's running counters, so no 32-bit or
+48-bit carry sits in one cycle. The ring drops are the exception. An error
+response can drop a whole burst and the staged records at once, so that count
+takes one saturating add. The neutron alarm counts down a budget loaded with
+the threshold at the start of each window, so it compares with 1 and needs no
+wide comparator.
+
+Per channel we keep live and dead (48 bits each) and five 32-bit counts
+(GAMMA, NEUTRON, AMBIGUOUS, REJECT and VETOED). Reason counts, drops and
+elapsed are global, because per-channel reason counts would have cost another
+11,000 flops for little gain. Running and latched together come to about 10,000
+flops. Register reads take one wait state through a read mux of about 150 words.
 
 Memories
 --------

@@ -97,10 +97,13 @@ line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
   shift test after the last gate, which abstains when a later pulse falls in
   its samples and rejects a ramp that starts after the trigger.
 
-Not built yet, and so not claimed: coincidence and veto (`kp_coinc`, MULT and
-VETO read 0), histograms (`kp_hist`) and latched rates and live time
-(`kp_rate`). Their register spaces answer PSLVERR in both builds, and the top
-level reports their late results as ready with no flag.
+- Coincidence (`kp_coinc`): multiplicity of distinct non-paddle channels and
+  the muon-paddle veto within +/-W cycles (W up to 255) of every trigger, as
+  late record fields. Left out of the minimal build.
+- Rates and live time (`kp_rate`): per channel 48-bit live and dead cycles
+  and class and veto counts, global reason, drop and elapsed counts, all
+  copied to a latched set in one cycle at each PPS edge, and the neutron rate
+  alarm.
 
 ## Results
 
@@ -149,7 +152,7 @@ been run.
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Live time at 2 Mcps per channel | Before the re-arm condition of section Arm, the model (which counts live time exactly as specified) was 0.38% from the harness's own live time over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1% in use case 3. Noise on the tail of a pulse that piled up late in an event crossed ARM_THR after the event ended, and about 15% of arms then timed out. The re-arm condition is meant to stop this, and the figure is to be measured again once the model and the trigger have it. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
-| Coincidence, histograms, rates and live time | Not built yet (see above). The live-time figure of use case 3 is not measured. |
+| Live-time figure of use case 3 | Not measured on the design yet: `make test-top_live_time_min` runs past its cycle limit before it compares the latched live counts with the harness's own. The rate unit's live counts match the model in `make test-top_rate_counters`. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
