@@ -28,6 +28,9 @@ rtl/kp_csr.v
 rtl/kp_dma_counter.v
 rtl/kp_dma_ring.v
 rtl/kp_dma.v
+rtl/kp_rate_counter.v
+rtl/kp_rate.v
+rtl/kp_coinc.v
 rtl/kp_wave_engine.v
 rtl/kp_wave.v
 rtl/kp_hist_rmw.v

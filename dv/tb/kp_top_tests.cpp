@@ -589,8 +589,8 @@ void baseline_commit(Harness& h) {
     h.bench.check(mismatches == 0, "%d baseline reads differ from the model", mismatches);
 }
 
-// Past the capture page, coincidence and the rate unit's latched counters
-const uint32_t kUnbuilt[] = {0x03100u, 0x05000u, 0x04000u, 0x0401Cu, 0x043C0u};
+// Past the capture, rate and coincidence pages
+const uint32_t kUnbuilt[] = {0x03100u, 0x04500u, 0x04FFCu, 0x05100u};
 
 // Reset values of the specification's register tables
 void register_reset(Harness& h) {
@@ -651,7 +651,13 @@ void register_reset(Harness& h) {
         table.push_back({KP_CH_ADDR(c, KP_CH_LANE_STATUS), 0});
         table.push_back({KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS), 0});
         table.push_back({KP_COUNTER_ADDR(c, KP_CNT_ROB_DROP), 0});
+        for (uint32_t reg = KP_CNT_LIVE_LO; reg <= KP_CNT_VETOED; reg += 4)
+            table.push_back({KP_COUNTER_ADDR(c, reg), 0});
     }
+    for (uint32_t address = KP_RATE_LATCHES; address <= KP_RATE_REASON(11); address += 4)
+        table.push_back({address, 0});
+    if (TB_ENABLE_COINC)
+        table.push_back({KP_COINC_WINDOW, 0});
     for (const Expect& e : table) {
         bool slverr = false;
         const uint32_t value = h.read(e.address, &slverr);
