@@ -348,6 +348,11 @@ module kp_rate #(
 
   wire [47:0] live_word = live_words[reg_channel*48+:48];
   wire [47:0] dead_word = dead_words[reg_channel*48+:48];
+  wire [NUM_CLASS_COUNTS*32-1:0] class_row =
+      class_words[reg_channel*NUM_CLASS_COUNTS*32+:NUM_CLASS_COUNTS*32];
+
+  // Reasons padded to sixteen words, so that the page's word index selects
+  wire [16*32-1:0] reason_table = {{((16 - REASON_W) * 32) {1'b0}}, reason_words};
 
   always @(*) begin
     read_value = 32'd0;
@@ -356,13 +361,14 @@ module kp_rate #(
         WORD_LIVE_LO: read_value = live_word[31:0];
         WORD_DEAD_LO: read_value = dead_word[31:0];
         WORD_LIVE_DEAD_HI: read_value = {dead_word[47:32], live_word[47:32]};
-        default:
-        read_value = class_words[(reg_channel*NUM_CLASS_COUNTS+{29'd0, channel_word}-3)*32+:32];
+        3'd3: read_value = class_row[0+:32];
+        3'd4: read_value = class_row[32+:32];
+        3'd5: read_value = class_row[64+:32];
+        3'd6: read_value = class_row[96+:32];
+        default: read_value = class_row[128+:32];
       endcase
-    end else if (rate_word >= WORD_REASON) begin
-      if (rate_word < WORD_REASON + REASON_W) begin
-        read_value = reason_words[(rate_word-WORD_REASON)*32+:32];
-      end
+    end else if (rate_word[5:4] == WORD_REASON[5:4]) begin
+      read_value = reason_table[rate_word[3:0]*32+:32];
     end else begin
       case (rate_word)
         WORD_LATCHES: read_value = latches_reg;
