@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Floating-point reference classifier of use case 3.
-
-Reads the pulse windows, settings and records that the use_case_psd test writes,
-classifies every recorded pulse with the same forest on features computed in
-floating point from the same samples, and compares gamma-to-neutron
-misclassification of the block with that of the reference.
-"""
+"""Floating-point reference classifier of use case 3, against the block's records."""
 
 import argparse
 import json
