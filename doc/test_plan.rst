@@ -48,7 +48,10 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        value. Gate words follow their enable bit, and a word the register
        refuses leaves the shadow as it was. A commit is not taken at
        ``t + 2`` to ``t + 8``. Each event keeps why the restorer was frozen in
-       the 16 candidates before its arm, for the corner tests.
+       the 16 candidates before its arm, for the corner tests. The re-arm
+       condition of section Arm and stuck windows that end only on a sample
+       under the arm threshold are in the model behind switches in
+       ``BuildOptions``, which go on with the design's change.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
@@ -293,6 +296,38 @@ folder, and has a fixed seed in the registry. It prints the seed, ``PASS`` or
 every test runs on it, and the minimal build runs them too, with
 ``minimal_refused`` on top.
 
+The time of the top-level suite was measured on one build and one run and
+extrapolated, because the machine was shared. Building the two models took
+288 CPU seconds. ``poisson_min`` ran 63,330 cycles in 6.9 s of CPU on a quiet
+machine and in 10 s under load, and ``use_case_faults_min`` ran 203,330 cycles
+in 29 s with its harm check. The 78 top-level tests of this plan, both builds
+counted, run 2.29 million cycles, about 330 CPU seconds at 7,000 cycles a
+second. On eight cores that adds about a minute and a half to CI for the two
+models and the runs together, well inside the ten minutes of lint,
+elaboration and test.
+
+Long runs
+~~~~~~~~~
+
+``make top-long`` runs two tests on the models of the CI tests. Together they
+took 12 minutes of wall time on a loaded machine (11 minutes of CPU).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Test
+     - Result
+     - Target
+   * - ``use_case_rate_min``
+     - 41,625 records checked field by field, 0 ROB and ring drops,
+       CLASS_LATENCY_MAX 19
+     - 0 drops, 40 cycles
+   * - ``forest_rate``
+     - 105,183 triggers in 2,800,000 cycles (18.8 Mcps), every record
+       checked, 0 ROB and ring drops, CLASS_LATENCY_MAX 20
+     - 16 Mcps, 0 drops
+
 Tests
 -----
 
@@ -328,7 +363,7 @@ The build column gives the shipped builds a test runs on.
        cycles, pile-up included; every record, every counter, and
        CLASS_LATENCY_MAX at most 40.
      - Event order and drops, Classification; DR1, DR3
-     - passing, CLASS_LATENCY_MAX 16 on both builds
+     - passing, CLASS_LATENCY_MAX 17 on both builds
    * - ``use_case_rate``
      - minimal
      - Use case 1: 1 Mcps per channel for 2,000,000 cycles, 200-sample long
@@ -336,7 +371,7 @@ The build column gives the shipped builds a test runs on.
        cycles, zero ROB and ring drops, CLASS_LATENCY_MAX at most 40. Not in
        CI (``make top-long``).
      - Use case 1; DR1, DR11
-     - passing, zero drops and CLASS_LATENCY_MAX 19 over 41,625 records
+     - passing (section Long runs)
    * - ``close_two``
      - both
      - Identical noise-free pulses on channel pairs, so two gates close in
@@ -346,19 +381,19 @@ The build column gives the shipped builds a test runs on.
        together (two tests after close), plus the five cycles from the last
        gate to close.
      - Event order and drops, Requests that meet, Evaluation
-     - passing, CLASS_LATENCY_MAX 13 (bound 22)
+     - passing, CLASS_LATENCY_MAX 17 (bound 22) on both builds
    * - ``close_six``
      - both
      - Six channels closing in one cycle, three groups, post-gate windows 0
        and 2.
      - Requests that meet; DR2
-     - passing, CLASS_LATENCY_MAX 21 (bound 40)
+     - passing, CLASS_LATENCY_MAX 21 (bound 40) on both builds
    * - ``close_all``
      - both
      - All sixteen channels closing in one cycle, twice, beyond the seven
        closes the use-case latency is given for; records in channel order.
      - Requests that meet; DR1, DR2
-     - passing, CLASS_LATENCY_MAX 41 (bound 80)
+     - passing, CLASS_LATENCY_MAX 41 (bound 80) on both builds
    * - ``pulse_pairs``
      - both
      - Pairs spaced 8 to 330 samples, across the holdoff (64) and the event
@@ -477,10 +512,9 @@ The build column gives the shipped builds a test runs on.
        a stuck lane with the window off stay clear. After the fault ends, a
        clear holds and later pulses are clean. Then a plain commit restarts
        the windows, and CH_LANE_STATUS is polled across the first window end
-       of a new fault. The specification gives no delay from a window's last
-       sample to the status bit, so a read accepts the model's status of any
-       of the last eight indices (the design shows the bit 5 to 7 cycles
-       after the window's last sample).
+       of a new fault. Every CH_LANE_STATUS read must equal the model's status
+       as it stood before the read's edge, with a window's bits set at edge
+       ``w + 6`` and OVR_FAULT at ``n + 4``, cycle for cycle.
      - Input faults
      - passing
    * - ``fault_gap``
@@ -545,6 +579,16 @@ The build column gives the shipped builds a test runs on.
        was frozen before the arm, and every record against the model.
      - Baseline restorer, Events and live time
      - passing
+   * - ``stuck_window_edges``
+     - both
+     - Clean lanes with 256-sample stuck windows restarted by a plain commit,
+       so that the 256th sample of a window is the first sample over the arm
+       threshold of a 1500 LSB pulse (channels 0 to 7) or lies on a muon's
+       flat top (8 to 11): no STUCK bit in CH_LANE_STATUS or in any record,
+       and each window end checked on the model's samples.
+     - Input faults
+     - failing (known issue: the window rule flags a middle bit, and windows
+       that end only under the arm threshold are not built yet)
    * - ``fault_muon``
      - both
      - Use-case settings. Muons held at full scale with over-range for 40
@@ -599,7 +643,7 @@ The build column gives the shipped builds a test runs on.
        against the model, zero ROB and ring drops, and the trigger rate
        printed. Not in CI (``make top-long``).
      - Classification; requirements' forest rate
-     - see Long runs
+     - passing (section Long runs)
    * - ``use_case_psd_short``
      - minimal
      - The use-case-3 path on 1,920 pulses: every record against the model,
@@ -705,9 +749,10 @@ The build column gives the shipped builds a test runs on.
 Histograms, rates and coincidence
 ---------------------------------
 
-These tests are in ``dv/tb/kp_top_tests_count.cpp``. The histogram, rate and
-coincidence units are not in the design yet, so every test below fails today
-and is listed in ``dv/known_issues.txt``. The models and checks are complete
+These tests are in ``dv/tb/kp_top_tests_count.cpp``, and the host steps they
+share with the use-case runs are in ``dv/tb/kp_count_host``. The rate and
+coincidence units are not in the design yet, so their tests fail today and are
+listed in ``dv/known_issues.txt``. Their models and checks are complete
 against the specification and were run against the design as it stands, which
 answers PSLVERR in those spaces.
 
@@ -715,7 +760,11 @@ A histogram test logs what the host does (HIST_SHIFT, boundaries, SNAPSHOT,
 SWAP, CLEAR, window reads) and replays the log on the model after the run,
 once every record is known. The sequence numbers in HIST_SNAP_SEQUENCE and
 PSD_SWAP_SEQUENCE say which records went into which bank, so the check is
-exact even when a snapshot lands inside a burst of retires. Before counting,
+exact even when a snapshot lands inside a burst of retires. A window read
+takes about five cycles, so a whole bank (131,072 words) takes some 700,000
+cycles. Where that is too slow a test reads every bin that a record of the
+run can reach, with either boundary bank, and every n-th bin besides, and
+compares the bins it read. Before counting,
 every test clears both banks (CLEAR, SNAPSHOT, CLEAR), because their contents
 are unknown after power-up. Channels use HIST_SHIFT 9, 10 and 11 in turn, so
 the standard pulses spread over the spectrum and the largest totals land in
@@ -755,11 +804,12 @@ the interval that never reached the host.
      - passing
    * - ``hist_poisson``
      - both
-     - A 40,000-cycle Poisson run, one snapshot after it, and the whole frozen
-       bank read back bin by bin (spectra, and the map on the full build);
-       every record in the snapshot.
+     - A 40,000-cycle Poisson run, one snapshot after it, and the frozen bank
+       read back bin by bin: every spectrum bin on the minimal build, and on
+       the full build every map bin with every eighth spectrum bin and the
+       bins records reach; every record in the snapshot.
      - Histograms
-     - failing, unit not built
+     - passing, 822 and 821 records counted
    * - ``hist_boundary_swap``
      - full
      - Use case 4's histogram part: boundary bank 0 loaded while bank 1 is
@@ -767,38 +817,40 @@ the interval that never reached the host.
        read back with each record searched with one complete bank, split at
        PSD_SWAP_SEQUENCE.
      - PSD map; use case 4
-     - failing, unit not built
+     - passing
    * - ``hist_snapshot_rate``
      - minimal
-     - Eight bursts of sixteen noise-free pulses closing together, so records
-       retire back to back, with a snapshot a few cycles later each round; the
-       bins the records can reach are read after each snapshot, the whole
-       bank after the last. No record lost or counted twice, and at least one
-       snapshot falls inside a burst.
+     - 24 bursts of sixteen noise-free pulses closing together, so records
+       retire back to back, with the snapshot five cycles later against its
+       burst each round; the bins the records can reach are read after each
+       snapshot. No record lost or counted twice, and at least one snapshot
+       falls inside a burst.
      - Banks, Requests that meet
-     - failing, unit not built
+     - passing
    * - ``hist_clear``
      - both
      - CLEAR after a run: window reads back to back through the clear, each
        refused (returning 0) exactly when it completes in ``[w + 1, w + 2050]``,
        SNAPSHOT and CLEAR refused during it, CLEARING seen, the irq for
-       HIST_CLEARED at ``w + 2048`` or one edge later, and every bin 0 after it.
+       HIST_CLEARED at ``w + 2048`` or one edge later, and 0 after it in every
+       bin that held a count and in every seventh bin.
      - Snapshot and clear, Interrupts
-     - failing, unit not built
+     - passing, 391 reads refused and 11 answered
    * - ``hist_reset_clear``
      - full
      - Reset 700 cycles into a clear of bank 1: a window read in the first
-       cycle after reset, every bin either 0 or its old count, no
-       HIST_CLEARED, and the histogram and boundary registers at reset values.
+       cycle after reset, every bin that held a count and every sixteenth bin
+       either 0 or its old count, no HIST_CLEARED, and the histogram and
+       boundary registers at reset values.
      - Histograms (Reset)
-     - failing, unit not built
+     - passing, 76 bins cleared and 58 kept
    * - ``hist_minimal_refused``
      - minimal
      - Map reads refused with 0, the boundary region refused for reads and
        writes, the spectra and HIST_SHIFT still answered, command 3 and
        window writes refused.
      - Histogram registers, Error outcomes
-     - failing, unit not built
+     - passing
    * - ``rate_counters``
      - both
      - Poisson run with PPS edges 20,000 cycles apart and one after the
@@ -879,7 +931,7 @@ the interval that never reached the host.
      - A paddle channel on the minimal build: MULT 0 and VETO 0 on every
        record, the coincidence page refused.
      - Coincidence
-     - failing, unit not built
+     - passing
 
 ``check_reason_counts`` (declared in ``dv/tb/kp_top_tests.h``) latches a
 drained run with one PPS edge and checks every REASON counter, the class and

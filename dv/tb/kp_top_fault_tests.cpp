@@ -166,21 +166,16 @@ uint32_t fault_word(int overrange_run_limit, int stuck_window) {
     return uint32_t(overrange_run_limit & 0xFF) | uint32_t(stuck_window & 0xFFFF) << 8;
 }
 
-// The specification gives no delay from a window's last sample to the status bit, and the
-// design shows it 5 to 7 cycles later, so a bit set within the last 8 indices may or may not show
-constexpr int kStatusSlack = 8;
-
 void check_lane_status(Harness& h, int channel, const char* when) {
     const uint32_t mask = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
     auto access = h.post(KP_CH_ADDR(channel, KP_CH_LANE_STATUS), 0, false);
     while (!access->done)
         h.cycle();
+    // The read returns the status as it stood before its own edge
     const uint32_t seen = access->rdata & mask;
-    bool match = false;
-    for (int64_t index = access->index - kStatusSlack; index <= access->index; index++)
-        match |= seen == (h.model.channel(channel).lane_status(index) & mask);
-    h.bench.check(match, "%s: channel %d CH_LANE_STATUS 0x%05x at edge %lld, model 0x%05x", when, channel, seen,
-                  (long long)access->index, h.model.channel(channel).lane_status(access->index) & mask);
+    const uint32_t want = h.model.channel(channel).lane_status(access->index - 1) & mask;
+    h.bench.check(seen == want, "%s: channel %d CH_LANE_STATUS 0x%05x at edge %lld, model 0x%05x", when, channel, seen,
+                  (long long)access->index, want);
 }
 
 void check_lane_fault_irq(Harness& h, bool expected, const char* when) {
@@ -239,10 +234,10 @@ void fault_stuck_bit(Harness& h) {
     finish_checks(h);
 
     // The design's records after the first window that saw bit 12 stuck
-    const int64_t flagged = h.model.channel(kNegative).first_stuck_index();
+    const int64_t flagged = h.model.channel(kNegative).first_stuck_edge();
     expect_corner(h, flagged > fault_start && flagged <= fault_start + 2 * kWindow, "bit 12 seen stuck");
-    expect_corner(h, h.model.channel(kRange).first_stuck_index() > 0, "bit 3 seen stuck");
-    expect_corner(h, h.model.channel(kClean).first_stuck_index() < 0 && h.model.channel(kOff).first_stuck_index() < 0,
+    expect_corner(h, h.model.channel(kRange).first_stuck_edge() > 0, "bit 3 seen stuck");
+    expect_corner(h, h.model.channel(kClean).first_stuck_edge() < 0 && h.model.channel(kOff).first_stuck_edge() < 0,
                   "no stuck bit on the clean lane or with the window off");
     int stuck_records = 0;
     for (const auto& record : records_of(h, kNegative)) {
@@ -258,14 +253,6 @@ void fault_stuck_bit(Harness& h) {
         if (KP_REC_REASONS(record.data()) & KP_REASON_STUCK)
             h.bench.check(KP_REC_CLASS(record.data()) != KP_CLASS_NEUTRON, "STUCK record classed NEUTRON");
     expect_corner(h, stuck_records >= 3, "records with STUCK after bit 12 stuck");
-
-    // A trigger right at a flagging window end would make the stimulus ambiguous
-    for (const Event& event : h.model.events())
-        for (int c : {kNegative, kRange})
-            if (event.channel == c &&
-                std::llabs(event.trigger_edge - h.model.channel(c).first_stuck_index()) <= kStatusSlack)
-                h.bench.check(false, "trigger of channel %d at edge %lld next to its first stuck window end", c,
-                              (long long)event.trigger_edge);
 }
 
 // Valid gaps of 1 to 100 samples before, inside and after each channel's event span
@@ -426,6 +413,48 @@ void fault_baseline_ramp_after_trigger(Harness& h) {
         }
 }
 
+// Stuck windows of 256 samples on clean lanes whose window ends on the first sample of a 1500 LSB
+// pulse (channels 0 to 7) or inside a muon's flat top (8 to 11): no bit is stuck, so neither
+// CH_LANE_STATUS nor any record may show STUCK
+void stuck_window_edges(Harness& h) {
+    constexpr int kWindow = 256;
+    h.reset();
+    start_with(h, [](int c, ChannelSetup& s) {
+        if (c < 12) s.word[15] = uint32_t(kWindow) << 8;
+    });
+
+    // A plain commit restarts every window at its take index j, so the first one ends at j + 255
+    h.commit(false);
+    int64_t window_end[kNumChannels] = {};
+    for (int c = 0; c < 12; c++) {
+        window_end[c] = h.model.channel(c).take_index() + kWindow - 1;
+        if (c < 8)
+            h.lanes[size_t(c)].add_pulse(make_pulse(double(window_end[c]) - 0.6, 1500, c & 1));
+        else
+            h.lanes[size_t(c)].add_muon(double(window_end[c]) - 20);
+    }
+    h.run(3 * kWindow + 600);
+    for (int c = 0; c < kNumChannels; c++)
+        check_lane_status(h, c, "after the windows");
+    finish_checks(h);
+
+    for (int c = 0; c < 12; c++) {
+        const ChannelModel& channel = h.model.channel(c);
+        const int level = channel.config.arm_level();
+        const int32_t last = channel.conditioned_at(window_end[c]);
+        if (c < 8)
+            expect_corner(h, last >= level && channel.conditioned_at(window_end[c] - 1) < level,
+                          "the 256th sample of a window is a pulse's first over the arm threshold");
+        else
+            expect_corner(h, last >= 64 * 7000, "the 256th sample of a window is on a muon's flat top");
+        h.bench.check(channel.first_stuck_edge() < 0, "channel %d: a window flagged a stuck bit at edge %lld", c,
+                      (long long)channel.first_stuck_edge());
+    }
+    for (const Record& record : h.received)
+        h.bench.check(!(KP_REC_REASONS(record.data()) & KP_REASON_STUCK), "channel %u record with STUCK",
+                      KP_REC_CHANNEL(record.data()));
+}
+
 // Use case 2
 
 // Muons held at full scale for 40 samples on channels 0 to 7 among ordinary pulses, at the
@@ -489,8 +518,8 @@ void fault_stuck_rate(Harness& h) {
     for (const Event& event : h.model.events()) {
         if (!(event.reasons & (1u << kStuck))) continue;
         stuck++;
-        const int64_t window = h.model.channel(event.channel).first_stuck_index();
-        before_window += window < 0 || event.trigger_edge <= window + 6;
+        const int64_t window = h.model.channel(event.channel).first_stuck_edge();
+        before_window += window < 0 || event.trigger_edge < window;
     }
     std::printf("STUCK events %d, %d of them before a window flagged the bit\n", stuck, before_window);
     expect_corner(h, count.harmed >= 40, "events changed by a stuck bit");
@@ -596,6 +625,7 @@ void use_case_faults(Harness& h, int64_t cycles) {
 }
 
 const TopTestEntry kTests[] = {
+    {"stuck_window_edges", stuck_window_edges, 100000},
     {"fault_muon", fault_muon, 200000},
     {"fault_stuck_rate", fault_stuck_rate, 300000},
     {"fault_pileup_tail", fault_pileup_tail, 200000},
