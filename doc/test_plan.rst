@@ -686,8 +686,8 @@ The build column gives the shipped builds a test runs on.
        minimal build runs 240,000 cycles without the counter part.
      - Bank use, Configuration and commit, PSD map, Rates; use case 4
      - minimal passing (27 swaps, 18 commits, 4,985 events); full failing
-       (histogram and rate units not built; 17 tree swaps, 11 commits, 14
-       boundary swaps and 9 latches reached, 3,149 records match)
+       (rate unit not built; 17 tree swaps, 11 commits, 14 boundary swaps and
+       9 latches reached, 3,148 records and the histograms match)
    * - ``capture_poisson``
      - full
      - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all
