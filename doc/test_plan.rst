@@ -685,9 +685,8 @@ The build column gives the shipped builds a test runs on.
        records at PSD_SWAP_SEQUENCE and at each latch's sequence number. The
        minimal build runs 240,000 cycles without the counter part.
      - Bank use, Configuration and commit, PSD map, Rates; use case 4
-     - minimal passing (27 swaps, 18 commits, 4,985 events); full failing
-       (rate unit not built; 17 tree swaps, 11 commits, 14 boundary swaps and
-       9 latches reached, 3,148 records and the histograms match)
+     - passing (minimal: 27 swaps, 18 commits, 4,985 events; full: 17 tree
+       swaps, 11 commits, 14 boundary swaps and 9 latches over 3,149 events)
    * - ``capture_poisson``
      - full
      - Use case 5: Poisson pulses at 1 Mcps on all sixteen channels, all
