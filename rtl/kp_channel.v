@@ -77,6 +77,7 @@ module kp_channel (
   wire                  cond_gap;
   wire                  cond_ovr;
   wire                  level_over;
+  wire                  level_quiet;
   wire                  event_busy;
   wire [  SAMPLE_W-1:0] fault_stuck;
   wire                  fault_ovr_run;
@@ -103,6 +104,7 @@ module kp_channel (
       .cond_gap       (cond_gap),
       .cond_ovr       (cond_ovr),
       .level_over     (level_over),
+      .level_quiet    (level_quiet),
       .baseline       (baseline),
       .fault_stuck    (fault_stuck),
       .fault_ovr_run  (fault_ovr_run),
@@ -120,6 +122,7 @@ module kp_channel (
       .cond_y     (cond_y),
       .cond_valid (cond_valid),
       .level_over (level_over),
+      .level_quiet(level_quiet),
       .slot_free  (slot_free),
       .event_busy (event_busy),
       .live       (live),

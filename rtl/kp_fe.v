@@ -37,8 +37,9 @@ module kp_fe (
     output wire                    cond_gap,
     output wire                    cond_ovr,
 
-    // Over the arm threshold, index n in cycle n + 2
+    // Over the arm threshold, and below half of it, index n in cycle n + 2
     output wire level_over,
+    output wire level_quiet,
 
     // Baseline and lane faults. A window ending with sample w flags its stuck
     // bits in cycle w + 5, and a run over the limit at sample n is flagged in
@@ -160,8 +161,10 @@ module kp_fe (
 
   wire [THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
   wire [  Y_W-1:0] thr_scaled = {1'b0, thr_used, {FRAC_W{1'b0}}};
+  wire [  Y_W-1:0] thr_half = {2'b00, thr_used, {(FRAC_W - 1) {1'b0}}};
 
-  assign level_over = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
+  assign level_over  = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
+  assign level_quiet = level_valid_reg & ($signed(level_y_reg) < $signed(thr_half));
 
   // Level freeze
   reg  [SINCE_W-1:0] since_over_reg;

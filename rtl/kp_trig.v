@@ -24,6 +24,7 @@ module kp_trig (
     input wire [`KP_Y_W-1:0] cond_y,
     input wire               cond_valid,
     input wire               level_over,
+    input wire               level_quiet,
 
     // Slots and restorer
     input  wire slot_free,
@@ -247,8 +248,14 @@ module kp_trig (
   // The CFD stages take a new fraction and delay two indices after the take,
   // so the channel does not arm at the take index or the two after it. After
   // reset the same wait covers the event length stages.
+  // After an event the signal has to fall below half the threshold before the
+  // channel can arm again, so that the noisy tail of a late pile-up does not
+  // arm it. A take counts as re-armed.
+  reg rearmed_reg;
+  wire rearmed = rearmed_reg | take | (idle & level_quiet);
+
   wire                 available = enable & run_reg[1] & valid_reg & idle & slot_open & !take &
-                                   (settle_reg == {SETTLE_W{1'b0}});
+                                   rearmed & (settle_reg == {SETTLE_W{1'b0}});
   wire arm = available & !over_prev_reg & level_over;
   wire [TIMEOUT_W-1:0] timeout_used = (arm_timeout == {TIMEOUT_W{1'b0}}) ? TIMEOUT_ONE :
       arm_timeout;
@@ -265,6 +272,7 @@ module kp_trig (
       pend_left_reg   <= {TIMEOUT_W{1'b0}};
       event_left_reg  <= {SPAN_W{1'b0}};
       settle_reg      <= SETTLE_AFTER_RESET;
+      rearmed_reg     <= 1'b1;
       pending_age_reg <= {PENDING_W{1'b0}};
       busy_reg        <= 1'b1;
       live_reg        <= 1'b0;
@@ -279,6 +287,7 @@ module kp_trig (
       event_left_reg <= event_in ? event_left - SPAN_ONE : {SPAN_W{1'b0}};
 
       settle_reg <= (take && (settle_count < SETTLE_AFTER_TAKE)) ? SETTLE_AFTER_TAKE : settle_count;
+      rearmed_reg <= rearmed & !arm;
 
       if (!cfg_pending || take) begin
         pending_age_reg <= {PENDING_W{1'b0}};

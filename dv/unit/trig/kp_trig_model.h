@@ -83,10 +83,14 @@ class ChannelModel {
     s_.push_back(64 * delayed - static_cast<int64_t>(cfg.cfd_fraction) * fe_.y(n));
 
     const bool settling = n <= kSettle || (n - last_take_) <= kSettle;
-    const bool available =
-        cfg.enable && in.run && in.sample.valid && idle && in.slot_free && !in_flight && !settling;
     const int64_t level = int64_t{64} * cfg.threshold();
+
+    // Re-armed after reset, at a take, and at a valid index outside any event below half the threshold
+    const bool rearmed = rearmed_ || out.take || (idle && in.sample.valid && 2 * fe_.y(n) < level);
+    const bool available = cfg.enable && in.run && in.sample.valid && idle && rearmed && in.slot_free &&
+                           !in_flight && !settling;
     out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    rearmed_ = rearmed && !out.arm;
     out.live = available && !out.arm;
     out.inside = !idle || out.arm;
 
@@ -139,6 +143,7 @@ class ChannelModel {
   int64_t arm_ = 0;
   int64_t end_ = -1;
   int64_t last_take_ = -100;
+  bool rearmed_ = true;
   int64_t timeouts_ = 0;
   std::vector<int64_t> s_;
   std::vector<TriggerEvent> triggers_;

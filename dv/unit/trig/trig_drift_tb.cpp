@@ -30,7 +30,7 @@ struct Record {
 }  // namespace
 
 int main(int argc, char** argv) {
-  constexpr int kSegments = 6;
+  constexpr int kSegments = 8;
   constexpr int64_t kCycles = 30000;
   kp::Bench<Vdut> bench(argc, argv, "trig_drift", kSegments * (kCycles + 40));
   std::mt19937_64 rng(bench.random());

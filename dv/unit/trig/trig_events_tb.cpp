@@ -56,7 +56,7 @@ void check_event_ends(kp::TrigBench& tb, const kp::SegmentResult& result, const 
 
 int main(int argc, char** argv) {
   constexpr int64_t kCycles = 60000;
-  kp::TrigBench tb(argc, argv, "trig_events", 9 * (kCycles + 20));
+  kp::TrigBench tb(argc, argv, "trig_events", 10 * (kCycles + 20));
   const int64_t last_index = kCycles - kp::kLiveLag - 1;
 
   // Arm timeout: the crossing comes long after an arm window of 1 to 3 samples
@@ -110,6 +110,43 @@ int main(int argc, char** argv) {
     };
     const kp::SegmentResult result = tb.run_segment(scenario);
     check_event_ends(tb, result, config, last_index);
+  }
+
+  // Slow tails still above half the threshold when a short event ends: the
+  // channel stays dead until the signal falls below half of it
+  {
+    kp::ChannelConfig config;
+    kp::Scenario scenario;
+    scenario.cycles = kCycles;
+    scenario.shape.pulse_rate = 1.0 / 500;
+    scenario.shape.amplitude_min = 150;
+    scenario.shape.amplitude_max = 260;
+    scenario.shape.decay_min = 100;
+    scenario.shape.decay_max = 300;
+    scenario.hold_min = 1;
+    scenario.hold_max = 10;
+    scenario.next_config = [&config](std::mt19937_64& rng) {
+      config = base_config(rng);
+      config.holdoff = 30;
+      return config;
+    };
+    kp::SegmentResult result = tb.run_segment(scenario);
+    int held = 0;
+    for (int64_t cycle : result.dut_trigger_cycles) {
+      const int64_t t = cycle - kp::kTimeLag;
+      const int64_t end = event_end(t, config);
+      const int64_t half = 32 * config.threshold();
+      int64_t rearm = end + 1;
+      while (rearm <= last_index && result.model.fe().y(rearm) >= half) ++rearm;
+      if (rearm > last_index) break;
+      if (rearm == end + 1) continue;
+      ++held;
+      for (int64_t n = end + 1; n < rearm; ++n) {
+        tb.bench.check(!result.records[static_cast<size_t>(n + kp::kLiveLag)].live,
+                       "index %" PRId64 " live before the tail of sample %" PRId64 " fell below half", n, t);
+      }
+    }
+    tb.bench.check(held >= 20, "only %d events ended above half the threshold", held);
   }
 
   // Both slots held for good: a commit made inside the second event is taken at
