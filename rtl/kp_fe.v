@@ -272,7 +272,6 @@ module kp_fe (
   localparam STUCK_BITS = SAMPLE_W - 1;
   localparam RANGE_W = SAMPLE_W + 1;
   localparam OVR_COUNT_W = LIMIT_W + 1;
-  localparam [WINDOW_W-1:0] WINDOW_ONE = 1;
   localparam [OVR_COUNT_W-1:0] OVR_COUNT_ONE = 1;
   localparam [OVR_COUNT_W-1:0] OVR_COUNT_MAX = 1 << LIMIT_W;
   localparam [RANGE_W-1:0] RANGE_ONE = 1;
@@ -294,25 +293,32 @@ module kp_fe (
     end
   end
 
-  // Stuck-bit windows. A take restarts the window at its own index.
-  reg [WINDOW_W-1:0] window_count_reg;
+  // Stuck-bit windows. A take restarts the window at its own index. A full
+  // window goes on until a sample below the arm threshold, so that it never
+  // cuts a pulse, and its count stops at the window length meanwhile.
+  localparam WINDOW_COUNT_W = WINDOW_W + 1;
+  localparam [WINDOW_COUNT_W-1:0] WINDOW_ONE = 1;
+
+  reg [WINDOW_COUNT_W-1:0] window_count_reg;
   reg [SAMPLE_W-1:0] window_and_reg;
   reg [SAMPLE_W-1:0] window_or_reg;
   reg [SAMPLE_W-1:0] window_min_reg;
   reg [SAMPLE_W-1:0] window_max_reg;
   reg window_done_reg;
 
-  wire [WINDOW_W-1:0] window_base = cfg_take ? {WINDOW_W{1'b0}} : window_count_reg;
-  wire [WINDOW_W-1:0] window_after = window_base + WINDOW_ONE;
+  wire [WINDOW_COUNT_W-1:0] window_length = {1'b0, stuck_window};
+  wire [WINDOW_COUNT_W-1:0] window_base = cfg_take ? {WINDOW_COUNT_W{1'b0}} : window_count_reg;
+  wire [WINDOW_COUNT_W-1:0] window_after = window_base + WINDOW_ONE;
   wire window_sample = level_valid_reg & (stuck_window != {WINDOW_W{1'b0}});
-  wire window_first = window_base == {WINDOW_W{1'b0}};
-  wire window_last = window_after == stuck_window;
+  wire window_first = window_base == {WINDOW_COUNT_W{1'b0}};
+  wire window_full = window_after >= window_length;
+  wire window_last = window_full & !level_over;
   wire below_min = $signed(level_x) < $signed(window_min_reg);
   wire above_max = $signed(level_x) > $signed(window_max_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      window_count_reg <= {WINDOW_W{1'b0}};
+      window_count_reg <= {WINDOW_COUNT_W{1'b0}};
       window_and_reg   <= {SAMPLE_W{1'b0}};
       window_or_reg    <= {SAMPLE_W{1'b0}};
       window_min_reg   <= {SAMPLE_W{1'b0}};
@@ -321,10 +327,14 @@ module kp_fe (
     end else begin
       window_done_reg <= window_sample & window_last;
 
-      if (!window_sample) begin
-        window_count_reg <= (stuck_window == {WINDOW_W{1'b0}}) ? {WINDOW_W{1'b0}} : window_base;
+      if (stuck_window == {WINDOW_W{1'b0}}) begin
+        window_count_reg <= {WINDOW_COUNT_W{1'b0}};
+      end else if (!window_sample) begin
+        window_count_reg <= window_base;
       end else if (window_last) begin
-        window_count_reg <= {WINDOW_W{1'b0}};
+        window_count_reg <= {WINDOW_COUNT_W{1'b0}};
+      end else if (window_full) begin
+        window_count_reg <= window_length;
       end else begin
         window_count_reg <= window_after;
       end

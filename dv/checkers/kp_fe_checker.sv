@@ -22,7 +22,7 @@ module kp_fe_checker #(
     input logic                  gap_reg,
     input logic                  ovr_reg,
     input logic [          15:0] stuck_window,
-    input logic [          15:0] window_base,
+    input logic [          16:0] window_base,
     input logic                  verdict_reg,
     input logic                  level_ovr_reg,
     input logic [          13:0] fault_stuck,
@@ -52,9 +52,10 @@ module kp_fe_checker #(
   a_restart_empties :
   assert property (restart_reg |-> count_base == '0);
 
-  // Lane faults: whole windows, no verdict on the top bit, runs of over-range
+  // Lane faults: a full window waits for a quiet sample with its count held,
+  // no verdict on the top bit, runs of over-range
   a_window_in_range :
-  assert property (stuck_window != '0 |-> window_base < stuck_window);
+  assert property (stuck_window != '0 |-> window_base <= {1'b0, stuck_window});
   a_stuck_after_window :
   assert property (fault_stuck != '0 |-> $past(verdict_reg));
   a_top_bit_not_judged :

@@ -68,8 +68,9 @@ inline int64_t span_length(const ChannelConfig& config) {
 // Stuck-bit windows and over-range runs on the raw lane
 class LaneFaultModel {
  public:
-  // Stuck bits judged at the end of a window that closes with sample n
-  unsigned stuck(const Sample& sample, const FaultConfig& fault, bool take) {
+  // Stuck bits judged at the end of a window that closes with sample n. A full
+  // window closes only on a sample that is not over the arm threshold.
+  unsigned stuck(const Sample& sample, const FaultConfig& fault, bool take, bool over) {
     if (take || fault.stuck_window == 0) count_ = 0;
     if (fault.stuck_window == 0 || !sample.valid) return 0;
     const unsigned code = static_cast<unsigned>(sample.x) & 0x3fffu;
@@ -84,7 +85,8 @@ class LaneFaultModel {
       low_ = std::min(low_, sample.x);
       high_ = std::max(high_, sample.x);
     }
-    if (++count_ < fault.stuck_window) return 0;
+    if (count_ < fault.stuck_window) ++count_;
+    if (count_ < fault.stuck_window || over) return 0;
     count_ = 0;
     const unsigned moved = all_ones_ ^ any_one_;
     unsigned mask = 0;

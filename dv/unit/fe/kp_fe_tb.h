@@ -118,7 +118,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     run.model.restore(n, in.inside, config, in.take);
 
     const FaultConfig fault = FaultConfig::of(config);
-    const unsigned stuck = lane.stuck(in.sample, fault, in.take);
+    const unsigned stuck = lane.stuck(in.sample, fault, in.take, run.model.over(n));
     const bool over_range_run = lane.over_range_run(in.sample, fault);
     const FaultRecord& seen_stuck = run.faults[static_cast<size_t>(n + kStuckLag)];
     const FaultRecord& seen_over = run.faults[static_cast<size_t>(n + kOverRangeLag)];

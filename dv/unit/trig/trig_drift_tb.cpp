@@ -176,7 +176,7 @@ int main(int argc, char** argv) {
       if (out.take) last_take = n;
       const kp::FaultConfig fault = kp::FaultConfig::of(model.config());
       config_at.push_back(model.config());
-      stuck_at.push_back(lane.stuck(in.sample, fault, out.take));
+      stuck_at.push_back(lane.stuck(in.sample, fault, out.take, model.fe().over(n)));
       over_range_at.push_back(lane.over_range_run(in.sample, fault));
       last_take_at.push_back(last_take);
       drift_in.baseline.push_back(model.fe().baseline_at(n));
