@@ -217,6 +217,31 @@ of the plan added findings R1 to R6.
        trigger, the indices at which it cannot arm either.
      - ``channel_commit`` (commits behind triggers of events of at most
        eight indices; it fails on the design without the hold).
+   * - C4
+     - high
+     - A lane window that ended on the first samples of a fast rise, or on a
+       muon's flat top without its decay, saw the top bits change while a
+       middle bit held, and flagged that bit on a clean lane. At 1 Mcps this
+       made every later event REJECT.
+     - A full window ends only on a sample that is not over the arm
+       threshold, so it never cuts a pulse and always holds its decay.
+     - ``top_stuck_window_edges`` and ``top_stuck_window_edges_min`` (the
+       256th sample on a pulse's first sample and on a muon's flat top), and
+       ``fe_faults`` and ``trig_drift`` against the unit reference.
+   * - C5
+     - medium
+     - A pulse that piled up late in an event left its tail near the arm
+       threshold when the event ended. Noise then crossed the threshold
+       upward, the CFD never fired and the arm timed out, so about 15% of
+       arms at 2 Mcps were lost to timeouts and the live time was off by up to
+       0.4%.
+     - After an event the channel is re-armed only at the first valid index
+       with the signal below half the arm threshold. The indices before it
+       are dead.
+     - ``trig_events`` (slow tails above half the threshold at the event
+       end), ``trig_random`` and ``channel_random`` against the unit
+       reference, and ``top_poisson_min`` and ``top_pulse_pairs_min``
+       against the top-level model.
    * - W1
      - high
      - Pre-trigger samples of a trace. Waveform capture hears of a trigger 11

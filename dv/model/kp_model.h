@@ -123,13 +123,12 @@ struct Event {
     void encode(uint32_t record[kRecordWords], uint32_t sequence) const;
 };
 
-// Coincidence, the re-arm condition and stuck windows that end only on a sample under the arm
-// threshold are not in the design yet, so they are off by default
+// Coincidence is not in the design yet, so it is off by default
 struct BuildOptions {
     bool coinc = false;
     int coinc_window = 0;
-    bool rearm = false;
-    bool quiet_window_end = false;
+    bool rearm = true;
+    bool quiet_window_end = true;
 };
 
 // Pile-up detector marks per index

@@ -145,7 +145,6 @@ been run.
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
-| Stuck-bit windows cut through pulses | A lane window that ends on the first samples of a fast rise, or holds a muon's flat top without its decay, sees higher bits change while a middle bit stays constant, and flags that bit on a clean lane. At 1 Mcps this makes `STUCK_WINDOW` unusable; the use-case settings keep the windows off and rely on the per-event verdict. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
 | Thin timing margins | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, kp_channel leaves 732 ps at 2,000 ps with no endpoint under 200 ps (`make margin TOP=kp_channel`); the other units have not been measured that way. |
