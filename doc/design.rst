@@ -118,6 +118,10 @@ Trigger
   lags by the trigger pipeline's depth, which also stays right across a
   ``TIME_LOAD``.
 
+  After an event the channel only arms again once ``y`` has been below half
+  the threshold. Without that, the noisy tail of a pulse that piled up late in
+  the event crosses the threshold upwards, arms the channel and times out.
+
 Event end
   An event holds the channel until the later of the holdoff and the point
   where a new gate could no longer overlap the current one. A gate may open 64
@@ -137,7 +141,11 @@ Features
   and time over threshold are final one cycle after their last sample, and the
   rise time five cycles after the end of the peak window. The gate settings are
   latched at the trigger, because a commit can land while the last samples of an
-  event are still in the delay line.
+  event are still in the delay line. Each gate has its own enable bit, and the
+  registers refuse offsets outside -64..1023 and an enabled gate that ends
+  before it starts. When every gate is off an event can end before its trigger
+  reaches the integrators, so the trigger also holds back a commit until it
+  has arrived.
 
 Forest
   The forest starts on an event at its trigger. Its contexts walk the trees
@@ -176,8 +184,12 @@ The front end also watches the raw lane. A stuck converter bit is found over
 windows of valid samples: a bit that never changes while the signal's range is
 wider than twice its weight, or while a higher-order bit changes, is stuck. The
 second test catches a stuck high bit under small pulses, where the range alone
-is too small. A stuck bit sets a sticky status bit, and every later event on the
-lane is rejected. Long over-range runs set a sticky fault too. Drift is judged
+is too small. Both tests assume the samples fill the range densely, so a full
+window waits for a sample under the arm threshold before it ends and never
+cuts a pulse. A stuck bit sets a sticky status bit, and every later event on
+the lane is rejected. Since a window may end long after the fault, every event
+is also judged by the same rule over the raw samples of its own span, which
+ride with ``y`` in the gate's delay line. Long over-range runs set a sticky fault too. Drift is judged
 at the trigger from the baseline's distance to a reference and from its recent
 slope scaled to the event's length, so a slow ramp under a frozen restorer
 cannot turn a gamma into a neutron.
