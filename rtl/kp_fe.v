@@ -37,8 +37,9 @@ module kp_fe (
     output wire                    cond_gap,
     output wire                    cond_ovr,
 
-    // Over the arm threshold, index n in cycle n + 2
+    // Over the arm threshold, and below half of it, index n in cycle n + 2
     output wire level_over,
+    output wire level_quiet,
 
     // Baseline and lane faults. A window ending with sample w flags its stuck
     // bits in cycle w + 5, and a run over the limit at sample n is flagged in
@@ -160,8 +161,10 @@ module kp_fe (
 
   wire [THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
   wire [  Y_W-1:0] thr_scaled = {1'b0, thr_used, {FRAC_W{1'b0}}};
+  wire [  Y_W-1:0] thr_half = {2'b00, thr_used, {(FRAC_W - 1) {1'b0}}};
 
-  assign level_over = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
+  assign level_over  = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
+  assign level_quiet = level_valid_reg & ($signed(level_y_reg) < $signed(thr_half));
 
   // Level freeze
   reg  [SINCE_W-1:0] since_over_reg;
@@ -269,7 +272,6 @@ module kp_fe (
   localparam STUCK_BITS = SAMPLE_W - 1;
   localparam RANGE_W = SAMPLE_W + 1;
   localparam OVR_COUNT_W = LIMIT_W + 1;
-  localparam [WINDOW_W-1:0] WINDOW_ONE = 1;
   localparam [OVR_COUNT_W-1:0] OVR_COUNT_ONE = 1;
   localparam [OVR_COUNT_W-1:0] OVR_COUNT_MAX = 1 << LIMIT_W;
   localparam [RANGE_W-1:0] RANGE_ONE = 1;
@@ -291,25 +293,32 @@ module kp_fe (
     end
   end
 
-  // Stuck-bit windows. A take restarts the window at its own index.
-  reg [WINDOW_W-1:0] window_count_reg;
+  // Stuck-bit windows. A take restarts the window at its own index. A full
+  // window goes on until a sample below the arm threshold, so that it never
+  // cuts a pulse, and its count stops at the window length meanwhile.
+  localparam WINDOW_COUNT_W = WINDOW_W + 1;
+  localparam [WINDOW_COUNT_W-1:0] WINDOW_ONE = 1;
+
+  reg [WINDOW_COUNT_W-1:0] window_count_reg;
   reg [SAMPLE_W-1:0] window_and_reg;
   reg [SAMPLE_W-1:0] window_or_reg;
   reg [SAMPLE_W-1:0] window_min_reg;
   reg [SAMPLE_W-1:0] window_max_reg;
   reg window_done_reg;
 
-  wire [WINDOW_W-1:0] window_base = cfg_take ? {WINDOW_W{1'b0}} : window_count_reg;
-  wire [WINDOW_W-1:0] window_after = window_base + WINDOW_ONE;
+  wire [WINDOW_COUNT_W-1:0] window_length = {1'b0, stuck_window};
+  wire [WINDOW_COUNT_W-1:0] window_base = cfg_take ? {WINDOW_COUNT_W{1'b0}} : window_count_reg;
+  wire [WINDOW_COUNT_W-1:0] window_after = window_base + WINDOW_ONE;
   wire window_sample = level_valid_reg & (stuck_window != {WINDOW_W{1'b0}});
-  wire window_first = window_base == {WINDOW_W{1'b0}};
-  wire window_last = window_after == stuck_window;
+  wire window_first = window_base == {WINDOW_COUNT_W{1'b0}};
+  wire window_full = window_after >= window_length;
+  wire window_last = window_full & !level_over;
   wire below_min = $signed(level_x) < $signed(window_min_reg);
   wire above_max = $signed(level_x) > $signed(window_max_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      window_count_reg <= {WINDOW_W{1'b0}};
+      window_count_reg <= {WINDOW_COUNT_W{1'b0}};
       window_and_reg   <= {SAMPLE_W{1'b0}};
       window_or_reg    <= {SAMPLE_W{1'b0}};
       window_min_reg   <= {SAMPLE_W{1'b0}};
@@ -318,10 +327,14 @@ module kp_fe (
     end else begin
       window_done_reg <= window_sample & window_last;
 
-      if (!window_sample) begin
-        window_count_reg <= (stuck_window == {WINDOW_W{1'b0}}) ? {WINDOW_W{1'b0}} : window_base;
+      if (stuck_window == {WINDOW_W{1'b0}}) begin
+        window_count_reg <= {WINDOW_COUNT_W{1'b0}};
+      end else if (!window_sample) begin
+        window_count_reg <= window_base;
       end else if (window_last) begin
-        window_count_reg <= {WINDOW_W{1'b0}};
+        window_count_reg <= {WINDOW_COUNT_W{1'b0}};
+      end else if (window_full) begin
+        window_count_reg <= window_length;
       end else begin
         window_count_reg <= window_after;
       end
