@@ -26,6 +26,11 @@ std::vector<uint32_t> read_words(Harness& h, uint32_t address, size_t count, siz
     return words;
 }
 
+void run_until(Harness& h, int64_t index) {
+    while (h.model.index() < index)
+        h.cycle();
+}
+
 void pps_pulse(Harness& h, int64_t index, int width) { h.pps_pulses.push_back({index, width}); }
 
 bool pps_at(const Harness& h, int64_t index) {

@@ -14,6 +14,9 @@ namespace kp {
 // Back-to-back reads of consecutive words; each access takes two cycles plus the wait states
 std::vector<uint32_t> read_words(Harness& h, uint32_t address, size_t count, size_t* refused = nullptr);
 
+// Cycles until the model has taken the given index; nothing when it already has
+void run_until(Harness& h, int64_t index);
+
 // PPS high for width cycles from an index; an edge is taken at the first of them
 void pps_pulse(Harness& h, int64_t index, int width = 3);
 bool pps_at(const Harness& h, int64_t index);

@@ -280,7 +280,7 @@ void rate_counters(Harness& h) {
         pps_pulse(h, edge);
         host.read_after(edge);
     }
-    h.run(uint64_t(std::max<int64_t>(0, first + 60500 - h.model.index())));
+    run_until(h, first + 60500);
     finish_checks(h);
     const int64_t edge = h.model.index() + 10;
     pps_pulse(h, edge);
@@ -291,8 +291,8 @@ void rate_counters(Harness& h) {
 }
 
 // Bursts of sixteen noise-free pulses closing together, so that sixteen records retire back to
-// back; round r puts its PPS edge r - 12 cycles after the round before's, sweeping the latch
-// across the burst and the cycles around it
+// back, from about 300 cycles after the pulses on the minimal build. The PPS edge comes one cycle
+// later against its burst each round, sweeping the latch across the burst and the cycles around it.
 std::vector<int64_t> pps_sweep(Harness& h, RateHost& host, int rounds, int64_t offset) {
     std::vector<int64_t> edges;
     for (int round = 0; round < rounds; round++) {
@@ -322,7 +322,7 @@ void rate_pps_retire(Harness& h) {
     RateHost host(h);
     quiet_lanes(h);
     start(h, 16384);
-    pps_sweep(h, host, 48, 199);
+    pps_sweep(h, host, 48, 290);
     finish_checks(h);
     host.count_ring_drops_from_host();
     host.check(rob_drop_total(h));
@@ -346,7 +346,7 @@ void rate_pps_ring_full(Harness& h) {
         const int64_t at = h.model.index() + 300;
         for (int c = 0; c < kNumChannels; c++)
             h.lanes[c].add_pulse(make_pulse(double(at), 900 + 120 * (c % 6), (c + round) & 1));
-        const int64_t edge = at + 199 + round;
+        const int64_t edge = at + 290 + round;
         pps_pulse(h, edge);
         while (h.model.index() < edge + 2)
             h.cycle();
@@ -390,7 +390,7 @@ void rate_back_to_back(Harness& h) {
         if (round == 2) pps_pulse(h, edge + 6, 2);
         host.read_after(edge + 6);
     }
-    h.run(uint64_t(first + 12500 - h.model.index()));
+    run_until(h, first + 12500);
     finish_checks(h);
     const int64_t edge = h.model.index() + 10;
     pps_pulse(h, edge);
@@ -417,7 +417,7 @@ void rate_reset(Harness& h) {
         h.lanes[c].poisson(1.0 / 400, first, first + 8000, 0.4, 300, 3000);
     pps_pulse(h, first + 3000);
     host.read_after(first + 3000);
-    h.run(uint64_t(first + 6000 - h.model.index()));
+    run_until(h, first + 6000);
     host.check(~0ull);
 
     h.reset(6);
@@ -443,7 +443,7 @@ void rate_reset(Harness& h) {
         h.lanes[c].poisson(1.0 / 400, again, again + 8000, 0.4, 300, 3000);
     pps_pulse(h, again + 4000);
     host.read_after(again + 4000);
-    h.run(uint64_t(again + 8500 - h.model.index()));
+    run_until(h, again + 8500);
     finish_checks(h);
     const int64_t edge = h.model.index() + 10;
     pps_pulse(h, edge);
@@ -532,7 +532,7 @@ void coinc_pairs(Harness& h, int window) {
         }
         at += 700 + 2 * window;
     }
-    h.run(uint64_t(at - double(h.model.index())) + 1000);
+    run_until(h, int64_t(at) + 1000);
     finish_checks(h);
 
     int exact = 0, beyond = 0;
@@ -650,10 +650,10 @@ void live_time_run(Harness& h, int intervals, int64_t interval) {
     for (int i = 0; i <= intervals; i++) {
         const int64_t edge = first + 200 + i * interval;
         pps_pulse(h, edge);
-        h.run(uint64_t(edge - h.model.index()));
+        run_until(h, edge);
         host.read_after(edge);
     }
-    h.run(uint64_t(last - h.model.index()) + 200);
+    run_until(h, last + 200);
     const int64_t end = h.model.index();
     host.check(~0ull);
 
