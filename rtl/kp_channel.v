@@ -29,6 +29,8 @@ module kp_channel (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [ `KP_BASELINE_W-1:0] baseline,
     output wire                       live,
+    // CH_CTRL.PADDLE of the active set, as a slot latches it at its trigger
+    output wire                       paddle,
 
     // Slots
     output wire [                `KP_SLOTS_PER_CH-1:0] slot_busy,
@@ -68,6 +70,7 @@ module kp_channel (
   end
 
   assign cfg_take = take;
+  assign paddle   = cfg_reg[`KP_CFG_PADDLE];
 
   // Conditioning and trigger
   reg  [  SAMPLE_W-1:0] stuck_reg;
@@ -77,6 +80,7 @@ module kp_channel (
   wire                  cond_gap;
   wire                  cond_ovr;
   wire                  level_over;
+  wire                  level_quiet;
   wire                  event_busy;
   wire [  SAMPLE_W-1:0] fault_stuck;
   wire                  fault_ovr_run;
@@ -103,6 +107,7 @@ module kp_channel (
       .cond_gap       (cond_gap),
       .cond_ovr       (cond_ovr),
       .level_over     (level_over),
+      .level_quiet    (level_quiet),
       .baseline       (baseline),
       .fault_stuck    (fault_stuck),
       .fault_ovr_run  (fault_ovr_run),
@@ -120,6 +125,7 @@ module kp_channel (
       .cond_y     (cond_y),
       .cond_valid (cond_valid),
       .level_over (level_over),
+      .level_quiet(level_quiet),
       .slot_free  (slot_free),
       .event_busy (event_busy),
       .live       (live),
