@@ -751,11 +751,9 @@ Histograms, rates and coincidence
 ---------------------------------
 
 These tests are in ``dv/tb/kp_top_tests_count.cpp``, and the host steps they
-share with the use-case runs are in ``dv/tb/kp_count_host``. The rate and
-coincidence units are not in the design yet, so their tests fail today and are
-listed in ``dv/known_issues.txt``. Their models and checks are complete
-against the specification and were run against the design as it stands, which
-answers PSLVERR in those spaces.
+share with the use-case runs are in ``dv/tb/kp_count_host``. All of them pass
+except ``live_time``, which misses the live-time figure of use case 3 and is
+listed in ``dv/known_issues.txt``.
 
 A histogram test logs what the host does (HIST_SHIFT, boundaries, SNAPSHOT,
 SWAP, CLEAR, window reads) and replays the log on the model after the run,
@@ -858,14 +856,14 @@ the interval that never reached the host.
        drain: every latched count against the model, the set before the first
        PPS edge reading 0.
      - Rates and live time
-     - failing, unit not built
+     - passing
    * - ``rate_pps_retire``
      - minimal
      - 48 bursts of sixteen records retiring back to back, the PPS edge one
        cycle later each round, sweeping the latch across the burst; at least
        ten latches split a burst.
      - Intervals
-     - failing, unit not built
+     - passing
    * - ``rate_pps_ring_full``
      - minimal
      - The same sweep with a 1 KiB record ring the host leaves alone, so every
@@ -873,14 +871,14 @@ the interval that never reached the host.
        and RING_STATUS.FULL show the ring full at every latch from the third
        round on, and RING_DROPS follows the missing sequence numbers.
      - Intervals; requirements corner case
-     - failing, unit not built
+     - passing
    * - ``rate_back_to_back``
      - minimal
      - PPS edges three edges apart (pairs and a triple) among Poisson
        traffic: a latch for each, RATE_LATCHES jumping by the edges the host
        missed, and a latched interval of three edges.
      - Reading the latched set
-     - failing, unit not built
+     - passing
    * - ``rate_reset``
      - minimal
      - Reset in mid-interval under traffic, RATE_LATCHES read in the first
@@ -888,7 +886,7 @@ the interval that never reached the host.
        PPS edge, then a first interval counted from edge 0 with indices -3 to
        -1 dead.
      - Rates and live time (Reset)
-     - failing, unit not built
+     - passing
    * - ``rate_alarm``
      - minimal
      - ALARM_THRESHOLD 4 and windows of 60,000 cycles with 3, 4, 5, 2 and 6
@@ -896,7 +894,7 @@ the interval that never reached the host.
        the model's fourth neutron, at most once a window, with IRQ ALARM, and
        never with ALARM_WINDOW 0.
      - Neutron rate alarm
-     - failing, unit not built
+     - passing
    * - ``live_time``
      - minimal
      - Use case 3's live time: Poisson 2 Mcps per channel, PPS every 50,000
@@ -906,27 +904,28 @@ the interval that never reached the host.
        ``ARM_TIMEOUT + 1`` dead cycles. ``make live-time-long`` runs four
        intervals of 1,000,000 cycles outside CI.
      - Events and live time; use case 3, DR10
-     - failing, unit not built, and the model itself misses 0.1% (below)
+     - failing (known issue): LIVE equals the model's, 1.9% from the
+       harness's live time (below)
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
        ``W - 1`` samples apart with noise-free pulses, for ``W`` of 20 and
        255; MULT and VETO of every record.
      - Coincidence
-     - failing, unit not built
+     - passing
    * - ``coinc_all_channels``
      - full
      - All sixteen channels triggering in one cycle, three times: MULT 16 on
        every record.
      - Coincidence
-     - failing, unit not built
+     - passing
    * - ``coinc_paddle``
      - full
      - Channel 15 a paddle with saturated muon pulses near half of the rounds:
        VETO in the records, vetoed records out of the spectra, and VETOED,
        class and reason counts from one PPS latch after the run.
      - Coincidence, Counts
-     - failing, unit not built
+     - passing
    * - ``coinc_minimal``
      - minimal
      - A paddle channel on the minimal build: MULT 0 and VETO 0 on every
@@ -942,16 +941,18 @@ affected event is seen counted by reason over APB.
 Live time at 2 Mcps
 ~~~~~~~~~~~~~~~~~~~
 
-Before the re-arm condition of section Arm, the model's live count, which
-follows section Events and live time exactly, was 0.38% from the harness's
-live time in the worst channel and interval over four intervals of 1,000,000
-cycles (``make live-time-long``, seed 23), and 0.88% from the live time of the
-noise-free pulse sum. Both missed the 0.1% of use case 3, and the counting was
-not at fault. When a pulse piled up late in an event, its tail was still near
-ARM_THR when the event ended, and noise crossed the threshold upward. The
-channel armed, the CFD never fired and the arm timed out, which 21,303 of
-142,930 arms did. Such an arm is dead time that the harness cannot place to
-the cycle unless it restores the baseline exactly as the design does. The
-re-arm condition keeps these tails from arming, and the harness's own live
-time applies it. The figure is to be measured again once the model and the
-trigger have it.
+The rate unit's LIVE equals the model's on every channel and interval of
+``live_time``, so the counting follows section Events and live time exactly.
+Against the harness's own live time it is up to 1.9% off over two intervals
+of 50,000 cycles, and 2.5% off against the live time of the noise-free pulse
+sum, where use case 3 asks for 0.1%.
+
+Before the re-arm condition of section Arm, the model was 0.38% off over four
+intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the
+tail of a pulse that piled up late in an event crossed ARM_THR after the event
+ended, and 21,303 of 142,930 arms timed out. The re-arm condition removed
+those arms (none times out now), but arm and re-arm on the slow tails now
+depend on where the tail crosses half the threshold, measured against the
+restored baseline. At 2 Mcps that baseline stands a few LSB from the lane's
+true offset, which the harness uses, so each event can end its dead time a few
+cycles earlier or later than the harness expects.
