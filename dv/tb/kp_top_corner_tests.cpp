@@ -180,8 +180,8 @@ void zero_total(Harness& h) {
 
 // A trigger while the restorer is frozen: by a pulse that could not arm because RUN was clear
 // (channels 0 to 3, and 4 and 5 with the level freeze off), by a valid gap (6 to 9), and by the
-// previous event's holdoff of 300 samples (10 to 13), whose second pulse arms 3 to 12 samples after
-// the first event's end
+// previous event's holdoff of 300 samples (10 to 13), whose second pulse arms 4 to 13 samples after
+// the first event's end. The second pulse starts after a quiet sample, so the channel is re-armed.
 void trigger_in_freeze(Harness& h) {
     h.reset();
     for (int c = 0; c < kNumChannels; c++) {
@@ -209,7 +209,7 @@ void trigger_in_freeze(Harness& h) {
 
     // Gaps ending 1 to 10 samples before a pulse, and pulses just after an event's end
     const int gaps[4] = {1, 5, 10, 30};
-    const int after[4] = {3, 5, 8, 12};
+    const int after[4] = {5, 8, 11, 14};
     const int64_t second = first + 600;
     for (int c = 6; c < 10; c++) {
         const int64_t pulse = second + 50 * c;
