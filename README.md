@@ -57,8 +57,9 @@ parameters. The minimal build sets `ENABLE_WAVE`, `ENABLE_PSD_MAP` and
 
 ## What works
 
-This revision is the main event path with its final microarchitecture. Each
-line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
+Every unit of the block is built in its final microarchitecture and runs at
+the top level on both builds. Each line below has its own tests (see
+`doc/test_plan.rst` and `dv/tests.mk`).
 
 - Channel front end (`kp_fe`, `kp_trig`, `kp_gate`, `kp_channel`): lane
   register with gap handling, gated baseline restorer (2^4 to 2^10 samples,
@@ -96,10 +97,17 @@ line below has its own tests (see `doc/test_plan.rst` and `dv/tests.mk`).
   pile-up threshold, pre-gate, in-gate and post-gate windows, and the baseline
   shift test after the last gate, which abstains when a later pulse falls in
   its samples and rejects a ramp that starts after the trigger.
-
 - Coincidence (`kp_coinc`): multiplicity of distinct non-paddle channels and
   the muon-paddle veto within +/-W cycles (W up to 255) of every trigger, as
   late record fields. Left out of the minimal build.
+- Histograms (`kp_hist`): per channel 2,048-bin spectra of NEUTRON, GAMMA
+  and AMBIGUOUS events with 32-bit saturating counts, and a 256 x 128 PSD map
+  whose ratio bin is found by a pipelined seven-step search over 127
+  boundaries in two banks with a hitless swap. Read-modify-write on one-port
+  memories with forwarding keeps up with one record every two cycles. Live and
+  frozen banks swap at a snapshot without pausing the count, the host reads the
+  frozen bank over APB, and a clear zeroes it in hardware. The map is left out
+  of the minimal build.
 - Rates and live time (`kp_rate`): per channel 48-bit live and dead cycles
   and class and veto counts, global reason, drop and elapsed counts, all
   copied to a latched set in one cycle at each PPS edge, and the neutron rate
@@ -118,7 +126,7 @@ requirements.
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
 | Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
-| Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON; the rate unit's reason counts not read yet | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
+| Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | 592 of 595 harmed events REJECT; 3 classed NEUTRON (bit 9 stuck at 0 under pulses peaking at 512 to 1023 LSB, see known issues) | none NEUTRON | `make test-top_fault_stuck_rate` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
@@ -152,19 +160,18 @@ been run.
 
 | Item | Reason |
 |---|---|
+| Live time of use case 3 | At 2 Mcps per channel the rate unit's live counts equal the model's on every channel and interval (`make test-top_rate_counters`), but the model, which counts live time exactly as specified, is up to 1.9% from the harness's own live time, against 0.1% (`make test-top_live_time_min`, listed as a known failure). The harness applies the arm and re-arm rules to its own samples with the true lane offset. On the slow tail of a pulse that piled up late in an event the arm and the re-arm depend on the restored baseline, which sits a few LSB from the true offset at this rate, so the dead time of such events moves by a few cycles. The re-arm condition of section Arm stopped the arm time-outs on noise that caused most of the error before it, but not this. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
-| Live time at 2 Mcps per channel | The rate unit's LIVE equals the model's on every channel and interval, but it is up to 1.9% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`), against 0.1% in use case 3. With the re-arm condition no arm times out any more, but arm and re-arm on the slow tails of piled-up pulses now depend on the restored baseline, which stands a few LSB from the true offset at this rate. Before the re-arm condition the model was 0.38% off over four intervals of 1,000,000 cycles (`make live-time-long`). |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
-| Formal proofs and the coverage target | Not written yet. SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts, and the 90% line and branch coverage target, come once every unit runs at the top level. |
+| Formal proofs and the coverage target | Not written yet. Every unit now runs at the top level, so the SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts (each also as concurrent SVA in the second simulator), and the 90% line and branch coverage target with its exclusions, are the next work. CI runs lint, elaboration, tests and mutants only. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
 | Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
-| Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
+| Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
 | Timing margins before layout | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
-| Reset in the constraints | `rst_n` is timed like any input. Timing data pins only before placement, as the flow's note for unbuffered resets says, is not set up yet. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
