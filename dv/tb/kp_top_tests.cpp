@@ -91,9 +91,11 @@ void single_pulse(Harness& h) {
         expect_corner(h, h.model.channel(c).triggers == 1, "one trigger on every channel");
 }
 
-void poisson_run(Harness& h, uint64_t cycles, int max_run) {
+void poisson_run(Harness& h, uint64_t cycles, int max_run, uint32_t coinc_window = 0) {
     start(h, 16384);
     h.axi.max_run = max_run;
+    if (coinc_window != 0)
+        h.expect_write(KP_COINC_WINDOW, coinc_window, false, "coincidence window");
     const int64_t first = h.model.index() + 300;
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[c].poisson(1.0 / 500, first, first + int64_t(cycles), 0.4, 300, 3000);
@@ -106,7 +108,9 @@ void poisson_run(Harness& h, uint64_t cycles, int max_run) {
 
 void poisson(Harness& h) { poisson_run(h, 60000, 0); }
 
-void use_case_rate(Harness& h) { poisson_run(h, 2000000, 1000); }
+// On the full build the coincidence window is at its widest, which holds every
+// record longest in the reorder buffer
+void use_case_rate(Harness& h) { poisson_run(h, 2000000, 1000, kFullBuild ? KP_COINC_WINDOW_MAX : 0); }
 
 // Forest rate: Poisson pulses offered at 2 Mcps on each channel with a 100-sample long gate, so that
 // the sixteen channels together trigger at 16 Mcps or more, for at least 100,000 events

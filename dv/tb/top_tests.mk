@@ -62,8 +62,9 @@ live-time-long: build-top_live_time_min
 	@cat $(BUILD_DIR)/top_live_time_long_min/status
 	@test "$$(cat $(BUILD_DIR)/top_live_time_long_min/status)" = pass
 
-# Long runs outside CI, on the models of the CI tests: use case 1 on the minimal
-# build and the forest rate on the full build
+# Long runs outside CI, on the models of the CI tests: use case 1 on both builds
+# (the full build with the widest coincidence window) and the forest rate on the
+# full build
 define TOP_LONG_ENTRY
 $(1).top := kp_top
 $(1).tb := $(TOP_TB)
@@ -73,8 +74,9 @@ $(1).wall := 3600
 $(1).rtl := -f $(4)
 endef
 $(eval $(call TOP_LONG_ENTRY,top_use_case_rate_min,$(TOP_MIN_PARAMS),21,$(RTL_LIST.minimal)))
+$(eval $(call TOP_LONG_ENTRY,top_use_case_rate,,21,$(RTL_LIST.full)))
 $(eval $(call TOP_LONG_ENTRY,top_forest_rate,,30,$(RTL_LIST.full)))
-TOP_LONG := top_use_case_rate_min top_forest_rate
+TOP_LONG := top_use_case_rate_min top_use_case_rate top_forest_rate
 $(foreach test,$(TOP_LONG),$(eval $(call TEST_RULES,$(test),$(call model_dir,$(test)))))
 
 .PHONY: top-long
