@@ -945,7 +945,8 @@ The rate unit's LIVE equals the model's on every channel and interval of
 ``live_time``, so the counting follows section Events and live time exactly.
 Against the harness's own live time it is up to 1.9% off over two intervals
 of 50,000 cycles, and 2.5% off against the live time of the noise-free pulse
-sum, where use case 3 asks for 0.1%.
+sum, where use case 3 asks for 0.1%. Over four intervals of 1,000,000 cycles
+(``make live-time-long``, seed 23) the figures are 0.67% and 1.03%.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the

@@ -153,7 +153,7 @@ been run.
 | Item | Reason |
 |---|---|
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
-| Live time at 2 Mcps per channel | The rate unit's LIVE equals the model's on every channel and interval, but it is up to 1.9% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`), against 0.1% in use case 3. With the re-arm condition no arm times out any more, but arm and re-arm on the slow tails of piled-up pulses now depend on the restored baseline, which stands a few LSB from the true offset at this rate. Before the re-arm condition the model was 0.38% off over four intervals of 1,000,000 cycles (`make live-time-long`). |
+| Live time at 2 Mcps per channel | The rate unit's LIVE equals the model's on every channel and interval, but it is up to 1.9% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`), against 0.1% in use case 3. With the re-arm condition no arm times out any more, but arm and re-arm on the slow tails of piled-up pulses now depend on the restored baseline, which stands a few LSB from the true offset at this rate. Over four intervals of 1,000,000 cycles it is 0.67% off (`make live-time-long`). |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Live-time figure of use case 3 | Not measured on the design yet: `make test-top_live_time_min` runs past its cycle limit before it compares the latched live counts with the harness's own. The rate unit's live counts match the model in `make test-top_rate_counters`. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
