@@ -120,8 +120,9 @@ requirements.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Use case 1: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,625 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
+| Use case 1 on the minimal build: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,625 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
 | Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
+| Use case 1 on the full build with every unit in and the coincidence window at its widest (W = 255), same stimulus | 41,401 records checked field by field (multiplicity and veto included), 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long` |
 | Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
 | Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
@@ -152,7 +153,7 @@ requirements.
 
 Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
 product unit `kp_mul32x16` so far (routed with 111 ps of setup slack, netlist
-equal to the RTL). At about 450,000 cells the whole design is far past the
+equal to the RTL). At about 750,000 cells the whole design is far past the
 size one layout run takes, and the unit-by-unit layout of the block has not
 been run.
 
