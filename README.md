@@ -113,6 +113,30 @@ the top level on both builds. Each line below has its own tests (see
   copied to a latched set in one cycle at each PPS edge, and the neutron rate
   alarm.
 
+## Size
+
+Synthesis keeps each unit apart (`make synth-full`, `make synth-minimal`, ASAP7
+slow corner, 2,000 ps), so the cells of each unit can be counted. The figures
+below are cells and registers of one instance.
+
+| Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
+|---|---|---|---|---|---|
+| `kp_channel` | 16 | 29,885 | 8,857 | 29,936 | none |
+| `kp_tree` | 1 | 84,418 | 13,274 | 86,360 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,725 | 4,473 | 19,411 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 28,105 | 9,266 | 20,170 | none |
+| `kp_csr` | 1 | 37,528 | 10,030 | 37,539 | none |
+| `kp_rate` | 1 | 36,444 | 9,759 | 33,887 | none |
+| `kp_hist` | 1 | 41,497 | 9,014 | 4,649 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 6,463 | 1,219 | left out | none |
+| `kp_wave` | 1 | 12,878 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 746,601 | 201,715 | 681,322 | 144 full, 104 minimal |
+
+Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
+the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
+macros and the live and frozen banks are 128. The minimal build has no map, so
+its banks are 48 macros each.
+
 ## Results
 
 Each figure names the make target that measured it. Targets are those of the
