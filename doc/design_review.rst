@@ -93,8 +93,9 @@ of the plan added findings R1 to R6.
      - The class is fixed from close-time flags and the forest. Later
        verdicts are record fields.
      - Use case 1 latency run. ``pu_windows`` checks PU_POST at both ends of
-       the post-gate window and that it never sets a reason; the veto test
-       comes with coincidence (not built yet).
+       the post-gate window and that it never sets a reason;
+       ``top_coinc_paddle`` checks the veto as a record field that leaves the
+       class alone.
    * - DR9
      - medium
      - After SLVERR on one burst, the records of the following bursts in
@@ -110,8 +111,8 @@ of the plan added findings R1 to R6.
        at 2 Mcps against a 0.1% limit.
      - Dead from the arm through the end of the event.
      - ``trig_random`` checks live and dead at every index against the
-       reference. The use case 3 live-time run needs the rate unit (not built
-       yet).
+       reference. The use case 3 live-time run (``top_live_time_min``) misses
+       the 0.1% figure and is a known issue (README).
    * - DR11
      - medium
      - Long ready-low runs filled the reorder buffer in use case 1.

@@ -311,8 +311,9 @@ jobs on the shared machine, the two models included.
 Long runs
 ~~~~~~~~~
 
-``make top-long`` runs two tests on the models of the CI tests. Together they
-took 12 minutes of wall time on a loaded machine (11 minutes of CPU).
+``make top-long`` runs three tests on the models of the CI tests. The two on
+the minimal build and the forest rate took 12 minutes of wall time on a loaded
+machine, and the use case on the full build 5 more.
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +324,10 @@ took 12 minutes of wall time on a loaded machine (11 minutes of CPU).
      - Target
    * - ``use_case_rate_min``
      - 41,625 records checked field by field, 0 ROB and ring drops,
+       CLASS_LATENCY_MAX 19
+     - 0 drops, 40 cycles
+   * - ``use_case_rate`` (full build, coincidence window 255)
+     - 41,401 records checked field by field, 0 ROB and ring drops,
        CLASS_LATENCY_MAX 19
      - 0 drops, 40 cycles
    * - ``forest_rate``
@@ -469,9 +474,9 @@ The build column gives the shipped builds a test runs on.
      - Reset value of every global, channel, ring, counter and tree register;
        TIME_LO at the edge of the read; CH_BASELINE; an access in the first
        cycle after reset; a partial-strobe write refused; unmapped regions
-       refused; the spaces of the units not built yet (capture, coincidence,
-       histogram control and window, PSD boundaries, the rate unit's latched
-       counters) refused in both builds.
+       refused; on the minimal build the spaces of the units left out
+       (capture, coincidence, PSD boundaries and the map part of the window)
+       refused.
      - Register map, Reset
      - passing
    * - ``tree_load_rules``
@@ -589,8 +594,7 @@ The build column gives the shipped builds a test runs on.
        flat top (8 to 11): no STUCK bit in CH_LANE_STATUS or in any record,
        and each window end checked on the model's samples.
      - Input faults
-     - failing (known issue: the window rule flags a middle bit, and windows
-       that end only under the arm threshold are not built yet)
+     - passing
    * - ``fault_muon``
      - both
      - Use-case settings. Muons held at full scale with over-range for 40
@@ -635,8 +639,8 @@ The build column gives the shipped builds a test runs on.
        present, and the rate unit's reason, class and veto counts over APB
        against the model.
      - Use case 2
-     - failing (known issue: the rate unit is not built, so its counts cannot
-       be read); every one of the 2,134 harmed events is REJECT in its record
+     - passing: every one of the 2,134 harmed events is REJECT in its record,
+       none NEUTRON, and the reason counts equal the model's
    * - ``forest_rate``
      - full
      - Poisson pulses offered at 2 Mcps on each channel with a 100-sample
