@@ -197,6 +197,6 @@ been run.
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Timing margins before layout | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
