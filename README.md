@@ -160,7 +160,8 @@ requirements.
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate | met, 50 ps | 0 ps or better | `make synth-full` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | missed by 300 ps (746,601 cells) on a path inside the trace ring of `kp_dma` (issue pointer to write offset); the same unit alone leaves 660 ps when built for speed | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 17 ps to spare (681,322 cells) | 0 ps or better | `make synth-minimal` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 519 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 420 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 989 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -173,7 +174,7 @@ requirements.
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 82 tests of which one is a known failure, 30 mutant rows) on 8 cores | 384 s | 10 minutes | `bash .ci/run` |
-| Mutant rows (deliberate test bugs on copies of the RTL) | 27 killed, 2 waived, 1 known | 30 rows, at most 2 waived | `make mutants` |
+| Mutant rows (deliberate test bugs on copies of the RTL), 40 rows over every unit | 35 killed, 2 waived, 3 known | every row killed, at most 2 waived | `make mutants` |
 
 Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
 product unit `kp_mul32x16` so far (routed with 111 ps of setup slack, netlist
@@ -197,6 +198,6 @@ been run.
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Timing margins before layout | The full build meets 2,000 ps by 50 ps in the synthesis estimate, but that build trades spare time for area, so the figure is not a margin. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | The full build misses 2,000 ps by 300 ps in the synthesis estimate, on a path of the trace ring's issue logic in `kp_dma`, and the minimal build meets it by 17 ps. That balanced build trades spare time for area, so its slack is not a margin, and a miss there has not been taken into the RTL yet. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
