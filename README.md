@@ -173,7 +173,7 @@ requirements.
 | Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 925 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
-| CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores shared with other work | 866 s | 10 minutes | `bash .ci/run` |
+| CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores | 582 s | 10 minutes | `bash .ci/run` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 known | every row killed, at most 2 waived | `make mutants` |
 
 Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
@@ -186,7 +186,6 @@ been run.
 
 | Item | Reason |
 |---|---|
-| CI time | A clean-clone run took 866 s on 8 cores that were shared with other work, against the aim of 10 minutes. Every top-level test now runs on both builds, and the full-build model, which simulates the 128 histogram macros, runs at about 5,000 to 9,000 cycles a second. |
 | Live time of use case 3 | At 2 Mcps per channel the rate unit's live counts equal the model's on every channel and interval (`make test-top_rate_counters`), but the model, which counts live time exactly as specified, is up to 1.9% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`, listed as a known failure) and 0.67% over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1%. The harness applies the arm and re-arm rules to its own samples with the true lane offset. On the slow tail of a pulse that piled up late in an event the arm and the re-arm depend on the restored baseline, which sits a few LSB from the true offset at this rate, so the dead time of such events moves by a few cycles. The re-arm condition of section Arm stopped the arm time-outs on noise that caused most of the error before it, but not this. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
