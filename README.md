@@ -121,16 +121,16 @@ below are cells and registers of one instance.
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
-| `kp_channel` | 16 | 29,885 | 8,857 | 29,936 | none |
-| `kp_tree` | 1 | 84,418 | 13,274 | 86,360 | 4 x fakeregfile_128x64 (tree tables) |
-| `kp_rob` | 1 | 20,725 | 4,473 | 19,411 | 4 x fakeregfile_64x64 (payload) |
-| `kp_dma` | 1 | 28,105 | 9,266 | 20,170 | none |
-| `kp_csr` | 1 | 37,528 | 10,030 | 37,539 | none |
-| `kp_rate` | 1 | 36,444 | 9,759 | 33,887 | none |
-| `kp_hist` | 1 | 41,497 | 9,014 | 4,649 | 128 x fakeram7_2048x39 full, 96 minimal |
-| `kp_coinc` | 1 | 6,463 | 1,219 | left out | none |
-| `kp_wave` | 1 | 12,878 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 746,601 | 201,715 | 681,322 | 144 full, 104 minimal |
+| `kp_channel` | 16 | 29,969 | 8,857 | 29,936 | none |
+| `kp_tree` | 1 | 84,284 | 13,274 | 84,969 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,712 | 4,473 | 19,210 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 28,357 | 9,266 | 20,306 | none |
+| `kp_csr` | 1 | 37,470 | 10,030 | 37,799 | none |
+| `kp_rate` | 1 | 36,613 | 9,759 | 33,735 | none |
+| `kp_hist` | 1 | 41,149 | 9,014 | 4,575 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 6,431 | 1,219 | left out | none |
+| `kp_wave` | 1 | 12,818 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 747,723 | 201,715 | 679,914 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -160,8 +160,8 @@ requirements.
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | missed by 300 ps (746,601 cells) on a path inside the trace ring of `kp_dma` (issue pointer to write offset); the same unit alone leaves 660 ps when built for speed | 0 ps or better | `make synth-full` |
-| Minimal build, the same | met with 17 ps to spare (681,322 cells) | 0 ps or better | `make synth-minimal` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | missed by 62 ps (3.1%, 747,723 cells) on a path of the trace ring's issue logic in `kp_dma`; the same unit alone leaves 660 ps when built for speed | 0 ps or better | `make synth-full` |
+| Minimal build, the same | missed by 100 ps (5.0%, 679,914 cells) on the trace ring's 32-bit burst address increment in `kp_dma` | 0 ps or better | `make synth-minimal` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 519 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 420 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 989 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -198,6 +198,6 @@ been run.
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
 | Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Timing margins before layout | The full build misses 2,000 ps by 300 ps in the synthesis estimate, on a path of the trace ring's issue logic in `kp_dma`, and the minimal build meets it by 17 ps. That balanced build trades spare time for area, so its slack is not a margin, and a miss there has not been taken into the RTL yet. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | In the synthesis estimate the full build misses 2,000 ps by 62 ps and the minimal build by 100 ps, both on paths of the trace ring in `kp_dma` (earlier runs of the same flow read -300 ps and +17 ps on slightly different RTL). That balanced build trades spare time for area, so its slack moves from run to run and is not a margin, and the synthesis tool's own advice (a higher effort, or building for speed) has not been tried. The misses have not been taken into the RTL yet. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
