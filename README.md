@@ -46,12 +46,22 @@ make test        # every self-checking unit and top-level test, summary line at 
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make ci          # lint, elab and test, as CI runs them (bash .ci/run)
+make ci          # lint, elab, test and the mutant rows of CI tests, as CI runs them (bash .ci/run)
+```
+
+Longer runs stay outside CI:
+
+```
+make top-long        # use case 1 on both builds and the forest rate at the top level
+make top-psd         # use case 3 against the floating-point reference in dv/uc3 (NumPy)
+make live-time-long  # the live-time part of use case 3 over four 1,000,000-cycle intervals
+make synth-full      # synthesis of a build at the slow corner (also synth-minimal)
+make margin TOP=unit # one unit built for speed, endpoints under 200 ps listed
 ```
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
-simulator (the tests listed in `SIM_TESTS` pass there, among them two
-top-level tests). The full build is `kp_top` with its default
+simulator (the tests listed in `SIM_TESTS` passed there when they were
+added; `make sim` is not part of CI). The full build is `kp_top` with its default
 parameters. The minimal build sets `ENABLE_WAVE`, `ENABLE_PSD_MAP` and
 `ENABLE_COINC` to 0.
 
