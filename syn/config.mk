@@ -29,3 +29,6 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
+
+# Per-corner slack, routing and port-delay figures once the layout is finished
+export POST_FINAL_REPORT_TCL = $(KP_ROOT)/syn/signoff.tcl

@@ -1,0 +1,98 @@
+# Sign-off figures of a finished layout, written to signoff.txt beside the flow's reports
+
+set signoff_file [file join $::env(REPORTS_DIR) signoff.txt]
+set out [open $signoff_file w]
+
+# Cells, less fill and tap cells
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] eq "CORE_WELLTAP"} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($micron * $micron)}]
+}
+set die [$block getDieArea]
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "cell_area_um2 %.1f" $area]
+puts $out [format "die_um %.1f x %.1f" [expr {double([$die dx]) / $micron}] [expr {double([$die dy]) / $micron}]]
+
+# Violations left by the detailed router
+set drc_report [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
+set drc_count 0
+set drc [open $drc_report r]
+while {[gets $drc line] >= 0} {
+  if {[string match "violation type:*" [string trim $line]]} {
+    incr drc_count
+  }
+}
+close $drc
+puts $out "route_drc $drc_count"
+
+# Signal nets with two or more pins and no wire
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial]} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $out "signal_nets $nets"
+puts $out "unrouted_nets $unrouted"
+
+# Ports other than clocks that lack a minimum or a maximum delay
+set sdc_file [file join $::env(REPORTS_DIR) signoff.sdc]
+write_sdc $sdc_file
+set sdc [open $sdc_file r]
+set clock_ports {}
+while {[gets $sdc line] >= 0} {
+  if {[regexp {^create_clock .*\[get_ports \{([^\}]+)\}\]} $line -> port]} {
+    lappend clock_ports $port
+  } elseif {[regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports \{([^\}]+)\}\]} $line -> direction bound port]} {
+    set port_delay($port,$bound) 1
+  }
+}
+close $sdc
+set unconstrained {}
+foreach bterm [$block getBTerms] {
+  set port [$bterm getName]
+  if {[$bterm getSigType] in {POWER GROUND} || $port in $clock_ports} {
+    continue
+  }
+  if {![info exists port_delay($port,min)] || ![info exists port_delay($port,max)]} {
+    lappend unconstrained $port
+  }
+}
+puts $out "ports_without_min_max [llength $unconstrained] [lrange $unconstrained 0 9]"
+
+# Setup at the slow corner, hold at the fast one, in ps
+proc scene_slack {out scene min_max label} {
+  set handle [sta::find_scene $scene]
+  set worst [expr {[sta::worst_slack_scene $handle $min_max] * 1e12}]
+  set total [expr {[sta::total_negative_slack_scene_cmd $handle $min_max] * 1e12}]
+  puts $out [format "%s_%s_wns_ps %.1f" $label $scene $worst]
+  puts $out [format "%s_%s_tns_ps %.1f" $label $scene $total]
+}
+foreach scene {WC BC} {
+  scene_slack $out $scene max setup
+  scene_slack $out $scene min hold
+}
+
+close $out
+puts "sign-off figures written to $signoff_file"
