@@ -68,13 +68,15 @@ SYNTH_CELL_LIBS = asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$(MACRO_CELLS)))
-SYNTH_DIR = $(BUILD_DIR)/synth/$(1)
+SYNTH_DIR = $(BUILD_DIR)/synth/$(1)$(if $(filter-out kp_top,$(TOP)),_$(TOP))
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_SDC ?= syn/synth.sdc
 
-# Units kept apart in synthesis, so that cells and area are reported per unit
+# Units kept apart in synthesis of the whole block, so that cells and area are
+# reported per unit. A unit synthesized alone (TOP=unit) keeps nothing.
 SYNTH_UNITS.minimal := kp_channel kp_tree kp_rob kp_dma kp_csr kp_hist kp_rate
 SYNTH_UNITS.full := $(SYNTH_UNITS.minimal) kp_coinc kp_wave
+SYNTH_KEEP = $(if $(filter kp_top,$(TOP)),$(SYNTH_UNITS.$(1)))
 
 .PHONY: synth $(addprefix synth-,$(BUILDS))
 
@@ -88,7 +90,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
 	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) --same-polarity \
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
-	    $(addprefix --keep ,$(SYNTH_UNITS.$*)) \
+	    $(addprefix --keep ,$(call SYNTH_KEEP,$*)) \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
 	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
 	code=$$?; set -e; \
@@ -97,9 +99,12 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 
 # Place and route under the stock OpenROAD flow with laypnr in place of
 # openroad, from the synthesized netlist, outside CI. TOP and the build pick
-# what is laid out; the flow's settings are in syn/config.mk.
+# what is laid out; the flow's settings are in syn/config.mk. Each run starts
+# from a clean folder for its top, and syn/signoff_check.py judges the figures
+# that the flow's final report hook wrote.
 PNR_DIR = $(BUILD_DIR)/pnr/$(1)
 PNR_CORES ?= $(shell nproc)
+PNR_FLOW_DIR = $(call PNR_DIR,$(1))/$(2)/asap7/$(TOP)_$(1)/base
 
 .PHONY: pnr $(addprefix pnr-,$(BUILDS))
 
@@ -107,33 +112,67 @@ pnr: $(addprefix pnr-,$(BUILDS))
 
 $(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
 	@command -v $(ROUTER_TOOL) > /dev/null || { echo "$(ROUTER_TOOL) is not installed"; exit 1; }
+	@rm -rf $(foreach folder,results logs reports objects,$(call PNR_FLOW_DIR,$*,$(folder)))
 	@mkdir -p $(call PNR_DIR,$*)
+	@start=$$(date +%s); \
 	$(MAKE) -C $(call PNR_DIR,$*) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) KP_BUILD=$* KP_TOP=$(TOP) NUM_CORES=$(PNR_CORES) \
 	    OPENROAD_EXE=$$(command -v $(ROUTER_TOOL)) \
-	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v)
+	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v) \
+	    > $(call PNR_DIR,$*)/$(TOP).log 2>&1 || { tail -30 $(call PNR_DIR,$*)/$(TOP).log; exit 1; }; \
+	python3 syn/signoff_check.py $(TOP) $(call PNR_FLOW_DIR,$*,reports)/signoff.txt $$(( $$(date +%s) - start ))
 
-# Equivalence of each synthesized build with its RTL, outside CI. The checker
-# refuses inputs in its working folder and paths through links, so the
-# reference and the netlist are copied one folder below it. The macros are
-# compared at their pins. Only exit code 0 passes; 2 is no answer.
-EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)
+# Equivalence of a build or unit with its RTL, outside CI. NETLIST=routed
+# (the default) takes the netlist of the last layout of TOP, and NETLIST=synth
+# synthesizes again and takes that netlist. The checker refuses inputs in its
+# working folder and paths through links, so the reference and the netlist are
+# copied one folder below it. The macros are compared at their pins. Only
+# exit code 0 passes; 2 is no answer.
+NETLIST ?= routed
+NETLIST_FILE.routed = $(call PNR_FLOW_DIR,$(1),results)/6_final.v
+NETLIST_FILE.synth = $(call SYNTH_DIR,$(1))/$(TOP).v
+NETLIST_FILE = $(or $(NETLIST_FILE.$(NETLIST)),$(error NETLIST must be routed or synth))
+NETLIST_PREREQ = $(if $(filter synth,$(NETLIST)),synth-%,check-lists)
+EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)_$(TOP)_$(NETLIST)
 EQUIV_WALL ?= 3600
 
 .PHONY: equiv $(addprefix equiv-,$(BUILDS))
 
 equiv: $(addprefix equiv-,$(BUILDS))
 
-$(addprefix equiv-,$(BUILDS)): equiv-%: synth-%
+$(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 	@command -v $(EQUIV_TOOL) > /dev/null || { echo "$(EQUIV_TOOL) is not installed"; exit 1; }
+	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make pnr-$* TOP=$(TOP) first"; exit 1; }
+	@test -d $(call SYNTH_DIR,$*)/stages || { echo "no synthesis stages in $(call SYNTH_DIR,$*)"; exit 1; }
 	@rm -rf $(call EQUIV_DIR,$*) && mkdir -p $(call EQUIV_DIR,$*)/in
 	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	    --findings $(call EQUIV_DIR,$*)/in/findings.txt -o $(call EQUIV_DIR,$*)/in/ref.v \
 	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*)
-	cp $(call SYNTH_DIR,$*)/$(TOP).v $(call EQUIV_DIR,$*)/in/net.v
+	cp $(call NETLIST_FILE,$*) $(call EQUIV_DIR,$*)/in/net.v
 	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
 	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
 	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml
+
+# Reset from unknown state on a netlist (NETLIST as for equivalence), outside
+# CI: dv/gate/reset_bench.py writes a bench for TOP's ports, and the simulator
+# runs it on the kit's cell models without timing. Every output must be known
+# after reset, but for the data outputs listed in dv/gate/data_outputs.txt,
+# whose qualifiers must be 0.
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+    $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+RESET_X_DIR = $(BUILD_DIR)/reset_x/$(1)_$(TOP)_$(NETLIST)
+
+.PHONY: $(addprefix reset-x-,$(BUILDS))
+
+$(addprefix reset-x-,$(BUILDS)): reset-x-%: $(NETLIST_PREREQ)
+	@command -v $(SIM_TOOL) > /dev/null || { echo "$(SIM_TOOL) is not installed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make pnr-$* TOP=$(TOP) first"; exit 1; }
+	@rm -rf $(call RESET_X_DIR,$*) && mkdir -p $(call RESET_X_DIR,$*)
+	python3 dv/gate/reset_bench.py $(call NETLIST_FILE,$*) $(TOP) dv/gate/data_outputs.txt \
+	    $(call RESET_X_DIR,$*)/kp_reset_x_tb.sv
+	$(SIM_TOOL) sim -nospecify --top kp_reset_x_tb $(ASAP7_CELL_MODELS) $(MACRO_FILES) \
+	    $(call RESET_X_DIR,$*)/kp_reset_x_tb.sv $(call NETLIST_FILE,$*)
 
 # Timing margin of one module (TOP=unit), outside CI: a build for speed under
 # the same constraints, so that the slack shows the depth of the logic rather
