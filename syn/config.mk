@@ -26,9 +26,19 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# Floorplan
-export CORE_UTILIZATION = 40
+# Floorplan, with room left for hold buffers
+export CORE_UTILIZATION = 30
 export PLACE_DENSITY = 0.60
+
+# A unit laid out alone brings every net to its neighbours out as a pin, up to
+# 11,812 of them on kp_rob, which is more than a core this small has places for
+# on one layer pair. Pins therefore take every track of M4 to M7.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Hold repair after the clock tree
+export POST_CTS_TCL = $(KP_ROOT)/syn/cts_hold.tcl
 
 # Per-corner slack, routing and port-delay figures once the layout is finished
 export POST_FINAL_REPORT_TCL = $(KP_ROOT)/syn/signoff.tcl
