@@ -614,6 +614,25 @@ The build column gives the shipped builds a test runs on.
      - failing (known issue: the span verdict misses bit 9 at 0 under pulses
        peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
        the other 592 harmed events are REJECT)
+   * - ``fault_stuck_sweep``
+     - both
+     - Use-case settings, Poisson pulses at 1 Mcps per channel, half of 60 to
+       200 LSB and half large (1,000 to 3,000 LSB, or 4,000 to 12,000 LSB for
+       bits 11 and 12). Bits 2, 5, 7, 9, 11 and 12 stick at 0 on one channel
+       and at 1 on another (channels 0 to 11, in that order), each in a quiet
+       stretch between two events, and channels 12 to 15 stay clean. An event
+       is harmed when the bit changed some samples of its span and not others,
+       or changed all of them while the baseline had not yet followed the
+       shift. Every harmed event must be REJECT with STUCK and never NEUTRON,
+       REASON_STUCK over APB must count every STUCK record and at least the
+       harmed events, and STUCK on a clean channel or before the fault is an
+       error. An event the bit left unchanged may carry STUCK once the fault
+       has shown on its lane. Corners: each bit changed samples and harmed at
+       least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
+       harmed a pulse peaking below 1,024 LSB.
+     - Input faults, Counts; use case 2
+     - failing (known issue: 242 of 581 harmed events carry no STUCK in the
+       model or the design, mostly bits 7 to 12, and one is NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

@@ -100,6 +100,12 @@ bool Lane::altered(int64_t first, int64_t last) const {
     return at != altered_.end() && *at <= last;
 }
 
+int64_t Lane::altered_count(int64_t first, int64_t last) const {
+    const auto from = std::lower_bound(altered_.begin(), altered_.end(), first);
+    const auto to = std::upper_bound(altered_.begin(), altered_.end(), last);
+    return to > from ? int64_t(to - from) : 0;
+}
+
 LaneSample Lane::sample(int64_t n) {
     double value = level(n) - undershoot(n) + noise_lsb_ * gaussian();
 

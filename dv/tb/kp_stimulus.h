@@ -60,8 +60,9 @@ class Lane {
     double level(int64_t n) const;
     double undershoot(int64_t n) const;
 
-    // Whether a stuck bit changed some sample from first to last
+    // Whether a stuck bit changed some sample from first to last, and how many it changed
     bool altered(int64_t first, int64_t last) const;
+    int64_t altered_count(int64_t first, int64_t last) const;
 
     // After a reset, sample indices start again from 0
     void restart() {

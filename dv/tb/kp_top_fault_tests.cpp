@@ -624,10 +624,172 @@ void use_case_faults(Harness& h, int64_t cycles) {
     expect_corner(h, count.harmed >= 200, "harmed events");
 }
 
+// Stuck bits across the weights that pulses reach
+
+struct StuckCase {
+    int bit;
+    int value;
+    double large_low;
+    double large_high;
+};
+
+// Channel c has case c, with the lane offset 100 + 7c; channels 12 to 15 stay clean. Bits 11 and 12
+// need pulses past 2,048 and 4,096 LSB to move, so their large pulses are larger.
+constexpr int kStuckCases = 12;
+const StuckCase kStuckSweep[kStuckCases] = {
+    {2, 0, 1000, 3000},  {2, 1, 1000, 3000},  {5, 0, 1000, 3000},   {5, 1, 1000, 3000},
+    {7, 0, 1000, 3000},  {7, 1, 1000, 3000},  {9, 0, 1000, 3000},   {9, 1, 1000, 3000},
+    {11, 0, 4000, 12000}, {11, 1, 4000, 12000}, {12, 0, 4000, 12000}, {12, 1, 4000, 12000}};
+
+// A stuck bit harms an event when it changed some samples of the span and not others, so that the
+// pulse is clipped or shifted in part. When it changed every sample, the event is shifted as a
+// whole, which harms it only while the baseline has not followed the shift.
+bool stuck_harms(const Harness& h, const Event& event, const StuckCase& fault) {
+    const ChannelConfig& config = h.model.channel(event.channel).config;
+    if (config.last_gate_end() == INT_MIN) return false;
+    const int64_t first = event.t + config.first_gate_start();
+    const int64_t last = event.t + config.last_gate_end();
+    const Lane& lane = h.lanes[size_t(event.channel)];
+    const int64_t changed = lane.altered_count(first, last);
+    if (changed == 0) return false;
+    if (changed < last - first + 1) return true;
+    const double shift = fault.value ? double(1 << fault.bit) : -double(1 << fault.bit);
+    return std::fabs(event.baseline / 64.0 - (lane.level(first) + shift)) > kLevelTolerance;
+}
+
+// Noise-free peak of the event's own pulse above the lane offset, 0 when it has none
+double own_peak(const Harness& h, const Event& event) {
+    const Pulse* own = own_pulse(h.lanes[size_t(event.channel)].pulses(), event.t);
+    if (own == nullptr) return 0;
+    double peak = 0;
+    for (int k = 0; k < 16; k++)
+        peak = std::max(peak, Lane::pulse_value(*own, std::ceil(own->start) + k));
+    return peak;
+}
+
+// A bit of each weight from 2 to 12 sticks at 0 on one channel and at 1 on another, each in the
+// first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
+// 60 to 200 LSB and of a large band. Every harmed event must be REJECT with STUCK, never NEUTRON,
+// and counted by the rate unit. A STUCK flag on a clean channel, or before the fault, is an error.
+void fault_stuck_sweep(Harness& h) {
+    constexpr int64_t kCycles = 60000;
+    h.reset();
+    start_use_case(h);
+    const int64_t first = h.model.index() + 300;
+    int64_t fault_at[kNumChannels] = {};
+    for (int c = 0; c < kNumChannels; c++) {
+        Lane& lane = h.lanes[size_t(c)];
+        const bool faulted = c < kStuckCases;
+        lane.poisson(1.0 / 1000, first, first + kCycles, 0.4, 60, 200);
+        lane.poisson(1.0 / 1000, first, first + kCycles, 0.4, faulted ? kStuckSweep[c].large_low : 1000,
+                     faulted ? kStuckSweep[c].large_high : 3000);
+        fault_at[c] = INT64_MAX;
+        if (!faulted) continue;
+
+        const std::vector<Pulse>& pulses = lane.pulses();
+        fault_at[c] = first + kCycles / 3;
+        for (size_t i = 1; i < pulses.size(); i++)
+            if (pulses[i - 1].start > double(fault_at[c]) && pulses[i].start - pulses[i - 1].start > 700) {
+                fault_at[c] = int64_t(pulses[i - 1].start) + 330;
+                break;
+            }
+        lane.add_fault(
+            Fault{Fault::kStuckBit, fault_at[c], first + kCycles + 1000, kStuckSweep[c].bit, kStuckSweep[c].value, 0, 0});
+    }
+    h.run(uint64_t(kCycles) + 500);
+    finish_checks(h);
+
+    std::map<std::pair<int, uint64_t>, Record> by_event;
+    for (const Record& record : h.received)
+        by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
+
+    int harmed[kNumChannels] = {}, harmed_small[kNumChannels] = {}, unflagged[kNumChannels] = {};
+    int harmed_total = 0, missed = 0, model_missed = 0, later_clean = 0, later_clean_stuck = 0;
+    int good = 0, good_flagged = 0;
+    bool low_peak_bit9 = false;
+    for (const Event& event : h.model.events()) {
+        const auto found = by_event.find({event.channel, event.timestamp});
+        if (found == by_event.end()) continue;
+        const uint32_t* w = found->second.data();
+        const uint32_t reasons = KP_REC_REASONS(w);
+        const int c = event.channel;
+        const ChannelConfig& config = h.model.channel(c).config;
+        const int64_t span_first = event.t + config.first_gate_start();
+        const bool after = c < kStuckCases && event.t + config.last_gate_end() >= fault_at[c];
+
+        // Between two events: nothing open when the bit sticks
+        if (after && event.arm < fault_at[c])
+            h.bench.check(false, "channel %d event armed at %lld still open when the bit stuck at %lld", c,
+                          (long long)event.arm, (long long)fault_at[c]);
+
+        if (after && stuck_harms(h, event, kStuckSweep[c])) {
+            harmed[c]++;
+            harmed_total++;
+            const double peak = own_peak(h, event);
+            if (peak > 0 && peak < 200) harmed_small[c]++;
+            if (kStuckSweep[c].bit == 9 && kStuckSweep[c].value == 0 && peak > 0 &&
+                peak + h.lanes[size_t(c)].offset() < 1024)
+                low_peak_bit9 = true;
+            const bool flagged = (reasons & KP_REASON_STUCK) && KP_REC_CLASS(w) == KP_CLASS_REJECT;
+            if (!(event.reasons & (1u << kStuck)) && model_missed++ < 10)
+                std::printf("  channel %d t %lld bit %d at %d: no STUCK in the model either (reasons 0x%03x)\n", c,
+                            (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, event.reasons);
+            unflagged[c] += !flagged;
+            if (!flagged && missed++ < 10)
+                std::printf("  channel %d t %lld bit %d at %d, peak %.0f LSB: class %u reasons 0x%03x\n", c,
+                            (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, peak, KP_REC_CLASS(w),
+                            reasons);
+            h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld harmed by bit %d at %d but NEUTRON",
+                          c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value);
+            continue;
+        }
+
+        // A fault that changed no sample of the span leaves the event sound, and a STUCK flag on it
+        // is allowed once the fault has shown on the lane
+        if (after && h.lanes[size_t(c)].altered(fault_at[c], span_first)) {
+            later_clean++;
+            later_clean_stuck += (reasons & KP_REASON_STUCK) != 0;
+            continue;
+        }
+        h.bench.check(!(reasons & KP_REASON_STUCK), "channel %d t %lld: STUCK with no stuck bit (reasons 0x%03x)", c,
+                      (long long)event.t, reasons);
+        if (harm(h, event) == 0 && quiet(h, event)) {
+            good++;
+            if (reasons != 0 && good_flagged++ < 10)
+                std::printf("  channel %d t %lld good event with reasons 0x%03x, peak %.0f LSB\n", c,
+                            (long long)event.t, reasons, own_peak(h, event));
+        }
+    }
+    h.bench.check(missed == 0, "%d harmed events without STUCK, %d of them without STUCK in the model", missed,
+                  model_missed);
+    std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK; good events %d, %d flagged\n",
+                harmed_total, later_clean, later_clean_stuck, good, good_flagged);
+
+    const std::array<uint32_t, 12> counted = check_reason_counts(h);
+    size_t stuck_records = 0;
+    for (const Record& record : h.received)
+        stuck_records += (KP_REC_REASONS(record.data()) & KP_REASON_STUCK) != 0;
+    h.bench.check(counted[kStuck] == stuck_records, "REASON_STUCK %u for %zu STUCK records", counted[kStuck],
+                  stuck_records);
+    h.bench.check(counted[kStuck] >= uint32_t(harmed_total), "REASON_STUCK %u under the %d harmed events",
+                  counted[kStuck], harmed_total);
+
+    for (int c = 0; c < kStuckCases; c++) {
+        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK\n", c,
+                    kStuckSweep[c].bit, kStuckSweep[c].value, harmed[c], harmed_small[c], unflagged[c]);
+        expect_corner(h, h.lanes[size_t(c)].altered(fault_at[c], fault_at[c] + 1000000), "the stuck bit showed");
+        expect_corner(h, harmed[c] >= 2, "events harmed on every faulted channel");
+        if (kStuckSweep[c].bit <= 5) expect_corner(h, harmed_small[c] >= 1, "small pulses harmed by bits 2 and 5");
+    }
+    expect_corner(h, low_peak_bit9, "bit 9 at 0 harms a pulse that peaks below 1,024 LSB");
+    expect_corner(h, good >= 100, "good events");
+}
+
 const TopTestEntry kTests[] = {
     {"stuck_window_edges", stuck_window_edges, 100000},
     {"fault_muon", fault_muon, 200000},
     {"fault_stuck_rate", fault_stuck_rate, 300000},
+    {"fault_stuck_sweep", fault_stuck_sweep, 300000},
     {"fault_pileup_tail", fault_pileup_tail, 200000},
     {"clean_use_case", clean_use_case, 300000},
     {"use_case_faults", [](Harness& h) { use_case_faults(h, 200000); }, 800000},

@@ -31,7 +31,8 @@ void finish_checks(Harness& h, const CheckOptions& options = {});
 void expect_corner(Harness& h, bool reached, const char* corner);
 std::vector<Record> records_of(const Harness& h, int channel);
 
-// Latches the drained run with one PPS edge and checks the rate unit's reason and class counts
-void check_reason_counts(Harness& h);
+// Latches the drained run with one PPS edge and checks the rate unit's reason and class counts;
+// the result is the reason counts as read
+std::array<uint32_t, 12> check_reason_counts(Harness& h);
 
 }  // namespace kp

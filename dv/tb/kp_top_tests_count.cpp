@@ -731,7 +731,7 @@ namespace kp {
 
 // Reason and class counts of a whole run, latched by one PPS edge after it has drained; for runs
 // with input faults, where every affected event must be counted by reason
-void check_reason_counts(Harness& h) {
+std::array<uint32_t, 12> check_reason_counts(Harness& h) {
     const uint32_t before = h.read(KP_RATE_LATCHES);
     const int64_t edge = h.model.index() + 10;
     pps_pulse(h, edge);
@@ -747,7 +747,9 @@ void check_reason_counts(Harness& h) {
                   set.sequence, records.size());
     RateSet want;
     rate_count_records(want, records, 0, records.size());
+    std::array<uint32_t, 12> seen{};
     for (int r = 0; r < kNumReasons; r++) {
+        seen[size_t(r)] = set.counts.reason[r];
         h.bench.check(set.counts.reason[r] == want.reason[r], "REASON_%d %u, model %u", r, set.counts.reason[r],
                       want.reason[r]);
         if (want.reason[r]) std::printf("REASON_%d: %u records\n", r, set.counts.reason[r]);
@@ -759,6 +761,7 @@ void check_reason_counts(Harness& h) {
         h.bench.check(set.counts.vetoed[c] == want.vetoed[c], "channel %d VETOED %u, model %u", c,
                       set.counts.vetoed[c], want.vetoed[c]);
     }
+    return seen;
 }
 
 }  // namespace kp
