@@ -177,19 +177,40 @@ An index ``j`` is busy when any of these holds:
 * the sample is not valid (``v[j] = 0``);
 * the channel is inside an event (from its arm through the end of the event,
   section Events and live time);
-* the level freeze is on (below).
+* the level freeze is on (below);
+* the tail hold is on (below).
 
 The level freeze keeps pulses that cannot arm out of the average. Sample ``j``
-is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``
-(``ARM_THR`` of 0 taken as 1, as for the arm). The
+is over threshold when ``v[j] = 1`` and ``r[j] >= ARM_THR`` (``ARM_THR`` of 0
+taken as 1, as for the arm), where ``r`` is the conditioned sample rounded to
+whole LSB (section Conditioned signal). The
 freeze condition holds at ``j`` when some index in ``[j - HOLDOFF, j]`` is over
 threshold. The freeze is on at ``j`` when the condition holds and it has held
 for at most ``FREEZE_TIMEOUT`` consecutive indices ending at ``j``. With
 ``FREEZE_TIMEOUT = 0`` there is no level freeze. The timeout lets a real step of
 the baseline through.
 
-After reset ``B = 0``, ``S = 0`` and ``N = 0``. When a channel takes a new
-configuration (a commit) ``S`` and ``N`` restart and ``B`` keeps its value.
+The tail hold keeps the slow tails of the last pulses of an event out of the
+average after the event has ended. Let ``e`` be the end of the latest event or
+aborted event that ended before index ``j``, and ``q`` the first index after
+``e`` at which the channel is re-armed (section Arm). The hold is on at ``j``
+when ``TAIL_GUARD`` is not 0, ``j <= e + FREEZE_TIMEOUT``, and either the
+channel is not yet re-armed at ``j`` or ``j < q + TAIL_GUARD``. A take at
+index ``j`` ends the hold, which is then off from ``j`` until the next event
+ends. ``TAIL_GUARD`` and ``FREEZE_TIMEOUT`` are those of the set in effect at
+``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
+lets a baseline step that keeps the channel from re-arming through, from index
+``e + FREEZE_TIMEOUT + 1`` on. The hold only stops the restorer, and the
+channel is live or dead during it as usual.
+
+For example, with ``TAIL_GUARD = 128`` and ``FREEZE_TIMEOUT = 1024``, an event
+that ends at ``e = 1000`` on the tail of a late pile-up, which falls below half
+the threshold at index 1060, holds the restorer at indices 1001 to 1187. The
+first candidate that can enter the sum is then sample 1188, at index 1204.
+
+After reset ``B = 0``, ``S = 0`` and ``N = 0``, and no tail hold is on. When a
+channel takes a new configuration (a commit) ``S`` and ``N`` restart and ``B``
+keeps its value.
 ``CH_BASELINE`` read at edge ``e`` returns the baseline in effect for sample
 ``e - 1``. A ``GAP_SEEN`` clear at edge ``e`` covers every sample taken before
 ``e``.
@@ -201,6 +222,13 @@ The conditioned sample is ``y[n] = 64*x[n] - B`` when ``v[n] = 1`` and
 ``y[n] = 0`` when ``v[n] = 0`` (the sample is replaced by the baseline and
 marked as a gap). ``B`` is the baseline in effect for sample ``n``. ``y`` is a
 signed 21-bit value in 14.6. Pulses are positive going.
+
+The level compares (arm, re-arm and the level freeze) use ``y`` rounded to
+whole LSB, ``r[n] = floor((y[n] + 32) / 64)``. Samples are whole LSB, so a
+baseline within half an LSB of the lane's true offset makes the same
+decisions as the true offset. Compared without rounding, a baseline that
+stands a small fraction of an LSB above an offset of whole LSB would move
+every decision by one LSB.
 
 Arm
 ~~~
@@ -215,12 +243,12 @@ integrators (this matters only when ``max(HOLDOFF, Emax + 65)`` is at most 7).
 It does not take a committed set at those indices either (section Configuration
 and commit).
 Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
-``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
+``r[n-1] < ARM_THR <= r[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
 
 An arm clears the re-armed state. The channel is re-armed again at the first
 valid index ``n`` after the end ``e`` of the event (or of the aborted event)
-with ``y[n] < 32*ARM_THR``, half the arm threshold, and stays re-armed until it
-next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
+with ``2*r[n] < ARM_THR``, below half the arm threshold, and stays re-armed
+until it next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
 also re-armed after reset and from any index at which it takes a committed
 set. This keeps the noisy tail of a pulse that piled up late in an event from
 arming the channel when the event ends. A normal pulse has decayed below half
@@ -1553,7 +1581,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - RW
      - ``0x40``
      - ``[0]`` ENABLE, ``[1]`` PADDLE, ``[2]`` CAPTURE, ``[7:4]`` BL_LOG2,
-       ``[9:8]`` TAIL_SEL.
+       ``[9:8]`` TAIL_SEL, ``[25:16]`` TAIL_GUARD (samples).
    * - ``0x04``
      - CH_ARM
      - RW
