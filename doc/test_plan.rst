@@ -358,6 +358,17 @@ The build column gives the shipped builds a test runs on.
        reject leaf and a shorter tree count.
      - Classification
      - passing
+   * - ``channel_model``
+     - none
+     - The worked examples of the specification on the channel model, with
+       its switches on and off. Tail hold: an event ending at 398 on a late
+       30 LSB level that drops at 458 holds the restorer at 399 to 585, a lane
+       that never re-arms is held to ``e + FREEZE_TIMEOUT``, a take ends the
+       hold at its own index, and TAIL_GUARD 0 holds nothing. Stuck fold: bit 9
+       at 0 on a lane at 177 LSB gives STUCK by the rise from 96 to 507 alone,
+       and the same pulse unfolded is not STUCK.
+     - Baseline restorer, Input faults
+     - passing
    * - ``single_pulse``
      - both
      - One pulse per channel, gamma-like and neutron-like in turn, every
@@ -919,16 +930,19 @@ the interval that never reached the host.
      - Neutron rate alarm
      - passing
    * - ``live_time``
-     - minimal
+     - both
      - Use case 3's live time: Poisson 2 Mcps per channel, PPS every 50,000
        cycles, LIVE of every channel and interval within 0.1% of the harness's
-       own live time. ARM_TIMEOUT is 6 here (a pulse triggers within five
-       edges of its arm), because every arm that times out costs
-       ``ARM_TIMEOUT + 1`` dead cycles. ``make live-time-long`` runs four
-       intervals of 1,000,000 cycles outside CI.
+       own live time, seed 22 on the minimal build and 27 on the full one.
+       ARM_TIMEOUT is 6 here (a pulse triggers within five edges of its arm),
+       because every arm that times out costs ``ARM_TIMEOUT + 1`` dead cycles.
+       BL_LOG2 is 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, because the noise
+       of a 64-sample average alone moves the baseline 0.375 LSB rms.
+       ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
+       CI.
      - Events and live time; use case 3, DR10
-     - failing (known issue): LIVE equals the model's, 1.9% from the
-       harness's live time (below)
+     - failing (known issue): LIVE equals the model's, 0.99% (minimal) and
+       0.75% (full) from the harness's live time (below)
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
@@ -966,10 +980,20 @@ Live time at 2 Mcps
 
 The rate unit's LIVE equals the model's on every channel and interval of
 ``live_time``, so the counting follows section Events and live time exactly.
-Against the harness's own live time it is up to 1.9% off over two intervals
-of 50,000 cycles, and 2.5% off against the live time of the noise-free pulse
-sum, where use case 3 asks for 0.1%. Over four intervals of 1,000,000 cycles
-(``make live-time-long``, seed 23) the figures are 0.67% and 1.03%.
+With BL_LOG2 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, but before the design
+has the tail hold and the rounded level compares, it is up to 0.99% off the
+harness's own live time over two intervals of 50,000 cycles on the minimal
+build (seed 22) and 0.75% off on the full build (seed 27), where use case 3
+asks for 0.1%. Against the live time of the noise-free pulse sum the figures
+are 1.09% and 1.07%. With BL_LOG2 6 and FREEZE_TIMEOUT 256 the minimal build
+was 1.9% off, and 0.67% over four intervals of 1,000,000 cycles (``make
+live-time-long``, seed 23).
+
+The harness rounds its signal to whole LSB before the arm and re-arm compares,
+as section Conditioned signal does. Its samples above the true offset are whole
+LSB already, so only the noise-free figure moves. The model has the tail hold
+and the rounded compares behind its ``tail_hold`` and ``level_round`` switches,
+which stay off until the design has them.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the

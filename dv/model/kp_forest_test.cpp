@@ -3,19 +3,11 @@
 #include <cstring>
 
 #include "kp_forest.h"
+#include "kp_hand_check.h"
 
 using namespace kp;
 
 namespace {
-
-int failures = 0;
-
-void expect(bool condition, const char* name, const char* what) {
-    if (!condition) {
-        std::printf("  %s: %s\n", name, what);
-        failures++;
-    }
-}
 
 ForestBank empty_bank(int trees, int neutron_thr, int gamma_thr) {
     ForestBank bank;
@@ -178,6 +170,5 @@ int main() {
     depth_limit();
     wide_products();
     eight_trees();
-    std::printf("%s forest_model\n", failures ? "FAIL" : "PASS");
-    return failures ? 1 : 0;
+    return hand_verdict("forest_model");
 }

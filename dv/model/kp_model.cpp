@@ -19,6 +19,12 @@ Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend
 
 uint32_t bits(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
+// y rounded to whole LSB, floor((y + 32) / 64)
+int32_t round_lsb(int32_t y) {
+    const int32_t biased = y + 32;
+    return biased >= 0 ? biased / 64 : -((-biased + 63) / 64);
+}
+
 }  // namespace
 
 // Configuration
@@ -30,6 +36,7 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.capture = (words[0] >> 2) & 1;
     config.bl_log2 = int(bits(words[0], 4, 4));
     config.tail_sel = int(bits(words[0], 8, 2));
+    config.tail_guard = int(bits(words[0], 16, 10));
     config.arm_thr = int(bits(words[1], 0, 14));
     config.freeze_timeout = int(bits(words[1], 16, 12));
     config.cfd_fraction = int(bits(words[2], 0, 6));
@@ -137,6 +144,7 @@ void ChannelModel::take_config(int64_t n) {
     window_count_ = 0;
     take_index_ = n;
     rearmed_ = true;
+    hold_ended_ = true;
     pending_pu_thr_.emplace_back(n + 2, config.pu_thr);
 }
 
@@ -217,6 +225,28 @@ bool ChannelModel::drift_slope_exceeded(int64_t t) const {
     return scaled > config.drift_slope;
 }
 
+bool ChannelModel::at_or_over(int32_t y) const {
+    const int threshold = config.arm_threshold();
+    return build_.level_round ? round_lsb(y) >= threshold : y >= 64 * threshold;
+}
+
+bool ChannelModel::under_half(int32_t y) const {
+    const int threshold = config.arm_threshold();
+    return build_.level_round ? 2 * round_lsb(y) < threshold : y < 32 * threshold;
+}
+
+// After an event ends, until TAIL_GUARD indices past the re-arm and at most FREEZE_TIMEOUT past the end
+bool ChannelModel::tail_hold_on(int64_t n) const {
+    if (!build_.tail_hold || hold_ended_ || config.tail_guard == 0 || config.freeze_timeout == 0) return false;
+    return n > event_end_ && n <= event_end_ + config.freeze_timeout && n < rearm_index_ + config.tail_guard;
+}
+
+void ChannelModel::end_event(int64_t end) {
+    event_end_ = end;
+    rearm_index_ = INT64_MAX / 2;
+    hold_ended_ = false;
+}
+
 int64_t ChannelModel::cfd(int64_t index) const {
     return 64 * int64_t(y_at(index - config.cfd_delay)) - int64_t(config.cfd_fraction) * y_at(index);
 }
@@ -250,7 +280,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     // BL_REF capture as RUN rises
     if (run && !run_before_ && config.bl_ref_capture) bl_ref_ = baseline;
     run_before_ = run;
-    const bool over = lane.valid && 64 * int32_t(lane.x) - baseline >= config.arm_level();
+    const bool over = lane.valid && at_or_over(64 * int32_t(lane.x) - baseline);
     lane_detectors(n, lane, over);
     Past& now = history_[size_t(n & (kHistory - 1))];
     now.x = lane.x;
@@ -261,8 +291,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     pileup_detector(n, now);
 
     // Level freeze
-    const int level = config.arm_level();
-    if (lane.valid && now.y >= level) last_over_ = n;
+    if (over) last_over_ = n;
     const bool freeze_condition = last_over_ >= n - config.holdoff;
     freeze_run_ = freeze_condition ? freeze_run_ + 1 : 0;
     const bool freeze = config.freeze_timeout > 0 && freeze_condition && freeze_run_ <= config.freeze_timeout;
@@ -274,12 +303,15 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         n <= 2 || (n >= take_index_ && n <= take_index_ + 2) || (n >= last_t_ + 2 && n <= last_t_ + 8);
 
     // Re-armed once the signal is under half the arm threshold after an event
-    if (!rearmed_ && !armed_ && n > event_end_ && lane.valid && now.y < level / 2) rearmed_ = true;
+    if (!rearmed_ && !armed_ && n > event_end_ && lane.valid && under_half(now.y)) {
+        rearmed_ = true;
+        rearm_index_ = n;
+    }
     const bool open =
         config.enable && run && lane.valid && !inside && !blocked && (rearmed_ || !build_.rearm);
     const bool available = open && has_slot;
     if (open && !has_slot && uncertain) ambiguous++;
-    const bool arm = available && y_at(n - 1) < level && level <= now.y;
+    const bool arm = available && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
     if (arm) {
         armed_ = true;
         rearmed_ = false;
@@ -336,17 +368,18 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         free_slot->held_until = event.close;
         free_slot->maybe_until = event.close + slot_release_bound(config, build_);
         const bool any_gate = config.last_gate_end() != INT_MIN || config.peak.enabled();
-        event_end_ = std::max(event.t + config.holdoff, event.t + (any_gate ? config.close_offset() : -64) + 65);
+        end_event(std::max(event.t + config.holdoff, event.t + (any_gate ? config.close_offset() : -64) + 65));
         last_trigger_edge = n;
         last_t_ = event.t;
         triggers++;
     } else if (armed_ && n >= arm_index_ + std::max(config.arm_timeout, 1)) {
         armed_ = false;
-        event_end_ = n;
+        end_event(n);
     }
 
     // Baseline restorer
-    now.busy = uint8_t((lane.valid ? 0 : kBusyInvalid) | (inside || armed_ ? kBusyEvent : 0) | (freeze ? kBusyFreeze : 0));
+    now.busy = uint8_t((lane.valid ? 0 : kBusyInvalid) | (inside || armed_ ? kBusyEvent : 0) | (freeze ? kBusyFreeze : 0) |
+                       (tail_hold_on(n) ? kBusyTail : 0));
     if (now.busy) last_busy_ = n;
     const int64_t candidate = n - kGuard;
     if (candidate >= 0 && last_busy_ < candidate) {
@@ -454,7 +487,9 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
     if (last_end == INT_MIN) return 0;
     uint32_t ones = 0, zeros = 0;
     int low = INT_MAX, high = INT_MIN;
-    for (int64_t j = std::max<int64_t>(0, t + config.first_gate_start()); j <= t + last_end; j++) {
+    int fold_rise = INT_MIN;
+    const int64_t first = std::max<int64_t>(0, t + config.first_gate_start());
+    for (int64_t j = first; j <= t + last_end; j++) {
         const Past& p = at(j);
         if (!p.valid) continue;
         const uint32_t raw = uint32_t(uint16_t(p.x)) & 0x3FFF;
@@ -462,6 +497,11 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
         zeros |= ~raw & 0x3FFF;
         low = std::min(low, int(p.x));
         high = std::max(high, int(p.x));
+
+        // A rise from more than half the pile-up threshold below the baseline
+        const Past& before = at(j - 1);
+        if (build_.stuck_fold && config.pu_thr != 0 && j > first && before.valid && before.y < -32 * config.pu_thr)
+            fold_rise = std::max(fold_rise, int(p.x) - int(before.x));
     }
     if (low > high) return 0;
     const uint32_t changed = ones & zeros;
@@ -469,7 +509,8 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
     for (int bit = 0; bit <= 12; bit++) {
         const bool constant = !((changed >> bit) & 1);
         const bool higher_changed = (changed >> (bit + 1)) != 0;
-        if (constant && (high - low > (1 << (bit + 1)) || higher_changed)) stuck |= uint16_t(1u << bit);
+        const bool folded = fold_rise != INT_MIN && 2 * fold_rise > (1 << bit);
+        if (constant && (high - low > (1 << (bit + 1)) || higher_changed || folded)) stuck |= uint16_t(1u << bit);
     }
     return stuck;
 }

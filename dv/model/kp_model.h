@@ -56,6 +56,7 @@ struct ChannelConfig {
     bool capture = false;
     int bl_log2 = 4;
     int tail_sel = 0;
+    int tail_guard = 0;
     int arm_thr = 0;
     int freeze_timeout = 0;
     int cfd_fraction = 0;
@@ -78,7 +79,8 @@ struct ChannelConfig {
 
     static ChannelConfig decode(const uint32_t words[16]);
     static bool gate_word_accepted(uint32_t word);
-    int arm_level() const { return 64 * (arm_thr == 0 ? 1 : arm_thr); }
+    int arm_threshold() const { return arm_thr == 0 ? 1 : arm_thr; }
+    int arm_level() const { return 64 * arm_threshold(); }
     int window_log2() const { return bl_log2 < 4 ? 4 : (bl_log2 > 10 ? 10 : bl_log2); }
     int close_offset() const;
     int span_length() const;
@@ -129,6 +131,12 @@ struct BuildOptions {
     int coinc_window = 0;
     bool rearm = true;
     bool quiet_window_end = true;
+    // Level compares on y rounded to whole LSB
+    bool level_round = false;
+    // Restorer held after an event until TAIL_GUARD past the re-arm
+    bool tail_hold = false;
+    // Span verdict: a rise from below the baseline folded by a stuck bit
+    bool stuck_fold = false;
 };
 
 // Pile-up detector marks per index
@@ -139,6 +147,7 @@ constexpr int kPileupPeak = 2;
 constexpr int kBusyInvalid = 1;
 constexpr int kBusyEvent = 2;
 constexpr int kBusyFreeze = 4;
+constexpr int kBusyTail = 8;
 
 // CH_LANE_STATUS bits
 constexpr int kLaneOverrangeBit = 16;
@@ -160,7 +169,10 @@ class ChannelModel {
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
     int32_t conditioned_at(int64_t index) const { return y_at(index); }
+    // Sample over the arm threshold in the level compares of section Baseline restorer
+    bool over_threshold(int64_t index) const { return index >= 0 && at(index).valid && at_or_over(at(index).y); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
+    uint8_t busy_at(int64_t index) const { return index < 0 ? 0 : at(index).busy; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
     void late_shadow_write(int64_t edge);
@@ -202,6 +214,10 @@ class ChannelModel {
     const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }
     int32_t y_at(int64_t index) const { return index < 0 ? 0 : at(index).y; }
     int64_t cfd(int64_t index) const;
+    bool at_or_over(int32_t y) const;
+    bool under_half(int32_t y) const;
+    bool tail_hold_on(int64_t n) const;
+    void end_event(int64_t end);
     bool slot_free(int64_t n, bool& uncertain) const;
     void take_config(int64_t n);
     void lane_detectors(int64_t n, const LaneSample& lane, bool over);
@@ -256,6 +272,10 @@ class ChannelModel {
     bool rearmed_ = true;
     int64_t arm_index_ = 0;
     int64_t event_end_ = -1;
+
+    // Tail hold: the re-arm index after the last event end, and whether a take or reset ended the hold
+    int64_t rearm_index_ = INT64_MAX / 2;
+    bool hold_ended_ = true;
     struct Open {
         Event event;
         ChannelConfig config;

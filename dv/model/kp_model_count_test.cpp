@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "kp_hand_check.h"
 #include "kp_model.h"
 #include "kp_model_coinc.h"
 #include "kp_model_hist.h"
@@ -10,15 +11,6 @@
 using namespace kp;
 
 namespace {
-
-int failures = 0;
-
-void expect(bool condition, const char* name, const char* what) {
-    if (!condition) {
-        std::printf("  %s: %s\n", name, what);
-        failures++;
-    }
-}
 
 Event record(int channel, int cls, int32_t total, int32_t tail, bool veto = false) {
     Event e;
@@ -177,6 +169,5 @@ int main() {
     banks();
     coincidence();
     latches();
-    std::printf("%s count_model\n", failures ? "FAIL" : "PASS");
-    return failures ? 1 : 0;
+    return hand_verdict("count_model");
 }

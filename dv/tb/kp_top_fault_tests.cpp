@@ -440,10 +440,9 @@ void stuck_window_edges(Harness& h) {
 
     for (int c = 0; c < 12; c++) {
         const ChannelModel& channel = h.model.channel(c);
-        const int level = channel.config.arm_level();
         const int32_t last = channel.conditioned_at(window_end[c]);
         if (c < 8)
-            expect_corner(h, last >= level && channel.conditioned_at(window_end[c] - 1) < level,
+            expect_corner(h, channel.over_threshold(window_end[c]) && !channel.over_threshold(window_end[c] - 1),
                           "the 256th sample of a window is a pulse's first over the arm threshold");
         else
             expect_corner(h, last >= 64 * 7000, "the 256th sample of a window is on a muon's flat top");

@@ -629,6 +629,10 @@ void coinc_minimal(Harness& h) {
 // pulse never triggers, and a short timeout keeps the dead time it costs small.
 constexpr int kArmTimeout = 6;
 
+// A 256-sample average, held for 128 samples past each re-arm, keeps the baseline within half an
+// LSB of the offset at 2 Mcps; a 64-sample average alone is 0.375 LSB rms from it
+constexpr int kTailGuard = 128;
+
 // Use case 3's live-time part: 2 Mcps per channel, PPS intervals of a fixed length, and every
 // channel's live cycles within 0.1% of the live time the harness finds from its own stimulus
 void live_time_run(Harness& h, int intervals, int64_t interval) {
@@ -639,8 +643,14 @@ void live_time_run(Harness& h, int intervals, int64_t interval) {
         for (int c = 0; c < kNumChannels; c++)
             driven[size_t(c)].push_back(h.lane_sample(c).x);
     });
-    start_with(h, [](int, ChannelSetup& s) { s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64); },
-               65536);
+    start_with(
+        h,
+        [](int, ChannelSetup& s) {
+            s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(8) | uint32_t(kTailGuard) << 16;
+            s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(1024);
+            s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64);
+        },
+        65536);
     const int64_t run_index = h.model.index();
 
     const int64_t first = run_index + 200;

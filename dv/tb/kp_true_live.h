@@ -9,7 +9,7 @@
 namespace kp {
 
 // The arm, re-arm, trigger and event-end rules applied to the lane's signal above its offset, in
-// 14.6, from index first on. The signal is either the noise-free pulse sum or the samples as
+// 14.6 and compared in whole LSB, from index first on. The signal is either the noise-free pulse sum or the samples as
 // driven; the difference between the two is the dead time that noise adds.
 class TrueLiveTime {
   public:

@@ -20,6 +20,8 @@ TOP_TB += dv/model/kp_model_wave.cpp dv/tb/kp_trace_ring.cpp dv/tb/kp_top_tests_
 $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_forest.cpp,WIDTH=1,1)
 $(call add_test,count_model,kp_sync,dv/model/kp_model_count_test.cpp dv/model/kp_forest.cpp \
     dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp,WIDTH=1,1)
+$(call add_test,channel_model,kp_sync,dv/model/kp_model_channel_test.cpp dv/model/kp_forest.cpp \
+    dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp,WIDTH=1,1)
 
 # name:seed. Every test runs on the full build, the product, and on the minimal
 # build, which adds the refusals of the units it leaves out.
@@ -41,7 +43,8 @@ TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigu
 
 # Histograms, rates and coincidence
 TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear:35 \
-    rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54
+    rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54 \
+    live_time:27
 TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_refused:36 \
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
     rate_alarm:46 coinc_minimal:55 live_time:22

@@ -1,0 +1,134 @@
+// Hand-worked cases of the channel model: the examples of sections Baseline restorer and Input faults
+#include <climits>
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "kp_hand_check.h"
+#include "kp_model.h"
+
+using namespace kp;
+
+namespace {
+
+uint32_t channel_address(int channel, uint32_t offset) { return 0x01000u + (uint32_t(channel) << 7) + offset; }
+
+uint32_t gate(int start, int end) { return uint32_t(start & 0xFFF) | uint32_t(end & 0xFFF) << 16 | 1u << 31; }
+
+// Total gate [-8, 30] only, CFD fraction 16/64 with a delay of 4, arm timeout 32 and holdoff 64,
+// so an event ends 95 samples after its trigger
+void configure(BlockModel& model, int channel, int arm_freeze, int pileup_threshold, int tail_guard) {
+    model.apb_write(channel_address(channel, 0x00), 1u | 4u << 4 | uint32_t(tail_guard) << 16);
+    model.apb_write(channel_address(channel, 0x04), 40u | uint32_t(arm_freeze) << 16);
+    model.apb_write(channel_address(channel, 0x08), 16u | 3u << 8);
+    model.apb_write(channel_address(channel, 0x0C), 32u | 64u << 16);
+    model.apb_write(channel_address(channel, 0x10), gate(-8, 30));
+    model.apb_write(channel_address(channel, 0x2C), uint32_t(pileup_threshold) << 16);
+}
+
+BuildOptions rules(bool tail_hold, bool stuck_fold) {
+    BuildOptions build;
+    build.tail_hold = tail_hold;
+    build.stuck_fold = stuck_fold;
+    return build;
+}
+
+// A 200 LSB pulse at index 300 on a 30 LSB level from 360 up to drop - 1
+int late_level(int n, int drop) {
+    const double pulse = n >= 300 ? 200.0 * std::exp(-(n - 300) / 10.0) : 0.0;
+    return int(std::lround(pulse)) + (n >= 360 && n < drop ? 30 : 0);
+}
+
+void step(BlockModel& model, const std::vector<int>& x) {
+    LaneSample lanes[kNumChannels];
+    for (int c = 0; c < kNumChannels; c++)
+        lanes[c] = LaneSample{int16_t(c < int(x.size()) ? x[size_t(c)] : 0), true, false};
+    model.step(lanes);
+}
+
+// A 200 LSB pulse at index 300 from a zero baseline triggers at t = 303 and ends at e = 398. A late
+// level of 30 LSB holds the channel above half the threshold up to index 457, so it re-arms at
+// q = 458 and the restorer is held at 399 to 585. Channel 1 keeps the level and never re-arms, so
+// its hold ends at e + FREEZE_TIMEOUT = 1422. Channel 2 has TAIL_GUARD 0.
+void tail_hold(bool enabled) {
+    const char* name = enabled ? "tail_hold" : "tail_hold_off";
+    BlockModel model(rules(enabled, false));
+    for (int c = 0; c < 3; c++)
+        configure(model, c, 1024, 0, c == 2 ? 0 : 128);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+
+    while (model.index() < 1600) {
+        const int n = int(model.index());
+        step(model, {late_level(n, 458), late_level(n, INT_MAX), late_level(n, 458)});
+    }
+
+    const std::vector<Event> events = model.events();
+    expect(events.size() == 3 && events[0].t == 303, name, "one trigger a channel at t = 303");
+    auto held = [&model](int c, int64_t j) { return (model.channel(c).busy_at(j) & kBusyTail) != 0; };
+    if (enabled) {
+        expect(!held(0, 398) && held(0, 399) && held(0, 585) && !held(0, 586), name, "held at 399 to 585");
+        expect(held(1, 399) && held(1, 1422) && !held(1, 1423), name, "held up to e + FREEZE_TIMEOUT");
+    }
+    bool any = false;
+    for (int64_t j = 0; j < 1600; j++)
+        any = any || (enabled ? held(2, j) : held(0, j) || held(1, j));
+    expect(!any, name, "no hold with TAIL_GUARD 0 or the rule off");
+}
+
+// A take ends the hold at its own index, and no hold follows until the next event ends
+void tail_hold_take() {
+    BlockModel model(rules(true, false));
+    configure(model, 0, 1024, 0, 128);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+    while (model.index() < 1000) {
+        const int n = int(model.index());
+        if (n == 420) model.apb_write(0x00C, 1);
+        step(model, {late_level(n, INT_MAX)});
+    }
+    const int64_t take = model.channel(0).take_index();
+    const auto held = [&model](int64_t j) { return (model.channel(0).busy_at(j) & kBusyTail) != 0; };
+    expect(take > 398 && take < 430, "tail_hold_take", "the commit taken after the event");
+    expect(held(take - 1) && !held(take) && !held(take + 200), "tail_hold_take", "the take ends the hold");
+}
+
+// Bit 9 stuck at 0 on a lane at 177 LSB with PU_THR 40: the true samples 181, 648, 692, 608, 507,
+// 435 arrive as 181, 136, 180, 96, 507, 435 and the event is STUCK by the rise 96 to 507 alone.
+// The same pulse unfolded on channel 1 is not.
+void stuck_fold(bool enabled) {
+    const char* name = enabled ? "stuck_fold" : "stuck_fold_off";
+    BlockModel model(rules(false, enabled));
+    for (int c = 0; c < 2; c++)
+        configure(model, c, 0, 40, 0);
+    model.apb_write(0x00C, 1);
+
+    const std::vector<int> folded = {181, 136, 180, 96, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181};
+    const std::vector<int> clean = {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181};
+    while (model.index() < 700) {
+        const int n = int(model.index());
+        if (n == 200) model.apb_write(0x008, 1);
+        const size_t k = size_t(n - 400);
+        const bool in_pulse = n >= 400 && k < folded.size();
+        step(model, {in_pulse ? folded[k] : 177, in_pulse ? clean[k] : 177});
+    }
+
+    const std::vector<Event> events = model.events();
+    expect(events.size() == 2, name, "one event a channel");
+    for (const Event& event : events) {
+        const bool stuck = (event.reasons >> kStuck) & 1;
+        if (event.channel == 0) expect(stuck == enabled, name, "the folded pulse STUCK only with the rule");
+        if (event.channel == 1) expect(!stuck, name, "the clean pulse not STUCK");
+    }
+}
+
+}  // namespace
+
+int main() {
+    tail_hold(true);
+    tail_hold(false);
+    tail_hold_take();
+    stuck_fold(true);
+    stuck_fold(false);
+    return hand_verdict("channel_model");
+}

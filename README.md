@@ -196,7 +196,7 @@ been run.
 
 | Item | Reason |
 |---|---|
-| Live time of use case 3 | At 2 Mcps per channel the rate unit's live counts equal the model's on every channel and interval (`make test-top_rate_counters`), but the model, which counts live time exactly as specified, is up to 1.9% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`, listed as a known failure) and 0.67% over four intervals of 1,000,000 cycles (`make live-time-long`), against 0.1%. The harness applies the arm and re-arm rules to its own samples with the true lane offset. On the slow tail of a pulse that piled up late in an event the arm and the re-arm depend on the restored baseline, which sits a few LSB from the true offset at this rate, so the dead time of such events moves by a few cycles. The re-arm condition of section Arm stopped the arm time-outs on noise that caused most of the error before it, but not this. |
+| Live time of use case 3 | At 2 Mcps per channel the rate unit's live counts equal the model's on every channel and interval (`make test-top_rate_counters`), but the model, which counts live time exactly as specified, is up to 0.99% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`, listed as a known failure), against 0.1%. With the restorer's earlier settings it was 0.67% over four intervals of 1,000,000 cycles (`make live-time-long`). The harness applies the arm and re-arm rules to its own samples with the true lane offset. On the slow tail of a pulse that piled up late in an event the arm and the re-arm depend on the restored baseline, which sits a few LSB from the true offset at this rate, so the dead time of such events moves by a few cycles. The re-arm condition of section Arm stopped the arm time-outs on noise that caused most of the error before it, but not this. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
