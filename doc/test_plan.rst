@@ -638,12 +638,13 @@ The build column gives the shipped builds a test runs on.
        REASON_STUCK over APB must count every STUCK record and at least the
        harmed events, and STUCK on a clean channel or before the fault is an
        error. An event the bit left unchanged may carry STUCK once the fault
-       has shown on its lane. Corners: each bit changed samples and harmed at
+       has shown on its lane. The bit comes free 1,000 samples after the last
+       pulse, and the events it meets there are not judged. Corners: each bit changed samples and harmed at
        least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
        harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - failing (known issue: 242 of 581 harmed events carry no STUCK in the
-       model or the design, mostly bits 7 to 12, and one is NEUTRON)
+     - failing (known issue: 239 of 578 harmed events carry no STUCK in the
+       model or the design, all on bits 7 to 12, none NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

@@ -675,6 +675,7 @@ void fault_stuck_sweep(Harness& h) {
     h.reset();
     start_use_case(h);
     const int64_t first = h.model.index() + 300;
+    const int64_t fault_end = first + kCycles + 1000;
     int64_t fault_at[kNumChannels] = {};
     for (int c = 0; c < kNumChannels; c++) {
         Lane& lane = h.lanes[size_t(c)];
@@ -692,8 +693,7 @@ void fault_stuck_sweep(Harness& h) {
                 fault_at[c] = int64_t(pulses[i - 1].start) + 330;
                 break;
             }
-        lane.add_fault(
-            Fault{Fault::kStuckBit, fault_at[c], first + kCycles + 1000, kStuckSweep[c].bit, kStuckSweep[c].value, 0, 0});
+        lane.add_fault(Fault{Fault::kStuckBit, fault_at[c], fault_end, kStuckSweep[c].bit, kStuckSweep[c].value, 0, 0});
     }
     h.run(uint64_t(kCycles) + 500);
     finish_checks(h);
@@ -703,6 +703,7 @@ void fault_stuck_sweep(Harness& h) {
         by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
 
     int harmed[kNumChannels] = {}, harmed_small[kNumChannels] = {}, unflagged[kNumChannels] = {};
+    int model_unflagged[kNumChannels] = {};
     int harmed_total = 0, missed = 0, model_missed = 0, later_clean = 0, later_clean_stuck = 0;
     int good = 0, good_flagged = 0;
     bool low_peak_bit9 = false;
@@ -714,7 +715,11 @@ void fault_stuck_sweep(Harness& h) {
         const int c = event.channel;
         const ChannelConfig& config = h.model.channel(c).config;
         const int64_t span_first = event.t + config.first_gate_start();
-        const bool after = c < kStuckCases && event.t + config.last_gate_end() >= fault_at[c];
+        const int64_t span_last = event.t + config.last_gate_end();
+        const bool after = c < kStuckCases && span_last >= fault_at[c];
+
+        // The bit comes free in the drain, where no pulse is left; the events it meets there are not judged
+        if (after && span_last >= fault_end) continue;
 
         // Between two events: nothing open when the bit sticks
         if (after && event.arm < fault_at[c])
@@ -730,6 +735,7 @@ void fault_stuck_sweep(Harness& h) {
                 peak + h.lanes[size_t(c)].offset() < 1024)
                 low_peak_bit9 = true;
             const bool flagged = (reasons & KP_REASON_STUCK) && KP_REC_CLASS(w) == KP_CLASS_REJECT;
+            model_unflagged[c] += !(event.reasons & (1u << kStuck));
             if (!(event.reasons & (1u << kStuck)) && model_missed++ < 10)
                 std::printf("  channel %d t %lld bit %d at %d: no STUCK in the model either (reasons 0x%03x)\n", c,
                             (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, event.reasons);
@@ -774,8 +780,9 @@ void fault_stuck_sweep(Harness& h) {
                   counted[kStuck], harmed_total);
 
     for (int c = 0; c < kStuckCases; c++) {
-        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK\n", c,
-                    kStuckSweep[c].bit, kStuckSweep[c].value, harmed[c], harmed_small[c], unflagged[c]);
+        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK (%d in the model)\n",
+                    c, kStuckSweep[c].bit, kStuckSweep[c].value, harmed[c], harmed_small[c], unflagged[c],
+                    model_unflagged[c]);
         expect_corner(h, h.lanes[size_t(c)].altered(fault_at[c], fault_at[c] + 1000000), "the stuck bit showed");
         expect_corner(h, harmed[c] >= 2, "events harmed on every faulted channel");
         if (kStuckSweep[c].bit <= 5) expect_corner(h, harmed_small[c] >= 1, "small pulses harmed by bits 2 and 5");
