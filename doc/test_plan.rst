@@ -620,7 +620,13 @@ The build column gives the shipped builds a test runs on.
        (60 to 200 LSB) and half large (1,000 to 3,000 LSB). A bit sticks in a
        quiet stretch between two events: bit 2 at 0, bit 5 at 1, bit 9 at 0
        on four channels each. The harm check, and STUCK on events before any
-       window could flag the bit.
+       window could flag the bit. Six of its 399 good events carry a reason in
+       the model and the design alike, none of them STUCK: five NEG_TAIL, where
+       noise drives a tail gate of a pulse under 200 LSB negative, and one
+       DRIFT (channel 10, t 32105), where the baseline's slope over its last
+       eight updates passes DRIFT_SLOPE. Both follow the specification and are
+       allowed. With pulses of 300 LSB and more, ``clean_use_case`` flags no
+       good event.
      - Input faults; use case 2
      - failing (known issue: the span verdict misses bit 9 at 0 under pulses
        peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
@@ -639,7 +645,10 @@ The build column gives the shipped builds a test runs on.
        harmed events, and STUCK on a clean channel or before the fault is an
        error. An event the bit left unchanged may carry STUCK once the fault
        has shown on its lane. The bit comes free 1,000 samples after the last
-       pulse, and the events it meets there are not judged. Corners: each bit changed samples and harmed at
+       pulse, and the events it meets there are not judged. Good events may
+       carry NEG_TAIL (pulses under 200 LSB) or SHIFT (pulses over 4,000 LSB,
+       which still stand more than SHIFT_LIMIT high after the gate), as the
+       model does. Corners: each bit changed samples and harmed at
        least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
        harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
