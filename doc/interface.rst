@@ -443,8 +443,11 @@ off.
   * some higher-order bit (``i+1`` to 13) changed;
   * ``PU_THR`` of the set latched at the trigger is not 0, and two
     consecutive indices ``j-1`` and ``j`` of the span, both with ``v = 1``,
-    have ``y[j-1] < -32*PU_THR`` and ``2*(x[j] - x[j-1]) > 2^i`` (a rise of
-    more than half the bit's weight from a sample more than half the pile-up
+    have ``2*(x[j-1] - x[j]) > 2^i`` (a fall of more than half the bit's
+    weight);
+  * that ``PU_THR`` is not 0, and two such indices have
+    ``y[j-1] < -32*PU_THR`` and ``2*(x[j] - x[j-1]) > 2^i`` (a rise of more
+    than half the bit's weight from a sample more than half the pile-up
     threshold below the baseline).
 
   ``x`` is taken as a signed 14-bit value here and in the windows, and ``y``
@@ -456,21 +459,25 @@ off.
   the span, a 100 LSB pulse gives a range above 16 while bit 3 stays 0, so
   its event is STUCK even though no window has ended since the fault.
 
-  The third rule is for a pulse that the stuck bit folds rather than clips.
-  With bit ``i`` stuck at 0, every sample that truly has bit ``i`` set loses
-  ``2^i``. A pulse that crosses the bit's edge but not the next one then stays
-  inside a range of less than ``2^i`` and moves no higher bit. Its top is
-  folded down, usually below the baseline, and on its fall it jumps back up
-  by nearly ``2^i`` where it crosses the edge again. A positive pulse never
-  rises like that from below the baseline. A bit stuck at 1 on a lane whose
-  level has the bit clear raises the baseline by ``2^i`` and folds a pulse
-  the same way. Half the pile-up threshold keeps noise out of the rule,
-  because ``PU_THR`` is already set well clear of it. For example, with bit 9
-  stuck at 0 on a lane at 177 LSB and ``PU_THR`` of 40 LSB, a pulse whose
-  true samples are 181, 648, 692, 608, 507, 435 arrives as 181, 136, 180, 96,
-  507, 435. The range is 411 and bit 10 never moves, but the pair 96, 507
-  starts 81 LSB below the baseline and rises by 411, more than 256, so bit 9
-  is stuck for the event. No lower bit is, because each of them changed.
+  The two step rules are for a bit that folds part of the signal instead of
+  clipping it. A pulse that stays inside one aligned block of ``2^i`` never
+  moves bit ``i`` or a higher bit, and within such a block a scintillator
+  pulse falls by less than half of ``2^i`` between two samples and rises that
+  far only from the baseline. A stuck bit breaks both. With bit ``i`` stuck
+  at 0, every sample that truly has bit ``i`` set loses ``2^i``. On a lane
+  whose level sits at the bit's edge, the noise then turns into steps of
+  nearly ``2^i`` both ways. A pulse that crosses the edge but not the next
+  one has its top folded down, usually below the baseline, and on its fall it
+  jumps back up by nearly ``2^i`` where it crosses the edge again. A bit
+  stuck at 1 does the same from the other side, and on a lane whose level has
+  the bit clear it also raises the baseline by ``2^i``. Half the pile-up
+  threshold keeps noise out of the rise rule, because ``PU_THR`` is already
+  set well clear of it. For example, with bit 9 stuck at 0 on a lane at 177
+  LSB and ``PU_THR`` of 40 LSB, a pulse whose true samples are 181, 648, 692,
+  608, 507, 435 arrives as 181, 136, 180, 96, 507, 435. The range is 411 and
+  bit 10 never moves, but the pair 96, 507 starts 81 LSB below the baseline
+  and rises by 411, more than 256, so bit 9 is stuck for the event. No lower
+  bit is, because each of them changed.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
   samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
   the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
