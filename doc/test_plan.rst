@@ -364,9 +364,11 @@ The build column gives the shipped builds a test runs on.
        its switches on and off. Tail hold: an event ending at 398 on a late
        30 LSB level that drops at 458 holds the restorer at 399 to 585, a lane
        that never re-arms is held to ``e + FREEZE_TIMEOUT``, a take ends the
-       hold at its own index, and TAIL_GUARD 0 holds nothing. Stuck fold: bit 9
-       at 0 on a lane at 177 LSB gives STUCK by the rise from 96 to 507 alone,
-       and the same pulse unfolded is not STUCK.
+       hold at its own index, and TAIL_GUARD 0 holds nothing. Step rules of the
+       stuck verdict: bit 9 at 0 on a lane at 177 LSB gives STUCK by the rise
+       from 96 to 507 alone, bit 12 at 0 under a 5,000 LSB pulse on a lane at
+       170 LSB by the fall from 3,000 to 904 alone, and neither pulse
+       unfolded is STUCK.
      - Baseline restorer, Input faults
      - passing
    * - ``single_pulse``

@@ -488,6 +488,7 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
     uint32_t ones = 0, zeros = 0;
     int low = INT_MAX, high = INT_MIN;
     int fold_rise = INT_MIN;
+    int fall = INT_MIN;
     const int64_t first = std::max<int64_t>(0, t + config.first_gate_start());
     for (int64_t j = first; j <= t + last_end; j++) {
         const Past& p = at(j);
@@ -498,10 +499,12 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
         low = std::min(low, int(p.x));
         high = std::max(high, int(p.x));
 
-        // A rise from more than half the pile-up threshold below the baseline
+        // Falls, and rises from more than half the pile-up threshold below the baseline
         const Past& before = at(j - 1);
-        if (build_.stuck_fold && config.pu_thr != 0 && j > first && before.valid && before.y < -32 * config.pu_thr)
-            fold_rise = std::max(fold_rise, int(p.x) - int(before.x));
+        if (build_.stuck_fold && config.pu_thr != 0 && j > first && before.valid) {
+            fall = std::max(fall, int(before.x) - int(p.x));
+            if (before.y < -32 * config.pu_thr) fold_rise = std::max(fold_rise, int(p.x) - int(before.x));
+        }
     }
     if (low > high) return 0;
     const uint32_t changed = ones & zeros;
@@ -509,8 +512,10 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
     for (int bit = 0; bit <= 12; bit++) {
         const bool constant = !((changed >> bit) & 1);
         const bool higher_changed = (changed >> (bit + 1)) != 0;
-        const bool folded = fold_rise != INT_MIN && 2 * fold_rise > (1 << bit);
-        if (constant && (high - low > (1 << (bit + 1)) || higher_changed || folded)) stuck |= uint16_t(1u << bit);
+        const bool rise_step = fold_rise != INT_MIN && 2 * fold_rise > (1 << bit);
+        const bool fall_step = fall != INT_MIN && 2 * fall > (1 << bit);
+        if (constant && (high - low > (1 << (bit + 1)) || higher_changed || rise_step || fall_step))
+            stuck |= uint16_t(1u << bit);
     }
     return stuck;
 }

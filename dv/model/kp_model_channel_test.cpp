@@ -93,24 +93,21 @@ void tail_hold_take() {
     expect(held(take - 1) && !held(take) && !held(take + 200), "tail_hold_take", "the take ends the hold");
 }
 
-// Bit 9 stuck at 0 on a lane at 177 LSB with PU_THR 40: the true samples 181, 648, 692, 608, 507,
-// 435 arrive as 181, 136, 180, 96, 507, 435 and the event is STUCK by the rise 96 to 507 alone.
-// The same pulse unfolded on channel 1 is not.
-void stuck_fold(bool enabled) {
-    const char* name = enabled ? "stuck_fold" : "stuck_fold_off";
+// A folded pulse on channel 0 and the same pulse unfolded on channel 1, on a flat lane with PU_THR 40:
+// the first event is STUCK only with the rule on, the second never
+void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>& folded,
+                const std::vector<int>& clean) {
     BlockModel model(rules(false, enabled));
     for (int c = 0; c < 2; c++)
         configure(model, c, 0, 40, 0);
     model.apb_write(0x00C, 1);
 
-    const std::vector<int> folded = {181, 136, 180, 96, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181};
-    const std::vector<int> clean = {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181};
     while (model.index() < 700) {
         const int n = int(model.index());
         if (n == 200) model.apb_write(0x008, 1);
         const size_t k = size_t(n - 400);
         const bool in_pulse = n >= 400 && k < folded.size();
-        step(model, {in_pulse ? folded[k] : 177, in_pulse ? clean[k] : 177});
+        step(model, {in_pulse ? folded[k] : lane, in_pulse ? clean[k] : lane});
     }
 
     const std::vector<Event> events = model.events();
@@ -122,13 +119,33 @@ void stuck_fold(bool enabled) {
     }
 }
 
+// Bit 9 stuck at 0 on a lane at 177 LSB: the true samples 181, 648, 692, 608, 507, 435 arrive as
+// 181, 136, 180, 96, 507, 435, and the rise 96 to 507 from 81 LSB below the baseline gives STUCK
+void stuck_rise(bool enabled) {
+    judge_fold(enabled ? "stuck_rise" : "stuck_rise_off", enabled, 177,
+               {181, 136, 180, 96, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181},
+               {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181});
+}
+
+// Bit 12 stuck at 0 on a lane at 170 LSB under a 5,000 LSB pulse: the top folds to 904 and 404, above
+// the baseline, so only the fall 3,000 to 904 (more than 2,048) gives STUCK
+void stuck_fall(bool enabled) {
+    judge_fold(enabled ? "stuck_fall" : "stuck_fall_off", enabled, 170,
+               {170, 3000, 904, 404, 3800, 3000, 2300, 1800, 1400, 1100, 900, 700, 560, 450, 370, 300, 250, 215,
+                190, 178, 172, 170},
+               {170, 3000, 5000, 4500, 3800, 3000, 2300, 1800, 1400, 1100, 900, 700, 560, 450, 370, 300, 250, 215,
+                190, 178, 172, 170});
+}
+
 }  // namespace
 
 int main() {
     tail_hold(true);
     tail_hold(false);
     tail_hold_take();
-    stuck_fold(true);
-    stuck_fold(false);
+    stuck_rise(true);
+    stuck_rise(false);
+    stuck_fall(true);
+    stuck_fall(false);
     return hand_verdict("channel_model");
 }
