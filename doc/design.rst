@@ -289,6 +289,16 @@ first slot and the next trace is written over the cut one. A trace that sends
 more slots than its header reserved is cut the same way. After an error the
 ring restarts at the head, which is the end of the last whole trace.
 
+A ring works one cycle ahead wherever a take would otherwise wait for a sum.
+The master's address register holds each burst for at least a cycle, so a
+ring takes a burst at most every other cycle. In the cycle between, the ring
+adds the address of the next 256-byte segment, counts the items that end
+before the boundary, and compares the flush timer with ``FLUSH_TIMEOUT``.
+A take then only selects among registers, and the staged items dropped by an
+error response that meets a take are counted without waiting for the items of
+that burst. The ring's bound checker asserts that takes are apart and that
+each value kept ahead equals the one it stands for.
+
 Histograms
 ----------
 

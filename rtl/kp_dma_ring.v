@@ -120,6 +120,7 @@ module kp_dma_ring #(
   reg     [      OFFSET_W-1:0] write_reg;
   reg     [      OFFSET_W-1:0] issue_reg;
   reg     [`KP_AXI_ADDR_W-1:0] issue_addr_reg;
+  reg     [              31:0] next_segment_reg;
   reg     [        FREE_W-1:0] free_reg;
 
   // Staging
@@ -129,6 +130,7 @@ module kp_dma_ring #(
   reg     [   STAGE_SLOTS-1:0] stage_end_reg;
   reg     [         PTR_W-1:0] unissued_items_reg;
   reg     [       TIMER_W-1:0] timer_reg;
+  reg                          timer_expired_reg;
   reg     [               1:0] item_mode_reg;
   reg     [               3:0] inflight_reg;
 
@@ -162,7 +164,8 @@ module kp_dma_ring #(
   wire    [              31:0] drop_disabled_count;
 
   reg     [               1:0] mode;
-  reg     [         PTR_W-1:0] take_items_sum;
+  reg     [         LEN_W-1:0] staged_items;
+  reg     [         LEN_W-1:0] segment_items_reg;
   reg     [         LEN_W-1:0] take_end;
   reg     [         LEN_W-1:0] take_end_reg;
   reg     [   STAGE_IDX_W-1:0] scan_index;
@@ -176,7 +179,8 @@ module kp_dma_ring #(
   wire    [         LEN_W-1:0] to_boundary;
   wire                         segment_complete;
   wire    [         LEN_W-1:0] take_len;
-  wire                         timer_expired;
+  wire    [       TIMER_W-1:0] timer_step;
+  wire                         timer_restart;
   wire                         take;
   wire                         issue_wrap;
   wire    [      OFFSET_W-1:0] issue_next;
@@ -185,7 +189,13 @@ module kp_dma_ring #(
   wire    [      OFFSET_W-1:0] write_step;
   wire    [         PTR_W-1:0] unissued_after_take;
   wire                         starts_burst;
+  wire                         end_in_segment;
+  wire    [         PTR_W-1:0] unissued_items_kept;
   wire    [         PTR_W-1:0] unissued_items_next;
+  wire    [         PTR_W-1:0] staged_drop_items;
+  wire                         item_dropped;
+  wire    [         LEN_W-1:0] burst_dropped_items;
+  wire    [              31:0] next_segment_base;
   wire                         idle;
   wire                         open_start;
   wire                         take_reaches_open;
@@ -269,9 +279,8 @@ module kp_dma_ring #(
   assign to_boundary = 4'd8 - {1'b0, issue_reg[2:0]};
   assign segment_complete = unissued >= {{(PTR_W - LEN_W) {1'b0}}, to_boundary};
   assign take_len = segment_complete ? to_boundary : unissued[LEN_W-1:0];
-  assign timer_expired = timer_reg >= flush_last_reg;
   assign take_request = enable_reg && !freeze && (unissued != {PTR_W{1'b0}}) &&
-      (segment_complete || timer_expired);
+      (segment_complete || timer_expired_reg);
   assign take = take_request && take_grant;
   assign issue_wrap = segment_complete && (issue_reg[OFFSET_W-1:3] == last_segment_reg);
   assign issue_next = !take ? issue_reg :
@@ -281,16 +290,33 @@ module kp_dma_ring #(
 
   // Items that end inside the burst, and the slots up to the last such end
   always @* begin
-    take_items_sum = {PTR_W{1'b0}};
+    staged_items = {LEN_W{1'b0}};
     take_end = {LEN_W{1'b0}};
     for (slot = 0; slot < BURST_SLOTS; slot = slot + 1) begin
       scan_index = stage_issue_reg[STAGE_IDX_W-1:0] + slot[STAGE_IDX_W-1:0];
       if (slot < take_len) begin
-        take_items_sum = take_items_sum + {{(PTR_W - 1) {1'b0}}, stage_end_reg[scan_index]};
+        staged_items = staged_items + {{(LEN_W - 1) {1'b0}}, stage_end_reg[scan_index]};
         if (stage_end_reg[scan_index]) begin
           take_end = slot[LEN_W-1:0] + 1'b1;
         end
       end
+    end
+  end
+
+  // The item count of a full segment is kept one cycle ahead, off the path to
+  // the drop counts. Takes are at least two cycles apart, and the cycle after
+  // any other pointer move is held or disabled, so the only change to catch up
+  // is an item end staged at the last edge inside the segment. A burst short
+  // of the boundary takes every staged slot, so its items are the unissued
+  // items.
+  assign end_in_segment = stage_fire && s_end &&
+      (unissued < {{(PTR_W - LEN_W) {1'b0}}, to_boundary});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      segment_items_reg <= {LEN_W{1'b0}};
+    end else begin
+      segment_items_reg <= staged_items + {{(LEN_W - 1) {1'b0}}, end_in_segment};
     end
   end
 
@@ -304,19 +330,33 @@ module kp_dma_ring #(
     end
   end
 
+  // Flush timer. The expiry is registered from the next count, so a take does
+  // not wait for the 16-bit compare. FLUSH_TIMEOUT changes only under a
+  // register write, and the hold that follows covers the cycle it lags.
+  assign timer_restart = stage_fire && starts_burst;
+  assign timer_step = (timer_reg == TIMER_MAX) ? timer_reg : timer_reg + 1'b1;
+
+  // Segment after the issue address, one cycle ahead. Takes are at least two
+  // cycles apart, because the master holds each burst in its address
+  // register for a cycle, so the sum is ready for the next take without a
+  // 32-bit add on the take path. A recompute loads both at once.
+  assign next_segment_base = recompute_reg[1] ? segment_addr_reg :
+      issue_addr_reg[`KP_AXI_ADDR_W-1:8];
+
   assign take_addr = issue_addr_reg;
   assign take_offset = issue_reg;
   assign take_slots = take_len;
-  assign take_items = take_items_sum[LEN_W-1:0];
+  assign take_items = segment_complete ? segment_items_reg : unissued_items_reg[LEN_W-1:0];
 
   // Staging order
   assign write_wrap = (write_reg[2:0] == 3'd7) && (write_reg[OFFSET_W-1:3] == last_segment_reg);
   assign write_step = write_wrap ? {OFFSET_W{1'b0}} : write_reg + 1'b1;
   assign unissued_after_take = take ? unissued - {{(PTR_W - LEN_W) {1'b0}}, take_len} : unissued;
   assign starts_burst = (unissued_after_take == {PTR_W{1'b0}}) || (write_reg[2:0] == 3'd0);
-  assign unissued_items_next = unissued_items_reg +
-      {{(PTR_W - 1) {1'b0}}, stage_fire && s_end} -
-      (take ? {{(PTR_W - LEN_W) {1'b0}}, take_items} : {PTR_W{1'b0}});
+  assign unissued_items_kept = !take ? unissued_items_reg :
+      !segment_complete ? {PTR_W{1'b0}} :
+      unissued_items_reg - {{(PTR_W - LEN_W) {1'b0}}, segment_items_reg};
+  assign unissued_items_next = unissued_items_kept + {{(PTR_W - 1) {1'b0}}, stage_fire && s_end};
 
   // Item open across slots. We keep where it started and whether a burst has
   // taken any of its slots yet, counting the staged slots ahead of it.
@@ -415,7 +455,9 @@ module kp_dma_ring #(
       write_reg          <= {OFFSET_W{1'b0}};
       issue_reg          <= {OFFSET_W{1'b0}};
       issue_addr_reg     <= {`KP_AXI_ADDR_W{1'b0}};
+      next_segment_reg   <= 32'd1;
       timer_reg          <= {TIMER_W{1'b0}};
+      timer_expired_reg  <= 1'b0;
       item_mode_reg      <= MODE_ACCEPT;
       inflight_reg       <= 4'd0;
     end else begin
@@ -429,11 +471,11 @@ module kp_dma_ring #(
         stage_end_reg[stage_write_reg[STAGE_IDX_W-1:0]] <= s_end;
       end
 
-      if (stage_fire && starts_burst) begin
-        timer_reg <= {TIMER_W{1'b0}};
-      end else if (timer_reg != TIMER_MAX) begin
-        timer_reg <= timer_reg + 1'b1;
-      end
+      timer_reg <= timer_restart ? {TIMER_W{1'b0}} : timer_step;
+      timer_expired_reg <= timer_restart ? (flush_last_reg == {TIMER_W{1'b0}}) :
+          (timer_step >= flush_last_reg);
+
+      next_segment_reg <= next_segment_base + 1'b1;
 
       if (take) begin
         stage_issue_reg <= stage_issue_next;
@@ -441,7 +483,7 @@ module kp_dma_ring #(
         if (issue_wrap) begin
           issue_addr_reg <= {base_reg, 8'h00};
         end else if (segment_complete) begin
-          issue_addr_reg <= {issue_addr_reg[`KP_AXI_ADDR_W-1:8] + 1'b1, 8'h00};
+          issue_addr_reg <= {next_segment_reg, 8'h00};
         end else begin
           issue_addr_reg[7:0] <= issue_addr_reg[7:0] + {take_len[2:0], 5'd0};
         end
@@ -640,7 +682,7 @@ module kp_dma_ring #(
       drop_disabled_inc = {{(COUNT_INC_W - 1) {1'b0}}, 1'b1};
     end
     if (disable_now) begin
-      drop_disabled_inc = drop_disabled_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, unissued_items_next};
+      drop_disabled_inc = drop_disabled_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, staged_drop_items};
     end
 
     if (end_fire && (mode == MODE_ERROR)) begin
@@ -650,18 +692,25 @@ module kp_dma_ring #(
       drop_error_inc = drop_error_inc + {{(COUNT_INC_W - LEN_W) {1'b0}}, entry_items};
     end
     if (error_now && !disable_now) begin
-      drop_error_inc = drop_error_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, unissued_items_next};
+      drop_error_inc = drop_error_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, staged_drop_items};
     end
   end
+
+  // Staged items dropped by a disable or an error. A register write commits
+  // only while the ring is held, so a disable meets no take and no staged
+  // slot, and its count is the register itself.
+  assign staged_drop_items = disable_now ? unissued_items_reg :
+      error_now ? unissued_items_next : {PTR_W{1'b0}};
+  assign item_dropped = end_fire && (mode != MODE_ACCEPT);
+  assign burst_dropped_items = (b_hit && (stopped_reg || resp_error)) ? entry_items : {LEN_W{1'b0}};
 
   // Records dropped this cycle, for the rate unit
   always @(posedge clk) begin
     if (!rst_n) begin
       drop_items_reg <= 8'd0;
     end else begin
-      drop_items_reg <= {{(8 - COUNT_INC_W) {1'b0}}, drop_full_inc} +
-          {{(8 - COUNT_INC_W) {1'b0}}, drop_error_inc} +
-          {{(8 - COUNT_INC_W) {1'b0}}, drop_disabled_inc};
+      drop_items_reg <= {{(8 - LEN_W) {1'b0}}, burst_dropped_items} +
+          {7'd0, item_dropped} + {{(8 - PTR_W) {1'b0}}, staged_drop_items};
     end
   end
 
@@ -671,9 +720,8 @@ module kp_dma_ring #(
     if (!rst_n) begin
       drop_any_reg <= 1'b0;
     end else begin
-      drop_any_reg <= (drop_full_inc != {COUNT_INC_W{1'b0}}) ||
-          (drop_error_inc != {COUNT_INC_W{1'b0}}) ||
-          (drop_disabled_inc != {COUNT_INC_W{1'b0}});
+      drop_any_reg <= item_dropped || (burst_dropped_items != {LEN_W{1'b0}}) ||
+          (staged_drop_items != {PTR_W{1'b0}});
     end
   end
 

@@ -13,6 +13,11 @@ module kp_dma_ring_checker #(
     input logic [PTR_W-1:0] stage_count,
     input logic [PTR_W-1:0] unissued,
     input logic             take_request,
+    input logic             take,
+    input logic             reg_commit,
+    input logic [      3:0] take_items,
+    input logic [      3:0] staged_items,
+    input logic [     31:0] next_segment_reg,
     input logic [      3:0] take_len,
     input logic [      3:0] to_boundary,
     input logic             enable_reg,
@@ -70,6 +75,17 @@ module kp_dma_ring_checker #(
   a_issue_address :
   assert property (settled && !freeze |-> issue_addr_reg == issue_addr_expected);
 
+  // What the ring takes one cycle ahead: the item count and the next segment
+  // hold at every take, because takes are apart and a write commits held
+  a_takes_apart :
+  assert property (take |=> !take);
+  a_commit_held :
+  assert property (reg_commit |-> freeze);
+  a_take_items :
+  assert property (take |-> take_items == staged_items);
+  a_next_segment :
+  assert property (take |-> next_segment_reg == issue_addr_reg[39:8] + 32'd1);
+
   // Offsets stay inside the ring, and free space follows write and tail
   a_offsets_inside :
   assert property (segments_reg != '0 |->
@@ -104,6 +120,11 @@ bind kp_dma_ring kp_dma_ring_checker #(
     .stage_count     (stage_count),
     .unissued        (unissued),
     .take_request    (take_request),
+    .take            (take),
+    .reg_commit      (reg_commit),
+    .take_items      (take_items),
+    .staged_items    (staged_items),
+    .next_segment_reg(next_segment_reg),
     .take_len        (take_len),
     .to_boundary     (to_boundary),
     .enable_reg      (enable_reg),
