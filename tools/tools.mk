@@ -136,7 +136,7 @@ $(addprefix equiv-,$(BUILDS)): equiv-%: synth-%
 	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml
 
 # Timing margin of one module (TOP=unit), outside CI: a build for speed under
-# the same constraints, so that the slack shows the depth of the logic rather
+# the constraints of synthesis, so that the slack shows the depth of the logic rather
 # than what the balanced build trades for area. Endpoints with less than
 # MARGIN_PS to spare are listed in build/margin/TOP.txt.
 MARGIN_PS ?= 200
@@ -149,7 +149,7 @@ margin: check-lists
 	@mkdir -p $(MARGIN_DIR)
 	@rm -f $(MARGIN_DIR)/$(TOP).json $(MARGIN_DIR)/$(TOP).log $(MARGIN_DIR)/$(TOP).txt
 	@set +e; \
-	$(SYNTH_TOOL) --run-record $(MARGIN_DIR)/$(TOP).json tools/margin.tcl $(TOP) $(MARGIN_PS) \
+	$(SYNTH_TOOL) --run-record $(MARGIN_DIR)/$(TOP).json tools/margin.tcl $(TOP) $(MARGIN_PS) $(SYNTH_SDC) \
 	    $(SYNTH_LIBS) +incdir+rtl $$(mk/list_files.sh $(RTL_LIST.full)) > $(MARGIN_DIR)/$(TOP).out 2>&1; \
 	code=$$?; set -e; \
 	grep -E '^(worst slack|Endpoint |no path is found)' $(MARGIN_DIR)/$(TOP).out > $(MARGIN_DIR)/$(TOP).txt || true; \
