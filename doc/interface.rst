@@ -177,19 +177,40 @@ An index ``j`` is busy when any of these holds:
 * the sample is not valid (``v[j] = 0``);
 * the channel is inside an event (from its arm through the end of the event,
   section Events and live time);
-* the level freeze is on (below).
+* the level freeze is on (below);
+* the tail hold is on (below).
 
 The level freeze keeps pulses that cannot arm out of the average. Sample ``j``
-is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``
-(``ARM_THR`` of 0 taken as 1, as for the arm). The
+is over threshold when ``v[j] = 1`` and ``r[j] >= ARM_THR`` (``ARM_THR`` of 0
+taken as 1, as for the arm), where ``r`` is the conditioned sample rounded to
+whole LSB (section Conditioned signal). The
 freeze condition holds at ``j`` when some index in ``[j - HOLDOFF, j]`` is over
 threshold. The freeze is on at ``j`` when the condition holds and it has held
 for at most ``FREEZE_TIMEOUT`` consecutive indices ending at ``j``. With
 ``FREEZE_TIMEOUT = 0`` there is no level freeze. The timeout lets a real step of
 the baseline through.
 
-After reset ``B = 0``, ``S = 0`` and ``N = 0``. When a channel takes a new
-configuration (a commit) ``S`` and ``N`` restart and ``B`` keeps its value.
+The tail hold keeps the slow tails of the last pulses of an event out of the
+average after the event has ended. Let ``e`` be the end of the latest event or
+aborted event that ended before index ``j``, and ``q`` the first index after
+``e`` at which the channel is re-armed (section Arm). The hold is on at ``j``
+when ``TAIL_GUARD`` is not 0, ``j <= e + FREEZE_TIMEOUT``, and either the
+channel is not yet re-armed at ``j`` or ``j < q + TAIL_GUARD``. A take at
+index ``j`` ends the hold, which is then off from ``j`` until the next event
+ends. ``TAIL_GUARD`` and ``FREEZE_TIMEOUT`` are those of the set in effect at
+``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
+lets a baseline step that keeps the channel from re-arming through, from index
+``e + FREEZE_TIMEOUT + 1`` on. The hold only stops the restorer, and the
+channel is live or dead during it as usual.
+
+For example, with ``TAIL_GUARD = 128`` and ``FREEZE_TIMEOUT = 1024``, an event
+that ends at ``e = 1000`` on the tail of a late pile-up, which falls below half
+the threshold at index 1060, holds the restorer at indices 1001 to 1187. The
+first candidate that can enter the sum is then sample 1188, at index 1204.
+
+After reset ``B = 0``, ``S = 0`` and ``N = 0``, and no tail hold is on. When a
+channel takes a new configuration (a commit) ``S`` and ``N`` restart and ``B``
+keeps its value.
 ``CH_BASELINE`` read at edge ``e`` returns the baseline in effect for sample
 ``e - 1``. A ``GAP_SEEN`` clear at edge ``e`` covers every sample taken before
 ``e``.
@@ -201,6 +222,13 @@ The conditioned sample is ``y[n] = 64*x[n] - B`` when ``v[n] = 1`` and
 ``y[n] = 0`` when ``v[n] = 0`` (the sample is replaced by the baseline and
 marked as a gap). ``B`` is the baseline in effect for sample ``n``. ``y`` is a
 signed 21-bit value in 14.6. Pulses are positive going.
+
+The level compares (arm, re-arm and the level freeze) use ``y`` rounded to
+whole LSB, ``r[n] = floor((y[n] + 32) / 64)``. Samples are whole LSB, so a
+baseline within half an LSB of the lane's true offset makes the same
+decisions as the true offset. Compared without rounding, a baseline that
+stands a small fraction of an LSB above an offset of whole LSB would move
+every decision by one LSB.
 
 Arm
 ~~~
@@ -215,12 +243,12 @@ integrators (this matters only when ``max(HOLDOFF, Emax + 65)`` is at most 7).
 It does not take a committed set at those indices either (section Configuration
 and commit).
 Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
-``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
+``r[n-1] < ARM_THR <= r[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
 
 An arm clears the re-armed state. The channel is re-armed again at the first
 valid index ``n`` after the end ``e`` of the event (or of the aborted event)
-with ``y[n] < 32*ARM_THR``, half the arm threshold, and stays re-armed until it
-next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
+with ``2*r[n] < ARM_THR``, below half the arm threshold, and stays re-armed
+until it next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
 also re-armed after reset and from any index at which it takes a committed
 set. This keeps the noisy tail of a pulse that piled up late in an event from
 arming the channel when the event ends. A normal pulse has decayed below half
@@ -409,16 +437,47 @@ off.
   A window can end long after a bit sticks, so every event is also judged on
   its own span (section Close-time flags). Over the raw samples ``x[j]`` of
   the span with ``v[j] = 1``, bit ``i`` (0 to 12) is stuck for the event when
-  it had one value on all of them while either their range
-  ``max(x) - min(x)`` exceeded ``2^(i+1)``, or some higher-order bit (``i+1``
-  to 13) changed. ``x`` is taken as a signed 14-bit value here and in the
-  windows. A bit found this way gives the event reason STUCK, known at
-  close, and sets no bit of ``CH_LANE_STATUS``. It does not depend on
-  ``STUCK_WINDOW``, so it runs even when the windows are off. An event with
-  no enabled gate has no span and gets no verdict of its own. For example, with bit 3
-  stuck at 0 from before the span, a 100 LSB pulse gives a range above 16
-  while bit 3 stays 0, so its event is STUCK even though no window has
-  ended since the fault.
+  it had one value on all of them while one of these holds:
+
+  * their range ``max(x) - min(x)`` exceeded ``2^(i+1)``;
+  * some higher-order bit (``i+1`` to 13) changed;
+  * ``PU_THR`` of the set latched at the trigger is not 0, and two
+    consecutive indices ``j-1`` and ``j`` of the span, both with ``v = 1``,
+    have ``2*(x[j-1] - x[j]) > 2^i`` (a fall of more than half the bit's
+    weight);
+  * that ``PU_THR`` is not 0, and two such indices have
+    ``y[j-1] < -32*PU_THR`` and ``2*(x[j] - x[j-1]) > 2^i`` (a rise of more
+    than half the bit's weight from a sample more than half the pile-up
+    threshold below the baseline).
+
+  ``x`` is taken as a signed 14-bit value here and in the windows, and ``y``
+  is the conditioned sample (section Conditioned signal). A bit found this
+  way gives the event reason STUCK, known at close, and sets no bit of
+  ``CH_LANE_STATUS``. It does not depend on ``STUCK_WINDOW``, so it runs even
+  when the windows are off. An event with no enabled gate has no span and
+  gets no verdict of its own. For example, with bit 3 stuck at 0 from before
+  the span, a 100 LSB pulse gives a range above 16 while bit 3 stays 0, so
+  its event is STUCK even though no window has ended since the fault.
+
+  The two step rules are for a bit that folds part of the signal instead of
+  clipping it. A pulse that stays inside one aligned block of ``2^i`` never
+  moves bit ``i`` or a higher bit, and within such a block a scintillator
+  pulse falls by less than half of ``2^i`` between two samples and rises that
+  far only from the baseline. A stuck bit breaks both. With bit ``i`` stuck
+  at 0, every sample that truly has bit ``i`` set loses ``2^i``. On a lane
+  whose level sits at the bit's edge, the noise then turns into steps of
+  nearly ``2^i`` both ways. A pulse that crosses the edge but not the next
+  one has its top folded down, usually below the baseline, and on its fall it
+  jumps back up by nearly ``2^i`` where it crosses the edge again. A bit
+  stuck at 1 does the same from the other side, and on a lane whose level has
+  the bit clear it also raises the baseline by ``2^i``. Half the pile-up
+  threshold keeps noise out of the rise rule, because ``PU_THR`` is already
+  set well clear of it. For example, with bit 9 stuck at 0 on a lane at 177
+  LSB and ``PU_THR`` of 40 LSB, a pulse whose true samples are 181, 648, 692,
+  608, 507, 435 arrives as 181, 136, 180, 96, 507, 435. The range is 411 and
+  bit 10 never moves, but the pair 96, 507 starts 81 LSB below the baseline
+  and rises by 411, more than 256, so bit 9 is stuck for the event. No lower
+  bit is, because each of them changed.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
   samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
   the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
@@ -1553,7 +1612,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - RW
      - ``0x40``
      - ``[0]`` ENABLE, ``[1]`` PADDLE, ``[2]`` CAPTURE, ``[7:4]`` BL_LOG2,
-       ``[9:8]`` TAIL_SEL.
+       ``[9:8]`` TAIL_SEL, ``[25:16]`` TAIL_GUARD (samples).
    * - ``0x04``
      - CH_ARM
      - RW

@@ -358,6 +358,17 @@ The build column gives the shipped builds a test runs on.
        reject leaf and a shorter tree count.
      - Classification
      - passing
+   * - ``channel_model``
+     - none
+     - The worked examples of the specification on the channel model, with
+       its switches on and off. Tail hold: an event ending at 398 on a late
+       30 LSB level that drops at 458 holds the restorer at 399 to 585, a lane
+       that never re-arms is held to ``e + FREEZE_TIMEOUT``, a take ends the
+       hold at its own index, and TAIL_GUARD 0 holds nothing. Stuck fold: bit 9
+       at 0 on a lane at 177 LSB gives STUCK by the rise from 96 to 507 alone,
+       and the same pulse unfolded is not STUCK.
+     - Baseline restorer, Input faults
+     - passing
    * - ``single_pulse``
      - both
      - One pulse per channel, gamma-like and neutron-like in turn, every
@@ -609,11 +620,40 @@ The build column gives the shipped builds a test runs on.
        (60 to 200 LSB) and half large (1,000 to 3,000 LSB). A bit sticks in a
        quiet stretch between two events: bit 2 at 0, bit 5 at 1, bit 9 at 0
        on four channels each. The harm check, and STUCK on events before any
-       window could flag the bit.
+       window could flag the bit. Six of its 399 good events carry a reason in
+       the model and the design alike, none of them STUCK: five NEG_TAIL, where
+       noise drives a tail gate of a pulse under 200 LSB negative, and one
+       DRIFT (channel 10, t 32105), where the baseline's slope over its last
+       eight updates passes DRIFT_SLOPE. Both follow the specification and are
+       allowed. With pulses of 300 LSB and more, ``clean_use_case`` flags no
+       good event.
      - Input faults; use case 2
      - failing (known issue: the span verdict misses bit 9 at 0 under pulses
        peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
        the other 592 harmed events are REJECT)
+   * - ``fault_stuck_sweep``
+     - both
+     - Use-case settings, Poisson pulses at 1 Mcps per channel, half of 60 to
+       200 LSB and half large (1,000 to 3,000 LSB, or 4,000 to 12,000 LSB for
+       bits 11 and 12). Bits 2, 5, 7, 9, 11 and 12 stick at 0 on one channel
+       and at 1 on another (channels 0 to 11, in that order), each in a quiet
+       stretch between two events, and channels 12 to 15 stay clean. An event
+       is harmed when the bit changed some samples of its span and not others,
+       or changed all of them while the baseline had not yet followed the
+       shift. Every harmed event must be REJECT with STUCK and never NEUTRON,
+       REASON_STUCK over APB must count every STUCK record and at least the
+       harmed events, and STUCK on a clean channel or before the fault is an
+       error. An event the bit left unchanged may carry STUCK once the fault
+       has shown on its lane. The bit comes free 1,000 samples after the last
+       pulse, and the events it meets there are not judged. Good events may
+       carry NEG_TAIL (pulses under 200 LSB) or SHIFT (pulses over 4,000 LSB,
+       which still stand more than SHIFT_LIMIT high after the gate), as the
+       model does. Corners: each bit changed samples and harmed at
+       least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
+       harmed a pulse peaking below 1,024 LSB.
+     - Input faults, Counts; use case 2
+     - failing (known issue: 239 of 578 harmed events carry no STUCK in the
+       model or the design, all on bits 7 to 12, none NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
@@ -900,16 +940,19 @@ the interval that never reached the host.
      - Neutron rate alarm
      - passing
    * - ``live_time``
-     - minimal
+     - both
      - Use case 3's live time: Poisson 2 Mcps per channel, PPS every 50,000
        cycles, LIVE of every channel and interval within 0.1% of the harness's
-       own live time. ARM_TIMEOUT is 6 here (a pulse triggers within five
-       edges of its arm), because every arm that times out costs
-       ``ARM_TIMEOUT + 1`` dead cycles. ``make live-time-long`` runs four
-       intervals of 1,000,000 cycles outside CI.
+       own live time, seed 22 on the minimal build and 27 on the full one.
+       ARM_TIMEOUT is 6 here (a pulse triggers within five edges of its arm),
+       because every arm that times out costs ``ARM_TIMEOUT + 1`` dead cycles.
+       BL_LOG2 is 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, because the noise
+       of a 64-sample average alone moves the baseline 0.375 LSB rms.
+       ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
+       CI.
      - Events and live time; use case 3, DR10
-     - failing (known issue): LIVE equals the model's, 1.9% from the
-       harness's live time (below)
+     - failing (known issue): LIVE equals the model's, 0.99% (minimal) and
+       0.75% (full) from the harness's live time (below)
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
@@ -947,10 +990,20 @@ Live time at 2 Mcps
 
 The rate unit's LIVE equals the model's on every channel and interval of
 ``live_time``, so the counting follows section Events and live time exactly.
-Against the harness's own live time it is up to 1.9% off over two intervals
-of 50,000 cycles, and 2.5% off against the live time of the noise-free pulse
-sum, where use case 3 asks for 0.1%. Over four intervals of 1,000,000 cycles
-(``make live-time-long``, seed 23) the figures are 0.67% and 1.03%.
+With BL_LOG2 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, but before the design
+has the tail hold and the rounded level compares, it is up to 0.99% off the
+harness's own live time over two intervals of 50,000 cycles on the minimal
+build (seed 22) and 0.75% off on the full build (seed 27), where use case 3
+asks for 0.1%. Against the live time of the noise-free pulse sum the figures
+are 1.09% and 1.07%. With BL_LOG2 6 and FREEZE_TIMEOUT 256 the minimal build
+was 1.9% off, and 0.67% over four intervals of 1,000,000 cycles (``make
+live-time-long``, seed 23).
+
+The harness rounds its signal to whole LSB before the arm and re-arm compares,
+as section Conditioned signal does. Its samples above the true offset are whole
+LSB already, so only the noise-free figure moves. The model has the tail hold
+and the rounded compares behind its ``tail_hold`` and ``level_round`` switches,
+which stay off until the design has them.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the
