@@ -948,13 +948,23 @@ the interval that never reached the host.
        own live time, seed 22 on the minimal build and 27 on the full one.
        ARM_TIMEOUT is 6 here (a pulse triggers within five edges of its arm),
        because every arm that times out costs ``ARM_TIMEOUT + 1`` dead cycles.
-       BL_LOG2 is 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, because the noise
-       of a 64-sample average alone moves the baseline 0.375 LSB rms.
+       BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128 and ARM_THR 40 are the
+       use case 3 settings, because the noise of a 64-sample average alone
+       moves the baseline 0.375 LSB rms.
        ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
        CI.
      - Events and live time; use case 3, DR10
      - failing (known issue): LIVE equals the model's, 0.99% (minimal) and
        0.75% (full) from the harness's live time (below)
+   * - ``live_time_offset``
+     - both
+     - The ``live_time`` run with lane offsets that are not whole LSB: lane
+       ``c`` sits ``0.03 + 0.06c`` LSB above its whole offset before the
+       converter rounds, and the harness takes the exact offset. Same check,
+       seed 22 on the minimal build and 27 on the full one.
+     - Events and live time, Conditioned signal; use case 3
+     - failing (known issue): LIVE equals the model's, 0.69% (minimal) and
+       0.75% (full) from the harness's live time
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and

@@ -79,7 +79,7 @@ double Lane::pulse_value(const Pulse& pulse, double n) {
 }
 
 double Lane::level(int64_t n) const {
-    double value = offset_;
+    double value = true_offset();
     for (const Fault& f : faults_) {
         if (f.kind != Fault::kRamp || n < f.first) continue;
         value += f.slope * double(std::min(n, f.last) - f.first);

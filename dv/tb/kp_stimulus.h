@@ -73,6 +73,10 @@ class Lane {
     }
 
     int offset() const { return offset_; }
+
+    // A part of an LSB added to the offset before the converter rounds
+    void set_offset_fraction(double fraction) { fraction_ = fraction; }
+    double true_offset() const { return offset_ + fraction_; }
     const std::vector<Pulse>& pulses() const { return pulses_; }
     const std::vector<Fault>& faults() const { return faults_; }
 
@@ -82,6 +86,7 @@ class Lane {
     std::mt19937_64 noise_;
     std::mt19937_64 arrivals_;
     int offset_;
+    double fraction_ = 0;
     double noise_lsb_;
     std::vector<Pulse> pulses_;
     std::vector<Fault> faults_;

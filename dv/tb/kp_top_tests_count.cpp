@@ -634,9 +634,13 @@ constexpr int kArmTimeout = 6;
 constexpr int kTailGuard = 128;
 
 // Use case 3's live-time part: 2 Mcps per channel, PPS intervals of a fixed length, and every
-// channel's live cycles within 0.1% of the live time the harness finds from its own stimulus
-void live_time_run(Harness& h, int intervals, int64_t interval) {
+// channel's live cycles within 0.1% of the live time the harness finds from its own stimulus. With
+// fractional offsets, lane c sits 0.03 + 0.06c LSB above a whole LSB and the harness takes the
+// exact offset.
+void live_time_run(Harness& h, int intervals, int64_t interval, bool fractional_offsets = false) {
     h.reset();
+    for (int c = 0; c < kNumChannels && fractional_offsets; c++)
+        h.lanes[size_t(c)].set_offset_fraction(0.03 + 0.06 * c);
     RateHost host(h);
     std::vector<std::vector<int16_t>> driven(kNumChannels);
     h.after_edge.push_back([&h, &driven]() {
@@ -671,13 +675,14 @@ void live_time_run(Harness& h, int intervals, int64_t interval) {
     const auto& latches = host.model().latches();
     const int lag = RateModel::kLiveLag;
     double worst = 0, worst_noise_free = 0, worst_model = 0;
+    int worst_model_channel = 0;
     uint64_t arms = 0, timeouts = 0;
     int compared = 0;
     for (int c = 0; c < kNumChannels; c++) {
         const ChannelConfig& config = h.model.channel(c).config;
         std::vector<double> samples;
         for (int64_t n = run_index - TrueLiveTime::kLead; n < end; n++)
-            samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].offset()));
+            samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].true_offset()));
         const TrueLiveTime truth(samples, config, run_index, end);
         const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end);
         arms += truth.arms();
@@ -685,7 +690,11 @@ void live_time_run(Harness& h, int intervals, int64_t interval) {
         for (size_t i = 1; i < latches.size(); i++) {
             const double model_live = double(latches[i].cycles.live[c]);
             const double true_live = double(truth.live(latches[i - 1].edge - lag, latches[i].edge - lag));
-            worst_model = std::max(worst_model, std::fabs(model_live - true_live) / true_live);
+            const double model_error = std::fabs(model_live - true_live) / true_live;
+            if (model_error > worst_model) {
+                worst_model = model_error;
+                worst_model_channel = c;
+            }
         }
         for (const LatchedSet& set : host.sets()) {
             const size_t i = size_t(set.latches) - 1;
@@ -706,16 +715,20 @@ void live_time_run(Harness& h, int intervals, int64_t interval) {
     std::printf("live time: worst error %.4f%% over %d intervals of %lld cycles, %llu arms, %llu arm timeouts\n",
                 100 * worst, intervals, (long long)interval, (unsigned long long)arms, (unsigned long long)timeouts);
     std::printf("live time against the noise-free pulse sum: worst error %.4f%%\n", 100 * worst_noise_free);
-    std::printf("live time of the model against the harness: worst error %.4f%%\n", 100 * worst_model);
+    std::printf("live time of the model against the harness: worst error %.4f%% on channel %d\n", 100 * worst_model,
+                worst_model_channel);
 }
 
 void live_time(Harness& h) { live_time_run(h, 2, 50000); }
 
 void live_time_long(Harness& h) { live_time_run(h, 4, 1000000); }
 
+void live_time_offset(Harness& h) { live_time_run(h, 2, 50000, true); }
+
 const TopTestEntry kTests[] = {
     {"live_time", live_time, 400000},
     {"live_time_long", live_time_long, 5000000},
+    {"live_time_offset", live_time_offset, 400000},
     {"hist_poisson", hist_poisson, 900000},
     {"hist_boundary_swap", hist_boundary_swap, 600000},
     {"hist_snapshot_rate", hist_snapshot_rate, 1500000},

@@ -44,10 +44,10 @@ TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigu
 # Histograms, rates and coincidence
 TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear:35 \
     rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54 \
-    live_time:27
+    live_time:27 live_time_offset:27
 TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_refused:36 \
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
-    rate_alarm:46 coinc_minimal:55 live_time:22
+    rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
