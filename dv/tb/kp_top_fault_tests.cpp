@@ -718,13 +718,13 @@ void fault_stuck_sweep(Harness& h) {
         const int64_t span_last = event.t + config.last_gate_end();
         const bool after = c < kStuckCases && span_last >= fault_at[c];
 
-        // The bit comes free in the drain, where no pulse is left; the events it meets there are not judged
+        // The bit comes free in the drain, after the last pulse. Events that meet it there are not judged.
         if (after && span_last >= fault_end) continue;
 
-        // Between two events: nothing open when the bit sticks
-        if (after && event.arm < fault_at[c])
-            h.bench.check(false, "channel %d event armed at %lld still open when the bit stuck at %lld", c,
-                          (long long)event.arm, (long long)fault_at[c]);
+        // Nothing open when the bit sticks
+        h.bench.check(!after || event.arm >= fault_at[c],
+                      "channel %d event armed at %lld still open when the bit stuck at %lld", c, (long long)event.arm,
+                      (long long)fault_at[c]);
 
         if (after && stuck_harms(h, event, kStuckSweep[c])) {
             harmed[c]++;
