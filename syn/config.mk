@@ -23,8 +23,11 @@ export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# A memory macro's 200 or so pins are all on one edge, and with 2 um halos two
+# facing macros left the router too narrow a channel to reach them.
+export MACRO_PLACE_HALO = 4 4
 
 # Floorplan, with room left for hold buffers
 export CORE_UTILIZATION = 30
@@ -36,6 +39,9 @@ export PLACE_DENSITY = 0.60
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Macro pins between M5 tracks
+export POST_MACRO_PLACE_TCL = $(KP_ROOT)/syn/macro_pins.tcl
 
 # Hold repair after the clock tree
 export POST_CTS_TCL = $(KP_ROOT)/syn/cts_hold.tcl
