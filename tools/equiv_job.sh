@@ -1,9 +1,12 @@
 #!/usr/bin/env bash
-# Writes the eqcheck job for one top: top, wall-clock budget, then the libraries
+# Writes the eqcheck job for one top: top, wall-clock budget, threads, reset
+# ('-' for none), then the libraries
 set -euo pipefail
 top=$1
 wall=$2
-shift 2
+threads=$3
+reset=$4
+shift 4
 libraries=$(printf "'%s', " "$@")
 
 cat <<JOB
@@ -19,6 +22,14 @@ golden_x: free
 coarse_cells: true
 clock: ['clk']
 budget_wall_s: $wall
+threads: $threads
 report_json: 'report.json'
 log_file: 'equiv.log'
 JOB
+
+if [ "$reset" != - ]; then
+  cat <<JOB
+reset: {$reset: 0}
+reset_cycles: 2
+JOB
+fi

@@ -135,6 +135,8 @@ NETLIST_FILE = $(or $(NETLIST_FILE.$(NETLIST)),$(error NETLIST must be routed or
 NETLIST_PREREQ = $(if $(filter synth,$(NETLIST)),synth-%,check-lists)
 EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)_$(TOP)_$(NETLIST)
 EQUIV_WALL ?= 3600
+EQUIV_THREADS ?= 2
+EQUIV_RESET ?= -
 
 .PHONY: equiv $(addprefix equiv-,$(BUILDS))
 
@@ -150,7 +152,7 @@ $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*)
 	cp $(call NETLIST_FILE,$*) $(call EQUIV_DIR,$*)/in/net.v
 	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
-	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
+	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(EQUIV_THREADS) $(EQUIV_RESET) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
 	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml
 
 # Reset from unknown state on a netlist (NETLIST as for equivalence), outside
