@@ -52,11 +52,14 @@ make ci          # lint, elab, test and the mutant rows of CI tests, as CI runs 
 Longer runs stay outside CI:
 
 ```
-make top-long        # use case 1 on both builds and the forest rate at the top level
-make top-psd         # use case 3 against the floating-point reference in dv/uc3 (NumPy)
-make live-time-long  # the live-time part of use case 3 over four 1,000,000-cycle intervals
-make synth-full      # synthesis of a build at the slow corner (also synth-minimal)
-make margin TOP=unit # one unit built for speed, endpoints under 200 ps listed
+make top-long              # use case 1 on both builds and the forest rate at the top level
+make top-psd               # use case 3 against the floating-point reference in dv/uc3 (NumPy)
+make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
+make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
+make margin TOP=unit       # one unit built for speed, endpoints under 200 ps listed
+make pnr-full TOP=unit     # one unit synthesized, placed and routed, judged at both corners
+make equiv-full TOP=unit   # the routed netlist of that unit proved equal to its RTL
+make reset-x-full TOP=unit # that netlist reset from unknown state (NETLIST=synth: the synthesized one)
 ```
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
@@ -186,11 +189,57 @@ requirements.
 | CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores | 582 s | 10 minutes | `bash .ci/run` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 known | every row killed, at most 2 waived | `make mutants` |
 
-Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
-product unit `kp_mul32x16` so far (routed with 111 ps of setup slack, netlist
-equal to the RTL). At about 750,000 cells the whole design is far past the
-size one layout run takes, and the unit-by-unit layout of the block has not
-been run.
+## Layout
+
+At about 750,000 cells the whole block is far past what one layout run
+takes, so it is laid out unit by unit, every unit from the same flow settings
+(`syn/config.mk`) and constraints (`syn/constraints.sdc`). Each unit is
+synthesized alone, placed and routed on ASAP7 at 2,000 ps, and timed on
+extracted wires at the slow (WC) and fast (BC) corners. Every port has its
+own minimum (50 ps) and maximum (400 ps) delay, and the reset is timed like
+any other input. A layout passes when every net is routed, the router leaves
+no DRC violation, no setup or hold slack is negative at either corner, and no
+port lacks either delay. `make equiv-full TOP=unit` then proves the routed
+netlist equal to the RTL, and `make reset-x-full TOP=unit` starts the netlist
+from unknown state in the simulator, holds reset for 16 cycles and checks for
+16 cycles after it that every control output is known. With `NETLIST=synth`
+both run on the synthesized netlist instead.
+
+A unit grows by half or more in layout, nearly all of it hold buffers. The
+50 ps clock uncertainty counts against hold too, so at the fast corner a
+register fed from another register through little or no logic needs one or
+two buffers. The times are wall-clock times on a shared 8-core machine with
+3 cores for the layout (`PNR_CORES=3`), and they moved by a factor of four
+with the load of the machine.
+
+| Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
+|---|---|---|---|---|---|---|---|---|---|
+| `kp_channel` | 29,898 / 51,315 | 6,121 | 200 / 0 | 4.7 / 0 | 0, 0 | 7 min | PENDING | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_RESET=rst_n`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_rob` | 20,554 / 45,130 | 5,557 | 600 / 0 | 1.6 / 0 | 0, 0 | 4 min | pass, 32 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
+| `kp_dma` | 28,006 / 56,999 | 6,781 | 502 / 0 | 5.4 / 0 | 0, 0 | 8 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
+| `kp_csr` | 32,647 / 55,805 | 5,760 | 343 / 0 | 6.7 / 0 | 0, 0 | 18 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
+| `kp_rate` | 33,861 / 53,682 | 6,407 | 218 / 0 | 6.7 / 0 | 0, 0 | 6 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
+| `kp_coinc` | 6,046 / 9,179 | 1,010 | 865 / 0 | 4.2 / 0 | 0, 0 | 4 min | pass, 10 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
+| `kp_wave` | 12,885 / 27,822 | 5,496 | 490 / 0 | 5.1 / 0 | 0, 0 | 7 min | pass, 23 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
+
+The cell counts and areas after layout include the memory macros of
+`kp_rob` (4) and `kp_wave` (8). Every unit of this table was laid out whole,
+at the sizes of the full build.
+
+Both synthesized builds of the whole block also leave reset with every
+control output known (`make reset-x-full NETLIST=synth` and
+`make reset-x-minimal NETLIST=synth`). The AXI write data and WLAST stay
+unknown until the first burst, which AXI allows while WVALID is low.
+
+Not run:
+
+- `kp_top` as one layout, for its size. The unit layouts stand in for it,
+  with the paths between units budgeted by the port delays of the
+  constraints.
+- KP_TREE_HIST
+- The top-level test on the synthesized netlist of the whole block. A
+  gate-level model of 750,000 cells with the top-level testbench was not
+  built in the time available.
 
 ## Known issues
 
