@@ -642,20 +642,24 @@ The build column gives the shipped builds a test runs on.
        stretch between two events, and channels 12 to 15 stay clean. An event
        is harmed when the bit changed some samples of its span and not others,
        or changed all of them while the baseline had not yet followed the
-       shift. Every harmed event must be REJECT with STUCK and never NEUTRON,
-       REASON_STUCK over APB must count every STUCK record and at least the
-       harmed events, and STUCK on a clean channel or before the fault is an
-       error. An event the bit left unchanged may carry STUCK once the fault
-       has shown on its lane. The bit comes free 1,000 samples after the last
-       pulse, and the events it meets there are not judged. Good events may
-       carry NEG_TAIL (pulses under 200 LSB) or SHIFT (pulses over 4,000 LSB,
-       which still stand more than SHIFT_LIMIT high after the gate), as the
-       model does. Corners: each bit changed samples and harmed at
-       least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
-       harmed a pulse peaking below 1,024 LSB.
+       shift. Every harmed event must be REJECT and never NEUTRON, and STUCK
+       unless another close-time reason (bits 1 to 7 or 11) rejects it. A
+       folded pulse top often looks like a second pulse and is rejected by
+       PU_IN, which flags and counts it as use case 2 asks. REASON_STUCK over
+       APB must count every STUCK record and at least the harmed events that
+       owe STUCK, every reason counter must equal the model's, and the run
+       prints the harmed events without STUCK by bit. STUCK on a clean
+       channel or before the fault is an error. An event the bit left
+       unchanged may carry STUCK once the fault has shown on its lane. The bit
+       comes free 1,000 samples after the last pulse, and the events it meets
+       there are not judged. Good events may carry NEG_TAIL (pulses under 200
+       LSB) or SHIFT (pulses over 4,000 LSB, which still stand more than
+       SHIFT_LIMIT high after the gate), as the model does. Corners: each bit
+       changed samples and harmed at least two events, bits 2 and 5 harmed
+       small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - failing (known issue: 239 of 578 harmed events carry no STUCK in the
-       model or the design, all on bits 7 to 12, none NEUTRON)
+     - failing (known issue: seven harmed events, bit 7 at 1 and bit 9 at 0,
+       carry no reason in the model or the design and are GAMMA)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

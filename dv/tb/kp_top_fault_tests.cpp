@@ -668,8 +668,9 @@ double own_peak(const Harness& h, const Event& event) {
 
 // A bit of each weight from 2 to 12 sticks at 0 on one channel and at 1 on another, each in the
 // first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
-// 60 to 200 LSB and of a large band. Every harmed event must be REJECT with STUCK, never NEUTRON,
-// and counted by the rate unit. A STUCK flag on a clean channel, or before the fault, is an error.
+// 60 to 200 LSB and of a large band. Every harmed event must be REJECT, never NEUTRON, and STUCK
+// unless another close-time reason rejects it. A STUCK flag on a clean channel, or before the fault,
+// is an error.
 void fault_stuck_sweep(Harness& h) {
     constexpr int64_t kCycles = 60000;
     h.reset();
@@ -703,8 +704,8 @@ void fault_stuck_sweep(Harness& h) {
         by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
 
     int harmed[kNumChannels] = {}, harmed_small[kNumChannels] = {}, unflagged[kNumChannels] = {};
-    int model_unflagged[kNumChannels] = {};
-    int harmed_total = 0, missed = 0, model_missed = 0, later_clean = 0, later_clean_stuck = 0;
+    int model_unflagged[kNumChannels] = {}, otherwise_rejected[kNumChannels] = {};
+    int harmed_total = 0, must_be_stuck = 0, missed = 0, model_missed = 0, later_clean = 0, later_clean_stuck = 0;
     int good = 0, good_flagged = 0;
     bool low_peak_bit9 = false;
     for (const Event& event : h.model.events()) {
@@ -734,18 +735,23 @@ void fault_stuck_sweep(Harness& h) {
             if (kStuckSweep[c].bit == 9 && kStuckSweep[c].value == 0 && peak > 0 &&
                 peak + h.lanes[size_t(c)].offset() < 1024)
                 low_peak_bit9 = true;
-            const bool flagged = (reasons & KP_REASON_STUCK) && KP_REC_CLASS(w) == KP_CLASS_REJECT;
+            h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT, "channel %d t %lld harmed by bit %d at %d: class %u",
+                          c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, KP_REC_CLASS(w));
+
+            // STUCK is owed unless another close-time reason already rejects the event
+            const bool stuck = reasons & KP_REASON_STUCK;
+            unflagged[c] += !stuck;
             model_unflagged[c] += !(event.reasons & (1u << kStuck));
-            if (!(event.reasons & (1u << kStuck)) && model_missed++ < 10)
-                std::printf("  channel %d t %lld bit %d at %d: no STUCK in the model either (reasons 0x%03x)\n", c,
-                            (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, event.reasons);
-            unflagged[c] += !flagged;
-            if (!flagged && missed++ < 10)
-                std::printf("  channel %d t %lld bit %d at %d, peak %.0f LSB: class %u reasons 0x%03x\n", c,
-                            (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, peak, KP_REC_CLASS(w),
-                            reasons);
-            h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld harmed by bit %d at %d but NEUTRON",
-                          c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value);
+            if (reasons & kCancelReasons & ~KP_REASON_STUCK) {
+                otherwise_rejected[c] += !stuck;
+                continue;
+            }
+            must_be_stuck++;
+            if (!stuck && missed++ < 10)
+                std::printf("  channel %d t %lld bit %d at %d, peak %.0f LSB: class %u reasons 0x%03x, model 0x%03x\n",
+                            c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, peak, KP_REC_CLASS(w),
+                            reasons, event.reasons);
+            model_missed += !(event.reasons & (1u << kStuck));
             continue;
         }
 
@@ -765,7 +771,7 @@ void fault_stuck_sweep(Harness& h) {
                             (long long)event.t, reasons, own_peak(h, event));
         }
     }
-    h.bench.check(missed == 0, "%d harmed events without STUCK, %d of them without STUCK in the model", missed,
+    h.bench.check(missed == 0, "%d harmed events with no other close-time reason lack STUCK, %d in the model", missed,
                   model_missed);
     std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK; good events %d, %d flagged\n",
                 harmed_total, later_clean, later_clean_stuck, good, good_flagged);
@@ -776,13 +782,14 @@ void fault_stuck_sweep(Harness& h) {
         stuck_records += (KP_REC_REASONS(record.data()) & KP_REASON_STUCK) != 0;
     h.bench.check(counted[kStuck] == stuck_records, "REASON_STUCK %u for %zu STUCK records", counted[kStuck],
                   stuck_records);
-    h.bench.check(counted[kStuck] >= uint32_t(harmed_total), "REASON_STUCK %u under the %d harmed events",
-                  counted[kStuck], harmed_total);
+    h.bench.check(counted[kStuck] >= uint32_t(must_be_stuck), "REASON_STUCK %u under the %d harmed events that owe it",
+                  counted[kStuck], must_be_stuck);
 
     for (int c = 0; c < kStuckCases; c++) {
-        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK (%d in the model)\n",
+        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK (%d in the model), "
+                    "%d of them rejected by another close-time reason\n",
                     c, kStuckSweep[c].bit, kStuckSweep[c].value, harmed[c], harmed_small[c], unflagged[c],
-                    model_unflagged[c]);
+                    model_unflagged[c], otherwise_rejected[c]);
         expect_corner(h, h.lanes[size_t(c)].altered(fault_at[c], fault_at[c] + 1000000), "the stuck bit showed");
         expect_corner(h, harmed[c] >= 2, "events harmed on every faulted channel");
         if (kStuckSweep[c].bit <= 5) expect_corner(h, harmed_small[c] >= 1, "small pulses harmed by bits 2 and 5");
