@@ -6,6 +6,7 @@
 #include "kp_slot_meta.h"
 #include "kp_tb.h"
 #include "kp_trig_model.h"
+#include "kp_trig_tb.h"
 
 namespace {
 
@@ -15,14 +16,6 @@ constexpr int kMetaTailSel = 66;
 constexpr int kNumFeat = 8;
 constexpr int kPaddleBit = 1;
 constexpr int kTailSelLsb = 8;
-
-struct Record {
-  bool slot_free = false;
-  bool pending = false;
-  int64_t commit_edge = 0;
-  size_t shadow = 0;
-  bool take = false;
-};
 
 // Features that a set leaves disabled are final from the trigger
 unsigned disabled_features(const kp::ChannelConfig& config) {
@@ -48,11 +41,7 @@ int main(int argc, char** argv) {
   int64_t overtaken = 0;
 
   for (int segment = 0; segment < kSegments; ++segment) {
-    dut.rst_n = 0;
-    dut.cfg_pending = 0;
-    dut.slot_release = 0;
-    dut.status_clear = 0;
-    for (int i = 0; i < 3; ++i) bench.tick();
+    kp::reset_channel(bench);
 
     kp::StreamShape shape;
     shape.pulse_rate = 1.0 / 70;
@@ -86,58 +75,29 @@ int main(int argc, char** argv) {
       }
       return config;
     };
-    std::vector<kp::ChannelConfig> shadows(1, make_config());
+    kp::ChannelState state;
+    state.shadows.push_back(make_config());
     std::vector<kp::Sample> samples;
-    std::vector<Record> records(static_cast<size_t>(kCycles) + 2);
-    std::vector<std::pair<int64_t, int>> trigger_slots;
+    std::vector<kp::ChannelCycle> records(static_cast<size_t>(kCycles) + 2);
     std::vector<kp::Bits> metas(static_cast<size_t>(kCycles) + 2);
     std::vector<unsigned> finals(static_cast<size_t>(kCycles) + 2);
-    bool pending = false;
-    int64_t commit_edge = 0;
-    int64_t release_at[2] = {-100, -100};
     bool was_live = false;
+    auto release_delay = [&]() -> int64_t { return 1 + static_cast<int64_t>(rng() % 5); };
 
     dut.rst_n = 1;
     for (int64_t k = 0; k <= kCycles; ++k) {
       const int64_t cycle = k - 1;
       const kp::Sample sample = stream.next();
       samples.push_back(sample);
-      dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
-      dut.s_adc_valid = sample.valid;
-      dut.s_adc_overrange = sample.overrange;
 
       // A commit as soon as the channel stops being live, which is mostly an
       // arm, so that a new set is waiting when the event ends
-      const bool commit = cycle == 2 || (was_live && !dut.live);
-      uint32_t release = 0;
-      for (int slot = 0; slot < 2; ++slot) {
-        if (release_at[slot] == cycle) release |= 1u << slot;
-      }
+      kp::ChannelControl control;
+      control.commit = cycle == 2 || (was_live && !dut.live);
 
-      kp::put(dut.cfg_shadow, shadows.back().pack());
-      dut.cfg_pending = pending;
-      dut.run = 1;
-      dut.slot_release = release;
-      dut.time_lagged = 0;
-      bench.settle();
-      const bool take = dut.cfg_take;
-      if (cycle >= 0) {
-        Record& record = records[static_cast<size_t>(cycle)];
-        record.slot_free = (dut.slot_busy & 3u) != 3u;
-        record.pending = pending;
-        record.commit_edge = commit_edge;
-        record.shadow = shadows.size() - 1;
-        record.take = take;
-      }
-      for (int slot = 0; slot < 2; ++slot) {
-        if ((dut.slot_trigger >> slot) & 1u) trigger_slots.push_back({cycle, slot});
-        if ((dut.slot_close >> slot) & 1u) release_at[slot] = cycle + 1 + static_cast<int64_t>(rng() % 5);
-      }
+      const kp::ChannelCycle seen = kp::drive_channel(bench, state, k, sample, control, release_delay, make_config);
+      if (cycle >= 0) records[static_cast<size_t>(cycle)] = seen;
       was_live = dut.live;
-      const bool still_pending = pending && !take;
-      if (commit && !still_pending) commit_edge = k;
-      pending = still_pending || commit;
-      if (commit) shadows.push_back(make_config());
 
       bench.tick();
       metas[static_cast<size_t>(k)] = kp::get(dut.slot_meta, 2 * kp::kMetaWidth);
@@ -149,14 +109,9 @@ int main(int argc, char** argv) {
     std::vector<kp::ChannelConfig> config_at;
     const int64_t last_index = kCycles - kp::kLiveLag - 1;
     for (int64_t n = 0; n <= last_index; ++n) {
-      const Record& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
-      kp::IndexInputs in;
-      in.sample = samples[static_cast<size_t>(n)];
-      in.run = true;
-      in.slot_free = at_arm.slot_free;
-      in.pending = at_arm.pending;
-      in.commit_edge = at_arm.commit_edge;
-      in.shadow = shadows[at_arm.shadow];
+      const kp::ChannelCycle& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
+      const kp::IndexInputs in =
+          kp::channel_inputs(state, samples[static_cast<size_t>(n)], true, at_arm);
       const kp::IndexOutputs out = model.step(n, in);
       config_at.push_back(model.config());
       bench.check(at_arm.take == out.take, "take at index %" PRId64 " is %d, expected %d", n, at_arm.take,
@@ -170,9 +125,9 @@ int main(int argc, char** argv) {
     const std::vector<int64_t>& takes = model.takes();
     for (const kp::TriggerEvent& want : model.triggers()) {
       if (want.t + kp::kTimeLag + 1 > last_index) break;
-      if (matched >= trigger_slots.size()) break;
-      const int64_t cycle = trigger_slots[matched].first;
-      const int slot = trigger_slots[matched].second;
+      if (matched >= state.triggers.size()) break;
+      const int64_t cycle = state.triggers[matched].first;
+      const int slot = state.triggers[matched].second;
       ++matched;
       bench.check(cycle == want.t + kp::kTimeLag, "slot trigger in cycle %" PRId64 " for sample %" PRId64,
                   cycle, want.t);

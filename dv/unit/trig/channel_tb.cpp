@@ -5,19 +5,15 @@
 #include "kp_slot_meta.h"
 #include "kp_tb.h"
 #include "kp_trig_model.h"
+#include "kp_trig_tb.h"
 
 namespace {
 
 constexpr int kGapSeen = 17;
 
-struct Record {
+struct Record : kp::ChannelCycle {
   kp::Conditioned conditioned;  // baseline only: the rest is inside the channel
   bool run = false;
-  bool slot_free = false;
-  bool pending = false;
-  int64_t commit_edge = 0;
-  size_t shadow = 0;
-  bool take = false;
   bool live = false;
   uint32_t status = 0;
 };
@@ -37,11 +33,7 @@ int main(int argc, char** argv) {
     // In the last segment the reorder buffer never releases a slot
     const bool hold_forever = segment == kSegments - 1;
 
-    dut.rst_n = 0;
-    dut.cfg_pending = 0;
-    dut.slot_release = 0;
-    dut.status_clear = 0;
-    for (int i = 0; i < 3; ++i) bench.tick();
+    kp::reset_channel(bench);
 
     kp::StreamShape shape;
     shape.pulse_rate = 1.0 / 250;
@@ -60,73 +52,42 @@ int main(int argc, char** argv) {
       config.holdoff = hold_forever ? 600 : static_cast<unsigned>(rng() % 300);
       return config;
     };
-    std::vector<kp::ChannelConfig> shadows(1, make_config());
+    kp::ChannelState state;
+    state.shadows.push_back(make_config());
     std::vector<kp::Sample> samples;
     std::vector<Record> records(static_cast<size_t>(kCycles) + 2);
-    std::vector<std::pair<int64_t, int>> trigger_slots;  // cycle of slot_trigger, slot
     std::vector<kp::Bits> metas(static_cast<size_t>(kCycles) + 2);
-    bool pending = false;
-    int64_t commit_edge = 0;
-    int64_t release_at[2] = {-100, -100};
     std::vector<bool> clears(static_cast<size_t>(kCycles) + 2, false);
-    int seen_triggers = 0;
     bool held_commit = false;
+
+    // Releases after close, as the reorder buffer would
+    auto release_delay = [&]() -> int64_t { return hold_forever ? -1 : 1 + static_cast<int64_t>(rng() % 300); };
 
     dut.rst_n = 1;
     for (int64_t k = 0; k <= kCycles; ++k) {
       const int64_t cycle = k - 1;
       const kp::Sample sample = stream.next();
       samples.push_back(sample);
-      dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
-      dut.s_adc_valid = sample.valid;
-      dut.s_adc_overrange = sample.overrange;
 
       // Commits, one at the start and then now and then; with both slots held,
       // one inside the second event
-      bool commit = cycle == 2 || (!hold_forever && rng() % 5000 == 0);
-      if (hold_forever && seen_triggers == 2 && !held_commit) {
-        commit = true;
+      kp::ChannelControl control;
+      control.commit = cycle == 2 || (!hold_forever && rng() % 5000 == 0);
+      if (hold_forever && state.triggers.size() == 2 && !held_commit) {
+        control.commit = true;
         held_commit = true;
-      }
-
-      // Releases after close, as the reorder buffer would
-      uint32_t release = 0;
-      for (int slot = 0; slot < 2; ++slot) {
-        if (release_at[slot] == cycle) release |= 1u << slot;
       }
       const bool clear_gap = cycle > 0 && rng() % 3000 == 0;
       if (clear_gap) clears[static_cast<size_t>(cycle)] = true;
+      control.status_clear = clear_gap ? 1u << kGapSeen : 0u;
+      control.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kp::kTimeLag)) & kp::kTimeMask;
 
-      kp::put(dut.cfg_shadow, shadows.back().pack());
-      dut.cfg_pending = pending;
-      dut.run = 1;
-      dut.slot_release = release;
-      dut.status_clear = clear_gap ? 1u << kGapSeen : 0u;
-      dut.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kp::kTimeLag)) & kp::kTimeMask;
-      bench.settle();
-      const bool take = dut.cfg_take;
+      const kp::ChannelCycle seen = kp::drive_channel(bench, state, k, sample, control, release_delay, make_config);
       if (cycle >= 0) {
         Record& record = records[static_cast<size_t>(cycle)];
+        static_cast<kp::ChannelCycle&>(record) = seen;
         record.run = true;
-        record.slot_free = (dut.slot_busy & 3u) != 3u;
-        record.pending = pending;
-        record.commit_edge = commit_edge;
-        record.shadow = shadows.size() - 1;
-        record.take = take;
       }
-      for (int slot = 0; slot < 2; ++slot) {
-        if ((dut.slot_trigger >> slot) & 1u) {
-          trigger_slots.push_back({cycle, slot});
-          ++seen_triggers;
-        }
-        if (((dut.slot_close >> slot) & 1u) && !hold_forever) {
-          release_at[slot] = cycle + 1 + static_cast<int64_t>(rng() % 300);
-        }
-      }
-      const bool still_pending = pending && !take;
-      if (commit && !still_pending) commit_edge = k;
-      pending = still_pending || commit;
-      if (commit) shadows.push_back(make_config());
 
       bench.tick();
       Record& now = records[static_cast<size_t>(k)];
@@ -141,13 +102,8 @@ int main(int argc, char** argv) {
     const int64_t last_index = kCycles - kp::kLiveLag - 1;
     for (int64_t n = 0; n <= last_index; ++n) {
       const Record& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
-      kp::IndexInputs in;
-      in.sample = samples[static_cast<size_t>(n)];
-      in.run = records[static_cast<size_t>(n)].run;
-      in.slot_free = at_arm.slot_free;
-      in.pending = at_arm.pending;
-      in.commit_edge = at_arm.commit_edge;
-      in.shadow = shadows[at_arm.shadow];
+      const kp::IndexInputs in =
+          kp::channel_inputs(state, samples[static_cast<size_t>(n)], records[static_cast<size_t>(n)].run, at_arm);
       const kp::IndexOutputs out = model.step(n, in);
       bench.check(records[static_cast<size_t>(n)].conditioned.baseline == model.fe().baseline_at(n),
                   "baseline for sample %" PRId64, n);
@@ -173,9 +129,9 @@ int main(int argc, char** argv) {
     size_t matched = 0;
     for (const kp::TriggerEvent& want : model.triggers()) {
       if (want.t + kp::kTimeLag + 1 > last_index) break;
-      if (matched >= trigger_slots.size()) break;
-      const int64_t cycle = trigger_slots[matched].first;
-      const int slot = trigger_slots[matched].second;
+      if (matched >= state.triggers.size()) break;
+      const int64_t cycle = state.triggers[matched].first;
+      const int slot = state.triggers[matched].second;
       ++matched;
       bench.check(cycle == want.t + kp::kTimeLag, "slot trigger in cycle %" PRId64 " for sample %" PRId64,
                   cycle, want.t);

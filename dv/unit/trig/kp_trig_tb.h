@@ -51,16 +51,19 @@ struct SegmentResult {
   int64_t live_count = 0;
 };
 
-class TrigBench {
+// A class template, so that the channel testbenches, whose top has other
+// ports, can include this header for the step below
+template <typename Dut>
+class TrigBenchOf {
  public:
-  TrigBench(int argc, char** argv, const char* name, uint64_t max_cycles)
+  TrigBenchOf(int argc, char** argv, const char* name, uint64_t max_cycles)
       : bench(argc, argv, name, max_cycles) {
     rng_.seed(bench.random());
   }
 
   // Runs one segment from reset and checks it; the result stays for the caller
   SegmentResult run_segment(const Scenario& scenario) {
-    Vdut& dut = *bench.dut;
+    Dut& dut = *bench.dut;
     SegmentResult result;
     std::vector<Sample> samples;
     std::vector<ChannelConfig> shadows;
@@ -235,7 +238,7 @@ class TrigBench {
   double rng_unit() { return static_cast<double>(rng_() >> 11) / 9007199254740992.0; }
   std::mt19937_64& rng() { return rng_; }
 
-  Bench<Vdut> bench;
+  Bench<Dut> bench;
   int64_t total_triggers = 0;
   int64_t total_timeouts = 0;
   int64_t total_takes = 0;
@@ -260,5 +263,108 @@ class TrigBench {
 
   std::mt19937_64 rng_;
 };
+
+using TrigBench = TrigBenchOf<Vdut>;
+
+// Commit and slot state that a testbench of kp_channel keeps across cycles
+struct ChannelState {
+  std::vector<ChannelConfig> shadows;
+  bool pending = false;
+  int64_t commit_edge = 0;
+  int64_t release_at[2] = {-100, -100};
+  std::vector<std::pair<int64_t, int>> triggers;  // cycle of slot_trigger, slot
+  std::vector<std::pair<int64_t, int>> closes;    // cycle of slot_close, slot
+};
+
+// Take and slot state of the cycle before an edge, as the reference reads it
+struct ChannelCycle {
+  bool slot_free = false;
+  bool pending = false;
+  int64_t commit_edge = 0;
+  size_t shadow = 0;
+  bool take = false;
+};
+
+// Inputs of a cycle besides the lane
+struct ChannelControl {
+  bool run = true;
+  uint32_t status_clear = 0;
+  uint64_t time_lagged = 0;
+  bool commit = false;
+};
+
+// Three cycles of reset with the channel's controls low
+template <typename Dut>
+void reset_channel(Bench<Dut>& bench) {
+  Dut& dut = *bench.dut;
+  dut.rst_n = 0;
+  dut.cfg_pending = 0;
+  dut.slot_release = 0;
+  dut.status_clear = 0;
+  dut.run = 0;
+  for (int i = 0; i < 3; ++i) bench.tick();
+}
+
+// What the reference takes at an index: its sample and RUN, and the slots and
+// commit as they stood kArmLag cycles later
+inline IndexInputs channel_inputs(const ChannelState& state, const Sample& sample, bool run,
+                                  const ChannelCycle& at_arm) {
+  IndexInputs in;
+  in.sample = sample;
+  in.run = run;
+  in.slot_free = at_arm.slot_free;
+  in.pending = at_arm.pending;
+  in.commit_edge = at_arm.commit_edge;
+  in.shadow = state.shadows[at_arm.shadow];
+  return in;
+}
+
+// One cycle of kp_channel up to its edge k: lane sample in, slot releases,
+// shadow and pending, settle, then the take and slot state. A closed slot is
+// released release_delay() cycles after its close, or never when that is
+// negative, and a commit makes next_shadow() the new shadow set.
+template <typename Dut>
+ChannelCycle drive_channel(Bench<Dut>& bench, ChannelState& state, int64_t k, const Sample& sample,
+                           const ChannelControl& control, const std::function<int64_t()>& release_delay,
+                           const std::function<ChannelConfig()>& next_shadow) {
+  Dut& dut = *bench.dut;
+  const int64_t cycle = k - 1;
+  dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
+  dut.s_adc_valid = sample.valid;
+  dut.s_adc_overrange = sample.overrange;
+
+  uint32_t release = 0;
+  for (int slot = 0; slot < 2; ++slot) {
+    if (state.release_at[slot] == cycle) release |= 1u << slot;
+  }
+  put(dut.cfg_shadow, state.shadows.back().pack());
+  dut.cfg_pending = state.pending;
+  dut.run = control.run;
+  dut.slot_release = release;
+  dut.status_clear = control.status_clear;
+  dut.time_lagged = control.time_lagged;
+  bench.settle();
+
+  ChannelCycle now;
+  now.slot_free = (dut.slot_busy & 3u) != 3u;
+  now.pending = state.pending;
+  now.commit_edge = state.commit_edge;
+  now.shadow = state.shadows.size() - 1;
+  now.take = dut.cfg_take;
+  for (int slot = 0; slot < 2; ++slot) {
+    if ((dut.slot_trigger >> slot) & 1u) state.triggers.push_back({cycle, slot});
+    if ((dut.slot_close >> slot) & 1u) {
+      state.closes.push_back({cycle, slot});
+      const int64_t delay = release_delay();
+      if (delay >= 0) state.release_at[slot] = cycle + delay;
+    }
+  }
+
+  const bool still_pending = state.pending && !now.take;
+  if (control.commit && !still_pending) state.commit_edge = k;
+  state.pending = still_pending || control.commit;
+  if (control.commit) state.shadows.push_back(next_shadow());
+  return now;
+}
 
 }  // namespace kp

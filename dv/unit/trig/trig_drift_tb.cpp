@@ -6,6 +6,7 @@
 #include "kp_slot_meta.h"
 #include "kp_tb.h"
 #include "kp_trig_model.h"
+#include "kp_trig_tb.h"
 
 namespace {
 
@@ -16,12 +17,7 @@ constexpr int kOverRangeFault = 16;
 constexpr int kStuckStatusLag = 6;      // a window ending with sample w, in the status from cycle w + 6
 constexpr int kOverRangeStatusLag = 4;  // an over-range run at sample n, from cycle n + 4
 
-struct Record {
-  bool slot_free = false;
-  bool pending = false;
-  int64_t commit_edge = 0;
-  size_t shadow = 0;
-  bool take = false;
+struct Record : kp::ChannelCycle {
   bool run = false;
   uint32_t status = 0;
   uint32_t clear = 0;
@@ -42,12 +38,7 @@ int main(int argc, char** argv) {
   int64_t over_range_faults = 0;
 
   for (int segment = 0; segment < kSegments; ++segment) {
-    dut.rst_n = 0;
-    dut.cfg_pending = 0;
-    dut.slot_release = 0;
-    dut.status_clear = 0;
-    dut.run = 0;
-    for (int i = 0; i < 3; ++i) bench.tick();
+    kp::reset_channel(bench);
 
     // Slow and fast ramps of +/-200 LSB, stuck bits in the odd segments and
     // over-range bursts in every segment
@@ -83,15 +74,13 @@ int main(int argc, char** argv) {
       fault.apply(config);
       return config;
     };
-    std::vector<kp::ChannelConfig> shadows(1, make_config());
+    kp::ChannelState state;
+    state.shadows.push_back(make_config());
     std::vector<kp::Sample> samples;
     std::vector<Record> records(static_cast<size_t>(kCycles) + 2);
-    std::vector<std::pair<int64_t, int>> trigger_slots;
     std::vector<kp::Bits> metas(static_cast<size_t>(kCycles) + 2);
-    bool pending = false;
-    int64_t commit_edge = 0;
-    int64_t release_at[2] = {-100, -100};
     bool running = true;
+    auto release_delay = [&]() -> int64_t { return 1 + static_cast<int64_t>(rng() % 100); };
 
     dut.rst_n = 1;
     for (int64_t k = 0; k <= kCycles; ++k) {
@@ -105,47 +94,23 @@ int main(int argc, char** argv) {
         for (int i = 0; i < 6; ++i) stream.add_pulse(i, 20000);
       }
       samples.push_back(sample);
-      dut.s_adc_data = static_cast<uint16_t>(sample.x & 0x3fff);
-      dut.s_adc_valid = sample.valid;
-      dut.s_adc_overrange = sample.overrange;
 
-      const bool commit = cycle == 2 || rng() % 6000 == 0;
+      kp::ChannelControl control;
+      control.commit = cycle == 2 || rng() % 6000 == 0;
       if (rng() % 12000 == 0) running = !running;
-      uint32_t release = 0;
-      for (int slot = 0; slot < 2; ++slot) {
-        if (release_at[slot] == cycle) release |= 1u << slot;
-      }
-      uint32_t clear = 0;
+      control.run = running;
       if (cycle > 0 && rng() % 2000 == 0) {
-        clear = static_cast<uint32_t>(rng()) & (kStuckMask | 1u << kOverRangeFault);
+        control.status_clear = static_cast<uint32_t>(rng()) & (kStuckMask | 1u << kOverRangeFault);
       }
+      control.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kp::kTimeLag)) & kp::kTimeMask;
 
-      kp::put(dut.cfg_shadow, shadows.back().pack());
-      dut.cfg_pending = pending;
-      dut.run = running;
-      dut.slot_release = release;
-      dut.status_clear = clear;
-      dut.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kp::kTimeLag)) & kp::kTimeMask;
-      bench.settle();
-      const bool take = dut.cfg_take;
+      const kp::ChannelCycle seen = kp::drive_channel(bench, state, k, sample, control, release_delay, make_config);
       if (cycle >= 0) {
         Record& record = records[static_cast<size_t>(cycle)];
+        static_cast<kp::ChannelCycle&>(record) = seen;
         record.run = running;
-        record.slot_free = (dut.slot_busy & 3u) != 3u;
-        record.pending = pending;
-        record.commit_edge = commit_edge;
-        record.shadow = shadows.size() - 1;
-        record.take = take;
-        record.clear = clear;
+        record.clear = control.status_clear;
       }
-      for (int slot = 0; slot < 2; ++slot) {
-        if ((dut.slot_trigger >> slot) & 1u) trigger_slots.push_back({cycle, slot});
-        if ((dut.slot_close >> slot) & 1u) release_at[slot] = cycle + 1 + static_cast<int64_t>(rng() % 100);
-      }
-      const bool still_pending = pending && !take;
-      if (commit && !still_pending) commit_edge = k;
-      pending = still_pending || commit;
-      if (commit) shadows.push_back(make_config());
 
       bench.tick();
       records[static_cast<size_t>(k)].status = dut.status;
@@ -164,13 +129,8 @@ int main(int argc, char** argv) {
     const int64_t last_index = kCycles - kp::kLiveLag - 1;
     for (int64_t n = 0; n <= last_index; ++n) {
       const Record& at_arm = records[static_cast<size_t>(n + kp::kArmLag)];
-      kp::IndexInputs in;
-      in.sample = samples[static_cast<size_t>(n)];
-      in.run = records[static_cast<size_t>(n)].run;
-      in.slot_free = at_arm.slot_free;
-      in.pending = at_arm.pending;
-      in.commit_edge = at_arm.commit_edge;
-      in.shadow = shadows[at_arm.shadow];
+      const kp::IndexInputs in =
+          kp::channel_inputs(state, samples[static_cast<size_t>(n)], records[static_cast<size_t>(n)].run, at_arm);
       const kp::IndexOutputs out = model.step(n, in);
       bench.check(at_arm.take == out.take, "take at index %" PRId64, n);
       if (out.take) last_take = n;
@@ -212,9 +172,9 @@ int main(int argc, char** argv) {
     size_t matched = 0;
     for (const kp::TriggerEvent& want : model.triggers()) {
       if (want.t + kp::kTimeLag + 1 > last_index) break;
-      if (matched >= trigger_slots.size()) break;
-      const int64_t cycle = trigger_slots[matched].first;
-      const int slot = trigger_slots[matched].second;
+      if (matched >= state.triggers.size()) break;
+      const int64_t cycle = state.triggers[matched].first;
+      const int slot = state.triggers[matched].second;
       ++matched;
       bench.check(cycle == want.t + kp::kTimeLag, "slot trigger in cycle %" PRId64 " for sample %" PRId64,
                   cycle, want.t);
