@@ -189,7 +189,29 @@ window waits for a sample under the arm threshold before it ends and never
 cuts a pulse. A stuck bit sets a sticky status bit, and every later event on
 the lane is rejected. Since a window may end long after the fault, every event
 is also judged by the same rule over the raw samples of its own span, which
-ride with ``y`` in the gate's delay line. Long over-range runs set a sticky fault too. Drift is judged
+ride with ``y`` in the gate's delay line.
+
+The span verdict has two more rules for a bit that folds part of the signal
+instead of clipping it. A pulse that crosses a stuck bit's edge but not the
+next one stays inside one aligned block of ``2^i``, so the range and
+higher-bit tests never fire, yet its top comes out moved by ``2^i``. Take bit
+9 stuck at 0 on a lane at 177 LSB: a pulse that truly reads 181, 648, 692,
+608, 507 arrives as 181, 136, 180, 96, 507, and looks like a 330 LSB pulse
+that starts on its own decay, which the forest happily calls a neutron. Within
+one block a scintillator pulse never falls by half the block between two
+samples, and it rises that far only from the baseline. So the gate also keeps
+the largest fall between consecutive valid span samples and the largest rise
+that starts more than half the pile-up threshold below the baseline, and a bit
+that kept one value while either step exceeds half its weight is stuck. The
+jump from 96 to 507 above is such a rise. A lane whose level sits right at a
+bit's edge gives the other case: the noise turns into steps of nearly ``2^i``
+both ways, the restorer settles on one side, and the falls give it away.
+The steps cost one subtractor, two running extremes and no extra latency,
+since they join the three-cycle verdict in its second stage. Both are off when
+``PU_THR`` is 0, and both assume pulses that fall by less than half their
+height from one sample to the next, which holds for the use-case shapes.
+
+Long over-range runs set a sticky fault too. Drift is judged
 at the trigger from the baseline's distance to a reference and from its recent
 slope scaled to the event's length, so a slow ramp under a frozen restorer
 cannot turn a gamma into a neutron.

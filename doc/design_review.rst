@@ -193,12 +193,22 @@ of the plan added findings R1 to R6.
        the rule of the windows, as a close-time STUCK reason. The raw
        samples ride in the integrators' delay line (14 more bits on its 74
        entries, 1,036 flops a channel, about 1,180 with the verdict).
-       A bit of weight 64 or more that sticks can also turn the noise on a
-       pulse tail into steps that arm the channel, and those events may be
-       too narrow for the rule; the lane windows catch them.
+       That rule missed a bit that folds a pulse instead of clipping it (bit
+       9 stuck at 0 under pulses peaking between 512 and 1,023 LSB, three
+       events classed NEUTRON at 1 Mcps), and a lane whose level sits at the
+       bit's edge. With ``PU_THR`` not 0 the span verdict also marks a bit
+       that kept one value while the span falls by more than half its weight
+       between two samples, or rises that far from a sample more than half
+       the pile-up threshold below the baseline.
      - ``trig_stuck_span`` (use-case settings at 1 Mcps with 3 LSB noise:
-       every event with a pulse after the fault is STUCK, none before it)
-       and ``gate_lag9`` (the verdict against the rule on random spans).
+       every event with a pulse after the fault is STUCK, none before it,
+       and every event armed by the stuck bit itself),
+       ``trig_stuck_edges`` (bits 7 to 10 at 0 and 1 under pulses just
+       below and above both edges of their block: every crossing pulse
+       STUCK, 94 of them by a step alone), ``top_fault_stuck_rate`` and
+       ``top_fault_stuck_rate_min`` (every harmed event REJECT, none
+       NEUTRON) and ``gate_lag9`` (the verdict against the rule on random
+       spans, and on spans folded by a stuck bit).
    * - C2
      - medium
      - A gate with ``end < start`` meant disabled, while offsets outside

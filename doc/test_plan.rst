@@ -630,9 +630,7 @@ The build column gives the shipped builds a test runs on.
        allowed. With pulses of 300 LSB and more, ``clean_use_case`` flags no
        good event.
      - Input faults; use case 2
-     - failing (known issue: the span verdict misses bit 9 at 0 under pulses
-       peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
-       the other 592 harmed events are REJECT)
+     - passing (all 593 harmed events REJECT, 442 of them STUCK)
    * - ``fault_stuck_sweep``
      - both
      - Use-case settings, Poisson pulses at 1 Mcps per channel, half of 60 to
@@ -654,8 +652,9 @@ The build column gives the shipped builds a test runs on.
        least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
        harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - failing (known issue: 239 of 578 harmed events carry no STUCK in the
-       model or the design, all on bits 7 to 12, none NEUTRON)
+     - failing (known issue: 32 of 578 harmed events carry no STUCK in the
+       model or the design, 31 on bits 11 and 12 and one on bit 9 at 1, none
+       NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

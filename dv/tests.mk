@@ -121,6 +121,10 @@ $(call add_test,channel_commit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,,1)
 channel_commit.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_stuck_span,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
 trig_stuck_span.rtl := $(CHANNEL_RTL)
+trig_stuck_span.args := +test=span
+$(call add_test,trig_stuck_edges,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
+trig_stuck_edges.rtl := $(CHANNEL_RTL)
+trig_stuck_edges.args := +test=edges
 SIM_TESTS += fe_faults trig_drift
 
 # Pile-up inspector, inside the channel

@@ -60,6 +60,7 @@ module kp_gate #(
   localparam END_OFS = `KP_CFG_GATE_END_OFS;
   localparam TOT_THR_W = 14;
   localparam TOT_W = 12;
+  localparam PU_THR_W = `KP_PU_THR_W;
   localparam TAIL_SEL_W = 2;
   localparam REASON_W = `KP_REASON_W;
   localparam FRAC_W = `KP_FRAC_W;
@@ -200,6 +201,7 @@ module kp_gate #(
   reg [NUM_WINDOWS-1:0] event_enable_reg;
   reg [REL_W-1:0] event_search_start_reg;
   reg [TOT_THR_W-1:0] event_tot_thr_reg;
+  reg [PU_THR_W-1:0] event_pu_thr_reg;
   reg event_slot_reg;
   reg [REL_W-1:0] rel_reg;
 
@@ -219,6 +221,7 @@ module kp_gate #(
       event_enable_reg       <= cfg_enable;
       event_search_start_reg <= cfg_search_start;
       event_tot_thr_reg      <= cfg[`KP_CFG_TOT_THR_LSB+:TOT_THR_W];
+      event_pu_thr_reg       <= cfg[`KP_CFG_PU_THR_LSB+:PU_THR_W];
       event_slot_reg         <= take_slot;
     end
   end
@@ -244,6 +247,9 @@ module kp_gate #(
   wire s0_search;
   wire s0_search_first;
   wire s0_tot_hit;
+  wire steps_on;
+  wire [Y_W-1:0] dip_level;
+  wire s0_dip;
 
   assign rel = $signed(rel_reg);
   assign search_start = $signed(event_search_start_reg);
@@ -278,6 +284,14 @@ module kp_gate #(
   assign s0_search_first = s0_in_window[PEAK_WINDOW] && (rel == search_start);
   assign s0_tot_hit = s0_in_window[0] && (y_wide >= tot_level);
 
+  // Below half the pile-up threshold: y < -32*PU_THR is ~y >= 32*PU_THR, which
+  // needs no adder. The stuck steps are off with the pile-up threshold at 0.
+  assign steps_on = event_pu_thr_reg != {PU_THR_W{1'b0}};
+  assign dip_level = {
+    {(Y_W - PU_THR_W - FRAC_W + 1) {1'b0}}, event_pu_thr_reg, {(FRAC_W - 1) {1'b0}}
+  };
+  assign s0_dip = steps_on && ($signed(~s0_y) >= $signed(dip_level));
+
   always @(posedge clk) begin
     if (!rst_n) begin
       event_open_reg <= 1'b0;
@@ -310,6 +324,7 @@ module kp_gate #(
   reg s1_gap_reg;
   reg s1_ovr_reg;
   reg s1_span_valid_reg;
+  reg s1_dip_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
 
   always @(posedge clk) begin
@@ -325,6 +340,7 @@ module kp_gate #(
       s1_gap_reg          <= 1'b0;
       s1_ovr_reg          <= 1'b0;
       s1_span_valid_reg   <= 1'b0;
+      s1_dip_reg          <= 1'b0;
     end else begin
       s1_valid_reg        <= event_open_reg;
       s1_first_reg        <= s0_first;
@@ -337,6 +353,7 @@ module kp_gate #(
       s1_gap_reg          <= s0_in_span && s0_gap;
       s1_ovr_reg          <= s0_in_span && s0_ovr;
       s1_span_valid_reg   <= s0_in_span && !s0_gap;
+      s1_dip_reg          <= s0_in_span && !s0_gap && s0_dip;
     end
   end
 
@@ -426,10 +443,74 @@ module kp_gate #(
     end
   end
 
-  // Stuck verdict in three stages after the last sample: the span's figures,
-  // its range and moved bits, then the rule per bit
-  localparam STUCK_BITS = SAMPLE_W - 1;
+  // Steps between consecutive valid span samples: the largest fall, and the
+  // largest rise from a sample below half the pile-up threshold, each a cycle
+  // after its step. A stuck bit turns noise at its edge into falls, and makes a
+  // folded pulse jump back up from below the baseline.
   localparam RANGE_W = SAMPLE_W + 1;
+
+  reg [SAMPLE_W-1:0] prev_x_reg;
+  reg prev_valid_reg;
+  reg prev_dip_reg;
+  reg step_valid_reg;
+  reg step_first_reg;
+  reg step_pair_reg;
+  reg step_dip_reg;
+  reg [RANGE_W-1:0] step_reg;
+  reg [RANGE_W-1:0] dip_rise_max_reg;
+  reg [RANGE_W-1:0] step_min_reg;
+  wire [RANGE_W-1:0] dip_rise_base;
+  wire [RANGE_W-1:0] dip_rise_max_next;
+  wire [RANGE_W-1:0] step_min_base;
+  wire [RANGE_W-1:0] step_min_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid_reg <= 1'b0;
+      prev_dip_reg   <= 1'b0;
+      step_valid_reg <= 1'b0;
+      step_first_reg <= 1'b0;
+      step_pair_reg  <= 1'b0;
+      step_dip_reg   <= 1'b0;
+    end else begin
+      if (s1_valid_reg) begin
+        prev_valid_reg <= s1_span_valid_reg;
+        prev_dip_reg   <= s1_dip_reg;
+      end
+      step_valid_reg <= s1_valid_reg;
+      step_first_reg <= s1_first_reg;
+      step_pair_reg  <= s1_valid_reg && !s1_first_reg && prev_valid_reg && s1_span_valid_reg;
+      step_dip_reg   <= prev_dip_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      prev_x_reg <= s1_x_reg;
+      step_reg   <= {s1_x_reg[SAMPLE_W-1], s1_x_reg} - {prev_x_reg[SAMPLE_W-1], prev_x_reg};
+    end
+  end
+
+  wire step_over_rise = $signed(step_reg) > $signed(dip_rise_base);
+  wire step_under_min = $signed(step_reg) < $signed(step_min_base);
+
+  assign dip_rise_base = step_first_reg ? {RANGE_W{1'b0}} : dip_rise_max_reg;
+  assign dip_rise_max_next = (step_pair_reg && step_dip_reg && step_over_rise) ? step_reg :
+      dip_rise_base;
+  assign step_min_base = step_first_reg ? {RANGE_W{1'b0}} : step_min_reg;
+  assign step_min_next = (step_pair_reg && step_under_min) ? step_reg : step_min_base;
+
+  always @(posedge clk) begin
+    if (step_valid_reg) begin
+      dip_rise_max_reg <= dip_rise_max_next;
+      step_min_reg <= step_min_next;
+    end
+  end
+
+  // Stuck verdict in three stages after the last sample: the span's figures,
+  // its range and moved bits, then the rule per bit. The steps lag the other
+  // figures by a cycle and join at the second stage.
+  localparam STUCK_BITS = SAMPLE_W - 1;
   localparam [RANGE_W-1:0] RANGE_ONE = 1;
 
   reg stuck2_valid_reg;
@@ -437,10 +518,13 @@ module kp_gate #(
   reg [SAMPLE_W-1:0] stuck2_moved_reg;
   reg [SAMPLE_W-1:0] stuck2_min_reg;
   reg [SAMPLE_W-1:0] stuck2_max_reg;
+  reg stuck2_steps_on_reg;
   reg stuck3_valid_reg;
   reg stuck3_slot_reg;
   reg [SAMPLE_W-1:0] stuck3_moved_reg;
   reg [RANGE_W-1:0] stuck3_range_reg;
+  reg [RANGE_W-1:0] stuck3_dip_rise_reg;
+  reg [RANGE_W-1:0] stuck3_fall_reg;
   wire [STUCK_BITS-1:0] stuck_bits;
 
   always @(posedge clk) begin
@@ -455,10 +539,11 @@ module kp_gate #(
 
   always @(posedge clk) begin
     if (s1_last_reg) begin
-      stuck2_slot_reg  <= s1_slot_reg;
+      stuck2_slot_reg <= s1_slot_reg;
       stuck2_moved_reg <= stuck_and_next ^ stuck_or_next;
-      stuck2_min_reg   <= stuck_min_next;
-      stuck2_max_reg   <= stuck_max_next;
+      stuck2_min_reg <= stuck_min_next;
+      stuck2_max_reg <= stuck_max_next;
+      stuck2_steps_on_reg <= steps_on;
     end
   end
 
@@ -468,6 +553,8 @@ module kp_gate #(
       stuck3_moved_reg <= stuck2_moved_reg;
       stuck3_range_reg <= {stuck2_max_reg[SAMPLE_W-1], stuck2_max_reg} -
           {stuck2_min_reg[SAMPLE_W-1], stuck2_min_reg};
+      stuck3_dip_rise_reg <= dip_rise_max_next;
+      stuck3_fall_reg <= stuck2_steps_on_reg ? {RANGE_W{1'b0}} - step_min_next : {RANGE_W{1'b0}};
     end
   end
 
@@ -475,7 +562,9 @@ module kp_gate #(
     for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_stuck_bit
       assign stuck_bits[bit_index] = !stuck3_moved_reg[bit_index] &&
           ((stuck3_range_reg > (RANGE_ONE << (bit_index + 1))) ||
-          (|stuck3_moved_reg[SAMPLE_W-1:bit_index+1]));
+          (|stuck3_moved_reg[SAMPLE_W-1:bit_index+1]) ||
+          ({stuck3_dip_rise_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}) ||
+          ({stuck3_fall_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}));
     end
   endgenerate
 

@@ -136,7 +136,7 @@ struct BuildOptions {
     // Restorer held after an event until TAIL_GUARD past the re-arm
     bool tail_hold = false;
     // Span verdict: a rise from below the baseline folded by a stuck bit
-    bool stuck_fold = false;
+    bool stuck_fold = true;
 };
 
 // Pile-up detector marks per index

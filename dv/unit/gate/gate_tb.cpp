@@ -30,6 +30,7 @@ constexpr int kCfgGateTotal = 128;
 constexpr int kCfgGateEnd = 16;
 constexpr int kCfgGateEnable = 31;
 constexpr int kCfgTotThr = 320;
+constexpr int kCfgPuThr = 368;
 
 // Slot buses
 constexpr int kNumFeat = 8;
@@ -61,6 +62,7 @@ struct Window {
 struct Config {
   std::array<Window, kNumWindows> window;
   int tot_thr = 0;
+  int pu_thr = 0;
   bool paddle = false;
   int tail_sel = 0;
   kp::Bits raw;
@@ -105,6 +107,7 @@ struct Phase {
   unsigned holdoff_max;
   unsigned cfg_change_percent;
   bool resets;
+  bool folded = false;
 };
 
 constexpr Phase kPhases[] = {
@@ -117,6 +120,7 @@ constexpr Phase kPhases[] = {
     {Stream::kRandom, Gates::kShort, 100, 1500, 1, 1, 0, 20, false},
     {Stream::kPulses, Gates::kShort, 80, 60, 2, 2, 10, 50, true},
     {Stream::kPulses, Gates::kPeakLast, 100, 0, 0, 0, 0, 3, false},
+    {Stream::kPulses, Gates::kShort, 100, 40, 0, 0, 0, 30, false, true},
 };
 
 constexpr uint64_t kNumPhases = sizeof kPhases / sizeof kPhases[0];
@@ -138,6 +142,7 @@ enum Cover {
   kCoverPaddle,
   kCoverStuck,
   kCoverSpanStuck,
+  kCoverRiseStuck,
   kCoverDrift,
   kCoverClean,
   kCoverBackToBack,
@@ -151,11 +156,11 @@ constexpr const char* kCoverNames[kCoverCount] = {
     "events",         "gate from -64", "1,024-sample gate", "disabled gate",
     "no gate",        "peak window over 32", "peak not positive", "rise above 0",
     "GAP",            "OVERRANGE",     "NONPOS",            "NEG_TAIL",
-    "PADDLE",         "STUCK",         "STUCK over the span", "DRIFT", "no reason",
+    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "DRIFT", "no reason",
     "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot",
     "peak search behind a rise"};
 constexpr int kCoverMin[kCoverCount] = {2000, 20, 5, 50, 5, 20, 20, 200, 20, 20, 20, 20,
-                                        20,   20, 20, 20, 200, 20, 50, 2,  2, 5};
+                                        20,   20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
 
 class Reference {
  public:
@@ -247,7 +252,7 @@ class Reference {
         if (sample.gap) bits |= 1u << GAP;
         if (!sample.gap && sample.ovr) bits |= 1u << OVERRANGE;
       }
-      if (span_stuck(event.t + first, event.t + last)) bits |= 1u << STUCK;
+      if (span_stuck(event.t + first, event.t + last, cfg.pu_thr)) bits |= 1u << STUCK;
     }
 
     if (sum(event.t, cfg.window[TOTAL]) <= 0) bits |= 1u << NONPOS;
@@ -257,14 +262,23 @@ class Reference {
     return bits;
   }
 
-  // Stuck bits over the valid raw samples of a span
-  bool span_stuck(int64_t first, int64_t last) const {
+  // Stuck bits over the valid raw samples of a span, with the largest fall and
+  // the largest rise from a sample more than half the pile-up threshold below
+  // the baseline
+  bool span_stuck(int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr) const {
     bool any = false;
     unsigned all_and = 0, all_or = 0;
     int low = 0, high = 0;
+    int rise = 0;
+    int fall = 0;
     for (int64_t j = first; j <= last; ++j) {
       const Sample sample = at(j);
       if (sample.gap) continue;
+      const Sample before = at(j - 1);
+      if (j > first && !before.gap && pu_thr != 0) {
+        fall = std::max(fall, before.x - sample.x);
+        if (before.y < -32 * pu_thr) rise = std::max(rise, sample.x - before.x);
+      }
       const unsigned bits = static_cast<unsigned>(sample.x) & ((1u << kSampleBits) - 1u);
       all_and = any ? (all_and & bits) : bits;
       all_or = any ? (all_or | bits) : bits;
@@ -274,11 +288,32 @@ class Reference {
     }
     if (!any) return false;
     const unsigned moved = all_and ^ all_or;
+    bool by_range = false;
+    bool by_rise = false;
     for (int i = 0; i < kStuckBits; ++i) {
       if (moved & (1u << i)) continue;
-      if (high - low > (2 << i) || (moved >> (i + 1)) != 0) return true;
+      by_range = by_range || high - low > (2 << i) || (moved >> (i + 1)) != 0;
+      by_rise = by_rise || 2 * rise > (1 << i) || 2 * fall > (1 << i);
     }
-    return false;
+    if (by_rise_only != nullptr) *by_rise_only = by_rise && !by_range;
+    return by_range || by_rise;
+  }
+
+  // The event is STUCK by a step alone
+  bool stuck_by_rise_only(const Event& event) const {
+    bool any = false;
+    int first = 0;
+    int last = 0;
+    for (int gate = 0; gate < 5; ++gate) {
+      const Window& window = event.cfg.window[gate];
+      if (!window.enabled()) continue;
+      first = any ? std::min(first, window.start) : window.start;
+      last = any ? std::max(last, window.end) : window.end;
+      any = true;
+    }
+    bool by_rise_only = false;
+    return any && (event.flags & 1u) == 0 &&
+           span_stuck(event.t + first, event.t + last, event.cfg.pu_thr, &by_rise_only) && by_rise_only;
   }
 
   void peak_and_rise(int64_t t, const Window& window, int32_t* peak, int* rise) const {
@@ -328,12 +363,16 @@ class Source {
  public:
   explicit Source(kp::Bench<Vdut>& bench) : bench_(bench) {}
 
-  void set(const Phase& phase) { phase_ = phase; }
+  void set(const Phase& phase) {
+    phase_ = phase;
+    if (phase_.folded) stick();
+  }
 
   void add_pulse(int64_t start) {
     Pulse pulse;
     pulse.start = start;
-    pulse.amplitude = 50.0 + static_cast<double>(bench_.below(9000));
+    const uint64_t spread = phase_.folded ? 2u * (stuck_mask_ + 1u) : 9000u;
+    pulse.amplitude = 50.0 + static_cast<double>(bench_.below(spread));
     pulse.rise = 0.5 + static_cast<double>(bench_.below(40)) / 10.0;
     pulse.decay = 8.0 + static_cast<double>(bench_.below(300));
     pulse.undershoot = bench_.chance(20) ? -0.05 * static_cast<double>(bench_.below(8)) : 0.0;
@@ -384,6 +423,9 @@ class Source {
     sample.y = std::min(kYMax, std::max(kYMin, sample.y));
     sample.ovr = bench_.below(1000) < phase_.ovr_per_mille || sample.y >= kYMax;
     sample.x = raw(sample.y);
+
+    // The conditioned sample follows the folded raw one, as in the channel
+    if (phase_.folded) sample.y = 64 * (sample.x - lane_base_) + static_cast<int32_t>(bench_.below(64));
     return sample;
   }
 
@@ -391,11 +433,19 @@ class Source {
     pulses_.clear();
     gap_left_ = 0;
     stuck_mask_ = 0;
+    if (phase_.folded) stick();
+  }
+
+  // A bit of weight 64 to 2048 that stays stuck through the phase
+  void stick() {
+    stuck_mask_ = 1u << (6 + bench_.below(6));
+    stuck_value_ = bench_.chance(50) ? 0x3fffu : 0u;
+    lane_base_ = static_cast<int>(bench_.below(400)) - 200;
   }
 
   // A bit sticks now and then, and comes loose again
   int raw(int32_t y) {
-    if (bench_.below(3000) == 0) {
+    if (!phase_.folded && bench_.below(3000) == 0) {
       stuck_mask_ = stuck_mask_ != 0 ? 0u : 1u << bench_.below(kStuckBits);
       stuck_value_ = bench_.chance(50) ? 0x3fffu : 0u;
       lane_base_ = static_cast<int>(bench_.below(400)) - 200;
@@ -608,6 +658,9 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
   put_field(cfg.raw, kCfgPaddle, 1, cfg.paddle);
   put_field(cfg.raw, kCfgTailSel, 2, static_cast<uint64_t>(cfg.tail_sel));
   put_field(cfg.raw, kCfgTotThr, 14, static_cast<uint64_t>(cfg.tot_thr));
+  cfg.pu_thr = bench.chance(50) ? static_cast<int>(bench.below(64))
+                                : static_cast<int>(bench.below(1u << 14));
+  put_field(cfg.raw, kCfgPuThr, 14, static_cast<uint64_t>(cfg.pu_thr));
   for (int index = 0; index < kNumWindows; ++index) {
     const int lsb = kCfgGateTotal + 32 * index;
     put_field(cfg.raw, lsb, 12, static_cast<uint64_t>(cfg.window[index].start) & 0xfffu);
@@ -686,6 +739,10 @@ int main(int argc, char** argv) {
     if (!pending && index > event_end &&
         (cfg_due || (bench.chance(phase.cfg_change_percent) && bench.chance(10)))) {
       cfg = random_config(bench, phase.gates);
+      if (phase.folded) {
+        cfg.pu_thr = static_cast<int>(bench.below(32));
+        put_field(cfg.raw, kCfgPuThr, 14, static_cast<uint64_t>(cfg.pu_thr));
+      }
       cfg_stable_from = index;
       cfg_due = false;
     }
@@ -800,6 +857,7 @@ int main(int argc, char** argv) {
       if (index == event->close_at) {
         event->release_at = index + 1 + static_cast<int64_t>(bench.below(phase.release_max + 1));
         count_cover(*event, &cover);
+        if (reference.stuck_by_rise_only(*event)) ++cover[kCoverRiseStuck];
       }
     }
     bench.check(dut.slot_close == expected_close, "slot_close %u, expected %u", dut.slot_close,

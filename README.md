@@ -100,7 +100,9 @@ the top level on both builds. Each line below has its own tests (see
   128-row history of every lane, skipped traces counted, and the CAPTURED bit
   known one cycle after the trigger.
 - Lane fault detectors: stuck converter bits over lane windows (including a
-  stuck high-order bit under small pulses), over-range runs and baseline drift
+  stuck high-order bit under small pulses) and over each event's span, where a
+  bit that folds a pulse or turns the noise at its edge into steps is caught by
+  the steps it leaves, over-range runs and baseline drift
   by distance and slope. Each sets a reject reason or sticky lane status and
   raises the lane fault interrupt.
 - Pile-up inspector: one edge detector per channel with a minimum rise of the
@@ -162,7 +164,9 @@ requirements.
 | Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
-| Use case 2, stuck bits between events under small and large pulses at 1 Mcps | 592 of 595 harmed events REJECT; 3 classed NEUTRON (bit 9 stuck at 0 under pulses peaking at 512 to 1023 LSB, see known issues) | none NEUTRON | `make test-top_fault_stuck_rate` |
+| Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
+| Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
+| Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (94 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
 | Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
@@ -206,8 +210,9 @@ been run.
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
 | Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
-| Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
-| Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
+| Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
+| Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
+| Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Timing margins before layout | In the synthesis estimate the full build misses 2,000 ps by 62 ps and the minimal build by 100 ps, both on paths of the trace ring in `kp_dma` (earlier runs of the same flow read -300 ps and +17 ps on slightly different RTL). That balanced build trades spare time for area, so its slack moves from run to run and is not a margin, and the synthesis tool's own advice (a higher effort, or building for speed) has not been tried. The misses have not been taken into the RTL yet. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
