@@ -630,9 +630,7 @@ The build column gives the shipped builds a test runs on.
        allowed. With pulses of 300 LSB and more, ``clean_use_case`` flags no
        good event.
      - Input faults; use case 2
-     - failing (known issue: the span verdict misses bit 9 at 0 under pulses
-       peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
-       the other 592 harmed events are REJECT)
+     - passing (all 593 harmed events REJECT, 442 of them STUCK)
    * - ``fault_stuck_sweep``
      - both
      - Use-case settings, Poisson pulses at 1 Mcps per channel, half of 60 to
@@ -658,8 +656,8 @@ The build column gives the shipped builds a test runs on.
        changed samples and harmed at least two events, bits 2 and 5 harmed
        small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - failing (known issue: seven harmed events, bit 7 at 1 and bit 9 at 0,
-       carry no reason in the model or the design and are GAMMA)
+     - passing, 578 harmed events, 546 STUCK and 32 without STUCK (bits 11
+       and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
