@@ -524,7 +524,8 @@ module kp_gate #(
   reg [SAMPLE_W-1:0] stuck3_moved_reg;
   reg [RANGE_W-1:0] stuck3_range_reg;
   reg [RANGE_W-1:0] stuck3_dip_rise_reg;
-  reg [RANGE_W-1:0] stuck3_fall_reg;
+  reg [RANGE_W-1:0] stuck3_step_min_reg;
+  reg stuck3_steps_on_reg;
   wire [STUCK_BITS-1:0] stuck_bits;
 
   always @(posedge clk) begin
@@ -554,17 +555,21 @@ module kp_gate #(
       stuck3_range_reg <= {stuck2_max_reg[SAMPLE_W-1], stuck2_max_reg} -
           {stuck2_min_reg[SAMPLE_W-1], stuck2_min_reg};
       stuck3_dip_rise_reg <= dip_rise_max_next;
-      stuck3_fall_reg <= stuck2_steps_on_reg ? {RANGE_W{1'b0}} - step_min_next : {RANGE_W{1'b0}};
+      stuck3_step_min_reg <= step_min_next;
+      stuck3_steps_on_reg <= stuck2_steps_on_reg;
     end
   end
 
   generate
     for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_stuck_bit
+      localparam [RANGE_W:0] FALL_LIMIT = {(RANGE_W + 1) {1'b0}} - ({1'b0, RANGE_ONE} << bit_index);
+      wire [RANGE_W:0] step_min_twice = {stuck3_step_min_reg, 1'b0};
+      wire fall_hit = stuck3_steps_on_reg && ($signed(step_min_twice) < $signed(FALL_LIMIT));
+
       assign stuck_bits[bit_index] = !stuck3_moved_reg[bit_index] &&
           ((stuck3_range_reg > (RANGE_ONE << (bit_index + 1))) ||
           (|stuck3_moved_reg[SAMPLE_W-1:bit_index+1]) ||
-          ({stuck3_dip_rise_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}) ||
-          ({stuck3_fall_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}));
+          ({stuck3_dip_rise_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}) || fall_hit);
     end
   endgenerate
 
