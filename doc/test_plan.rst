@@ -961,3 +961,68 @@ depend on where the tail crosses half the threshold, measured against the
 restored baseline. At 2 Mcps that baseline stands a few LSB from the lane's
 true offset, which the harness uses, so each event can end its dead time a few
 cycles earlier or later than the harness expects.
+
+Formal proofs
+-------------
+
+Four properties that simulation misses most easily are proved with
+SymbiYosys on one unit each, at small sizes (``make formal``). Each harness in
+``dv/formal`` drives the unit with free inputs, constrains them only as the
+specification does, and checks the unit against a small reference of its own
+written from the specification. A cover task with every proof shows that the
+harness reaches the interesting cases, so no proof passes for want of
+stimulus. Every proof starts with reset asserted in its first cycle.
+
+Yosys takes only immediate assertions, so each harness states its properties
+that way. The same properties are written again as concurrent SVA in
+``dv/formal/sva``, bound into the unit, and run in the second simulator on an
+existing test (``make formal-sva``). A proof that fails, ends undecided or
+runs out of time fails ``make formal``. It is never read as a pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Unit
+     - Property
+     - Sizes and constraints
+   * - ``kp_tree_eval``
+     - Each tree of a slot ends exactly once, at the leaf (or reject leaf)
+       that the reference traversal of section Evaluation gives for the
+       slot's final features. An event alone whose features are all final
+       at its start has each result within ``3 + 5k`` cycles, ``k`` the node
+       words visited. This is the forest bound of ``7 + 5k`` less the two
+       cycles of the final mask and the two of the sum and thresholds.
+     - Two slots on one evaluator, each with two trees (the evaluator's low
+       and high tree) loaded through the table write port. Each tree has
+       three node words, so a path takes at most three tests. Node words are
+       free within the load rules. Features are free 4-bit signed values
+       and ratio scales free 3-bit values, so the products stay small. A
+       feature shows a free value until its final bit rises.
+   * - ``kp_rob``
+     - Two marked events, the second closing after the first, are admitted
+       in close order and each is admitted or dropped once. An admitted
+       event retires exactly once, after every admitted event that closed
+       before it, and its record carries the class its own slot gave. A drop
+       shows on the dropped event's channel. A slot is released only after
+       it closed and its results are in.
+     - 4 entries and 4 slots (2 channels). Slots open, close and take their
+       forest, shift and late results at free times, and the record stream
+       is free to stall.
+   * - ``kp_rate``
+     - Live plus dead equals elapsed on every channel, in the running and in
+       the latched set, and a latched elapsed count equals the edges between
+       the two PPS pulses that bound its interval.
+     - 4-bit time counts (they wrap, as the 48-bit ones do) and 2-bit event
+       counts. Free live flags, records, drops and register traffic, PPS
+       pulses at least three edges apart.
+   * - ``kp_hist``
+     - The chosen bin of the chosen spectrum never counts more than the
+       records handed over that map to it (section Spectra, with its
+       saturation), and counts exactly those once 40 cycles pass without a
+       handover.
+     - Minimal build, 4-bit counts so that saturation is reached, no
+       register traffic (bank 0 live, ``SHIFT`` 0). The bin's memory keeps
+       only the chosen word, and any other address reads a free value. The
+       chosen bin starts at a free count. Records are at least two cycles
+       apart.
