@@ -79,7 +79,7 @@ double Lane::pulse_value(const Pulse& pulse, double n) {
 }
 
 double Lane::level(int64_t n) const {
-    double value = offset_;
+    double value = true_offset();
     for (const Fault& f : faults_) {
         if (f.kind != Fault::kRamp || n < f.first) continue;
         value += f.slope * double(std::min(n, f.last) - f.first);
@@ -98,6 +98,12 @@ double Lane::undershoot(int64_t n) const {
 bool Lane::altered(int64_t first, int64_t last) const {
     const auto at = std::lower_bound(altered_.begin(), altered_.end(), first);
     return at != altered_.end() && *at <= last;
+}
+
+int64_t Lane::altered_count(int64_t first, int64_t last) const {
+    const auto from = std::lower_bound(altered_.begin(), altered_.end(), first);
+    const auto to = std::upper_bound(altered_.begin(), altered_.end(), last);
+    return to > from ? int64_t(to - from) : 0;
 }
 
 LaneSample Lane::sample(int64_t n) {

@@ -60,8 +60,9 @@ class Lane {
     double level(int64_t n) const;
     double undershoot(int64_t n) const;
 
-    // Whether a stuck bit changed some sample from first to last
+    // Whether a stuck bit changed some sample from first to last, and how many it changed
     bool altered(int64_t first, int64_t last) const;
+    int64_t altered_count(int64_t first, int64_t last) const;
 
     // After a reset, sample indices start again from 0
     void restart() {
@@ -72,6 +73,10 @@ class Lane {
     }
 
     int offset() const { return offset_; }
+
+    // A part of an LSB added to the offset before the converter rounds
+    void set_offset_fraction(double fraction) { fraction_ = fraction; }
+    double true_offset() const { return offset_ + fraction_; }
     const std::vector<Pulse>& pulses() const { return pulses_; }
     const std::vector<Fault>& faults() const { return faults_; }
 
@@ -81,6 +86,7 @@ class Lane {
     std::mt19937_64 noise_;
     std::mt19937_64 arrivals_;
     int offset_;
+    double fraction_ = 0;
     double noise_lsb_;
     std::vector<Pulse> pulses_;
     std::vector<Fault> faults_;
