@@ -961,3 +961,120 @@ depend on where the tail crosses half the threshold, measured against the
 restored baseline. At 2 Mcps that baseline stands a few LSB from the lane's
 true offset, which the harness uses, so each event can end its dead time a few
 cycles earlier or later than the harness expects.
+
+Coverage
+--------
+
+Every test model is built with Verilator's line coverage and its cover
+properties, and every run writes its counts to ``coverage.dat`` in its own
+folder. ``make coverage`` runs the registered tests, merges their counts with
+``verilator_coverage`` and reports, for each file of ``rtl/design.f`` and in
+total, the lines and branches that at least one test reached. The target of
+the requirements is 90% of lines and 90% of branches. A branch is one arm of
+an ``if`` or of a ``?:`` in procedural code, counted once however many
+instances and parameter sets a test builds. Each case item counts as a line,
+and continuous assignments carry no coverage point, which is why ``kp_top.v``
+has no figure. The macro models and the bound checkers are left out.
+``build/coverage/missed.txt`` lists every uncovered line and branch, and
+``make coverage-annotate`` writes the sources with their counts to
+``build/coverage/annotated``.
+
+Three tests do not count. ``forest_model`` and ``count_model`` never run
+their design model, and ``gate_checker`` drives ``kp_gate`` outside its legal
+use to show that its checker catches it.
+
+The coverage build costs little. Instrumenting the models added about 22% to
+the build of a top-level model (188 against 153 CPU seconds) and 15% to 36%
+to a top-level run (``top_poisson_min`` 12.3 s against 9.0 s,
+``top_use_case_faults_min`` 36.4 s against 31.6 s). A second build of every
+model for coverage alone would cost a whole build and run more, so the test
+models carry the coverage and CI runs ``make coverage`` in place of
+``make test``. The mutant runs build without it (``COVERAGE=0``).
+
+The target fails when a test fails, when a counted test that passed left no
+data, when a file with procedural code has no data, when the data cannot be
+read, or when a figure is under 90%. A shortfall or a missed cover point can
+stay in CI only as a known issue in ``dv/known_issues.txt``, under the names
+``coverage.lines``, ``coverage.branches`` and ``cover.NAME``, with its reason.
+
+Code that no shipped build can reach is left out through
+``dv/coverage_exclusions.txt``, one entry a line with its reason. An entry
+names the file, the text of the line and the part left out (the whole line, or
+one branch arm). Because it names the text and not the line number, it follows
+the line when the file changes, and an entry whose text is missing or not
+unique fails the report. An excluded line that a test reaches is reported, since
+its reason is then wrong. The entries today are a branch on a constant, a
+case item that its guard rules out, a state that is entered and left by the
+same edge, and the default of a full state case.
+
+Cover points
+~~~~~~~~~~~~
+
+Each corner case of the requirements and each outcome the use cases rely on
+is a ``cover property`` in a bound checker (``dv/checkers/*_cover.sv``).
+``make coverage`` prints every point with its count, and a point that no
+test reaches fails the target. The points of ``kp_top_cover`` count at the
+top level only, and the others count in the unit tests too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - Point
+     - Checker
+     - Reached when
+   * - ``trigger_in_freeze``
+     - ``kp_channel_cover``
+     - A channel arms while its restorer adds no sample, because the restorer
+       is frozen or its 16-sample guard is refilling after a freeze
+       (requirements corner, test ``trigger_in_freeze``).
+   * - ``swap_at_trigger``
+     - ``kp_tree_cover``
+     - A trigger latches the bank in the first cycle after a SWAP and takes
+       the new bank (requirements corner, test ``bank_swap_edges``).
+   * - ``swap_in_flight``
+     - ``kp_tree_cover``
+     - A SWAP while a slot still runs on the old bank (use case 4, test
+       ``reconfigure``).
+   * - ``zero_total``
+     - ``kp_top_cover``
+     - A record retires with TOTAL exactly 0 (requirements corner, test
+       ``zero_total``).
+   * - ``two_channels_close``
+     - ``kp_top_cover``
+     - Two or more channels close in the same cycle (requirements corner,
+       test ``close_two``).
+   * - ``ring_full_at_pps``
+     - ``kp_top_cover``
+     - A PPS latch while the record ring reads FULL (requirements corner,
+       test ``rate_pps_ring_full``).
+   * - ``class_neutron``, ``class_gamma``, ``class_ambiguous``
+     - ``kp_top_cover``
+     - A record of each forest class retires (use cases 1 and 3).
+   * - ``reason_stuck`` to ``reason_paddle``
+     - ``kp_top_cover``
+     - A record retires with each of the twelve reject reasons (use case 2
+       and the close-time flags).
+   * - ``pu_post``, ``veto``, ``captured``
+     - ``kp_top_cover``
+     - A record retires with each late flag (use cases 2 and 5, coincidence).
+   * - ``rob_full_drop``
+     - ``kp_top_cover``
+     - Admission drops an event because the reorder buffer is full.
+   * - ``ring_full_drop``, ``ring_error_drop``, ``ring_disabled_drop``
+     - ``kp_top_cover``
+     - The record ring drops a record as full, after an error response, and
+       while it is disabled.
+   * - ``eight_bursts_in_flight``
+     - ``kp_top_cover``
+     - Eight AXI bursts are outstanding, the most the master may issue.
+   * - ``pps_at_retire``
+     - ``kp_top_cover``
+     - A PPS latch in the cycle a record retires (test ``rate_pps_retire``).
+   * - ``snapshot_at_retire``, ``boundary_swap_at_retire``
+     - ``kp_hist_cover``
+     - A histogram snapshot, and a PSD boundary swap, in the cycle a record
+       reaches the histograms (use case 4).
+   * - ``trace_skipped``
+     - ``kp_wave_cover``
+     - A capture candidate that no engine can take is skipped (use case 5).
