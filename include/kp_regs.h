@@ -82,6 +82,7 @@
 #define KP_CH_CTRL_CAPTURE      (1u << 2)
 #define KP_CH_CTRL_BL_LOG2(k)   (((k) & 0xFu) << 4)
 #define KP_CH_CTRL_TAIL_SEL(s)  (((s) & 0x3u) << 8)
+#define KP_CH_CTRL_TAIL_GUARD(n) (((n) & 0x3FFu) << 16)
 #define KP_CH_ARM_THR(t)        ((t) & 0x3FFFu)
 #define KP_CH_ARM_FREEZE(n)     (((n) & 0xFFFu) << 16)
 #define KP_CH_CFD_FRACTION(f)   ((f) & 0x3Fu)

@@ -82,6 +82,7 @@ module kp_channel (
   wire                  level_over;
   wire                  level_quiet;
   wire                  event_busy;
+  wire                  tail_hold;
   wire [  SAMPLE_W-1:0] fault_stuck;
   wire                  fault_ovr_run;
   wire                  fault_drift;
@@ -100,6 +101,7 @@ module kp_channel (
       .cfg_shadow     (cfg_shadow),
       .cfg_take       (take),
       .event_busy     (event_busy),
+      .tail_hold      (tail_hold),
       .run            (run),
       .cond_y         (cond_y),
       .cond_x         (cond_x),
@@ -128,6 +130,7 @@ module kp_channel (
       .level_quiet(level_quiet),
       .slot_free  (slot_free),
       .event_busy (event_busy),
+      .tail_hold  (tail_hold),
       .live       (live),
       .trig_valid (trig_valid),
       .trig_time  (trig_time),

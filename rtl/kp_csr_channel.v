@@ -47,7 +47,7 @@ module kp_csr_channel (
   localparam ENABLE_BIT = `KP_CFG_GATE_ENABLE_OFS;
 
   // Stored bits of each shadow word
-  localparam [31:0] MASK_CTRL = 32'h0000_03F7;
+  localparam [31:0] MASK_CTRL = 32'h03FF_03F7;
   localparam [31:0] MASK_ARM = 32'h0FFF_3FFF;
   localparam [31:0] MASK_CFD = 32'h0000_1F3F;
   localparam [31:0] MASK_TIMING = 32'h07FF_03FF;

@@ -159,6 +159,7 @@
 `define KP_CFG_CAPTURE       2
 `define KP_CFG_BL_LOG2_LSB   4
 `define KP_CFG_TAIL_SEL_LSB  8
+`define KP_CFG_TAIL_GUARD_LSB 16
 `define KP_CFG_ARM_THR_LSB   32
 `define KP_CFG_FREEZE_LSB    48
 `define KP_CFG_CFD_FRAC_LSB  64

@@ -5,8 +5,9 @@
 // of an invalid one. The restorer averages 2^k quiet samples taken 16 indices
 // late, so that a leading edge is known before its samples could enter the sum.
 // An index is busy while the lane is invalid, while the trigger reports the
-// channel inside an event, or while the level freeze holds off pulses that
-// cannot arm. A finished average reaches the subtractor four indices later.
+// channel inside an event or in the tail hold after it, or while the level
+// freeze holds off pulses that cannot arm. A finished average reaches the
+// subtractor four indices later.
 // The stuck-bit and over-range detectors watch the raw lane in the level stage,
 // and the drift verdict is formed for every index from the baseline in effect.
 `include "kp_defs.vh"
@@ -28,6 +29,7 @@ module kp_fe (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                    cfg_take,
     input wire                    event_busy,
+    input wire                    tail_hold,
     input wire                    run,
 
     // Conditioned sample and its raw value, index n in cycle n + 1
@@ -37,7 +39,8 @@ module kp_fe (
     output wire                    cond_gap,
     output wire                    cond_ovr,
 
-    // Over the arm threshold, and below half of it, index n in cycle n + 2
+    // Over the arm threshold, and below half of it, index n in cycle n + 2,
+    // both on y rounded to whole LSB
     output wire level_over,
     output wire level_quiet,
 
@@ -55,6 +58,7 @@ module kp_fe (
   localparam SAMPLE_W = `KP_SAMPLE_W;
   localparam FRAC_W = `KP_FRAC_W;
   localparam Y_W = `KP_Y_W;
+  localparam ROUND_W = Y_W - FRAC_W + 1;
   localparam BASELINE_W = `KP_BASELINE_W;
   localparam THR_W = 14;
   localparam HOLDOFF_W = 11;
@@ -145,26 +149,32 @@ module kp_fe (
   assign cond_gap   = gap_reg;
   assign cond_ovr   = ovr_reg;
 
-  // Level compare, one index behind the output
-  reg [Y_W-1:0] level_y_reg;
-  reg           level_valid_reg;
+  // Level compare, one index behind the output. We compare y rounded to whole
+  // LSB, so that a baseline within half an LSB of a lane offset of whole LSB
+  // decides as the offset itself would.
+  reg  [ROUND_W-1:0] level_round_reg;
+  reg                level_valid_reg;
+
+  wire [ROUND_W-1:0] y_whole = {y_reg[Y_W-1], y_reg[Y_W-1:FRAC_W]};
+  wire [ROUND_W-1:0] y_half = {{(ROUND_W - 1) {1'b0}}, y_reg[FRAC_W-1]};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      level_y_reg     <= {Y_W{1'b0}};
+      level_round_reg <= {ROUND_W{1'b0}};
       level_valid_reg <= 1'b0;
     end else begin
-      level_y_reg     <= y_reg;
+      level_round_reg <= y_whole + y_half;
       level_valid_reg <= valid_reg;
     end
   end
 
-  wire [THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
-  wire [  Y_W-1:0] thr_scaled = {1'b0, thr_used, {FRAC_W{1'b0}}};
-  wire [  Y_W-1:0] thr_half = {2'b00, thr_used, {(FRAC_W - 1) {1'b0}}};
+  wire [  THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
+  wire [ROUND_W-1:0] thr_whole = {{(ROUND_W - THR_W) {1'b0}}, thr_used};
+  wire [  ROUND_W:0] whole_doubled = {level_round_reg, 1'b0};
+  wire [  ROUND_W:0] thr_quiet = {{(ROUND_W + 1 - THR_W) {1'b0}}, thr_used};
 
-  assign level_over  = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
-  assign level_quiet = level_valid_reg & ($signed(level_y_reg) < $signed(thr_half));
+  assign level_over  = level_valid_reg & ($signed(level_round_reg) >= $signed(thr_whole));
+  assign level_quiet = level_valid_reg & ($signed(whole_doubled) < $signed(thr_quiet));
 
   // Level freeze
   reg  [SINCE_W-1:0] since_over_reg;
@@ -216,7 +226,7 @@ module kp_fe (
 
   wire [  LOG2_W-1:0] log2_clamped = (bl_log2 < LOG2_LOW) ? LOG2_LOW :
                                      (bl_log2 > LOG2_HIGH) ? LOG2_HIGH : bl_log2;
-  wire busy = quiet_block_reg | event_busy;
+  wire busy = quiet_block_reg | event_busy | tail_hold;
   wire add = !busy & (quiet_reg == QUIET_FULL);
   wire [SUM_W-1:0] sum_base = restart_reg ? {SUM_W{1'b0}} : sum_reg;
   wire [COUNT_W-1:0] count_base = restart_reg ? {COUNT_W{1'b0}} : count_reg;

@@ -29,6 +29,7 @@ module kp_trig (
     // Slots and restorer
     input  wire slot_free,
     output wire event_busy,
+    output wire tail_hold,
     output wire live,
 
     // Trigger to the integrators
@@ -46,6 +47,8 @@ module kp_trig (
   localparam MAX_DELAY = 32;
   localparam TIMEOUT_W = 10;
   localparam HOLDOFF_W = 11;
+  localparam FREEZE_W = 12;
+  localparam GUARD_W = 10;
   localparam NUM_WINDOWS = 6;
   localparam NUM_PAIRS = NUM_WINDOWS / 2;
   localparam WINDOW_STRIDE = 32;
@@ -70,12 +73,22 @@ module kp_trig (
   localparam [FINE_W-1:0] FINE_ONE = 1;
   localparam [SPAN_W-1:0] PRE_TRIGGER = `KP_PRE_TRIGGER;
 
+  // Tail hold ages saturate above the largest timeout and guard
+  localparam END_AGE_W = FREEZE_W + 1;
+  localparam REARM_AGE_W = GUARD_W + 1;
+  localparam [END_AGE_W-1:0] END_AGE_MAX = {END_AGE_W{1'b1}};
+  localparam [END_AGE_W-1:0] END_AGE_ONE = 1;
+  localparam [REARM_AGE_W-1:0] REARM_AGE_MAX = {REARM_AGE_W{1'b1}};
+  localparam [REARM_AGE_W-1:0] REARM_AGE_ONE = 1;
+
   // Configuration fields
   wire                 enable = cfg[`KP_CFG_ENABLE];
   wire [   FRAC_W-1:0] fraction = cfg[`KP_CFG_CFD_FRAC_LSB+:FRAC_W];
   wire [  DELAY_W-1:0] delay_minus_one = cfg[`KP_CFG_CFD_DELAY_LSB+:DELAY_W];
   wire [TIMEOUT_W-1:0] arm_timeout = cfg[`KP_CFG_ARM_TMO_LSB+:TIMEOUT_W];
   wire [HOLDOFF_W-1:0] holdoff = cfg[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W];
+  wire [ FREEZE_W-1:0] freeze_timeout = cfg[`KP_CFG_FREEZE_LSB+:FREEZE_W];
+  wire [  GUARD_W-1:0] tail_guard = cfg[`KP_CFG_TAIL_GUARD_LSB+:GUARD_W];
 
   // Event length from the enabled gates and peak window: the crossing index and
   // the max(HOLDOFF, Emax + 65) - 1 indices after it are inside the event. Three
@@ -263,7 +276,20 @@ module kp_trig (
   wire [ SETTLE_W-1:0] settle_count = (settle_reg == {SETTLE_W{1'b0}}) ? settle_reg :
                                       settle_reg - SETTLE_ONE;
 
+  // Tail hold: from the end of an event until TAIL_GUARD indices after the
+  // re-arm, and never past FREEZE_TIMEOUT indices after the end. The hold is
+  // off at a take, so the set of the take index does not matter.
+  reg [END_AGE_W-1:0] end_age_reg;
+  reg [REARM_AGE_W-1:0] rearm_age_reg;
+
+  wire within_event = !idle | arm;
+  wire [REARM_AGE_W-1:0] rearm_age = rearmed_reg ? rearm_age_reg : {REARM_AGE_W{1'b0}};
+  wire guard_open = !rearmed | (rearm_age < {1'b0, tail_guard});
+  wire hold = (tail_guard != {GUARD_W{1'b0}}) & !within_event & !take &
+              (end_age_reg <= {1'b0, freeze_timeout}) & guard_open;
+
   reg busy_reg;
+  reg hold_reg;
   reg live_reg;
 
   always @(posedge clk) begin
@@ -274,7 +300,10 @@ module kp_trig (
       settle_reg      <= SETTLE_AFTER_RESET;
       rearmed_reg     <= 1'b1;
       pending_age_reg <= {PENDING_W{1'b0}};
+      end_age_reg     <= END_AGE_MAX;
+      rearm_age_reg   <= REARM_AGE_MAX;
       busy_reg        <= 1'b1;
+      hold_reg        <= 1'b0;
       live_reg        <= 1'b0;
     end else begin
       pend_reg <= pend_stays | arm;
@@ -295,13 +324,29 @@ module kp_trig (
         pending_age_reg <= pending_age_reg + PENDING_ONE;
       end
 
-      busy_reg <= !idle | arm;
+      if (within_event) begin
+        end_age_reg <= END_AGE_ONE;
+      end else if (take) begin
+        end_age_reg <= END_AGE_MAX;
+      end else if (end_age_reg != END_AGE_MAX) begin
+        end_age_reg <= end_age_reg + END_AGE_ONE;
+      end
+
+      if (rearm_age != REARM_AGE_MAX) begin
+        rearm_age_reg <= rearm_age + REARM_AGE_ONE;
+      end else begin
+        rearm_age_reg <= rearm_age;
+      end
+
+      busy_reg <= within_event;
+      hold_reg <= hold;
       live_reg <= available & !arm;
     end
   end
 
   assign cfg_take   = take;
   assign event_busy = busy_reg;
+  assign tail_hold  = hold_reg;
   assign live       = live_reg;
 
   // Fine time, first step: s[t] and s[t+1] bracket the crossing. The bisection

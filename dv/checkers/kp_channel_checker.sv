@@ -8,6 +8,7 @@ module kp_channel_checker #(
     input logic             cfg_pending,
     input logic [CFG_W-1:0] cfg_reg,
     input logic             event_busy,
+    input logic             tail_hold,
     input logic             live,
     input logic             slot_free,
     input logic             trig_valid,
@@ -44,6 +45,12 @@ module kp_channel_checker #(
   a_live_not_in_event :
   assert property (!(live && event_busy));
 
+  // The restorer's tail hold starts right after an event and stays outside it
+  a_hold_not_in_event :
+  assert property (!(tail_hold && event_busy));
+  a_hold_starts_after_event :
+  assert property (history_valid && tail_hold && !$past(tail_hold) |-> $past(event_busy));
+
   // A gap is seen in the lane status
   a_gap_seen :
   assert property (!lane_valid |=> gap_seen);
@@ -63,6 +70,7 @@ bind kp_channel kp_channel_checker u_kp_channel_checker (
     .cfg_pending(cfg_pending),
     .cfg_reg    (cfg_reg),
     .event_busy (event_busy),
+    .tail_hold  (tail_hold),
     .live       (live),
     .slot_free  (slot_free),
     .trig_valid (trig_valid),

@@ -132,9 +132,9 @@ struct BuildOptions {
     bool rearm = true;
     bool quiet_window_end = true;
     // Level compares on y rounded to whole LSB
-    bool level_round = false;
+    bool level_round = true;
     // Restorer held after an event until TAIL_GUARD past the re-arm
-    bool tail_hold = false;
+    bool tail_hold = true;
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = false;
 };

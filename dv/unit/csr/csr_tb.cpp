@@ -53,7 +53,7 @@ constexpr uint32_t kHistWindowSize = 0x80000u;
 constexpr uint32_t kGateFields = KP_GATE(0xFFF, 0xFFF);
 constexpr std::array<uint32_t, kCfgWords> kCfgFields = {
     KP_CH_CTRL_ENABLE | KP_CH_CTRL_PADDLE | KP_CH_CTRL_CAPTURE | KP_CH_CTRL_BL_LOG2(0xF) |
-        KP_CH_CTRL_TAIL_SEL(3),
+        KP_CH_CTRL_TAIL_SEL(3) | KP_CH_CTRL_TAIL_GUARD(0x3FF),
     KP_CH_ARM_THR(0x3FFF) | KP_CH_ARM_FREEZE(0xFFF),
     KP_CH_CFD_FRACTION(0x3F) | KP_CH_CFD_DELAY(0x20),
     KP_CH_TIMING_ARM_TMO(0x3FF) | KP_CH_TIMING_HOLDOFF(0x7FF),

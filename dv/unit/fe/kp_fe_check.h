@@ -11,6 +11,7 @@ struct Conditioned {
   bool cond_gap = false;
   bool cond_ovr = false;
   bool level_over = false;
+  bool level_quiet = false;
   int64_t baseline = 0;
 };
 
@@ -39,6 +40,7 @@ void check_conditioned(BenchType& bench, const FeModel& model, int64_t n, const 
               "baseline for sample %" PRId64 " is %" PRId64 ", expected %d", n, at_sample.baseline,
               model.baseline_at(n));
   bench.check(at_level.level_over == model.over(n), "level of index %" PRId64, n);
+  bench.check(at_level.level_quiet == model.quiet(n), "quiet level of index %" PRId64, n);
 }
 
 }  // namespace kp

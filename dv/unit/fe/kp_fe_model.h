@@ -15,6 +15,7 @@ struct ChannelConfig {
 
   bool enable = false;
   unsigned bl_log2 = 4;
+  unsigned tail_guard = 0;
   unsigned arm_thr = 0;
   unsigned freeze_timeout = 0;
   unsigned cfd_fraction = 0;
@@ -53,6 +54,7 @@ struct ChannelConfig {
     };
     field(0, 0, 1, enable);
     field(0, 4, 4, bl_log2);
+    field(0, 16, 10, tail_guard);
     field(1, 0, 14, arm_thr);
     field(1, 16, 12, freeze_timeout);
     field(2, 0, 6, cfd_fraction);
@@ -97,14 +99,18 @@ class FeModel {
     return baseline_;
   }
 
-  // First half of an index: y[n] and whether it is over the arm threshold
+  // First half of an index: y[n], y in whole LSB and whether it is over the
+  // arm threshold or under half of it
   void condition(int64_t n, const Sample& sample, const ChannelConfig& config) {
     const int b = baseline_for(n);
     const int64_t y = sample.valid ? int64_t{64} * sample.x - b : 0;
+    const int64_t whole = floor_div_pow2(y + 32, 6);
     samples_.push_back(sample);
     y_.push_back(y);
-    const bool over = sample.valid && y >= int64_t{64} * config.threshold();
+    whole_.push_back(whole);
+    const bool over = sample.valid && whole >= config.threshold();
     over_.push_back(over);
+    quiet_.push_back(sample.valid && 2 * whole < config.threshold());
     if (over) last_over_ = n;
     baseline_at_.push_back(b);
   }
@@ -145,7 +151,9 @@ class FeModel {
   }
 
   int64_t y(int64_t n) const { return n < 0 ? 0 : y_[n]; }
+  int64_t whole(int64_t n) const { return n < 0 ? 0 : whole_[n]; }
   bool over(int64_t n) const { return n >= 0 && over_[n]; }
+  bool quiet(int64_t n) const { return n >= 0 && quiet_[n]; }
   bool busy(int64_t n) const { return busy_[n]; }
   bool freeze(int64_t n) const { return freeze_[n]; }
   int baseline_at(int64_t n) const { return baseline_at_[n]; }
@@ -166,7 +174,9 @@ class FeModel {
   int64_t blocks_ = 0;
   std::vector<Sample> samples_;
   std::vector<int64_t> y_;
+  std::vector<int64_t> whole_;
   std::vector<bool> over_;
+  std::vector<bool> quiet_;
   std::vector<bool> freeze_;
   std::vector<bool> busy_;
   std::vector<int> baseline_at_;

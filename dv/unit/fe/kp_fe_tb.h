@@ -14,6 +14,7 @@ namespace kp {
 struct FeStimulus {
   Sample sample;
   bool inside = false;
+  bool hold = false;
   bool take = false;
   bool run = false;
   ChannelConfig next;  // the set taken, when take is set
@@ -48,7 +49,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
   Vdut& dut = *bench.dut;
   const int64_t length = static_cast<int64_t>(stimulus.size());
   constexpr int kTakeLag = 2;    // a take for index n is driven in cycle n + 2
-  constexpr int kInsideLag = 3;  // the trigger's busy flag for index n in cycle n + 3
+  constexpr int kInsideLag = 3;  // the trigger's busy and hold flags for index n in cycle n + 3
   constexpr int kStuckLag = 5;
   constexpr int kOverRangeLag = 3;
   constexpr int kDriftLag = 9;
@@ -57,6 +58,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
   dut.rst_n = 0;
   dut.cfg_take = 0;
   dut.event_busy = 0;
+  dut.tail_hold = 0;
   dut.run = 0;
   put(dut.cfg, first.pack());
   put(dut.cfg_shadow, first.pack());
@@ -91,13 +93,17 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     const bool take =
         take_index >= 0 && take_index < length && stimulus[static_cast<size_t>(take_index)].take;
     dut.cfg_take = take;
-    dut.event_busy =
-        inside_index >= 0 && inside_index < length && stimulus[static_cast<size_t>(inside_index)].inside;
+    const bool inside_known = inside_index >= 0 && inside_index < length;
+    dut.event_busy = inside_known && stimulus[static_cast<size_t>(inside_index)].inside;
+    dut.tail_hold = inside_known && stimulus[static_cast<size_t>(inside_index)].hold;
     dut.run = cycle >= 0 && cycle < length && stimulus[static_cast<size_t>(cycle)].run;
     put(dut.cfg, active.pack());
     put(dut.cfg_shadow, take ? stimulus[static_cast<size_t>(take_index)].next.pack() : decoy.pack());
     bench.settle();
-    if (cycle >= 0) run.records[static_cast<size_t>(cycle)].level_over = dut.level_over;
+    if (cycle >= 0) {
+      run.records[static_cast<size_t>(cycle)].level_over = dut.level_over;
+      run.records[static_cast<size_t>(cycle)].level_quiet = dut.level_quiet;
+    }
     if (take) active = stimulus[static_cast<size_t>(take_index)].next;
 
     bench.tick();
@@ -115,7 +121,7 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
     const FeStimulus& in = stimulus[static_cast<size_t>(n)];
     const ChannelConfig& config = config_at[static_cast<size_t>(n)];
     run.model.condition(n, in.sample, config);
-    run.model.restore(n, in.inside, config, in.take);
+    run.model.restore(n, in.inside || in.hold, config, in.take);
 
     const FaultConfig fault = FaultConfig::of(config);
     const unsigned stuck = lane.stuck(in.sample, fault, in.take, run.model.over(n));
@@ -160,18 +166,26 @@ inline void run_fe(Bench<Vdut>& bench, std::mt19937_64& rng, const ChannelConfig
 }
 
 // Inside-event pattern of a stand-in trigger: an event opens on a rising edge
-// over the level with the given chance and lasts a random length
+// over the level with the given chance and lasts a random length. Half the
+// events are followed by a tail hold of up to 300 indices.
 inline void draw_events(std::mt19937_64& rng, std::vector<FeStimulus>& stimulus, int level, unsigned percent,
                         int length_min, int length_max) {
   int64_t left = 0;
+  int64_t hold_left = 0;
   int previous = 0;
   for (FeStimulus& in : stimulus) {
     if (left == 0 && in.sample.valid && previous < level && in.sample.x >= level && rng() % 100 < percent) {
       left = length_min + static_cast<int64_t>(rng() % static_cast<uint64_t>(length_max - length_min + 1));
+      hold_left = (rng() & 1) ? 1 + static_cast<int64_t>(rng() % 300) : 0;
     }
     previous = in.sample.valid ? in.sample.x : 0;
     in.inside = left > 0;
-    if (left > 0) --left;
+    in.hold = left == 0 && hold_left > 0;
+    if (left > 0) {
+      --left;
+    } else if (hold_left > 0) {
+      --hold_left;
+    }
   }
 }
 

@@ -140,6 +140,17 @@ inline ChannelConfig random_config(std::mt19937_64& rng) {
       config.freeze_timeout = pick(4096);
       break;
   }
+  switch (pick(3)) {
+    case 0:
+      config.tail_guard = 0;
+      break;
+    case 1:
+      config.tail_guard = 1 + pick(40);
+      break;
+    default:
+      config.tail_guard = pick(1024);
+      break;
+  }
   const unsigned corners[] = {0, 1, 32, 63};
   config.cfd_fraction = pick(3) == 0 ? corners[pick(4)] : pick(64);
   config.cfd_delay_field = pick(32);

@@ -37,11 +37,21 @@ struct IndexInputs {
   ChannelConfig shadow;
 };
 
+// How tail holds ended: at a take, at an arm, at FREEZE_TIMEOUT after the
+// event's end, or TAIL_GUARD after the re-arm
+struct HoldEnds {
+  int64_t take = 0;
+  int64_t arm = 0;
+  int64_t bound = 0;
+  int64_t guard = 0;
+};
+
 struct IndexOutputs {
   bool take = false;
   bool arm = false;
   bool live = false;
   bool inside = false;
+  bool hold = false;
 };
 
 class ChannelModel {
@@ -83,16 +93,40 @@ class ChannelModel {
     s_.push_back(64 * delayed - static_cast<int64_t>(cfg.cfd_fraction) * fe_.y(n));
 
     const bool settling = n <= kSettle || (n - last_take_) <= kSettle;
-    const int64_t level = int64_t{64} * cfg.threshold();
+    const int64_t level = cfg.threshold();
 
-    // Re-armed after reset, at a take, and at a valid index outside any event below half the threshold
-    const bool rearmed = rearmed_ || out.take || (idle && in.sample.valid && 2 * fe_.y(n) < level);
+    // Re-armed after reset, at a take, and at a valid index outside any event
+    // below half the threshold, all levels in whole LSB
+    const bool rearmed = rearmed_ || out.take || (idle && fe_.quiet(n));
+    if (rearmed && !rearmed_) rearm_index_ = n;
     const bool available = cfg.enable && in.run && in.sample.valid && idle && rearmed && in.slot_free &&
                            !in_flight && !settling;
-    out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    out.arm = available && fe_.whole(n - 1) < level && level <= fe_.whole(n);
     rearmed_ = rearmed && !out.arm;
     out.live = available && !out.arm;
     out.inside = !idle || out.arm;
+
+    // Tail hold after the end of the latest event, ended by a take
+    if (out.inside) {
+      last_inside_ = n;
+    } else if (out.take) {
+      last_inside_ = -1;
+    }
+    out.hold = cfg.tail_guard != 0 && !out.inside && !out.take && last_inside_ >= 0 &&
+               n <= last_inside_ + static_cast<int64_t>(cfg.freeze_timeout) &&
+               (!rearmed || n < rearm_index_ + static_cast<int64_t>(cfg.tail_guard));
+    if (held_ && !out.hold) {
+      if (out.take) {
+        ++hold_ends_.take;
+      } else if (out.inside) {
+        ++hold_ends_.arm;
+      } else if (n > last_inside_ + static_cast<int64_t>(cfg.freeze_timeout)) {
+        ++hold_ends_.bound;
+      } else {
+        ++hold_ends_.guard;
+      }
+    }
+    held_ = out.hold;
 
     if (out.arm) {
       phase_ = Phase::kSearch;
@@ -123,14 +157,16 @@ class ChannelModel {
       }
     }
 
-    fe_.restore(n, out.inside, cfg, out.take);
+    fe_.restore(n, out.inside || out.hold, cfg, out.take);
     return out;
   }
 
   FeModel& fe() { return fe_; }
+  const FeModel& fe() const { return fe_; }
   const std::vector<TriggerEvent>& triggers() const { return triggers_; }
   const std::vector<int64_t>& takes() const { return takes_; }
   int64_t timeouts() const { return timeouts_; }
+  const HoldEnds& hold_ends() const { return hold_ends_; }
   int64_t cfd(int64_t n) const { return s_[n]; }
   const ChannelConfig& config() const { return config_; }
 
@@ -144,6 +180,10 @@ class ChannelModel {
   int64_t end_ = -1;
   int64_t last_take_ = -100;
   bool rearmed_ = true;
+  int64_t rearm_index_ = -1;
+  int64_t last_inside_ = -1;
+  bool held_ = false;
+  HoldEnds hold_ends_;
   int64_t timeouts_ = 0;
   std::vector<int64_t> s_;
   std::vector<TriggerEvent> triggers_;

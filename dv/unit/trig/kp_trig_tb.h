@@ -20,6 +20,7 @@ struct CycleRecord : Conditioned {
   size_t shadow = 0;
   bool take = false;
   bool busy = false;
+  bool hold = false;
   bool live = false;
   bool trig_valid = false;
   uint64_t trig_time = 0;
@@ -127,6 +128,7 @@ class TrigBench {
         record.shadow = shadows.size() - 1;
         record.take = take;
         record.level_over = dut.level_over;
+        record.level_quiet = dut.level_quiet;
       }
 
       // Channel register and commit behaviour at edge k
@@ -144,6 +146,7 @@ class TrigBench {
       CycleRecord& now = result.records[static_cast<size_t>(k)];
       capture_conditioned(dut, now);
       now.busy = dut.event_busy;
+      now.hold = dut.tail_hold;
       now.live = dut.live;
       now.trig_valid = dut.trig_valid;
       now.trig_time = dut.trig_time;
@@ -228,8 +231,8 @@ class TrigBench {
 
   void print_totals() {
     std::printf("indices %" PRId64 ", live %" PRId64 ", triggers %" PRId64 ", timeouts %" PRId64
-                ", takes %" PRId64 ", baseline updates %" PRId64 "\n",
-                total_indices, total_live, total_triggers, total_timeouts, total_takes, total_blocks);
+                ", takes %" PRId64 ", baseline updates %" PRId64 ", held indices %" PRId64 "\n",
+                total_indices, total_live, total_triggers, total_timeouts, total_takes, total_blocks, total_holds);
   }
 
   double rng_unit() { return static_cast<double>(rng_() >> 11) / 9007199254740992.0; }
@@ -242,6 +245,7 @@ class TrigBench {
   int64_t total_live = 0;
   int64_t total_indices = 0;
   int64_t total_blocks = 0;
+  int64_t total_holds = 0;
 
  private:
   void compare(int64_t n, SegmentResult& result, const IndexOutputs& out) {
@@ -256,6 +260,9 @@ class TrigBench {
                 live_cycle.live, out.live);
     bench.check(live_cycle.busy == out.inside, "inside at index %" PRId64 " is %d, expected %d", n,
                 live_cycle.busy, out.inside);
+    bench.check(live_cycle.hold == out.hold, "tail hold at index %" PRId64 " is %d, expected %d", n,
+                live_cycle.hold, out.hold);
+    if (out.hold) ++total_holds;
   }
 
   std::mt19937_64 rng_;
