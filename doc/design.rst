@@ -104,10 +104,13 @@ Conditioning
   end of the event, in gaps, and while any sample is above the arm threshold,
   even when the channel cannot arm because both its slots are busy. That last
   freeze gives up after ``FREEZE_TIMEOUT`` samples, so a real step of the
-  baseline is followed.
+  baseline is followed. With ``TAIL_GUARD`` set, the restorer also stays
+  stopped after the event until ``TAIL_GUARD`` samples past the re-arm (the
+  tail hold), within ``FREEZE_TIMEOUT`` of the event's end.
 
 Trigger
-  The conditioned signal ``y`` is compared with the arm threshold. When the
+  The conditioned signal ``y``, rounded to whole LSB, is compared with the arm
+  threshold. When the
   channel is live and ``y`` crosses the threshold upwards, the channel arms,
   and from that cycle it is dead. The CFD signal ``64*y[n-D] - F*y[n]``
   crosses zero from below a few samples later. We take the sample before the
@@ -176,6 +179,51 @@ Record ring
   back-pressure, on the other hand, does stall retire, and the reorder buffer
   and the 16-record staging buffer together absorb the use case's ready-low
   runs.
+
+Baseline and live time at high rate
+-----------------------------------
+
+Use case 3 asks for live time within 0.1% of the harness's own at 2 Mcps per
+channel. The harness applies the arm and re-arm rules to the driven samples
+minus the lane's true offset, so any difference comes from the restored
+baseline ``B``. The arm sits on a leading edge that rises hundreds of LSB per
+sample and hardly moves with ``B``. The re-arm is the sensitive part: after a
+pile-up late in an event the channel waits for the slow tail to fall below
+half the threshold, and a tail that falls half an LSB per sample moves the
+re-arm by two cycles for each LSB of baseline error. A moved re-arm now and
+then decides whether the next pulse arms, which costs up to a whole event of
+dead time. At 2 Mcps 0.1% of live time is about 0.2 cycles per event.
+
+Before the tail hold, ``make test-top_live_time_min`` was 1.9% off over two
+intervals of 50,000 cycles and ``make live-time-long`` 0.67% over four of
+1,000,000. We traced the error to three causes, in order of size:
+
+* Pile-up chains. The freeze run counts from the first sample over threshold,
+  inside the event too, so a chain of pulses that keeps the signal up for
+  more than ``FREEZE_TIMEOUT`` samples let its own tail into the average. The
+  baseline then jumped by tens of LSB for a whole window.
+* Tails after the re-arm. The level freeze ends ``HOLDOFF`` samples after
+  the last sample over the threshold, while the slow tail is still a few LSB
+  high, so ``B`` stood a few LSB above the offset on average.
+* Quantization. Samples and the offset are whole LSB. With the plain compare
+  ``y >= 64*ARM_THR``, a baseline even 1/64 LSB above the offset moves every
+  decision by a whole LSB, so a baseline centred on the offset is wrong half
+  of the time.
+
+The startup does not count. The reset value ``B = 0`` is replaced by the first
+average long before the first interval starts. The tail hold takes care of the
+first two causes, and the rounded compares of the third for the harness's
+offsets. The rounding does not make the compares less sensitive in general. It
+moves the decision edge half an LSB away from a whole-LSB offset, and an
+offset whose fraction is near one half puts the edge back where the plain
+compare had it. What remains is the noise of the average itself. With 3 LSB
+noise a 64-sample average has 0.375 LSB rms, so it lands more than half an LSB
+off about one window in five, which alone exceeds 0.1%. A 256-sample average
+(0.19 LSB rms) is off by half an LSB in under 1% of windows. The live-time run
+therefore uses ``BL_LOG2 = 8``, ``TAIL_GUARD = 128`` (about three slow time
+constants after the re-arm) and ``FREEZE_TIMEOUT = 1024``. A real step of the
+baseline that keeps the channel from re-arming is followed after
+``FREEZE_TIMEOUT`` samples, as before. The results are in the README.
 
 Lane faults
 -----------

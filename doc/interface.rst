@@ -223,12 +223,12 @@ The conditioned sample is ``y[n] = 64*x[n] - B`` when ``v[n] = 1`` and
 marked as a gap). ``B`` is the baseline in effect for sample ``n``. ``y`` is a
 signed 21-bit value in 14.6. Pulses are positive going.
 
-The level compares (arm, re-arm and the level freeze) use ``y`` rounded to
-whole LSB, ``r[n] = floor((y[n] + 32) / 64)``. Samples are whole LSB, so a
-baseline within half an LSB of the lane's true offset makes the same
-decisions as the true offset. Compared without rounding, a baseline that
-stands a small fraction of an LSB above an offset of whole LSB would move
-every decision by one LSB.
+The level compares (arm, re-arm and the level freeze) work at the resolution
+of the samples and the threshold, whole LSB. They use ``y`` rounded to the
+nearest LSB, ``r[n] = floor((y[n] + 32) / 64)``, so a valid sample is over
+threshold when ``x[n] - B/64 >= ARM_THR - 1/2``. For example, with
+``B = 6400 + 20`` (100.3 LSB) and ``ARM_THR = 40``, a sample of 140 gives
+``y = 2540`` and ``r = 40`` and is over threshold, and a sample of 139 is not.
 
 Arm
 ~~~
