@@ -630,9 +630,7 @@ The build column gives the shipped builds a test runs on.
        allowed. With pulses of 300 LSB and more, ``clean_use_case`` flags no
        good event.
      - Input faults; use case 2
-     - failing (known issue: the span verdict misses bit 9 at 0 under pulses
-       peaking at 512 to 1023 LSB, and three such events are classed NEUTRON;
-       the other 592 harmed events are REJECT)
+     - passing (all 593 harmed events REJECT, 442 of them STUCK)
    * - ``fault_stuck_sweep``
      - both
      - Use-case settings, Poisson pulses at 1 Mcps per channel, half of 60 to
@@ -654,8 +652,9 @@ The build column gives the shipped builds a test runs on.
        least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
        harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - failing (known issue: 239 of 578 harmed events carry no STUCK in the
-       model or the design, all on bits 7 to 12, none NEUTRON)
+     - failing (known issue: 32 of 578 harmed events carry no STUCK in the
+       model or the design, 31 on bits 11 and 12 and one on bit 9 at 1, none
+       NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
@@ -948,13 +947,23 @@ the interval that never reached the host.
        own live time, seed 22 on the minimal build and 27 on the full one.
        ARM_TIMEOUT is 6 here (a pulse triggers within five edges of its arm),
        because every arm that times out costs ``ARM_TIMEOUT + 1`` dead cycles.
-       BL_LOG2 is 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, because the noise
-       of a 64-sample average alone moves the baseline 0.375 LSB rms.
+       BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128 and ARM_THR 40 are the
+       use case 3 settings, because the noise of a 64-sample average alone
+       moves the baseline 0.375 LSB rms.
        ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
        CI.
      - Events and live time; use case 3, DR10
      - failing (known issue): LIVE equals the model's, 0.99% (minimal) and
        0.75% (full) from the harness's live time (below)
+   * - ``live_time_offset``
+     - both
+     - The ``live_time`` run with lane offsets that are not whole LSB: lane
+       ``c`` sits ``0.03 + 0.06c`` LSB above its whole offset before the
+       converter rounds, and the harness takes the exact offset. Same check,
+       seed 22 on the minimal build and 27 on the full one.
+     - Events and live time, Conditioned signal; use case 3
+     - failing (known issue): LIVE equals the model's, 0.69% (minimal) and
+       0.75% (full) from the harness's live time
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
