@@ -205,7 +205,7 @@ been run.
 
 | Item | Reason |
 |---|---|
-| Live time of use case 3 | The 0.1% holds for lane offsets close to a whole LSB, as the harness drives them. The level compares decide on whole LSB, so a decision flips whenever the noise of the baseline average (0.19 LSB rms over 256 samples at 3 LSB noise) carries it across a code edge. At 2 Mcps a flipped re-arm or arm now and then changes whether the next pulse arms, which costs up to a whole event, about 0.5% of an interval's live time. With an offset near half an LSB the edge sits within that noise, and the error is several times the limit. A longer average narrows the band of such offsets but starts later after a commit, because the first full average needs `2^k` quiet samples. With a 64-sample average or without the tail hold the limit is missed at any offset (doc/design.rst, section Baseline and live time at high rate). |
+| Live time of use case 3 | The 0.1% holds for lane offsets close to a whole LSB, as the harness drives them. The level compares decide on whole LSB, so a decision flips whenever the noise of the baseline average (0.19 LSB rms over 256 samples at 3 LSB noise) carries it across a code edge. At 2 Mcps a flipped re-arm or arm now and then changes whether the next pulse arms, which costs up to a whole event, about 0.5% of an interval's live time. With an offset near half an LSB the edge sits within that noise, and the limit is missed: with lanes 0.03 to 0.93 LSB above a whole LSB, 6 of 32 channel intervals miss it, all on lanes 0.39 to 0.69 LSB above, worst 1.05% (`make test-top_live_time_offset_min`), and 4 of 32 on the full build, worst 0.16% (`make test-top_live_time_offset`). A longer average narrows the band of such offsets but starts later after a commit, because the first full average needs `2^k` quiet samples. With a 64-sample average or without the tail hold the limit is missed at any offset (doc/design.rst, section Baseline and live time at high rate). |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
