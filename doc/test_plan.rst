@@ -956,8 +956,8 @@ the interval that never reached the host.
        ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
        CI.
      - Events and live time; use case 3, DR10
-     - failing (known issue): LIVE equals the model's, 0.99% (minimal) and
-       0.75% (full) from the harness's live time (below)
+     - passing, LIVE equals the model's and is at most 0.017% (minimal) and
+       0.090% (full) from the harness's live time
    * - ``live_time_offset``
      - both
      - The ``live_time`` run with lane offsets that are not whole LSB: lane
@@ -965,8 +965,9 @@ the interval that never reached the host.
        converter rounds, and the harness takes the exact offset. Same check,
        seed 22 on the minimal build and 27 on the full one.
      - Events and live time, Conditioned signal; use case 3
-     - failing (known issue): LIVE equals the model's, 0.69% (minimal) and
-       0.75% (full) from the harness's live time
+     - failing (known issue): LIVE equals the model's, up to 1.05% (minimal)
+       and 0.16% (full) from the harness's live time on lanes whose offset
+       lies 0.21 to 0.69 LSB above a whole LSB
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
@@ -1003,31 +1004,45 @@ Live time at 2 Mcps
 ~~~~~~~~~~~~~~~~~~~
 
 The rate unit's LIVE equals the model's on every channel and interval of
-``live_time``, so the counting follows section Events and live time exactly.
-With BL_LOG2 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, but before the design
-has the tail hold and the rounded level compares, it is up to 0.99% off the
-harness's own live time over two intervals of 50,000 cycles on the minimal
-build (seed 22) and 0.75% off on the full build (seed 27), where use case 3
-asks for 0.1%. Against the live time of the noise-free pulse sum the figures
-are 1.09% and 1.07%. With BL_LOG2 6 and FREEZE_TIMEOUT 256 the minimal build
-was 1.9% off, and 0.67% over four intervals of 1,000,000 cycles (``make
-live-time-long``, seed 23).
+``live_time`` and ``live_time_offset``, so the counting follows section Events
+and live time exactly. The table gives the worst error of LIVE against the
+harness's own live time over two intervals of 50,000 cycles, at the use case 3
+settings (BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128, ARM_THR 40).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Whole-LSB offsets
+     - Offsets 0.03 to 0.93 LSB above
+     - Use case 3
+   * - Minimal build, seed 22
+     - 0.017% (``make test-top_live_time_min``)
+     - 1.05% (``make test-top_live_time_offset_min``)
+     - 0.1%
+   * - Full build, seed 27
+     - 0.090% (``make test-top_live_time``)
+     - 0.16% (``make test-top_live_time_offset``)
+     - 0.1%
+
+Before the tail hold and the rounded level compares, the same settings gave
+0.99% and 0.75% with whole-LSB offsets, and BL_LOG2 6 with FREEZE_TIMEOUT 256
+gave 1.9% on the minimal build. The level compares decide on whole LSB, so on
+a lane whose offset lies near half an LSB off a whole LSB, the noise of the
+256-sample baseline (0.19 LSB rms) moves arm and re-arm decisions across a
+code edge. That is why the fractional offsets miss the figure.
 
 The harness rounds its signal to whole LSB before the arm and re-arm compares,
-as section Conditioned signal does. Its samples above the true offset are whole
-LSB already, so only the noise-free figure moves. The model has the tail hold
-and the rounded compares behind its ``tail_hold`` and ``level_round`` switches,
-which stay off until the design has them.
+as section Conditioned signal does, and takes the exact offset of the lane.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the
 tail of a pulse that piled up late in an event crossed ARM_THR after the event
 ended, and 21,303 of 142,930 arms timed out. The re-arm condition removed
-those arms (none times out now), but arm and re-arm on the slow tails now
-depend on where the tail crosses half the threshold, measured against the
-restored baseline. At 2 Mcps that baseline stands a few LSB from the lane's
-true offset, which the harness uses, so each event can end its dead time a few
-cycles earlier or later than the harness expects.
+those arms (none times out now). Arm and re-arm on the slow tails then
+depended on a restored baseline that stood a few LSB from the lane's true
+offset at 2 Mcps, until the tail hold kept the tails out of the average.
 
 Coverage
 --------
