@@ -70,6 +70,8 @@ SYNTH_CELL_LIBS = asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$(MACRO_CELLS)))
 SYNTH_DIR = $(BUILD_DIR)/synth/$(1)
 SYNTH_THREADS ?= $(shell nproc)
+SYNTH_GOAL ?= balanced
+SYNTH_EFFORT ?= 3
 SYNTH_SDC ?= syn/synth.sdc
 
 # Units kept apart in synthesis, so that cells and area are reported per unit
@@ -87,6 +89,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 	@set +e; \
 	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
 	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) --same-polarity \
+	    --goal $(SYNTH_GOAL) --effort $(SYNTH_EFFORT) \
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
 	    $(addprefix --keep ,$(SYNTH_UNITS.$*)) \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
