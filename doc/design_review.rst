@@ -430,7 +430,7 @@ of the plan added findings R1 to R6.
        endpoints a macro address or data pin, because it timed one small gate
        driving all 48 pins (261 fF) in 4,995 ps after 449 ps of logic.
      - None in the RTL. With the buffer trees that a layout builds
-       estimated, the margin run gives 335 ps and no endpoint under 200 ps.
+       estimated, the margin run gives 427 ps and no endpoint under 200 ps.
        If more room is wanted, each bank's address can be registered next to
        its macros.
      - ``make margin TOP=kp_hist``.
