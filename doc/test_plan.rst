@@ -648,7 +648,9 @@ The build column gives the shipped builds a test runs on.
        owe STUCK, every reason counter must equal the model's, and the run
        prints the harmed events without STUCK by bit. STUCK on a clean
        channel or before the fault is an error. An event the bit left
-       unchanged may carry STUCK once the fault has shown on its lane. The bit
+       unchanged may carry STUCK once the fault has shown on its lane, and is
+       otherwise classed as its samples say, so some of them are NEUTRON
+       (small pulses under bits 11 and 12 stuck at 0, for example). The bit
        comes free 1,000 samples after the last pulse, and the events it meets
        there are not judged. Good events may carry NEG_TAIL (pulses under 200
        LSB) or SHIFT (pulses over 4,000 LSB, which still stand more than
@@ -656,7 +658,7 @@ The build column gives the shipped builds a test runs on.
        changed samples and harmed at least two events, bits 2 and 5 harmed
        small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - passing, 578 harmed events, 546 STUCK and 32 without STUCK (bits 11
+     - passing, 584 harmed events, 552 STUCK and 32 without STUCK (bits 11
        and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
    * - ``fault_pileup_tail``
      - both

@@ -705,7 +705,8 @@ void fault_stuck_sweep(Harness& h) {
 
     int harmed[kNumChannels] = {}, harmed_small[kNumChannels] = {}, unflagged[kNumChannels] = {};
     int model_unflagged[kNumChannels] = {}, otherwise_rejected[kNumChannels] = {};
-    int harmed_total = 0, must_be_stuck = 0, missed = 0, model_missed = 0, later_clean = 0, later_clean_stuck = 0;
+    int harmed_total = 0, must_be_stuck = 0, missed = 0, model_missed = 0;
+    int later_clean = 0, later_clean_stuck = 0, later_clean_neutron = 0;
     int good = 0, good_flagged = 0;
     bool low_peak_bit9 = false;
     for (const Event& event : h.model.events()) {
@@ -760,6 +761,7 @@ void fault_stuck_sweep(Harness& h) {
         if (after && h.lanes[size_t(c)].altered(fault_at[c], span_first)) {
             later_clean++;
             later_clean_stuck += (reasons & KP_REASON_STUCK) != 0;
+            later_clean_neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
             continue;
         }
         h.bench.check(!(reasons & KP_REASON_STUCK), "channel %d t %lld: STUCK with no stuck bit (reasons 0x%03x)", c,
@@ -773,8 +775,9 @@ void fault_stuck_sweep(Harness& h) {
     }
     h.bench.check(missed == 0, "%d harmed events with no other close-time reason lack STUCK, %d in the model", missed,
                   model_missed);
-    std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK; good events %d, %d flagged\n",
-                harmed_total, later_clean, later_clean_stuck, good, good_flagged);
+    std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK and %d NEUTRON; good events %d, "
+                "%d flagged\n",
+                harmed_total, later_clean, later_clean_stuck, later_clean_neutron, good, good_flagged);
 
     const std::array<uint32_t, 12> counted = check_reason_counts(h);
     size_t stuck_records = 0;

@@ -166,7 +166,7 @@ requirements.
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
-| Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
+| Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 584 harmed events NEUTRON; 552 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
 | Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (94 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
 | Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024) against the harness's own live time | worst 0.017% over two intervals of 50,000 cycles (minimal build, seed 22) | 0.1% on every channel and interval | `make test-top_live_time_min` |
