@@ -660,6 +660,16 @@ The build column gives the shipped builds a test runs on.
      - Input faults, Counts; use case 2
      - passing, 584 harmed events, 552 STUCK and 32 without STUCK (bits 11
        and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
+   * - ``fault_stuck_loose``
+     - both
+     - The ``fault_stuck_sweep`` run with an intermittent bit, a probe beyond
+       use case 2: from a third of the run each bit sticks for 500 to 3,000
+       samples and comes free for 500 to 3,000, wherever the pulses are, so
+       it also sticks or comes free inside a span. Same checks, and at least
+       20 harmed events with such an edge inside their span (83 in the run).
+     - Input faults; use case 2
+     - failing (known issue: bit 2 moving within a span is seen by no rule,
+       and 9 of 362 harmed events are not REJECT, 4 of them NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

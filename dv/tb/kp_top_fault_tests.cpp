@@ -670,14 +670,18 @@ double own_peak(const Harness& h, const Event& event) {
 // first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
 // 60 to 200 LSB and of a large band. Every harmed event must be REJECT, never NEUTRON, and STUCK
 // unless another close-time reason rejects it. A STUCK flag on a clean channel, or before the fault,
-// is an error.
-void fault_stuck_sweep(Harness& h) {
+// is an error. An intermittent bit instead sticks and comes free every 500 to 3,000 samples from a
+// third of the run on, wherever the pulses are.
+void fault_stuck_sweep(Harness& h, bool intermittent) {
     constexpr int64_t kCycles = 60000;
     h.reset();
     start_use_case(h);
     const int64_t first = h.model.index() + 300;
     const int64_t fault_end = first + kCycles + 1000;
     int64_t fault_at[kNumChannels] = {};
+    std::vector<int64_t> edges[kNumChannels];
+    std::mt19937_64 random(named_seed("loose", h.seed));
+    auto length = [&random]() { return 500 + int64_t(random() % 2501); };
     for (int c = 0; c < kNumChannels; c++) {
         Lane& lane = h.lanes[size_t(c)];
         const bool faulted = c < kStuckCases;
@@ -689,12 +693,23 @@ void fault_stuck_sweep(Harness& h) {
 
         const std::vector<Pulse>& pulses = lane.pulses();
         fault_at[c] = first + kCycles / 3;
-        for (size_t i = 1; i < pulses.size(); i++)
+        for (size_t i = 1; i < pulses.size() && !intermittent; i++)
             if (pulses[i - 1].start > double(fault_at[c]) && pulses[i].start - pulses[i - 1].start > 700) {
                 fault_at[c] = int64_t(pulses[i - 1].start) + 330;
                 break;
             }
-        lane.add_fault(Fault{Fault::kStuckBit, fault_at[c], fault_end, kStuckSweep[c].bit, kStuckSweep[c].value, 0, 0});
+        const StuckCase& sweep = kStuckSweep[c];
+        if (!intermittent) {
+            lane.add_fault(Fault{Fault::kStuckBit, fault_at[c], fault_end, sweep.bit, sweep.value, 0, 0});
+            continue;
+        }
+        for (int64_t at = fault_at[c]; at < fault_end;) {
+            const int64_t last = std::min(fault_end, at + length());
+            lane.add_fault(Fault{Fault::kStuckBit, at, last, sweep.bit, sweep.value, 0, 0});
+            edges[c].push_back(at);
+            edges[c].push_back(last + 1);
+            at = last + 1 + length();
+        }
     }
     h.run(uint64_t(kCycles) + 500);
     finish_checks(h);
@@ -709,6 +724,7 @@ void fault_stuck_sweep(Harness& h) {
     int later_clean = 0, later_clean_stuck = 0, later_clean_neutron = 0;
     int good = 0, good_flagged = 0;
     bool low_peak_bit9 = false;
+    int straddled = 0;
     for (const Event& event : h.model.events()) {
         const auto found = by_event.find({event.channel, event.timestamp});
         if (found == by_event.end()) continue;
@@ -724,13 +740,15 @@ void fault_stuck_sweep(Harness& h) {
         if (after && span_last >= fault_end) continue;
 
         // Nothing open when the bit sticks
-        h.bench.check(!after || event.arm >= fault_at[c],
+        h.bench.check(intermittent || !after || event.arm >= fault_at[c],
                       "channel %d event armed at %lld still open when the bit stuck at %lld", c, (long long)event.arm,
                       (long long)fault_at[c]);
 
         if (after && stuck_harms(h, event, kStuckSweep[c])) {
             harmed[c]++;
             harmed_total++;
+            for (int64_t edge : edges[c])
+                straddled += edge > span_first && edge <= span_last;
             const double peak = own_peak(h, event);
             if (peak > 0 && peak < 200) harmed_small[c]++;
             if (kStuckSweep[c].bit == 9 && kStuckSweep[c].value == 0 && peak > 0 &&
@@ -798,6 +816,10 @@ void fault_stuck_sweep(Harness& h) {
         if (kStuckSweep[c].bit <= 5) expect_corner(h, harmed_small[c] >= 1, "small pulses harmed by bits 2 and 5");
     }
     expect_corner(h, low_peak_bit9, "bit 9 at 0 harms a pulse that peaks below 1,024 LSB");
+    if (intermittent) {
+        std::printf("harmed events with the bit sticking or coming free inside the span: %d\n", straddled);
+        expect_corner(h, straddled >= 20, "an intermittent bit changing inside harmed spans");
+    }
     expect_corner(h, good >= 100, "good events");
 }
 
@@ -805,7 +827,8 @@ const TopTestEntry kTests[] = {
     {"stuck_window_edges", stuck_window_edges, 100000},
     {"fault_muon", fault_muon, 200000},
     {"fault_stuck_rate", fault_stuck_rate, 300000},
-    {"fault_stuck_sweep", fault_stuck_sweep, 300000},
+    {"fault_stuck_sweep", [](Harness& h) { fault_stuck_sweep(h, false); }, 300000},
+    {"fault_stuck_loose", [](Harness& h) { fault_stuck_sweep(h, true); }, 300000},
     {"fault_pileup_tail", fault_pileup_tail, 200000},
     {"clean_use_case", clean_use_case, 300000},
     {"use_case_faults", [](Harness& h) { use_case_faults(h, 200000); }, 800000},

@@ -650,7 +650,7 @@ void live_time_run(Harness& h, int intervals, int64_t interval, bool fractional_
     start_with(
         h,
         [](int, ChannelSetup& s) {
-            s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(8) | uint32_t(kTailGuard) << 16;
+            s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(8) | KP_CH_CTRL_TAIL_GUARD(kTailGuard);
             s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(1024);
             s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64);
         },

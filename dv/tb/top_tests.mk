@@ -32,7 +32,7 @@ TOP_TESTS := single_pulse:1 register_reset:1 baseline_commit:1 poisson:2 close_t
     trigger_in_freeze:29 fault_undershoot:14 fault_stuck_bit:16 fault_overrange_run:17 \
     fault_drift:18 fault_baseline_ramp_after_trigger:19 fault_gap:20 fault_muon:22 \
     fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26 \
-    stuck_window_edges:33 fault_stuck_sweep:37
+    stuck_window_edges:33 fault_stuck_sweep:37 fault_stuck_loose:38
 TOP_FULL := $(TOP_TESTS)
 TOP_MINIMAL := $(TOP_TESTS) minimal_refused:1
 
