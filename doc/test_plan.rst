@@ -1045,8 +1045,9 @@ a lane whose offset lies near half an LSB off a whole LSB, the noise of the
 256-sample baseline (0.19 LSB rms) moves arm and re-arm decisions across a
 code edge. That is why the fractional offsets miss the figure.
 
-The harness rounds its signal to whole LSB before the arm and re-arm compares,
-as section Conditioned signal does, and takes the exact offset of the lane.
+The harness takes the exact offset of the lane, and rounds its signal to whole
+LSB before the arm and re-arm compares exactly when the model's ``level_round``
+switch says the specification does.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the
