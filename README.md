@@ -176,7 +176,7 @@ requirements.
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | missed by 62 ps (3.1%, 747,723 cells) on a path of the trace ring's issue logic in `kp_dma`; the same unit alone leaves 660 ps when built for speed | 0 ps or better | `make synth-full` |
 | Minimal build, the same | missed by 100 ps (5.0%, 679,914 cells) on the trace ring's 32-bit burst address increment in `kp_dma` | 0 ps or better | `make synth-minimal` |
-| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 519 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 915 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 420 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 989 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
 | Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 660 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
