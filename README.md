@@ -181,7 +181,7 @@ requirements.
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 6 ps to spare (734,354 cells); at the default synthesis effort it missed by 93 ps on a `kp_channel` path from the arm timeout to the stuck-bit window count | 0 ps or better | `make synth-full` |
 | Minimal build, the same | met with 8 ps to spare (674,983 cells) | 0 ps or better | `make synth-minimal` |
-| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 833 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 915 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
 | Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 815 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
