@@ -109,8 +109,7 @@ Conditioning
   tail hold), within ``FREEZE_TIMEOUT`` of the event's end.
 
 Trigger
-  The conditioned signal ``y``, rounded to whole LSB, is compared with the arm
-  threshold. When the
+  The conditioned signal ``y`` is compared with the arm threshold. When the
   channel is live and ``y`` crosses the threshold upwards, the channel arms,
   and from that cycle it is dead. The CFD signal ``64*y[n-D] - F*y[n]``
   crosses zero from below a few samples later. We take the sample before the
@@ -205,25 +204,30 @@ intervals of 50,000 cycles and ``make live-time-long`` 0.67% over four of
 * Tails after the re-arm. The level freeze ends ``HOLDOFF`` samples after
   the last sample over the threshold, while the slow tail is still a few LSB
   high, so ``B`` stood a few LSB above the offset on average.
-* Quantization. Samples and the offset are whole LSB. With the plain compare
-  ``y >= 64*ARM_THR``, a baseline even 1/64 LSB above the offset moves every
-  decision by a whole LSB, so a baseline centred on the offset is wrong half
-  of the time.
+* Code edges. The samples are whole LSB, so a decision changes only when the
+  baseline error carries the threshold across a code edge. The harness's
+  offsets are whole LSB, which puts every threshold exactly on an edge: a
+  baseline even 1/64 LSB above the offset moves the decision by a whole
+  LSB, and a baseline centred on the offset is on the wrong side half of the
+  time.
 
 The startup does not count. The reset value ``B = 0`` is replaced by the first
-average long before the first interval starts. The tail hold takes care of the
-first two causes, and the rounded compares of the third for the harness's
-offsets. The rounding does not make the compares less sensitive in general. It
-moves the decision edge half an LSB away from a whole-LSB offset, and an
-offset whose fraction is near one half puts the edge back where the plain
-compare had it. What remains is the noise of the average itself. With 3 LSB
-noise a 64-sample average has 0.375 LSB rms, so it lands more than half an LSB
-off about one window in five, which alone exceeds 0.1%. A 256-sample average
-(0.19 LSB rms) is off by half an LSB in under 1% of windows. The live-time run
-therefore uses ``BL_LOG2 = 8``, ``TAIL_GUARD = 128`` (about three slow time
-constants after the re-arm) and ``FREEZE_TIMEOUT = 1024``. A real step of the
-baseline that keeps the channel from re-arming is followed after
-``FREEZE_TIMEOUT`` samples, as before. The results are in the README.
+average long before the first interval starts. The tail hold removes the first
+two causes. With ``BL_LOG2 = 8``, ``TAIL_GUARD = 128`` (about three slow time
+constants after the re-arm) and ``FREEZE_TIMEOUT = 1024`` the baseline no
+longer carries the tails, and what remains is the noise of the average (0.19
+LSB rms over 256 samples with 3 LSB noise) meeting the code edges. No restorer
+of up to 2^10 samples removes that part. An offset whose fraction lies away
+from the edges leaves a margin of a few tenths of an LSB, while a whole-LSB
+offset, as in the harness, leaves none. A real step of the baseline that keeps
+the channel from re-arming is still followed after ``FREEZE_TIMEOUT`` samples.
+The results are in the README.
+
+We tried comparing ``y`` rounded to whole LSB, which centres a whole-LSB
+offset between two edges and met 0.1% on the harness's offsets. It only
+moves the edge, so lanes near half an LSB failed instead, and it tipped a
+pulse that peaks at the threshold into the average of a fault test. We took
+it out.
 
 Lane faults
 -----------

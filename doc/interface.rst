@@ -181,9 +181,8 @@ An index ``j`` is busy when any of these holds:
 * the tail hold is on (below).
 
 The level freeze keeps pulses that cannot arm out of the average. Sample ``j``
-is over threshold when ``v[j] = 1`` and ``r[j] >= ARM_THR`` (``ARM_THR`` of 0
-taken as 1, as for the arm), where ``r`` is the conditioned sample rounded to
-whole LSB (section Conditioned signal). The
+is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``
+(``ARM_THR`` of 0 taken as 1, as for the arm). The
 freeze condition holds at ``j`` when some index in ``[j - HOLDOFF, j]`` is over
 threshold. The freeze is on at ``j`` when the condition holds and it has held
 for at most ``FREEZE_TIMEOUT`` consecutive indices ending at ``j``. With
@@ -223,13 +222,6 @@ The conditioned sample is ``y[n] = 64*x[n] - B`` when ``v[n] = 1`` and
 marked as a gap). ``B`` is the baseline in effect for sample ``n``. ``y`` is a
 signed 21-bit value in 14.6. Pulses are positive going.
 
-The level compares (arm, re-arm and the level freeze) work at the resolution
-of the samples and the threshold, whole LSB. They use ``y`` rounded to the
-nearest LSB, ``r[n] = floor((y[n] + 32) / 64)``, so a valid sample is over
-threshold when ``x[n] - B/64 >= ARM_THR - 1/2``. For example, with
-``B = 6400 + 20`` (100.3 LSB) and ``ARM_THR = 40``, a sample of 140 gives
-``y = 2540`` and ``r = 40`` and is over threshold, and a sample of 139 is not.
-
 Arm
 ~~~
 
@@ -243,12 +235,12 @@ integrators (this matters only when ``max(HOLDOFF, Emax + 65)`` is at most 7).
 It does not take a committed set at those indices either (section Configuration
 and commit).
 Indices 0 to 2 after reset cannot arm. It arms at ``n`` when it is available and
-``r[n-1] < ARM_THR <= r[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
+``y[n-1] < 64*ARM_THR <= y[n]``. A value of ``ARM_THR`` of 0 is taken as 1.
 
 An arm clears the re-armed state. The channel is re-armed again at the first
 valid index ``n`` after the end ``e`` of the event (or of the aborted event)
-with ``2*r[n] < ARM_THR``, below half the arm threshold, and stays re-armed
-until it next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
+with ``y[n] < 32*ARM_THR``, half the arm threshold, and stays re-armed until it
+next arms. ``ARM_THR`` is that of the set in effect at ``n``. The channel is
 also re-armed after reset and from any index at which it takes a committed
 set. This keeps the noisy tail of a pulse that piled up late in an event from
 arming the channel when the event ends. A normal pulse has decayed below half

@@ -39,8 +39,7 @@ module kp_fe (
     output wire                    cond_gap,
     output wire                    cond_ovr,
 
-    // Over the arm threshold, and below half of it, index n in cycle n + 2,
-    // both on y rounded to whole LSB
+    // Over the arm threshold, and below half of it, index n in cycle n + 2
     output wire level_over,
     output wire level_quiet,
 
@@ -58,7 +57,6 @@ module kp_fe (
   localparam SAMPLE_W = `KP_SAMPLE_W;
   localparam FRAC_W = `KP_FRAC_W;
   localparam Y_W = `KP_Y_W;
-  localparam ROUND_W = Y_W - FRAC_W + 1;
   localparam BASELINE_W = `KP_BASELINE_W;
   localparam THR_W = 14;
   localparam HOLDOFF_W = 11;
@@ -149,32 +147,26 @@ module kp_fe (
   assign cond_gap   = gap_reg;
   assign cond_ovr   = ovr_reg;
 
-  // Level compare, one index behind the output. We compare y rounded to whole
-  // LSB, so that a baseline within half an LSB of a lane offset of whole LSB
-  // decides as the offset itself would.
-  reg  [ROUND_W-1:0] level_round_reg;
-  reg                level_valid_reg;
-
-  wire [ROUND_W-1:0] y_whole = {y_reg[Y_W-1], y_reg[Y_W-1:FRAC_W]};
-  wire [ROUND_W-1:0] y_half = {{(ROUND_W - 1) {1'b0}}, y_reg[FRAC_W-1]};
+  // Level compare, one index behind the output
+  reg [Y_W-1:0] level_y_reg;
+  reg           level_valid_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      level_round_reg <= {ROUND_W{1'b0}};
+      level_y_reg     <= {Y_W{1'b0}};
       level_valid_reg <= 1'b0;
     end else begin
-      level_round_reg <= y_whole + y_half;
+      level_y_reg     <= y_reg;
       level_valid_reg <= valid_reg;
     end
   end
 
-  wire [  THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
-  wire [ROUND_W-1:0] thr_whole = {{(ROUND_W - THR_W) {1'b0}}, thr_used};
-  wire [  ROUND_W:0] whole_doubled = {level_round_reg, 1'b0};
-  wire [  ROUND_W:0] thr_quiet = {{(ROUND_W + 1 - THR_W) {1'b0}}, thr_used};
+  wire [THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
+  wire [  Y_W-1:0] thr_scaled = {1'b0, thr_used, {FRAC_W{1'b0}}};
+  wire [  Y_W-1:0] thr_half = {2'b00, thr_used, {(FRAC_W - 1) {1'b0}}};
 
-  assign level_over  = level_valid_reg & ($signed(level_round_reg) >= $signed(thr_whole));
-  assign level_quiet = level_valid_reg & ($signed(whole_doubled) < $signed(thr_quiet));
+  assign level_over  = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
+  assign level_quiet = level_valid_reg & ($signed(level_y_reg) < $signed(thr_half));
 
   // Level freeze
   reg  [SINCE_W-1:0] since_over_reg;

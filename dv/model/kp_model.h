@@ -132,7 +132,7 @@ struct BuildOptions {
     bool rearm = true;
     bool quiet_window_end = true;
     // Level compares on y rounded to whole LSB
-    bool level_round = true;
+    bool level_round = false;
     // Restorer held after an event until TAIL_GUARD past the re-arm
     bool tail_hold = true;
     // Span verdict: a rise from below the baseline folded by a stuck bit

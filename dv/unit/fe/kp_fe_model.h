@@ -99,18 +99,16 @@ class FeModel {
     return baseline_;
   }
 
-  // First half of an index: y[n], y in whole LSB and whether it is over the
-  // arm threshold or under half of it
+  // First half of an index: y[n] and whether it is over the arm threshold or
+  // under half of it
   void condition(int64_t n, const Sample& sample, const ChannelConfig& config) {
     const int b = baseline_for(n);
     const int64_t y = sample.valid ? int64_t{64} * sample.x - b : 0;
-    const int64_t whole = floor_div_pow2(y + 32, 6);
     samples_.push_back(sample);
     y_.push_back(y);
-    whole_.push_back(whole);
-    const bool over = sample.valid && whole >= config.threshold();
+    const bool over = sample.valid && y >= int64_t{64} * config.threshold();
     over_.push_back(over);
-    quiet_.push_back(sample.valid && 2 * whole < config.threshold());
+    quiet_.push_back(sample.valid && y < int64_t{32} * config.threshold());
     if (over) last_over_ = n;
     baseline_at_.push_back(b);
   }
@@ -151,7 +149,6 @@ class FeModel {
   }
 
   int64_t y(int64_t n) const { return n < 0 ? 0 : y_[n]; }
-  int64_t whole(int64_t n) const { return n < 0 ? 0 : whole_[n]; }
   bool over(int64_t n) const { return n >= 0 && over_[n]; }
   bool quiet(int64_t n) const { return n >= 0 && quiet_[n]; }
   bool busy(int64_t n) const { return busy_[n]; }
@@ -174,7 +171,6 @@ class FeModel {
   int64_t blocks_ = 0;
   std::vector<Sample> samples_;
   std::vector<int64_t> y_;
-  std::vector<int64_t> whole_;
   std::vector<bool> over_;
   std::vector<bool> quiet_;
   std::vector<bool> freeze_;

@@ -93,15 +93,14 @@ class ChannelModel {
     s_.push_back(64 * delayed - static_cast<int64_t>(cfg.cfd_fraction) * fe_.y(n));
 
     const bool settling = n <= kSettle || (n - last_take_) <= kSettle;
-    const int64_t level = cfg.threshold();
+    const int64_t level = int64_t{64} * cfg.threshold();
 
-    // Re-armed after reset, at a take, and at a valid index outside any event
-    // below half the threshold, all levels in whole LSB
+    // Re-armed after reset, at a take, and at a valid index outside any event below half the threshold
     const bool rearmed = rearmed_ || out.take || (idle && fe_.quiet(n));
     if (rearmed && !rearmed_) rearm_index_ = n;
     const bool available = cfg.enable && in.run && in.sample.valid && idle && rearmed && in.slot_free &&
                            !in_flight && !settling;
-    out.arm = available && fe_.whole(n - 1) < level && level <= fe_.whole(n);
+    out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
     rearmed_ = rearmed && !out.arm;
     out.live = available && !out.arm;
     out.inside = !idle || out.arm;
