@@ -1,8 +1,9 @@
 `verilator_config
 // Lint waivers, each with its reason on the line above it.
 
-// The time counter and the slot busy flags of kp_top are kept for units that
-// do not use them yet.
+// kp_top reads neither the time counter of kp_csr nor the slot busy flags of
+// the channels. Both stay as unit outputs, because the unit testbenches
+// check them there.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
 
