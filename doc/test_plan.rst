@@ -968,8 +968,8 @@ the interval that never reached the host.
        ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
        CI.
      - Events and live time; use case 3, DR10
-     - passing, LIVE equals the model's and is at most 0.017% (minimal) and
-       0.090% (full) from the harness's live time
+     - failing (known issue): LIVE equals the model's, up to 0.54%
+       (minimal) and 0.92% (full) from the harness's live time (below)
    * - ``live_time_offset``
      - both
      - The ``live_time`` run with lane offsets that are not whole LSB: lane
@@ -977,9 +977,9 @@ the interval that never reached the host.
        converter rounds, and the harness takes the exact offset. Same check,
        seed 22 on the minimal build and 27 on the full one.
      - Events and live time, Conditioned signal; use case 3
-     - failing (known issue): LIVE equals the model's, up to 1.05% (minimal)
-       and 0.16% (full) from the harness's live time on lanes whose offset
-       lies 0.21 to 0.69 LSB above a whole LSB
+     - failing (known issue): LIVE equals the model's, up to 0.34% (minimal)
+       and 0.91% (full) from the harness's live time, on lanes whose offset
+       lies within a quarter LSB of a whole LSB
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
@@ -1019,7 +1019,8 @@ The rate unit's LIVE equals the model's on every channel and interval of
 ``live_time`` and ``live_time_offset``, so the counting follows section Events
 and live time exactly. The table gives the worst error of LIVE against the
 harness's own live time over two intervals of 50,000 cycles, at the use case 3
-settings (BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128, ARM_THR 40).
+settings (BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128, ARM_THR 40), with the
+tail hold in the design.
 
 .. list-table::
    :header-rows: 1
@@ -1030,24 +1031,24 @@ settings (BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128, ARM_THR 40).
      - Offsets 0.03 to 0.93 LSB above
      - Use case 3
    * - Minimal build, seed 22
-     - 0.017% (``make test-top_live_time_min``)
-     - 1.05% (``make test-top_live_time_offset_min``)
+     - 0.54% (``make test-top_live_time_min``)
+     - 0.34% (``make test-top_live_time_offset_min``)
      - 0.1%
    * - Full build, seed 27
-     - 0.090% (``make test-top_live_time``)
-     - 0.16% (``make test-top_live_time_offset``)
+     - 0.92% (``make test-top_live_time``)
+     - 0.91% (``make test-top_live_time_offset``)
      - 0.1%
 
-Before the tail hold and the rounded level compares, the same settings gave
-0.99% and 0.75% with whole-LSB offsets, and BL_LOG2 6 with FREEZE_TIMEOUT 256
-gave 1.9% on the minimal build. The level compares decide on whole LSB, so on
-a lane whose offset lies near half an LSB off a whole LSB, the noise of the
-256-sample baseline (0.19 LSB rms) moves arm and re-arm decisions across a
-code edge. That is why the fractional offsets miss the figure.
-
-The harness takes the exact offset of the lane, and rounds its signal to whole
-LSB before the arm and re-arm compares exactly when the model's ``level_round``
-switch says the specification does.
+Every miss lies on a lane whose offset is within a quarter LSB of a whole LSB.
+The arm and re-arm compares act on ``x - B/64`` against whole LSB, so at such an
+offset the code edge of a decision sits within the noise of the 256-sample
+baseline (0.19 LSB rms), and a decision on a slow tail flips with it. For a
+while the level compares rounded ``y`` to whole LSB. That moved the edge half an
+LSB away from whole-LSB offsets and gave 0.017% and 0.090% in the first column,
+but 1.05% and 0.16% in the second, and it let a pulse peaking at ARM_THR into
+the baseline average in ``fault_stuck_rate``, so it was taken out again.
+Before the tail hold the same settings gave 0.99% and 0.75% in the first
+column, and BL_LOG2 6 with FREEZE_TIMEOUT 256 gave 1.9% on the minimal build.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the

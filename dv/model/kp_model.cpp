@@ -19,12 +19,6 @@ Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend
 
 uint32_t bits(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
-// y rounded to whole LSB, floor((y + 32) / 64)
-int32_t round_lsb(int32_t y) {
-    const int32_t biased = y + 32;
-    return biased >= 0 ? biased / 64 : -((-biased + 63) / 64);
-}
-
 }  // namespace
 
 // Configuration
@@ -225,15 +219,9 @@ bool ChannelModel::drift_slope_exceeded(int64_t t) const {
     return scaled > config.drift_slope;
 }
 
-bool ChannelModel::at_or_over(int32_t y) const {
-    const int threshold = config.arm_threshold();
-    return build_.level_round ? round_lsb(y) >= threshold : y >= 64 * threshold;
-}
+bool ChannelModel::at_or_over(int32_t y) const { return y >= config.arm_level(); }
 
-bool ChannelModel::under_half(int32_t y) const {
-    const int threshold = config.arm_threshold();
-    return build_.level_round ? 2 * round_lsb(y) < threshold : y < 32 * threshold;
-}
+bool ChannelModel::under_half(int32_t y) const { return y < config.arm_level() / 2; }
 
 // After an event ends, until TAIL_GUARD indices past the re-arm and at most FREEZE_TIMEOUT past the end
 bool ChannelModel::tail_hold_on(int64_t n) const {

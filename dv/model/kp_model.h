@@ -131,8 +131,6 @@ struct BuildOptions {
     int coinc_window = 0;
     bool rearm = true;
     bool quiet_window_end = true;
-    // Level compares on y rounded to whole LSB
-    bool level_round = false;
     // Restorer held after an event until TAIL_GUARD past the re-arm
     bool tail_hold = true;
     // Span verdict: a rise from below the baseline folded by a stuck bit
@@ -169,7 +167,7 @@ class ChannelModel {
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
     int32_t conditioned_at(int64_t index) const { return y_at(index); }
-    // Sample over the arm threshold in the level compares of section Baseline restorer
+    // Sample over the arm threshold, as the level freeze sees it
     bool over_threshold(int64_t index) const { return index >= 0 && at(index).valid && at_or_over(at(index).y); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint8_t busy_at(int64_t index) const { return index < 0 ? 0 : at(index).busy; }

@@ -683,10 +683,8 @@ void live_time_run(Harness& h, int intervals, int64_t interval, bool fractional_
         std::vector<double> samples;
         for (int64_t n = run_index - TrueLiveTime::kLead; n < end; n++)
             samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].true_offset()));
-        const bool rounded = h.build.level_round;
-        const TrueLiveTime truth(samples, config, run_index, end, rounded);
-        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end,
-                                      rounded);
+        const TrueLiveTime truth(samples, config, run_index, end);
+        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end);
         arms += truth.arms();
         timeouts += truth.timeouts();
         for (size_t i = 1; i < latches.size(); i++) {

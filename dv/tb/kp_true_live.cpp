@@ -31,7 +31,7 @@ std::vector<double> TrueLiveTime::pulse_signal(const Lane& lane, int64_t first, 
 }
 
 TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfig& config, int64_t first,
-                           int64_t last, bool rounded)
+                           int64_t last)
     : first_(first) {
     live_.assign(size_t(std::max<int64_t>(0, last - first)), 0);
     if (!config.enable) return;
@@ -44,9 +44,7 @@ TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfi
         return 64.0 * y_at(n - config.cfd_delay) - double(config.cfd_fraction) * y_at(n);
     };
 
-    // Level of a sample in LSB
-    auto level_of = [&](int64_t n) { return rounded ? std::floor((y_at(n) + 32.0) / 64.0) : y_at(n) / 64.0; };
-    const double threshold = config.arm_threshold();
+    const double level = config.arm_level();
     const bool any_gate = config.last_gate_end() != INT_MIN || config.peak.enabled();
     const int64_t reach = (any_gate ? config.close_offset() : -64) + 65;
     bool armed = false;
@@ -56,10 +54,10 @@ TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfi
     int64_t last_t = INT64_MIN / 2;
     for (int64_t n = first; n < last; n++) {
         // After an event the signal must fall below half the arm level before the next arm
-        if (!armed && n > end && 2 * level_of(n) < threshold) rearmed = true;
+        if (!armed && n > end && y_at(n) < level / 2) rearmed = true;
         const bool blocked = n >= last_t + 2 && n <= last_t + 8;
         const bool available = !armed && rearmed && n > end && !blocked;
-        const bool arms = available && level_of(n - 1) < threshold && threshold <= level_of(n);
+        const bool arms = available && y_at(n - 1) < level && level <= y_at(n);
         if (arms) {
             armed = true;
             rearmed = false;

@@ -9,8 +9,7 @@
 namespace kp {
 
 // The arm, re-arm, trigger and event-end rules applied to the lane's signal above its offset, in
-// 14.6, from index first on. The level compares take the signal rounded to whole LSB when the
-// specification's rules round it. The signal is either the noise-free pulse sum or the samples as
+// 14.6, from index first on. The signal is either the noise-free pulse sum or the samples as
 // driven; the difference between the two is the dead time that noise adds.
 class TrueLiveTime {
   public:
@@ -19,8 +18,7 @@ class TrueLiveTime {
     // Signal from first - kLead up to last
     static std::vector<double> pulse_signal(const Lane& lane, int64_t first, int64_t last);
 
-    TrueLiveTime(const std::vector<double>& signal, const ChannelConfig& config, int64_t first, int64_t last,
-                 bool rounded);
+    TrueLiveTime(const std::vector<double>& signal, const ChannelConfig& config, int64_t first, int64_t last);
 
     // Live indices in [first, last)
     uint64_t live(int64_t first, int64_t last) const;
