@@ -658,7 +658,7 @@ The build column gives the shipped builds a test runs on.
        changed samples and harmed at least two events, bits 2 and 5 harmed
        small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - passing, 584 harmed events, 552 STUCK and 32 without STUCK (bits 11
+     - passing, 578 harmed events, 546 STUCK and 32 without STUCK (bits 11
        and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
    * - ``fault_stuck_loose``
      - both
@@ -669,7 +669,7 @@ The build column gives the shipped builds a test runs on.
        20 harmed events with such an edge inside their span (83 in the run).
      - Input faults; use case 2
      - failing (known issue: bit 2 moving within a span is seen by no rule,
-       and 9 of 362 harmed events are not REJECT, 4 of them NEUTRON)
+       and 10 of 361 harmed events are not REJECT, 4 of them NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

@@ -166,7 +166,7 @@ requirements.
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
-| Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 584 harmed events NEUTRON; 552 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
+| Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
 | Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (94 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
 | Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024) against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 10 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
@@ -218,7 +218,7 @@ been run.
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
-| Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 9 of 362 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
+| Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 6 ps and the minimal build by 8 ps. That balanced build trades spare time for area, so its slack stays near zero, moves from run to run and is not a margin. At the default synthesis effort the full build missed by 93 ps on a `kp_channel` path (the arm timeout's idle term, through the configuration take, into the stuck-bit window count), so `make synth` builds at a higher effort (see `tools/README.rst`). The trace ring's issue paths in `kp_dma`, on which earlier builds missed by up to 100 ps, were shortened in the RTL. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
