@@ -76,8 +76,9 @@ the top level on both builds. Each line below has its own tests (see
 
 - Channel front end (`kp_fe`, `kp_trig`, `kp_gate`, `kp_channel`): lane
   register with gap handling, gated baseline restorer (2^4 to 2^10 samples,
-  14.6 fixed point) with a 16-sample guard, event and gap freeze, and a level
-  freeze with timeout for pulses that cannot arm; constant-fraction trigger
+  14.6 fixed point) with a 16-sample guard, event and gap freeze, a level
+  freeze with timeout for pulses that cannot arm, and a tail hold after each
+  event; constant-fraction trigger
   (fraction 0 to 63/64, delay 1 to 32) with leading-edge arm, arm timeout and
   holdoff; fine time to 1/64 sample by a six-stage bisection; exact 48-bit
   timestamps; live and dead per cycle; exact 32-bit integrals over five gates
@@ -103,7 +104,9 @@ the top level on both builds. Each line below has its own tests (see
   128-row history of every lane, skipped traces counted, and the CAPTURED bit
   known one cycle after the trigger.
 - Lane fault detectors: stuck converter bits over lane windows (including a
-  stuck high-order bit under small pulses), over-range runs and baseline drift
+  stuck high-order bit under small pulses) and over each event's span, where a
+  bit that folds a pulse or turns the noise at its edge into steps is caught by
+  the steps it leaves, over-range runs and baseline drift
   by distance and slope. Each sets a reject reason or sticky lane status and
   raises the lane fault interrupt.
 - Pile-up inspector: one edge detector per channel with a minimum rise of the
@@ -134,16 +137,16 @@ below are cells and registers of one instance.
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
-| `kp_channel` | 16 | 29,969 | 8,857 | 29,936 | none |
-| `kp_tree` | 1 | 84,284 | 13,274 | 84,969 | 4 x fakeregfile_128x64 (tree tables) |
-| `kp_rob` | 1 | 20,712 | 4,473 | 19,210 | 4 x fakeregfile_64x64 (payload) |
-| `kp_dma` | 1 | 28,357 | 9,266 | 20,306 | none |
-| `kp_csr` | 1 | 37,470 | 10,030 | 37,799 | none |
-| `kp_rate` | 1 | 36,613 | 9,759 | 33,735 | none |
-| `kp_hist` | 1 | 41,149 | 9,014 | 4,575 | 128 x fakeram7_2048x39 full, 96 minimal |
-| `kp_coinc` | 1 | 6,431 | 1,219 | left out | none |
-| `kp_wave` | 1 | 12,818 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 747,723 | 201,715 | 679,914 | 144 full, 104 minimal |
+| `kp_channel` | 16 | 29,525 | 8,857 | 29,639 | none |
+| `kp_tree` | 1 | 82,463 | 13,274 | 84,664 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,271 | 4,473 | 19,289 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 27,870 | 9,340 | 20,397 | none |
+| `kp_csr` | 1 | 37,111 | 10,030 | 37,888 | none |
+| `kp_rate` | 1 | 34,768 | 9,759 | 33,649 | none |
+| `kp_hist` | 1 | 40,439 | 9,014 | 4,540 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 5,828 | 1,219 | left out | none |
+| `kp_wave` | 1 | 12,802 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 734,354 | 201,789 | 674,983 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -165,25 +168,32 @@ requirements.
 | Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
-| Use case 2, stuck bits between events under small and large pulses at 1 Mcps | 592 of 595 harmed events REJECT; 3 classed NEUTRON (bit 9 stuck at 0 under pulses peaking at 512 to 1023 LSB, see known issues) | none NEUTRON | `make test-top_fault_stuck_rate` |
+| Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
+| Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
+| Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (94 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
+| Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024) against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 10 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
+| Use case 3 live time as above, full build | worst 0.92%, 10 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
+| Use case 3 live time as above, long run | worst 0.155% over four intervals of 1,000,000 cycles, 21 of 64 channel intervals over 0.1% (seed 23; 0.67% before the tail hold) | 0.1% on every channel and interval | `make live-time-long` |
+| Use case 3 live time as above, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.34%, 3 of 32 channel intervals over 0.1% (minimal build, seed 22); worst 0.91%, 5 of 32 (full build, seed 27) | 0.1% on every channel and interval | `make test-top_live_time_offset_min`, `make test-top_live_time_offset` |
+| Restorer's tail hold at 2 Mcps, slow tails of 30 to 50 samples, `TAIL_GUARD` 256 | baseline 0.164 LSB from the lane offset on average (0.841 LSB with `TAIL_GUARD` 0) | under 0.5 LSB and half the distance without the hold | `make test-trig_tail_hold` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
 | Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
 | Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | missed by 62 ps (3.1%, 747,723 cells) on a path of the trace ring's issue logic in `kp_dma`; the same unit alone leaves 660 ps when built for speed | 0 ps or better | `make synth-full` |
-| Minimal build, the same | missed by 100 ps (5.0%, 679,914 cells) on the trace ring's 32-bit burst address increment in `kp_dma` | 0 ps or better | `make synth-minimal` |
-| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 519 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
-| Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 420 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
-| Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 989 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
-| Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 660 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
-| Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 534 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
-| Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 869 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_wave` |
-| Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 335 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_hist` |
-| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 819 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
-| Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 925 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 6 ps to spare (734,354 cells); at the default synthesis effort it missed by 93 ps on a `kp_channel` path from the arm timeout to the stuck-bit window count | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 8 ps to spare (674,983 cells) | 0 ps or better | `make synth-minimal` |
+| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 915 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
+| Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
+| Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 815 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
+| Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 577 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
+| Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 654 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_wave` |
+| Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 427 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_hist` |
+| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 784 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
+| Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores | 582 s | 10 minutes | `bash .ci/run` |
@@ -245,7 +255,7 @@ Not run:
 
 | Item | Reason |
 |---|---|
-| Live time of use case 3 | At 2 Mcps per channel the rate unit's live counts equal the model's on every channel and interval (`make test-top_rate_counters`), but the model, which counts live time exactly as specified, is up to 0.99% from the harness's own live time over two intervals of 50,000 cycles (`make test-top_live_time_min`, listed as a known failure), against 0.1%. With the restorer's earlier settings it was 0.67% over four intervals of 1,000,000 cycles (`make live-time-long`). The harness applies the arm and re-arm rules to its own samples with the true lane offset. On the slow tail of a pulse that piled up late in an event the arm and the re-arm depend on the restored baseline, which sits a few LSB from the true offset at this rate, so the dead time of such events moves by a few cycles. The re-arm condition of section Arm stopped the arm time-outs on noise that caused most of the error before it, but not this. |
+| Live time of use case 3 | Missed at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets, against 0.1% (results above). The tail hold took the tails of late pile-ups out of the baseline, which brought the error down from 1.9%. What is left is the noise of the 256-sample average (0.19 LSB rms at 3 LSB noise). The level compares decide on whole LSB, so a decision flips whenever that noise carries the threshold across a code edge, and at 2 Mcps a flipped re-arm or arm now and then changes whether the next pulse arms, which costs up to a whole event, about 0.5% of an interval's live time. A whole-LSB offset puts the threshold exactly on an edge. A longer average narrows the band of offsets that fail but does not help at whole-LSB offsets. Rounding the compare to whole LSB passed the whole-LSB lanes but failed lanes near half an LSB and moved a fault test, so it was taken out (doc/design.rst, section Baseline and live time at high rate). |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
@@ -255,8 +265,10 @@ Not run:
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
 | Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
-| Stuck bit that only clips pulses | A bit i stuck at 0 under pulses that peak below 2^(i+1) above zero turns them into smaller, clipped pulses whose range stays under 2^i, so neither rule flags them. |
-| Events armed by a stuck bit itself | A stuck bit of weight 64 or more turns the noise on a pulse tail that crosses one of its edges into steps that arm the channel. Such an event has no pulse of its own and its span can be too narrow for the per-event rule, so only the lane windows catch it (`make test-trig_stuck_span` counts them: 12 of 23 flagged by their spans). |
-| Timing margins before layout | In the synthesis estimate the full build misses 2,000 ps by 62 ps and the minimal build by 100 ps, both on paths of the trace ring in `kp_dma` (earlier runs of the same flow read -300 ps and +17 ps on slightly different RTL). That balanced build trades spare time for area, so its slack moves from run to run and is not a margin, and the synthesis tool's own advice (a higher effort, or building for speed) has not been tried. The misses have not been taken into the RTL yet. Built for speed under the same constraints, each unit in the results table leaves at least 335 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`), the block's worst slack reads -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers puts the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
+| Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
+| Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
+| Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
+| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 6 ps and the minimal build by 8 ps. That balanced build trades spare time for area, so its slack stays near zero, moves from run to run and is not a margin. At the default synthesis effort the full build missed by 93 ps on a `kp_channel` path (the arm timeout's idle term, through the configuration take, into the stuck-bit window count), so `make synth` builds at a higher effort (see `tools/README.rst`). The trace ring's issue paths in `kp_dma`, on which earlier builds missed by up to 100 ps, were shortened in the RTL. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
