@@ -234,7 +234,10 @@ with the load of the machine.
 
 The cell counts and areas after layout include the memory macros of
 `kp_rob` (4) and `kp_wave` (8). Every unit of this table was laid out whole,
-at the sizes of the full build.
+at the sizes of the full build, from a netlist synthesized at effort 2. The
+synthesis effort is now 3 (see `tools/README.rst`), and the channel units
+(`kp_fe`, `kp_trig`, `kp_gate`) have changed since, so `kp_channel` has not
+been laid out on its latest RTL.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
