@@ -1,4 +1,4 @@
-# kieserite-PSD: lint, elaboration, tests and mutants
+# kieserite-PSD: lint, elaboration, tests, coverage and mutants
 
 SHELL := /bin/bash
 .DEFAULT_GOAL := ci
@@ -17,6 +17,7 @@ MACRO_LIST := rtl/macros.f
 CHECKERS := $(sort $(wildcard dv/checkers/*.sv))
 
 include mk/test.mk
+include mk/coverage.mk
 include tools/tools.mk
 include mk/lint.mk
 include mk/mutants.mk
@@ -27,7 +28,7 @@ include mk/mutants.mk
 ci:
 	$(MAKE) lint
 	$(MAKE) elab
-	$(MAKE) test
+	$(MAKE) coverage
 	$(MAKE) mutants-ci
 
 clean:

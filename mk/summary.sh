@@ -37,7 +37,9 @@ for test in "$@"; do
   fi
 done
 
+# Names with a dot are the coverage target's (coverage.lines, cover.POINT)
 for name in "${!reason[@]}"; do
+  [[ "$name" == *.* ]] && continue
   echo "NOTE   $known_file names $name, which is not a registered test"
 done
 [ "$known" -eq 0 ] || echo "$known known"

@@ -12,6 +12,12 @@ VERILATOR_TEST_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique
     --output-split 20000 --output-split-cfuncs 2000
 VERILATOR_MAKE_VARS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
+# The test models carry line, branch and cover-property coverage, so that
+# make coverage reads the data of the test run and builds nothing of its own.
+# COVERAGE=0 leaves it out, as the mutant runs do.
+COVERAGE ?= 1
+VERILATOR_COVERAGE_FLAGS := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+
 # Settings of one test
 test_top = $($(1).top)
 test_rtl = $(or $($(1).rtl),rtl/$($(1).top).v)
@@ -43,9 +49,10 @@ define STATUS_RULES
 
 $(2)/status: FORCE
 	@mkdir -p $(2)
-	@rm -f $$@
+	@rm -f $$@ $(2)/coverage.dat
 	@if $(3) > $(2)/build.log 2>&1; then \
-	  mk/run_test.sh $(call test_wall,$(1)) $(2) $(2)/obj/Vdut $(call test_run_args,$(1)); \
+	  mk/run_test.sh $(call test_wall,$(1)) $(2) $(2)/obj/Vdut $(call test_run_args,$(1)) \
+	    +verilator+coverage+file+$(2)/coverage.dat; \
 	else \
 	  echo nobuild > $$@; \
 	fi
@@ -69,7 +76,7 @@ define MODEL_RULES
 
 build-$(notdir $(2)):
 	@mkdir -p $(2)
-	-@$(VERILATOR) $(VERILATOR_TEST_FLAGS) --Mdir $(2)/obj $(call test_model_flags,$(1)) \
+	-@$(VERILATOR) $(VERILATOR_TEST_FLAGS) $(VERILATOR_COVERAGE_FLAGS) --Mdir $(2)/obj $(call test_model_flags,$(1)) \
 	    > $(2)/build.log 2>&1 && \
 	  $(MAKE) --no-print-directory -C $(2)/obj -f Vdut.mk $(VERILATOR_MAKE_VARS) \
 	    >> $(2)/build.log 2>&1 || \

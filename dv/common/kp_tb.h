@@ -2,6 +2,9 @@
 #pragma once
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cinttypes>
 #include <cstdarg>
@@ -125,6 +128,11 @@ class Bench {
   int finish() {
     dut->final();
     if (context_->gotError()) ++errors_;
+#if VM_COVERAGE
+    // Only a run that names its file writes one, so runs by hand leave none
+    if (context_->commandArgsPlusMatch("verilator+coverage+file+")[0] != '\0')
+      context_->coveragep()->write(context_->coverageFilename());
+#endif
     if (errors_ == 0) {
       std::printf("PASS %s: %" PRIu64 " cycles\n", name_, cycle_);
       return 0;
@@ -184,11 +192,7 @@ int run_tests(Bench<Model>& bench, const TestList& tests,
                 note ? note().c_str() : "");
   }
   bench.check(found, "no test named %s", wanted.c_str());
-  const int code = bench.finish();
-#if VM_COVERAGE
-  bench.dut->contextp()->coveragep()->write("coverage.dat");
-#endif
-  return code;
+  return bench.finish();
 }
 
 }  // namespace kp

@@ -205,11 +205,7 @@ class CsrBench {
     run_test("interrupts", [this] { test_interrupts(); });
     run_test("forwarding", [this] { test_forwarding(); });
     run_test("counters", [this] { test_counters(); });
-    const int code = bench_.finish();
-#if VM_COVERAGE
-    bench_.dut->contextp()->coveragep()->write("coverage.dat");
-#endif
-    return code;
+    return bench_.finish();
   }
 
  private:

@@ -10,9 +10,6 @@
 
 #include "../../../include/kp_regs.h"
 #include "Vdut.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 #include "kp_tb.h"
 
 namespace dma {
@@ -455,9 +452,6 @@ class Testbench {
   }
 
   int finish() {
-#if VM_COVERAGE
-    dut_->contextp()->coveragep()->write(dut_->contextp()->coverageFilename());
-#endif
     return bench_.finish();
   }
 

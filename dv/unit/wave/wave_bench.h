@@ -5,9 +5,6 @@
 #include <functional>
 
 #include "Vdut.h"
-#if VM_COVERAGE
-#include "verilated_cov.h"
-#endif
 #include "kp_tb.h"
 #include "wave_model.h"
 
@@ -121,13 +118,6 @@ class Testbench : public kp::Bench<Vdut> {
       if (kp::Bench<Vdut>::cycle() - start > limit) fatal("traces not drained within %" PRIu64 " cycles", limit);
     }
     settings.trigger_per_mille = saved;
-  }
-
-  int finish() {
-#if VM_COVERAGE
-    dut->contextp()->coveragep()->write(dut->contextp()->coverageFilename());
-#endif
-    return kp::Bench<Vdut>::finish();
   }
 
   void require(bool condition, const char* what) {
