@@ -15,6 +15,9 @@ TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 # Use cases 3 and 4, capture and the corner tests
 TOP_TB += dv/model/kp_model_wave.cpp dv/tb/kp_trace_ring.cpp dv/tb/kp_top_tests_uc.cpp dv/tb/kp_top_tests_wave.cpp
 
+# Cover points that the other tests leave unreached
+TOP_TB += dv/tb/kp_top_tests_cover.cpp
+
 # Hand-worked cases of the models; the registry builds a design model for every
 # test, so these take the smallest module and never use it
 $(call add_test,forest_model,kp_sync,dv/model/kp_forest_test.cpp dv/model/kp_forest.cpp,WIDTH=1,1)
@@ -48,6 +51,10 @@ TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear
 TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_refused:36 \
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
     rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22
+
+# Cover points
+TOP_FULL += rob_full:61
+TOP_MINIMAL += rob_full:61
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
