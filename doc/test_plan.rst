@@ -428,6 +428,15 @@ The build column gives the shipped builds a test runs on.
        cycles and B responses delayed up to 300 cycles; no drops.
      - Host rings; DR11
      - passing, CLASS_LATENCY_MAX 17
+   * - ``rob_full``
+     - both
+     - Poisson pulses at 1 Mcps a channel while ready is low half the time
+       in runs of up to 20,000 cycles, so the reorder buffer fills. The test
+       requires ROB drops, every record that arrives must match the model's
+       event in close order, and records plus drops must equal the triggers
+       (1,543 drops of 2,462 triggers on the minimal build).
+     - Event order and drops
+     - passing
    * - ``ring_full``
      - both
      - A 1 KiB ring the host does not read: exactly 31 records written, the
@@ -1043,9 +1052,9 @@ has no figure. The macro models and the bound checkers are left out.
 ``make coverage-annotate`` writes the sources with their counts to
 ``build/coverage/annotated``.
 
-Three tests do not count. ``forest_model`` and ``count_model`` never run
-their design model, and ``gate_checker`` drives ``kp_gate`` outside its legal
-use to show that its checker catches it.
+Four tests do not count. ``forest_model``, ``count_model`` and
+``channel_model`` never run their design model, and ``gate_checker`` drives
+``kp_gate`` outside its legal use to show that its checker catches it.
 
 The coverage build costs little. Instrumenting the models added about 22% to
 the build of a top-level model (188 against 153 CPU seconds) and 15% to 36%
@@ -1070,6 +1079,18 @@ unique fails the report. An excluded line that a test reaches is reported, since
 its reason is then wrong. The entries today are a branch on a constant, a
 case item that its guard rules out, a state that is entered and left by the
 same edge, and the default of a full state case.
+
+Two tests were added for coverage. ``dma_counter`` runs the saturating
+counter of the DMA and capture units with a 12-bit increment, so that it
+reaches 0xFFFFFFFF in about a million cycles and must stay there, and
+``rob_full`` (below) fills the reorder buffer at the top level, which no other
+top-level test does.
+
+With every test merged, 2,734 of 2,735 lines and 1,017 of 1,018 branches are
+reached. Both holes are in ``kp_tree_table.v`` and can be reached on the chip.
+One is a TREE_CTRL write whose command field is 0, which the RTL accepts and
+ignores but the specification does not describe, so it has no test yet. The
+other is the saturation of TREE_FAULTS, which takes 2^32 table faults.
 
 Cover points
 ~~~~~~~~~~~~

@@ -43,10 +43,11 @@ second simulator for the targets that use them (see `tools/README.rst`).
 
 ```
 make test        # every self-checking unit and top-level test, summary line at the end
+make coverage    # the tests, then line, branch and cover-point coverage of the RTL against 90%
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make ci          # lint, elab, test and the mutant rows of CI tests, as CI runs them (bash .ci/run)
+make ci          # lint, elab, coverage (with the tests) and the mutant rows of CI tests, as CI runs them (bash .ci/run)
 ```
 
 Longer runs stay outside CI:
@@ -188,6 +189,9 @@ requirements.
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores | 582 s | 10 minutes | `bash .ci/run` |
+| Line coverage of the RTL, every test merged, 4 exclusions with reasons | 99.9% (2,734 of 2,735 lines) | 90% | `make coverage` |
+| Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,017 of 1,018 arms) | 90% | `make coverage` |
+| Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 known | every row killed, at most 2 waived | `make mutants` |
 
 Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
@@ -205,7 +209,8 @@ been run.
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
-| Formal proofs and the coverage target | Not written yet. Every unit now runs at the top level, so the SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts (each also as concurrent SVA in the second simulator), and the 90% line and branch coverage target with its exclusions, are the next work. CI runs lint, elaboration, tests and mutants only. |
+| Formal proofs | Not written yet. Every unit now runs at the top level, so the SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts (each also as concurrent SVA in the second simulator) are the next work. CI runs lint, elaboration, tests with coverage and mutants. |
+| Coverage of continuous assignments | Verilator's line and branch coverage has points in procedural code only, so logic written as continuous assignments (including their `?:`) is not measured by the 99.9% figures. Toggle and expression coverage were not run. |
 | Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
 | Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
 | Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
