@@ -104,7 +104,9 @@ Conditioning
   end of the event, in gaps, and while any sample is above the arm threshold,
   even when the channel cannot arm because both its slots are busy. That last
   freeze gives up after ``FREEZE_TIMEOUT`` samples, so a real step of the
-  baseline is followed.
+  baseline is followed. With ``TAIL_GUARD`` set, the restorer also stays
+  stopped after the event until ``TAIL_GUARD`` samples past the re-arm (the
+  tail hold), within ``FREEZE_TIMEOUT`` of the event's end.
 
 Trigger
   The conditioned signal ``y`` is compared with the arm threshold. When the
@@ -176,6 +178,56 @@ Record ring
   back-pressure, on the other hand, does stall retire, and the reorder buffer
   and the 16-record staging buffer together absorb the use case's ready-low
   runs.
+
+Baseline and live time at high rate
+-----------------------------------
+
+Use case 3 asks for live time within 0.1% of the harness's own at 2 Mcps per
+channel. The harness applies the arm and re-arm rules to the driven samples
+minus the lane's true offset, so any difference comes from the restored
+baseline ``B``. The arm sits on a leading edge that rises hundreds of LSB per
+sample and hardly moves with ``B``. The re-arm is the sensitive part: after a
+pile-up late in an event the channel waits for the slow tail to fall below
+half the threshold, and a tail that falls half an LSB per sample moves the
+re-arm by two cycles for each LSB of baseline error. A moved re-arm now and
+then decides whether the next pulse arms, which costs up to a whole event of
+dead time. At 2 Mcps 0.1% of live time is about 0.2 cycles per event.
+
+Before the tail hold, ``make test-top_live_time_min`` was 1.9% off over two
+intervals of 50,000 cycles and ``make live-time-long`` 0.67% over four of
+1,000,000. We traced the error to three causes, in order of size:
+
+* Pile-up chains. The freeze run counts from the first sample over threshold,
+  inside the event too, so a chain of pulses that keeps the signal up for
+  more than ``FREEZE_TIMEOUT`` samples let its own tail into the average. The
+  baseline then jumped by tens of LSB for a whole window.
+* Tails after the re-arm. The level freeze ends ``HOLDOFF`` samples after
+  the last sample over the threshold, while the slow tail is still a few LSB
+  high, so ``B`` stood a few LSB above the offset on average.
+* Code edges. The samples are whole LSB, so a decision changes only when the
+  baseline error carries the threshold across a code edge. The harness's
+  offsets are whole LSB, which puts every threshold exactly on an edge: a
+  baseline even 1/64 LSB above the offset moves the decision by a whole
+  LSB, and a baseline centred on the offset is on the wrong side half of the
+  time.
+
+The startup does not count. The reset value ``B = 0`` is replaced by the first
+average long before the first interval starts. The tail hold removes the first
+two causes. With ``BL_LOG2 = 8``, ``TAIL_GUARD = 128`` (about three slow time
+constants after the re-arm) and ``FREEZE_TIMEOUT = 1024`` the baseline no
+longer carries the tails, and what remains is the noise of the average (0.19
+LSB rms over 256 samples with 3 LSB noise) meeting the code edges. No restorer
+of up to 2^10 samples removes that part. An offset whose fraction lies away
+from the edges leaves a margin of a few tenths of an LSB, while a whole-LSB
+offset, as in the harness, leaves none. A real step of the baseline that keeps
+the channel from re-arming is still followed after ``FREEZE_TIMEOUT`` samples.
+The results are in the README.
+
+We tried comparing ``y`` rounded to whole LSB, which centres a whole-LSB
+offset between two edges and met 0.1% on the harness's offsets. It only
+moves the edge, so lanes near half an LSB failed instead, and it tipped a
+pulse that peaks at the threshold into the average of a fault test. We took
+it out.
 
 Lane faults
 -----------

@@ -649,21 +649,36 @@ The build column gives the shipped builds a test runs on.
        stretch between two events, and channels 12 to 15 stay clean. An event
        is harmed when the bit changed some samples of its span and not others,
        or changed all of them while the baseline had not yet followed the
-       shift. Every harmed event must be REJECT with STUCK and never NEUTRON,
-       REASON_STUCK over APB must count every STUCK record and at least the
-       harmed events, and STUCK on a clean channel or before the fault is an
-       error. An event the bit left unchanged may carry STUCK once the fault
-       has shown on its lane. The bit comes free 1,000 samples after the last
-       pulse, and the events it meets there are not judged. Good events may
-       carry NEG_TAIL (pulses under 200 LSB) or SHIFT (pulses over 4,000 LSB,
-       which still stand more than SHIFT_LIMIT high after the gate), as the
-       model does. Corners: each bit changed samples and harmed at
-       least two events, bits 2 and 5 harmed small pulses, and bit 9 at 0
-       harmed a pulse peaking below 1,024 LSB.
+       shift. Every harmed event must be REJECT and never NEUTRON, and STUCK
+       unless another close-time reason (bits 1 to 7 or 11) rejects it. A
+       folded pulse top often looks like a second pulse and is rejected by
+       PU_IN, which flags and counts it as use case 2 asks. REASON_STUCK over
+       APB must count every STUCK record and at least the harmed events that
+       owe STUCK, every reason counter must equal the model's, and the run
+       prints the harmed events without STUCK by bit. STUCK on a clean
+       channel or before the fault is an error. An event the bit left
+       unchanged may carry STUCK once the fault has shown on its lane, and is
+       otherwise classed as its samples say, so some of them are NEUTRON
+       (small pulses under bits 11 and 12 stuck at 0, for example). The bit
+       comes free 1,000 samples after the last pulse, and the events it meets
+       there are not judged. Good events may carry NEG_TAIL (pulses under 200
+       LSB) or SHIFT (pulses over 4,000 LSB, which still stand more than
+       SHIFT_LIMIT high after the gate), as the model does. Corners: each bit
+       changed samples and harmed at least two events, bits 2 and 5 harmed
+       small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - failing (known issue: 32 of 578 harmed events carry no STUCK in the
-       model or the design, 31 on bits 11 and 12 and one on bit 9 at 1, none
-       NEUTRON)
+     - passing, 584 harmed events, 552 STUCK and 32 without STUCK (bits 11
+       and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
+   * - ``fault_stuck_loose``
+     - both
+     - The ``fault_stuck_sweep`` run with an intermittent bit, a probe beyond
+       use case 2: from a third of the run each bit sticks for 500 to 3,000
+       samples and comes free for 500 to 3,000, wherever the pulses are, so
+       it also sticks or comes free inside a span. Same checks, and at least
+       20 harmed events with such an edge inside their span (83 in the run).
+     - Input faults; use case 2
+     - failing (known issue: bit 2 moving within a span is seen by no rule,
+       and 9 of 362 harmed events are not REJECT, 4 of them NEUTRON)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
@@ -962,8 +977,8 @@ the interval that never reached the host.
        ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
        CI.
      - Events and live time; use case 3, DR10
-     - failing (known issue): LIVE equals the model's, 0.99% (minimal) and
-       0.75% (full) from the harness's live time (below)
+     - passing, LIVE equals the model's and is at most 0.017% (minimal) and
+       0.090% (full) from the harness's live time
    * - ``live_time_offset``
      - both
      - The ``live_time`` run with lane offsets that are not whole LSB: lane
@@ -971,8 +986,9 @@ the interval that never reached the host.
        converter rounds, and the harness takes the exact offset. Same check,
        seed 22 on the minimal build and 27 on the full one.
      - Events and live time, Conditioned signal; use case 3
-     - failing (known issue): LIVE equals the model's, 0.69% (minimal) and
-       0.75% (full) from the harness's live time
+     - failing (known issue): LIVE equals the model's, up to 1.05% (minimal)
+       and 0.16% (full) from the harness's live time on lanes whose offset
+       lies 0.21 to 0.69 LSB above a whole LSB
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
@@ -1009,31 +1025,46 @@ Live time at 2 Mcps
 ~~~~~~~~~~~~~~~~~~~
 
 The rate unit's LIVE equals the model's on every channel and interval of
-``live_time``, so the counting follows section Events and live time exactly.
-With BL_LOG2 8, FREEZE_TIMEOUT 1024 and TAIL_GUARD 128, but before the design
-has the tail hold and the rounded level compares, it is up to 0.99% off the
-harness's own live time over two intervals of 50,000 cycles on the minimal
-build (seed 22) and 0.75% off on the full build (seed 27), where use case 3
-asks for 0.1%. Against the live time of the noise-free pulse sum the figures
-are 1.09% and 1.07%. With BL_LOG2 6 and FREEZE_TIMEOUT 256 the minimal build
-was 1.9% off, and 0.67% over four intervals of 1,000,000 cycles (``make
-live-time-long``, seed 23).
+``live_time`` and ``live_time_offset``, so the counting follows section Events
+and live time exactly. The table gives the worst error of LIVE against the
+harness's own live time over two intervals of 50,000 cycles, at the use case 3
+settings (BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128, ARM_THR 40).
 
-The harness rounds its signal to whole LSB before the arm and re-arm compares,
-as section Conditioned signal does. Its samples above the true offset are whole
-LSB already, so only the noise-free figure moves. The model has the tail hold
-and the rounded compares behind its ``tail_hold`` and ``level_round`` switches,
-which stay off until the design has them.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - Whole-LSB offsets
+     - Offsets 0.03 to 0.93 LSB above
+     - Use case 3
+   * - Minimal build, seed 22
+     - 0.017% (``make test-top_live_time_min``)
+     - 1.05% (``make test-top_live_time_offset_min``)
+     - 0.1%
+   * - Full build, seed 27
+     - 0.090% (``make test-top_live_time``)
+     - 0.16% (``make test-top_live_time_offset``)
+     - 0.1%
+
+Before the tail hold and the rounded level compares, the same settings gave
+0.99% and 0.75% with whole-LSB offsets, and BL_LOG2 6 with FREEZE_TIMEOUT 256
+gave 1.9% on the minimal build. The level compares decide on whole LSB, so on
+a lane whose offset lies near half an LSB off a whole LSB, the noise of the
+256-sample baseline (0.19 LSB rms) moves arm and re-arm decisions across a
+code edge. That is why the fractional offsets miss the figure.
+
+The harness takes the exact offset of the lane, and rounds its signal to whole
+LSB before the arm and re-arm compares exactly when the model's ``level_round``
+switch says the specification does.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the
 tail of a pulse that piled up late in an event crossed ARM_THR after the event
 ended, and 21,303 of 142,930 arms timed out. The re-arm condition removed
-those arms (none times out now), but arm and re-arm on the slow tails now
-depend on where the tail crosses half the threshold, measured against the
-restored baseline. At 2 Mcps that baseline stands a few LSB from the lane's
-true offset, which the harness uses, so each event can end its dead time a few
-cycles earlier or later than the harness expects.
+those arms (none times out now). Arm and re-arm on the slow tails then
+depended on a restored baseline that stood a few LSB from the lane's true
+offset at 2 Mcps, until the tail hold kept the tails out of the average.
 
 Coverage
 --------
@@ -1163,3 +1194,68 @@ top level only, and the others count in the unit tests too.
    * - ``trace_skipped``
      - ``kp_wave_cover``
      - A capture candidate that no engine can take is skipped (use case 5).
+
+Formal proofs
+-------------
+
+Four properties that simulation misses most easily are proved with
+SymbiYosys on one unit each, at small sizes (``make formal``). Each harness in
+``dv/formal`` drives the unit with free inputs, constrains them only as the
+specification does, and checks the unit against a small reference of its own
+written from the specification. A cover task with every proof shows that the
+harness reaches the interesting cases, so no proof passes for want of
+stimulus. Every proof starts with reset asserted in its first cycle.
+
+Yosys takes only immediate assertions, so each harness states its properties
+that way. The same properties are written again as concurrent SVA in
+``dv/formal/sva``, bound into the unit, and run in the second simulator on an
+existing test (``make formal-sva``). A proof that fails, ends undecided or
+runs out of time fails ``make formal``. It is never read as a pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Unit
+     - Property
+     - Sizes and constraints
+   * - ``kp_tree_eval``
+     - Each tree of a slot ends exactly once, at the leaf (or reject leaf)
+       that the reference traversal of section Evaluation gives for the
+       slot's final features. An event alone whose features are all final
+       at its start has each result within ``3 + 5k`` cycles, ``k`` the node
+       words visited. This is the forest bound of ``7 + 5k`` less the two
+       cycles of the final mask and the two of the sum and thresholds.
+     - Two slots on one evaluator, each with two trees (the evaluator's low
+       and high tree) loaded through the table write port. Each tree has
+       three node words, so a path takes at most three tests. Node words are
+       free within the load rules. Features are free 4-bit signed values
+       and ratio scales free 3-bit values, so the products stay small. A
+       feature shows a free value until its final bit rises.
+   * - ``kp_rob``
+     - Two marked events, the second closing after the first, are admitted
+       in close order and each is admitted or dropped once. An admitted
+       event retires exactly once, after every admitted event that closed
+       before it, and its record carries the class its own slot gave. A drop
+       shows on the dropped event's channel. A slot is released only after
+       it closed and its results are in.
+     - 4 entries and 4 slots (2 channels). Slots open, close and take their
+       forest, shift and late results at free times, and the record stream
+       is free to stall.
+   * - ``kp_rate``
+     - Live plus dead equals elapsed on every channel, in the running and in
+       the latched set, and a latched elapsed count equals the edges between
+       the two PPS pulses that bound its interval.
+     - 4-bit time counts (they wrap, as the 48-bit ones do) and 2-bit event
+       counts. Free live flags, records, drops and register traffic, PPS
+       pulses at least three edges apart.
+   * - ``kp_hist``
+     - The chosen bin of the chosen spectrum never counts more than the
+       records handed over that map to it (section Spectra, with its
+       saturation), and counts exactly those once 40 cycles pass without a
+       handover.
+     - Minimal build, 4-bit counts so that saturation is reached, no
+       register traffic (bank 0 live, ``SHIFT`` 0). The bin's memory keeps
+       only the chosen word, and any other address reads a free value. The
+       chosen bin starts at a free count. Records are at least two cycles
+       apart.

@@ -5,8 +5,9 @@
 // of an invalid one. The restorer averages 2^k quiet samples taken 16 indices
 // late, so that a leading edge is known before its samples could enter the sum.
 // An index is busy while the lane is invalid, while the trigger reports the
-// channel inside an event, or while the level freeze holds off pulses that
-// cannot arm. A finished average reaches the subtractor four indices later.
+// channel inside an event or in the tail hold after it, or while the level
+// freeze holds off pulses that cannot arm. A finished average reaches the
+// subtractor four indices later.
 // The stuck-bit and over-range detectors watch the raw lane in the level stage,
 // and the drift verdict is formed for every index from the baseline in effect.
 `include "kp_defs.vh"
@@ -28,6 +29,7 @@ module kp_fe (
     /* verilator lint_on UNUSEDSIGNAL */
     input wire                    cfg_take,
     input wire                    event_busy,
+    input wire                    tail_hold,
     input wire                    run,
 
     // Conditioned sample and its raw value, index n in cycle n + 1
@@ -216,7 +218,7 @@ module kp_fe (
 
   wire [  LOG2_W-1:0] log2_clamped = (bl_log2 < LOG2_LOW) ? LOG2_LOW :
                                      (bl_log2 > LOG2_HIGH) ? LOG2_HIGH : bl_log2;
-  wire busy = quiet_block_reg | event_busy;
+  wire busy = quiet_block_reg | event_busy | tail_hold;
   wire add = !busy & (quiet_reg == QUIET_FULL);
   wire [SUM_W-1:0] sum_base = restart_reg ? {SUM_W{1'b0}} : sum_reg;
   wire [COUNT_W-1:0] count_base = restart_reg ? {COUNT_W{1'b0}} : count_reg;

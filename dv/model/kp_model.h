@@ -134,7 +134,7 @@ struct BuildOptions {
     // Level compares on y rounded to whole LSB
     bool level_round = false;
     // Restorer held after an event until TAIL_GUARD past the re-arm
-    bool tail_hold = false;
+    bool tail_hold = true;
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = true;
 };

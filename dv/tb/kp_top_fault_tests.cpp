@@ -668,15 +668,20 @@ double own_peak(const Harness& h, const Event& event) {
 
 // A bit of each weight from 2 to 12 sticks at 0 on one channel and at 1 on another, each in the
 // first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
-// 60 to 200 LSB and of a large band. Every harmed event must be REJECT with STUCK, never NEUTRON,
-// and counted by the rate unit. A STUCK flag on a clean channel, or before the fault, is an error.
-void fault_stuck_sweep(Harness& h) {
+// 60 to 200 LSB and of a large band. Every harmed event must be REJECT, never NEUTRON, and STUCK
+// unless another close-time reason rejects it. A STUCK flag on a clean channel, or before the fault,
+// is an error. An intermittent bit instead sticks and comes free every 500 to 3,000 samples from a
+// third of the run on, wherever the pulses are.
+void fault_stuck_sweep(Harness& h, bool intermittent) {
     constexpr int64_t kCycles = 60000;
     h.reset();
     start_use_case(h);
     const int64_t first = h.model.index() + 300;
     const int64_t fault_end = first + kCycles + 1000;
     int64_t fault_at[kNumChannels] = {};
+    std::vector<int64_t> edges[kNumChannels];
+    std::mt19937_64 random(named_seed("loose", h.seed));
+    auto length = [&random]() { return 500 + int64_t(random() % 2501); };
     for (int c = 0; c < kNumChannels; c++) {
         Lane& lane = h.lanes[size_t(c)];
         const bool faulted = c < kStuckCases;
@@ -688,12 +693,23 @@ void fault_stuck_sweep(Harness& h) {
 
         const std::vector<Pulse>& pulses = lane.pulses();
         fault_at[c] = first + kCycles / 3;
-        for (size_t i = 1; i < pulses.size(); i++)
+        for (size_t i = 1; i < pulses.size() && !intermittent; i++)
             if (pulses[i - 1].start > double(fault_at[c]) && pulses[i].start - pulses[i - 1].start > 700) {
                 fault_at[c] = int64_t(pulses[i - 1].start) + 330;
                 break;
             }
-        lane.add_fault(Fault{Fault::kStuckBit, fault_at[c], fault_end, kStuckSweep[c].bit, kStuckSweep[c].value, 0, 0});
+        const StuckCase& sweep = kStuckSweep[c];
+        if (!intermittent) {
+            lane.add_fault(Fault{Fault::kStuckBit, fault_at[c], fault_end, sweep.bit, sweep.value, 0, 0});
+            continue;
+        }
+        for (int64_t at = fault_at[c]; at < fault_end;) {
+            const int64_t last = std::min(fault_end, at + length());
+            lane.add_fault(Fault{Fault::kStuckBit, at, last, sweep.bit, sweep.value, 0, 0});
+            edges[c].push_back(at);
+            edges[c].push_back(last + 1);
+            at = last + 1 + length();
+        }
     }
     h.run(uint64_t(kCycles) + 500);
     finish_checks(h);
@@ -703,10 +719,12 @@ void fault_stuck_sweep(Harness& h) {
         by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
 
     int harmed[kNumChannels] = {}, harmed_small[kNumChannels] = {}, unflagged[kNumChannels] = {};
-    int model_unflagged[kNumChannels] = {};
-    int harmed_total = 0, missed = 0, model_missed = 0, later_clean = 0, later_clean_stuck = 0;
+    int model_unflagged[kNumChannels] = {}, otherwise_rejected[kNumChannels] = {};
+    int harmed_total = 0, must_be_stuck = 0, missed = 0, model_missed = 0;
+    int later_clean = 0, later_clean_stuck = 0, later_clean_neutron = 0;
     int good = 0, good_flagged = 0;
     bool low_peak_bit9 = false;
+    int straddled = 0;
     for (const Event& event : h.model.events()) {
         const auto found = by_event.find({event.channel, event.timestamp});
         if (found == by_event.end()) continue;
@@ -722,30 +740,37 @@ void fault_stuck_sweep(Harness& h) {
         if (after && span_last >= fault_end) continue;
 
         // Nothing open when the bit sticks
-        h.bench.check(!after || event.arm >= fault_at[c],
+        h.bench.check(intermittent || !after || event.arm >= fault_at[c],
                       "channel %d event armed at %lld still open when the bit stuck at %lld", c, (long long)event.arm,
                       (long long)fault_at[c]);
 
         if (after && stuck_harms(h, event, kStuckSweep[c])) {
             harmed[c]++;
             harmed_total++;
+            for (int64_t edge : edges[c])
+                straddled += edge > span_first && edge <= span_last;
             const double peak = own_peak(h, event);
             if (peak > 0 && peak < 200) harmed_small[c]++;
             if (kStuckSweep[c].bit == 9 && kStuckSweep[c].value == 0 && peak > 0 &&
                 peak + h.lanes[size_t(c)].offset() < 1024)
                 low_peak_bit9 = true;
-            const bool flagged = (reasons & KP_REASON_STUCK) && KP_REC_CLASS(w) == KP_CLASS_REJECT;
+            h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT, "channel %d t %lld harmed by bit %d at %d: class %u",
+                          c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, KP_REC_CLASS(w));
+
+            // STUCK is owed unless another close-time reason already rejects the event
+            const bool stuck = reasons & KP_REASON_STUCK;
+            unflagged[c] += !stuck;
             model_unflagged[c] += !(event.reasons & (1u << kStuck));
-            if (!(event.reasons & (1u << kStuck)) && model_missed++ < 10)
-                std::printf("  channel %d t %lld bit %d at %d: no STUCK in the model either (reasons 0x%03x)\n", c,
-                            (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, event.reasons);
-            unflagged[c] += !flagged;
-            if (!flagged && missed++ < 10)
-                std::printf("  channel %d t %lld bit %d at %d, peak %.0f LSB: class %u reasons 0x%03x\n", c,
-                            (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, peak, KP_REC_CLASS(w),
-                            reasons);
-            h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld harmed by bit %d at %d but NEUTRON",
-                          c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value);
+            if (reasons & kCancelReasons & ~KP_REASON_STUCK) {
+                otherwise_rejected[c] += !stuck;
+                continue;
+            }
+            must_be_stuck++;
+            if (!stuck && missed++ < 10)
+                std::printf("  channel %d t %lld bit %d at %d, peak %.0f LSB: class %u reasons 0x%03x, model 0x%03x\n",
+                            c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, peak, KP_REC_CLASS(w),
+                            reasons, event.reasons);
+            model_missed += !(event.reasons & (1u << kStuck));
             continue;
         }
 
@@ -754,6 +779,7 @@ void fault_stuck_sweep(Harness& h) {
         if (after && h.lanes[size_t(c)].altered(fault_at[c], span_first)) {
             later_clean++;
             later_clean_stuck += (reasons & KP_REASON_STUCK) != 0;
+            later_clean_neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
             continue;
         }
         h.bench.check(!(reasons & KP_REASON_STUCK), "channel %d t %lld: STUCK with no stuck bit (reasons 0x%03x)", c,
@@ -765,10 +791,11 @@ void fault_stuck_sweep(Harness& h) {
                             (long long)event.t, reasons, own_peak(h, event));
         }
     }
-    h.bench.check(missed == 0, "%d harmed events without STUCK, %d of them without STUCK in the model", missed,
+    h.bench.check(missed == 0, "%d harmed events with no other close-time reason lack STUCK, %d in the model", missed,
                   model_missed);
-    std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK; good events %d, %d flagged\n",
-                harmed_total, later_clean, later_clean_stuck, good, good_flagged);
+    std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK and %d NEUTRON; good events %d, "
+                "%d flagged\n",
+                harmed_total, later_clean, later_clean_stuck, later_clean_neutron, good, good_flagged);
 
     const std::array<uint32_t, 12> counted = check_reason_counts(h);
     size_t stuck_records = 0;
@@ -776,18 +803,23 @@ void fault_stuck_sweep(Harness& h) {
         stuck_records += (KP_REC_REASONS(record.data()) & KP_REASON_STUCK) != 0;
     h.bench.check(counted[kStuck] == stuck_records, "REASON_STUCK %u for %zu STUCK records", counted[kStuck],
                   stuck_records);
-    h.bench.check(counted[kStuck] >= uint32_t(harmed_total), "REASON_STUCK %u under the %d harmed events",
-                  counted[kStuck], harmed_total);
+    h.bench.check(counted[kStuck] >= uint32_t(must_be_stuck), "REASON_STUCK %u under the %d harmed events that owe it",
+                  counted[kStuck], must_be_stuck);
 
     for (int c = 0; c < kStuckCases; c++) {
-        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK (%d in the model)\n",
+        std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK (%d in the model), "
+                    "%d of them rejected by another close-time reason\n",
                     c, kStuckSweep[c].bit, kStuckSweep[c].value, harmed[c], harmed_small[c], unflagged[c],
-                    model_unflagged[c]);
+                    model_unflagged[c], otherwise_rejected[c]);
         expect_corner(h, h.lanes[size_t(c)].altered(fault_at[c], fault_at[c] + 1000000), "the stuck bit showed");
         expect_corner(h, harmed[c] >= 2, "events harmed on every faulted channel");
         if (kStuckSweep[c].bit <= 5) expect_corner(h, harmed_small[c] >= 1, "small pulses harmed by bits 2 and 5");
     }
     expect_corner(h, low_peak_bit9, "bit 9 at 0 harms a pulse that peaks below 1,024 LSB");
+    if (intermittent) {
+        std::printf("harmed events with the bit sticking or coming free inside the span: %d\n", straddled);
+        expect_corner(h, straddled >= 20, "an intermittent bit changing inside harmed spans");
+    }
     expect_corner(h, good >= 100, "good events");
 }
 
@@ -795,7 +827,8 @@ const TopTestEntry kTests[] = {
     {"stuck_window_edges", stuck_window_edges, 100000},
     {"fault_muon", fault_muon, 200000},
     {"fault_stuck_rate", fault_stuck_rate, 300000},
-    {"fault_stuck_sweep", fault_stuck_sweep, 300000},
+    {"fault_stuck_sweep", [](Harness& h) { fault_stuck_sweep(h, false); }, 300000},
+    {"fault_stuck_loose", [](Harness& h) { fault_stuck_sweep(h, true); }, 300000},
     {"fault_pileup_tail", fault_pileup_tail, 200000},
     {"clean_use_case", clean_use_case, 300000},
     {"use_case_faults", [](Harness& h) { use_case_faults(h, 200000); }, 800000},

@@ -650,7 +650,7 @@ void live_time_run(Harness& h, int intervals, int64_t interval, bool fractional_
     start_with(
         h,
         [](int, ChannelSetup& s) {
-            s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(8) | uint32_t(kTailGuard) << 16;
+            s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(8) | KP_CH_CTRL_TAIL_GUARD(kTailGuard);
             s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(1024);
             s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64);
         },
@@ -683,8 +683,10 @@ void live_time_run(Harness& h, int intervals, int64_t interval, bool fractional_
         std::vector<double> samples;
         for (int64_t n = run_index - TrueLiveTime::kLead; n < end; n++)
             samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].true_offset()));
-        const TrueLiveTime truth(samples, config, run_index, end);
-        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end);
+        const bool rounded = h.build.level_round;
+        const TrueLiveTime truth(samples, config, run_index, end, rounded);
+        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end,
+                                      rounded);
         arms += truth.arms();
         timeouts += truth.timeouts();
         for (size_t i = 1; i < latches.size(); i++) {
