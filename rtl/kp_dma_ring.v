@@ -183,6 +183,7 @@ module kp_dma_ring #(
   wire                         timer_restart;
   wire                         take;
   wire                         issue_wrap;
+  wire    [     SEGMENT_W-1:0] issue_segment_next;
   wire    [      OFFSET_W-1:0] issue_next;
   wire    [         PTR_W-1:0] stage_issue_next;
   wire                         write_wrap;
@@ -283,8 +284,12 @@ module kp_dma_ring #(
       (segment_complete || timer_expired_reg);
   assign take = take_request && take_grant;
   assign issue_wrap = segment_complete && (issue_reg[OFFSET_W-1:3] == last_segment_reg);
-  assign issue_next = !take ? issue_reg :
-      issue_wrap ? {OFFSET_W{1'b0}} : issue_reg + {{(OFFSET_W - LEN_W) {1'b0}}, take_len};
+  // A full segment moves the issue offset to the next boundary, and a burst
+  // short of it stays inside the segment, so only the slot bits see take_len.
+  assign issue_segment_next = issue_reg[OFFSET_W-1:3] + 1'b1;
+  assign issue_next = !take ? issue_reg : issue_wrap ? {OFFSET_W{1'b0}} :
+      segment_complete ? {issue_segment_next, 3'd0} :
+      {issue_reg[OFFSET_W-1:3], issue_reg[2:0] + take_len[2:0]};
   assign stage_issue_next = take ? stage_issue_reg + {{(PTR_W - LEN_W) {1'b0}}, take_len} :
       stage_issue_reg;
 

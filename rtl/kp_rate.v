@@ -267,6 +267,11 @@ module kp_rate #(
   wire alarm_fire = alarm_on && neutron_reg && (alarm_budget == 32'd1);
   wire alarm_clear = rate_write && (rate_word == WORD_ALARM_STATUS) && s_reg_wdata[0];
 
+  // Window phase count in two halves, so that no carry runs through all 32 bits
+  wire [15:0] alarm_phase_low = alarm_phase_reg[15:0] + 16'd1;
+  wire [15:0] alarm_phase_high = (alarm_phase_reg[15:0] == 16'hFFFF) ?
+      alarm_phase_reg[31:16] + 16'd1 : alarm_phase_reg[31:16];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       alarm_window_reg    <= 32'd0;
@@ -291,7 +296,7 @@ module kp_rate #(
       end else if (alarm_phase_reg == alarm_last_reg) begin
         alarm_phase_reg <= 32'd0;
       end else begin
-        alarm_phase_reg <= alarm_phase_reg + 32'd1;
+        alarm_phase_reg <= {alarm_phase_high, alarm_phase_low};
       end
       if (neutron_reg && (alarm_budget != 32'd0)) begin
         alarm_budget_reg <= alarm_budget - 32'd1;
