@@ -71,7 +71,8 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$
 SYNTH_DIR = $(BUILD_DIR)/synth/$(1)$(if $(filter-out kp_top,$(TOP)),_$(TOP))
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_GOAL ?= balanced
-SYNTH_EFFORT ?= 3
+SYNTH_EFFORT ?= 2
+SYNTH_AIM ?= 0.9
 SYNTH_SDC ?= syn/synth.sdc
 
 # Units kept apart in synthesis of the whole block, so that cells and area are
@@ -91,7 +92,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 	@set +e; \
 	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
 	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) --same-polarity \
-	    --goal $(SYNTH_GOAL) --effort $(SYNTH_EFFORT) \
+	    --goal $(SYNTH_GOAL) --effort $(SYNTH_EFFORT) --figures 'aim $(SYNTH_AIM)' \
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
 	    $(addprefix --keep ,$(call SYNTH_KEEP,$*)) \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
