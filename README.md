@@ -134,16 +134,16 @@ below are cells and registers of one instance.
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
-| `kp_channel` | 16 | 29,525 | 8,857 | 29,639 | none |
-| `kp_tree` | 1 | 82,463 | 13,274 | 84,664 | 4 x fakeregfile_128x64 (tree tables) |
-| `kp_rob` | 1 | 20,271 | 4,473 | 19,289 | 4 x fakeregfile_64x64 (payload) |
-| `kp_dma` | 1 | 27,870 | 9,340 | 20,397 | none |
-| `kp_csr` | 1 | 37,111 | 10,030 | 37,888 | none |
-| `kp_rate` | 1 | 34,768 | 9,759 | 33,649 | none |
-| `kp_hist` | 1 | 40,439 | 9,014 | 4,540 | 128 x fakeram7_2048x39 full, 96 minimal |
-| `kp_coinc` | 1 | 5,828 | 1,219 | left out | none |
-| `kp_wave` | 1 | 12,802 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 734,354 | 201,789 | 674,983 | 144 full, 104 minimal |
+| `kp_channel` | 16 | 30,889 | 9,020 | 30,870 | none |
+| `kp_tree` | 1 | 84,956 | 13,274 | 85,221 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,729 | 4,473 | 19,201 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 28,521 | 9,340 | 20,425 | none |
+| `kp_csr` | 1 | 38,159 | 10,030 | 38,069 | none |
+| `kp_rate` | 1 | 35,360 | 9,759 | 33,784 | none |
+| `kp_hist` | 1 | 41,087 | 9,014 | 4,621 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 6,621 | 1,219 | left out | none |
+| `kp_wave` | 1 | 13,143 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 763,159 | 204,397 | 695,647 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -179,16 +179,16 @@ requirements.
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 6 ps to spare (734,354 cells); at the default synthesis effort it missed by 93 ps on a `kp_channel` path from the arm timeout to the stuck-bit window count | 0 ps or better | `make synth-full` |
-| Minimal build, the same | met with 8 ps to spare (674,983 cells) | 0 ps or better | `make synth-minimal` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 143 ps to spare (763,159 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 155 ps to spare (695,647 cells) | 0 ps or better | `make synth-minimal` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 833 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
-| Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 815 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
+| Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 771 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
 | Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 577 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
 | Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 654 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_wave` |
 | Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 427 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_hist` |
-| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 784 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
+| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 776 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
 | Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
@@ -218,6 +218,6 @@ been run.
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 6 ps and the minimal build by 8 ps. That balanced build trades spare time for area, so its slack stays near zero, moves from run to run and is not a margin. At the default synthesis effort the full build missed by 93 ps on a `kp_channel` path (the arm timeout's idle term, through the configuration take, into the stuck-bit window count), so `make synth` builds at a higher effort (see `tools/README.rst`). The trace ring's issue paths in `kp_dma`, on which earlier builds missed by up to 100 ps, were shortened in the RTL. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 143 ps and the minimal build by 155 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
