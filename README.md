@@ -239,9 +239,10 @@ with the load of the machine.
 The cell counts and areas after layout include the memory macros of
 `kp_rob` (4) and `kp_wave` (8). Every unit of this table was laid out whole,
 at the sizes of the full build, from a netlist synthesized before synthesis
-took its present settings (see `tools/README.rst`), and the channel units
-(`kp_fe`, `kp_trig`, `kp_gate`) have changed since, so `kp_channel` has not
-been laid out on its latest RTL.
+took its present settings (see `tools/README.rst`). Each row is of the RTL
+at the time of its run. The channel units (`kp_fe`, `kp_trig`, `kp_gate`),
+the rings of `kp_dma` and `kp_rate` have changed since, and `kp_channel`,
+`kp_dma` and `kp_rate` have not been laid out again.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
