@@ -228,7 +228,7 @@ with the load of the machine.
 
 | Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `kp_channel` | 29,898 / 51,315 | 6,121 | 200 / 0 | 4.7 / 0 | 0, 0 | 7 min | PENDING | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_RESET=rst_n`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_channel` | 29,898 / 51,315 | 6,121 | 200 / 0 | 4.7 / 0 | 0, 0 | 7 min | no answer in 3,600 s, with and without `EQUIV_RESET=rst_n` (fails) | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
 | `kp_rob` | 20,554 / 45,130 | 5,557 | 600 / 0 | 1.6 / 0 | 0, 0 | 4 min | pass, 32 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
 | `kp_dma` | 28,006 / 56,999 | 6,781 | 502 / 0 | 5.4 / 0 | 0, 0 | 8 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
 | `kp_csr` | 32,647 / 55,805 | 5,760 | 343 / 0 | 6.7 / 0 | 0, 0 | 18 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
@@ -254,7 +254,11 @@ Not run:
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
   with the paths between units budgeted by the port delays of the
   constraints.
-- KP_TREE_HIST
+- `kp_tree` (84,284 cells in synthesis) did not route at full size
+  (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
+  violations and unrouted nets. A layout at reduced size through its
+  `NUM_SLOTS` parameter has not been tried.
+- `kp_hist`, with its 128 memory macros, has not been laid out.
 - The top-level test on the synthesized netlist of the whole block. A
   gate-level model of 750,000 cells with the top-level testbench was not
   built in the time available.
@@ -278,6 +282,8 @@ Not run:
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
 | Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
+| Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
+| Layout of `kp_tree` and `kp_hist` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets) and `kp_hist` has not been laid out, so neither has layout, equivalence or reset figures. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 143 ps and the minimal build by 155 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
