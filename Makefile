@@ -20,6 +20,7 @@ include mk/test.mk
 include tools/tools.mk
 include mk/lint.mk
 include mk/mutants.mk
+include mk/formal.mk
 
 .PHONY: ci clean
 
@@ -29,6 +30,8 @@ ci:
 	$(MAKE) elab
 	$(MAKE) test
 	$(MAKE) mutants-ci
+	$(MAKE) formal
+	$(MAKE) formal-sva
 
 clean:
 	rm -rf $(BUILD_DIR)
