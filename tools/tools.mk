@@ -13,7 +13,7 @@ MACRO_CELLS = $(filter-out kp_model_%,$(basename $(notdir $(MACRO_FILES))))
 .PHONY: tools-check tools-versions elab $(addprefix elab-,$(BUILDS))
 
 # The tools that CI runs; a missing one fails the run
-CI_TOOLS := $(SYNTH_TOOL)
+CI_TOOLS := $(SYNTH_TOOL) $(SIM_TOOL)
 
 tools-check:
 	@for tool in $(CI_TOOLS); do \
@@ -200,3 +200,21 @@ margin: check-lists
 	grep -q '^worst slack' $(MARGIN_DIR)/$(TOP).txt || { echo "margin: no worst slack in the report"; exit 1; }; \
 	cat $(MARGIN_DIR)/$(TOP).txt; \
 	echo "endpoints under $(MARGIN_PS) ps: $$(grep -c '^Endpoint ' $(MARGIN_DIR)/$(TOP).txt)"
+
+# The concurrent twins of the formal properties, bound in and run under the
+# team's simulator on existing tests. Outcomes go to build/sva/NAME/status.
+SVA_DIR := $(BUILD_DIR)/sva
+SVA_FILES := $(sort $(wildcard dv/formal/sva/*.sv))
+SVA_TESTS := rob_burst rob_random tree_random tree_latency rate_pps_phase rate_narrow hist_rate \
+    hist_saturate
+
+SVA_BUILD = $(SIM_TOOL) verilate --build $(VERILATOR_TEST_FLAGS) \
+    -MAKEFLAGS "$(VERILATOR_MAKE_VARS)" --Mdir $(SVA_DIR)/$(1)/obj \
+    $(call test_model_flags,$(1)) +incdir+dv/formal $(SVA_FILES)
+
+$(foreach test,$(SVA_TESTS),$(eval $(call STATUS_RULES,$(test),$(SVA_DIR)/$(test),$(call SVA_BUILD,$(test)),sva-$(test))))
+
+.PHONY: formal-sva
+formal-sva: $(foreach test,$(SVA_TESTS),$(SVA_DIR)/$(test)/status)
+	@command -v $(SIM_TOOL) > /dev/null || { echo "$(SIM_TOOL) is not installed"; exit 1; }
+	@mk/summary.sh $(KNOWN_ISSUES) $(SVA_DIR) $(SVA_TESTS)
