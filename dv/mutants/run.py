@@ -28,6 +28,7 @@ ROW = re.compile(
 
 WAIVED = "survived, waived"
 KNOWN = "survived, known"
+EQUIVALENT = "equivalent"
 
 
 def rows():
@@ -114,22 +115,24 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(arguments.jobs) as pool:
         results = list(pool.map(lambda row: run(row, arguments.wall, make_jobs), chosen))
 
-    # A waived row, or one listed as a known issue, is expected to survive and
-    # keeps its reason in the table
+    # A waived row, one listed as a known issue, or one proved equivalent by
+    # prove.py is expected to survive and keeps its status in the table
     judged = []
     for row, outcome in results:
-        if row["status"].startswith((WAIVED, KNOWN)) and outcome == "survived":
+        if row["status"].startswith((WAIVED, KNOWN, EQUIVALENT)) and outcome == "survived":
             outcome = row["status"]
         judged.append((row, outcome))
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['test']}: {outcome}")
     killed = sum(outcome == "killed" for _, outcome in judged)
     waived = sum(outcome.startswith(WAIVED) for _, outcome in judged)
     known = sum(outcome.startswith(KNOWN) for _, outcome in judged)
-    print(f"{killed} killed, {waived} waived, {known} known, "
-          f"{len(judged) - killed - waived - known} not killed")
+    equivalent = sum(outcome.startswith(EQUIVALENT) for _, outcome in judged)
+    expected = killed + waived + known + equivalent
+    print(f"{killed} killed, {waived} waived, {known} known, {equivalent} equivalent, "
+          f"{len(judged) - expected} not killed")
     if arguments.record:
         record(judged)
-    return 0 if killed + waived + known == len(judged) else 1
+    return 0 if expected == len(judged) else 1
 
 
 if __name__ == "__main__":
