@@ -1184,13 +1184,15 @@ SymbiYosys on one unit each, at small sizes (``make formal``). Each harness in
 specification does, and checks the unit against a small reference of its own
 written from the specification. A cover task with every proof shows that the
 harness reaches the interesting cases, so no proof passes for want of
-stimulus. Every proof starts with reset asserted in its first cycle.
+stimulus. Every proof starts with reset asserted in its first cycle, and the
+ROB and rate harnesses also allow reset again at any later cycle.
 
 Yosys takes only immediate assertions, so each harness states its properties
 that way. The same properties are written again as concurrent SVA in
-``dv/formal/sva``, bound into the unit, and run in the second simulator on an
-existing test (``make formal-sva``). A proof that fails, ends undecided or
-runs out of time fails ``make formal``. It is never read as a pass.
+``dv/formal/sva``, bound into the unit, and run in the second simulator on
+existing tests (``make formal-sva``). A proof that fails, ends undecided or
+runs out of time (``FORMAL_WALL``, 900 s a task) fails ``make formal``. It is
+never read as a pass.
 
 .. list-table::
    :header-rows: 1
@@ -1207,11 +1209,16 @@ runs out of time fails ``make formal``. It is never read as a pass.
        words visited. This is the forest bound of ``7 + 5k`` less the two
        cycles of the final mask and the two of the sum and thresholds.
      - Two slots on one evaluator, each with two trees (the evaluator's low
-       and high tree) loaded through the table write port. Each tree has
-       three node words, so a path takes at most three tests. Node words are
-       free within the load rules. Features are free 4-bit signed values
-       and ratio scales free 3-bit values, so the products stay small. A
-       feature shows a free value until its final bit rises.
+       and high tree), so the two trees of a forest share the barrel. Each
+       tree has depth 3: a root whose children are nodes 1 and 2 or leaves,
+       and nodes whose children are leaves, so a path takes at most two
+       tests. The node words are free within the load rules and are returned
+       by a model of the table macro (``dv/formal/fakeregfile_128x64.v``), so
+       no load phase is needed. Features and thresholds are free 4-bit signed
+       values and ratio scales free 3-bit values, so the products stay small.
+       A feature shows a free value until its final bit rises. Both slots
+       start within two cycles of reset, so every result falls inside the
+       depth.
    * - ``kp_rob``
      - Two marked events, the second closing after the first, are admitted
        in close order and each is admitted or dropped once. An admitted
@@ -1219,13 +1226,13 @@ runs out of time fails ``make formal``. It is never read as a pass.
        before it, and its record carries the class its own slot gave. A drop
        shows on the dropped event's channel. A slot is released only after
        it closed and its results are in.
-     - 4 entries and 4 slots (2 channels). Slots open, close and take their
-       forest, shift and late results at free times, and the record stream
-       is free to stall.
+     - 2 entries and 4 slots (2 channels), so the buffer fills and drops
+       within the depth. Slots open, close and take their forest, shift and
+       late results at free times, and the record stream is free to stall.
    * - ``kp_rate``
-     - Live plus dead equals elapsed on every channel, in the running and in
-       the latched set, and a latched elapsed count equals the edges between
-       the two PPS pulses that bound its interval.
+     - Live plus dead equals elapsed on a freely chosen channel, in the
+       running and in the latched set, and a latched elapsed count equals
+       the edges between the two PPS pulses that bound its interval.
      - 4-bit time counts (they wrap, as the 48-bit ones do) and 2-bit event
        counts. Free live flags, records, drops and register traffic, PPS
        pulses at least three edges apart.
@@ -1233,9 +1240,149 @@ runs out of time fails ``make formal``. It is never read as a pass.
      - The chosen bin of the chosen spectrum never counts more than the
        records handed over that map to it (section Spectra, with its
        saturation), and counts exactly those once 40 cycles pass without a
-       handover.
+       handover. A helper property, proved with them, says that the count
+       in memory plus the chosen bin's records still in the pipeline always
+       equals the reference count.
      - Minimal build, 4-bit counts so that saturation is reached, no
-       register traffic (bank 0 live, ``SHIFT`` 0). The bin's memory keeps
-       only the chosen word, and any other address reads a free value. The
-       chosen bin starts at a free count. Records are at least two cycles
-       apart.
+       register traffic (bank 0 live, ``SHIFT`` 0). A model of the spectrum
+       macro (``dv/formal/fakeram7_2048x39.v``) keeps only the chosen word,
+       and any other address reads a free value. The chosen bin starts at a
+       free count. Records are at least two cycles apart.
+
+The forest proof found one rule of the evaluator's ports that the unit
+relies on: a feature's value must be in place at least one cycle before the
+evaluator sees its final bit. ``kp_tree`` registers the final mask, so the
+rule holds there, and the harness models it the same way. With the value and
+its bit arriving together, a pass issued in the cycle before reads the old
+value and fires on it.
+
+Results
+~~~~~~~
+
+The ROB and forest proofs are bounded and hold to the depth given, counted
+in cycles from reset. The rate and histogram proofs are unbounded. Times
+were measured on the shared machine under load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 12 16 12 24
+
+   * - Proof
+     - Engine
+     - Depth
+     - Result
+     - Time
+     - Cover task
+   * - ``kp_tree``
+     - smtbmc with Bitwuzla
+     - 16
+     - pass
+     - 245 s
+     - 6 of 6 reached, 111 s
+   * - ``kp_rob``
+     - ABC ``bmc3``
+     - 20
+     - pass
+     - 166 s
+     - 3 of 3 reached, 41 s
+   * - ``kp_rate``
+     - ABC ``pdr``
+     - unbounded
+     - pass
+     - 225 s
+     - 1 of 1 reached, 8 s
+   * - ``kp_hist``
+     - smtbmc with Bitwuzla, k-induction
+     - unbounded (k = 8)
+     - pass
+     - 59 s
+     - 2 of 2 reached, 61 s
+
+The unbounded attempts on the ROB did not close: ABC ``pdr`` was still
+working after ten minutes, and k-induction to depth 12 failed its induction
+step from a state that reset cannot reach. The bounded proof covers every admission,
+drop and retire pattern of two entries and four slots that fits in its
+depth, including a full buffer that drops an event. The forest proof is
+bounded by its size: a tree of depth 3 ends at most ``3 + 5 * 2`` cycles
+after its start, and both slots start within two cycles of reset.
+
+Twins in the simulator
+~~~~~~~~~~~~~~~~~~~~~~
+
+The concurrent twins check the same properties on every event of a test
+rather than on chosen ones, against the test's own stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Twin
+     - What it checks
+     - Tests (``make formal-sva``)
+   * - ``kp_tree_eval_sva``
+     - Every tree result matches the reference traversal of the table as
+       written and of the slot's features, comes once per start, and an
+       event alone with its features final ends within ``3 + 5k``.
+     - ``tree_random``, ``tree_latency``
+   * - ``kp_rob_order_sva``
+     - Admission takes the oldest close, once. Records leave in admission
+       order, each exactly once, and none that was dropped (timestamp and
+       channel of every record against a queue kept from the ports).
+     - ``rob_random``, ``rob_burst``
+   * - ``kp_rate_interval_sva``
+     - The latched elapsed count against the PPS pulses. Live plus dead
+       equals elapsed is checked by ``a_running_sum`` and ``a_latched_sum`` of
+       the rate unit's own checker, which every test binds in.
+     - ``rate_pps_phase``, ``rate_narrow``
+   * - ``kp_hist_count_sva``
+     - The bin of the first counted record after reset, followed until a
+       clear: memory plus records in flight equals the reference count,
+       never more, and exact after 40 quiet cycles. It follows the live bank
+       and ``SHIFT`` as the unit holds them.
+     - ``hist_rate``, ``hist_saturate``
+
+Mutant equivalence
+~~~~~~~~~~~~~~~~~~
+
+``make mutant-proofs`` proves the surviving rows M027 and M036 of the mutant
+table equivalent to the design. It applies each fault to a copy of
+``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and runs
+Yosys's equivalence passes (``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` over four cycles, then ``equiv_status``) on the unit from
+``rtl/`` against the unit from the copy, with the macros as black boxes in
+both. Every signal of the same name is matched except the register that the
+row changes and the wires that only carry its value onward. The proof then
+shows that the unit's outputs and every other register agree from any state
+in which the matched registers agree. That covers the reset assumption these
+rows need, because a reset puts both copies in such a state and differs only
+in the changed register, so no separate reset constraint is needed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 46 30
+
+   * - Row
+     - Unit
+     - Left unmatched
+     - Result
+   * - M027
+     - ``kp_fe``
+     - ``span_end_reg``, and ``span_diff`` computed from it
+     - equivalent, 5,027 signals matched and proved, about 1 minute
+   * - M032
+     - ``kp_dma``
+     - ``seq_high_reg``
+     - not proved: ``read_high_reg``, a delayed copy of the flag, stays
+       unproven, and with it unmatched too, so do the sequencer's beat count
+       and the rings' staged read index. They differ only before the first
+       burst after a reset, which these passes cannot be told, so the row
+       stays known.
+   * - M036
+     - ``kp_hist``
+     - ``do_clear_reg``
+     - equivalent, 60,238 signals matched and proved, about 20 minutes
+       (full build)
+
+``eqy`` was tried first. Its partition step had not finished on ``kp_hist``
+after eight minutes, so Yosys's equivalence passes are run directly from a
+short script (``dv/mutants/prove.py``).

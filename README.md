@@ -38,7 +38,8 @@ The RTL is Verilog-2005 in `rtl/`, the testbenches are C++ on Verilator in
 
 ## Build and test
 
-Requirements: Verilator 5, slang, Verible, g++ and GNU make; synthesis and the
+Requirements: Verilator 5, slang, Verible, g++ and GNU make, Yosys with its
+SystemVerilog front end and SymbiYosys for the proofs; synthesis and the
 second simulator for the targets that use them (see `tools/README.rst`).
 
 ```
@@ -46,7 +47,9 @@ make test        # every self-checking unit and top-level test, summary line at 
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make ci          # lint, elab, test and the mutant rows of CI tests, as CI runs them (bash .ci/run)
+make formal      # SymbiYosys proofs of four units, each with its cover task
+make formal-sva  # the proofs' properties as concurrent SVA, on unit tests in the second simulator
+make ci          # lint, elab, test, the mutant rows of CI tests and the proofs, as CI runs them
 ```
 
 Longer runs stay outside CI:
@@ -57,6 +60,7 @@ make top-psd         # use case 3 against the floating-point reference in dv/uc3
 make live-time-long  # the live-time part of use case 3 over four 1,000,000-cycle intervals
 make synth-full      # synthesis of a build at the slow corner (also synth-minimal)
 make margin TOP=unit # one unit built for speed, endpoints under 200 ps listed
+make mutant-proofs   # surviving mutant rows proved equivalent to the design
 ```
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
@@ -194,7 +198,10 @@ requirements.
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores | 582 s | 10 minutes | `bash .ci/run` |
-| Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 known | every row killed, at most 2 waived | `make mutants` |
+| Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 2 proved equivalent, 1 known | every row killed, at most 2 waived | `make mutants` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched | both equivalent | proved equivalent or killed | `make mutant-proofs` |
+| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), each with its cover task | all pass | every proof passes | `make formal` |
+| The same properties as concurrent SVA in the second simulator, on eight unit tests | all pass | every test passes | `make formal-sva` |
 
 Layout and equivalence (`make pnr`, `make equiv`) have been run only on the
 product unit `kp_mul32x16` so far (routed with 111 ps of setup slack, netlist
@@ -211,10 +218,9 @@ been run.
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
-| Formal proofs and the coverage target | Not written yet. Every unit now runs at the top level, so the SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts (each also as concurrent SVA in the second simulator), and the 90% line and branch coverage target with its exclusions, are the next work. CI runs lint, elaboration, tests and mutants only. |
-| Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
-| Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
-| Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
+| Coverage target | Not written yet. The 90% line and branch coverage target with its exclusions is the next work. |
+| Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read). The equivalence passes of `make mutant-proofs` take no reset assumption, and without one the flag, its delayed copy and the sequencer's beat count stay unproven, so the row has no proof yet. |
+| Bounded formal proofs | The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20, not beyond. On the reorder buffer the unbounded engines did not close (ABC's pdr was still working after ten minutes, and k-induction failed from an unreachable state), and the forest proof is sized so that every result falls inside its depth. Each proof runs at small sizes with narrow values (see `doc/test_plan.rst`, section Formal proofs). |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
