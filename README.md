@@ -135,16 +135,16 @@ below are cells and registers of one instance.
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
-| `kp_channel` | 16 | 30,889 | 9,020 | 30,870 | none |
-| `kp_tree` | 1 | 84,956 | 13,274 | 85,221 | 4 x fakeregfile_128x64 (tree tables) |
-| `kp_rob` | 1 | 20,729 | 4,473 | 19,201 | 4 x fakeregfile_64x64 (payload) |
-| `kp_dma` | 1 | 28,521 | 9,340 | 20,425 | none |
-| `kp_csr` | 1 | 38,159 | 10,030 | 38,069 | none |
-| `kp_rate` | 1 | 35,360 | 9,759 | 33,784 | none |
-| `kp_hist` | 1 | 41,087 | 9,014 | 4,621 | 128 x fakeram7_2048x39 full, 96 minimal |
-| `kp_coinc` | 1 | 6,621 | 1,219 | left out | none |
-| `kp_wave` | 1 | 13,143 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 763,159 | 204,397 | 695,647 | 144 full, 104 minimal |
+| `kp_channel` | 16 | 31,159 | 9,004 | 30,845 | none |
+| `kp_tree` | 1 | 85,504 | 13,274 | 85,377 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,842 | 4,473 | 19,162 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 28,481 | 9,340 | 20,419 | none |
+| `kp_csr` | 1 | 38,303 | 10,030 | 38,198 | none |
+| `kp_rate` | 1 | 35,401 | 9,759 | 33,878 | none |
+| `kp_hist` | 1 | 41,127 | 9,014 | 4,606 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 6,823 | 1,219 | left out | none |
+| `kp_wave` | 1 | 13,062 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 768,458 | 204,141 | 695,502 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -181,9 +181,9 @@ requirements.
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 143 ps to spare (763,159 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
-| Minimal build, the same | met with 155 ps to spare (695,647 cells) | 0 ps or better | `make synth-minimal` |
-| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 915 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
+| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
 | Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 771 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
@@ -225,6 +225,6 @@ been run.
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
 | Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 143 ps and the minimal build by 155 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
