@@ -4,6 +4,7 @@ import json
 import re
 import sys
 
+CLOCK_RESULT = re.compile(r"the clock of \d+ ps is (met with \d+ ps to spare|missed by \d+ ps)")
 KNOWN_LINE = re.compile(
     r"^(ERROR|Warning|Note): (\[[A-Z]+-[0-9]+[^\]]*\] )?|^generated-by: |^\S+(/\S+)*\.\S+$|^\S+/\S+$")
 
@@ -37,6 +38,16 @@ def main():
     if exit_code != 0:
         problems.append(f"exit code {exit_code}")
 
+    # A synthesis run passes only at its clock, and only if it says so
+    timing = ""
+    if step == "synthesis" and record:
+        timing = record.get("native", "")
+        clock = CLOCK_RESULT.search(timing)
+        if clock is None:
+            problems.append(f"no clock result in the run record: {timing}")
+        elif clock.group(1).startswith("missed"):
+            problems.append(f"the clock is {clock.group(1)}")
+
     unparsed = [line for line in lines if not KNOWN_LINE.match(line)]
     problems.extend(f"unparsed line: {line}" for line in unparsed)
     warnings = [line for line in lines if line.startswith(("ERROR", "Warning"))]
@@ -49,6 +60,8 @@ def main():
             print(f"{name}: FAIL {problem}")
         return 1
     print(f"{name}: {step} passed ({len(warnings)} warnings): {record.get('claim')}")
+    if timing:
+        print(f"{name}: {timing}")
     return 0
 
 
