@@ -1206,7 +1206,7 @@ specification does, and checks the unit against a small reference of its own
 written from the specification. A cover task with every proof shows that the
 harness reaches the interesting cases, so no proof passes for want of
 stimulus. Every proof starts with reset asserted in its first cycle, and the
-ROB and rate harnesses also allow reset again at any later cycle.
+forest, ROB and rate harnesses also allow reset again at any later cycle.
 
 Yosys takes only immediate assertions, so each harness states its properties
 that way. The same properties are written again as concurrent SVA in
