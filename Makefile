@@ -21,6 +21,7 @@ include mk/coverage.mk
 include tools/tools.mk
 include mk/lint.mk
 include mk/mutants.mk
+include mk/formal.mk
 
 .PHONY: ci clean
 
@@ -30,6 +31,8 @@ ci:
 	$(MAKE) elab
 	$(MAKE) coverage
 	$(MAKE) mutants-ci
+	$(MAKE) formal
+	$(MAKE) formal-sva
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -38,7 +38,8 @@ The RTL is Verilog-2005 in `rtl/`, the testbenches are C++ on Verilator in
 
 ## Build and test
 
-Requirements: Verilator 5, slang, Verible, g++ and GNU make; synthesis and the
+Requirements: Verilator 5, slang, Verible, g++ and GNU make, Yosys with its
+SystemVerilog front end and SymbiYosys for the proofs; synthesis and the
 second simulator for the targets that use them (see `tools/README.rst`).
 
 ```
@@ -47,7 +48,9 @@ make coverage    # the tests, then line, branch and cover-point coverage of the 
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make ci          # lint, elab, coverage (with the tests) and the mutant rows of CI tests, as CI runs them (bash .ci/run)
+make formal      # SymbiYosys proofs of four units, each with its cover task
+make formal-sva  # the proofs' properties as concurrent SVA, on unit tests in the second simulator
+make ci          # lint, elab, coverage (with the tests), the mutant rows of CI tests and the proofs, as CI runs them (bash .ci/run)
 ```
 
 Longer runs stay outside CI:
@@ -61,6 +64,7 @@ make margin TOP=unit       # one unit built for speed, endpoints under 200 ps li
 make pnr-full TOP=unit     # one unit synthesized, placed and routed, judged at both corners
 make equiv-full TOP=unit   # the routed netlist of that unit proved equal to its RTL
 make reset-x-full TOP=unit # that netlist reset from unknown state (NETLIST=synth: the synthesized one)
+make mutant-proofs         # surviving mutant rows proved equivalent to the design
 ```
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
@@ -138,16 +142,16 @@ below are cells and registers of one instance.
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
-| `kp_channel` | 16 | 30,889 | 9,020 | 30,870 | none |
-| `kp_tree` | 1 | 84,956 | 13,274 | 85,221 | 4 x fakeregfile_128x64 (tree tables) |
-| `kp_rob` | 1 | 20,729 | 4,473 | 19,201 | 4 x fakeregfile_64x64 (payload) |
-| `kp_dma` | 1 | 28,521 | 9,340 | 20,425 | none |
-| `kp_csr` | 1 | 38,159 | 10,030 | 38,069 | none |
-| `kp_rate` | 1 | 35,360 | 9,759 | 33,784 | none |
-| `kp_hist` | 1 | 41,087 | 9,014 | 4,621 | 128 x fakeram7_2048x39 full, 96 minimal |
-| `kp_coinc` | 1 | 6,621 | 1,219 | left out | none |
-| `kp_wave` | 1 | 13,143 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 763,159 | 204,397 | 695,647 | 144 full, 104 minimal |
+| `kp_channel` | 16 | 31,159 | 9,004 | 30,845 | none |
+| `kp_tree` | 1 | 85,504 | 13,274 | 85,377 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,842 | 4,473 | 19,162 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 28,481 | 9,340 | 20,419 | none |
+| `kp_csr` | 1 | 38,303 | 10,030 | 38,198 | none |
+| `kp_rate` | 1 | 35,401 | 9,759 | 33,878 | none |
+| `kp_hist` | 1 | 41,127 | 9,014 | 4,606 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 6,823 | 1,219 | left out | none |
+| `kp_wave` | 1 | 13,062 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 768,458 | 204,141 | 695,502 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -184,9 +188,9 @@ requirements.
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 143 ps to spare (763,159 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
-| Minimal build, the same | met with 155 ps to spare (695,647 cells) | 0 ps or better | `make synth-minimal` |
-| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 915 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
+| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
 | Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 771 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
@@ -201,7 +205,10 @@ requirements.
 | Line coverage of the RTL, every test merged, 4 exclusions with reasons | 99.9% (2,734 of 2,735 lines) | 90% | `make coverage` |
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,017 of 1,018 arms) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
-| Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 known | every row killed, at most 2 waived | `make mutants` |
+| Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 2 proved equivalent, 1 known | every row killed, at most 2 waived | `make mutants` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched | both equivalent | proved equivalent or killed | `make mutant-proofs` |
+| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), each with its cover task | all pass | every proof passes | `make formal` |
+| The same properties as concurrent SVA in the second simulator, on eight unit tests | all pass | every test passes | `make formal-sva` |
 
 ## Layout
 
@@ -272,11 +279,9 @@ Not run:
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
-| Formal proofs | Not written yet. Every unit now runs at the top level, so the SymbiYosys proofs of forest traversal, reorder-buffer ordering, live plus dead and histogram counts (each also as concurrent SVA in the second simulator) are the next work. CI runs lint, elaboration, tests with coverage and mutants. |
 | Coverage of continuous assignments | Verilator's line and branch coverage has points in procedural code only, so logic written as continuous assignments (including their `?:`) is not measured by the 99.9% figures. Toggle and expression coverage were not run. |
-| Mutant M027 survives | Equivalent by inspection (a register rewritten in every cycle after reset, masked in its first cycle), but no equivalence proof has been run. |
-| Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read), but no equivalence proof has been run. |
-| Mutant M036 survives | Equivalent by inspection (the reset value of the histogram unit's clear command flag, which is replaced in the first cycle after reset and read only when a request completes), but no equivalence proof has been run. |
+| Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read). The equivalence passes of `make mutant-proofs` take no reset assumption, and without one the flag, its delayed copy and the sequencer's beat count stay unproven, so the row has no proof yet. |
+| Bounded formal proofs | The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20, not beyond. On the reorder buffer the unbounded engines did not close (ABC's pdr was still working after ten minutes, and k-induction failed from an unreachable state), and the forest proof is sized so that every result falls inside its depth. Each proof runs at small sizes with narrow values (see `doc/test_plan.rst`, section Formal proofs). |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
@@ -284,6 +289,6 @@ Not run:
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
 | Layout of `kp_tree` and `kp_hist` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets) and `kp_hist` has not been laid out, so neither has layout, equivalence or reset figures. |
-| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 143 ps and the minimal build by 155 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, and only `kp_mul32x16` has been through layout. |
+| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
