@@ -242,9 +242,10 @@ with the load of the machine.
 | `kp_rate` | 33,861 / 53,682 | 6,407 | 218 / 0 | 6.7 / 0 | 0, 0 | 6 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
 | `kp_coinc` | 6,046 / 9,179 | 1,010 | 865 / 0 | 4.2 / 0 | 0, 0 | 4 min | pass, 10 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
 | `kp_wave` | 12,885 / 27,822 | 5,496 | 490 / 0 | 5.1 / 0 | 0, 0 | 7 min | pass, 23 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
+| `kp_hist` | 39,852 / 77,995 | 442,584 | -11.9 / -32.2 (fails) | -6.4 / -76.8 (fails) | 0, 0 | 21 min | not run | not run | `make pnr-full TOP=kp_hist` |
 
 The cell counts and areas after layout include the memory macros of
-`kp_rob` (4) and `kp_wave` (8). Every unit of this table was laid out whole,
+`kp_rob` (4), `kp_wave` (8) and `kp_hist` (128). Every unit of this table was laid out whole,
 at the sizes of the full build, from a netlist synthesized before synthesis
 took its present settings (see `tools/README.rst`). Each row is of the RTL
 at the time of its run. The channel units (`kp_fe`, `kp_trig`, `kp_gate`),
@@ -265,7 +266,8 @@ Not run:
   (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
   violations and unrouted nets. A layout at reduced size through its
   `NUM_SLOTS` parameter has not been tried.
-- `kp_hist`, with its 128 memory macros, has not been laid out.
+- Equivalence and the reset check on `kp_hist`, whose layout fails timing
+  (see known issues).
 - The top-level test on the synthesized netlist of the whole block. A
   gate-level model of 750,000 cells with the top-level testbench was not
   built in the time available.
@@ -288,7 +290,8 @@ Not run:
 | Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
-| Layout of `kp_tree` and `kp_hist` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets) and `kp_hist` has not been laid out, so neither has layout, equivalence or reset figures. |
+| Layout of `kp_tree` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets), so it has no layout, equivalence or reset figures. |
+| Layout of `kp_hist` | Laid out whole with its 128 macros on a 1.2 mm die, `kp_hist` routes clean but misses setup at WC by 11.9 ps (5 endpoints, the sequence counters `swap_sequence_reg`, `snap_sequence_reg` and `next_sequence_reg` fed from `s_rec_data`) and hold at BC by 6.4 ps. The worst setup path runs from the input port through about 30 hold buffers that the hold repair added for the 50 ps minimum input delay against the clock tree of so large a die, so the port budget rather than the logic sets it (`make pnr-full TOP=kp_hist`). |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
