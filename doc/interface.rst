@@ -2031,7 +2031,8 @@ refused, because they would take table read cycles from the evaluators.
      - CMD
      - 0
      - Write ``[1:0]`` command (1 SWAP, 2 VALIDATE, 3 CLEAR), ``[4]`` bank
-       (VALIDATE and CLEAR).
+       (VALIDATE and CLEAR). A write with command 0 completes with OKAY and
+       has no effect, whatever its other bits.
    * - ``0x12004``
      - TREE_STATUS
      - RO
