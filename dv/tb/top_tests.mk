@@ -53,8 +53,8 @@ TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_
     rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22
 
 # Cover points
-TOP_FULL += rob_full:61
-TOP_MINIMAL += rob_full:61
+TOP_FULL += rob_full:61 tree_command_zero:62
+TOP_MINIMAL += rob_full:61 tree_command_zero:62
 
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
