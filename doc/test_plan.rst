@@ -437,6 +437,14 @@ The build column gives the shipped builds a test runs on.
        (1,543 drops of 2,462 triggers on the minimal build).
      - Event order and drops
      - passing
+   * - ``tree_command_zero``
+     - both
+     - TREE_CTRL writes with command 0, with and without the bank bit and
+       with every other bit set, among Poisson pulses. Each is accepted as
+       the model accepts it, TREE_STATUS does not change, and every record
+       matches the model.
+     - Tree registers
+     - passing
    * - ``ring_full``
      - both
      - A 1 KiB ring the host does not read: exactly 31 records written, the
@@ -1112,11 +1120,12 @@ its reason is then wrong. The entries today are a branch on a constant, a
 case item that its guard rules out, a state that is entered and left by the
 same edge, and the default of a full state case.
 
-Two tests were added for coverage. ``dma_counter`` runs the saturating
+Three tests were added for coverage. ``dma_counter`` runs the saturating
 counter of the DMA and capture units with a 12-bit increment, so that it
-reaches 0xFFFFFFFF in about a million cycles and must stay there, and
+reaches 0xFFFFFFFF in about a million cycles and must stay there.
 ``rob_full`` (below) fills the reorder buffer at the top level, which no other
-top-level test does.
+top-level test does, and ``tree_command_zero`` writes TREE_CTRL with command
+0.
 
 With every test merged, 2,734 of 2,735 lines and 1,017 of 1,018 branches are
 reached. Both holes are in ``kp_tree_table.v`` and can be reached on the chip.
