@@ -1281,8 +1281,9 @@ Results
 ~~~~~~~
 
 The ROB and forest proofs are bounded and hold to the depth given, counted
-in cycles from reset. The rate and histogram proofs are unbounded. Times
-were measured on the shared machine under load.
+in cycles from reset. The rate and histogram proofs are unbounded. The times
+are those of one ``make formal -j4`` on the shared machine, which took 4.6
+minutes in all. Under heavier load the same tasks took up to twice as long.
 
 .. list-table::
    :header-rows: 1
@@ -1298,26 +1299,26 @@ were measured on the shared machine under load.
      - smtbmc with Bitwuzla
      - 16
      - pass
-     - 245 s
-     - 6 of 6 reached, 111 s
+     - 146 s
+     - 6 of 6 reached, 129 s
    * - ``kp_rob``
      - ABC ``bmc3``
      - 20
      - pass
-     - 166 s
-     - 3 of 3 reached, 41 s
+     - 55 s
+     - 3 of 3 reached, 33 s
    * - ``kp_rate``
      - ABC ``pdr``
      - unbounded
      - pass
-     - 225 s
-     - 1 of 1 reached, 8 s
+     - 98 s
+     - 1 of 1 reached, 5 s
    * - ``kp_hist``
      - smtbmc with Bitwuzla, k-induction
      - unbounded (k = 8)
      - pass
-     - 59 s
-     - 2 of 2 reached, 61 s
+     - 38 s
+     - 2 of 2 reached, 60 s
 
 The unbounded attempts on the ROB did not close: ABC ``pdr`` was still
 working after ten minutes, and k-induction to depth 12 failed its induction
