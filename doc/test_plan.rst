@@ -1127,11 +1127,10 @@ reaches 0xFFFFFFFF in about a million cycles and must stay there.
 top-level test does, and ``tree_command_zero`` writes TREE_CTRL with command
 0.
 
-With every test merged, 2,734 of 2,735 lines and 1,017 of 1,018 branches are
-reached. Both holes are in ``kp_tree_table.v`` and can be reached on the chip.
-One is a TREE_CTRL write whose command field is 0, which the RTL accepts and
-ignores but the specification does not describe, so it has no test yet. The
-other is the saturation of TREE_FAULTS, which takes 2^32 table faults.
+With every test merged, all 2,754 lines and 1,025 of 1,026 branches are
+reached. The missing branch is the saturation of TREE_FAULTS in
+``kp_tree_table.v``, which takes 2^32 table faults and so stays out of reach
+of simulation, although the chip can reach it.
 
 Cover points
 ~~~~~~~~~~~~
