@@ -437,6 +437,14 @@ The build column gives the shipped builds a test runs on.
        (1,543 drops of 2,462 triggers on the minimal build).
      - Event order and drops
      - passing
+   * - ``tree_command_zero``
+     - both
+     - TREE_CTRL writes with command 0, with and without the bank bit and
+       with every other bit set, among Poisson pulses. Each is accepted as
+       the model accepts it, TREE_STATUS does not change, and every record
+       matches the model.
+     - Tree registers
+     - passing
    * - ``ring_full``
      - both
      - A 1 KiB ring the host does not read: exactly 31 records written, the
@@ -1112,17 +1120,17 @@ its reason is then wrong. The entries today are a branch on a constant, a
 case item that its guard rules out, a state that is entered and left by the
 same edge, and the default of a full state case.
 
-Two tests were added for coverage. ``dma_counter`` runs the saturating
+Three tests were added for coverage. ``dma_counter`` runs the saturating
 counter of the DMA and capture units with a 12-bit increment, so that it
-reaches 0xFFFFFFFF in about a million cycles and must stay there, and
+reaches 0xFFFFFFFF in about a million cycles and must stay there.
 ``rob_full`` (below) fills the reorder buffer at the top level, which no other
-top-level test does.
+top-level test does, and ``tree_command_zero`` writes TREE_CTRL with command
+0.
 
-With every test merged, 2,734 of 2,735 lines and 1,017 of 1,018 branches are
-reached. Both holes are in ``kp_tree_table.v`` and can be reached on the chip.
-One is a TREE_CTRL write whose command field is 0, which the RTL accepts and
-ignores but the specification does not describe, so it has no test yet. The
-other is the saturation of TREE_FAULTS, which takes 2^32 table faults.
+With every test merged, all 2,754 lines and 1,025 of 1,026 branches are
+reached. The missing branch is the saturation of TREE_FAULTS in
+``kp_tree_table.v``, which takes 2^32 table faults and so stays out of reach
+of simulation, although the chip can reach it.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1281,8 +1289,9 @@ Results
 ~~~~~~~
 
 The ROB and forest proofs are bounded and hold to the depth given, counted
-in cycles from reset. The rate and histogram proofs are unbounded. Times
-were measured on the shared machine under load.
+in cycles from reset. The rate and histogram proofs are unbounded. The times
+are those of one ``make formal -j4`` on the shared machine, which took 4.6
+minutes in all. Under heavier load the same tasks took up to twice as long.
 
 .. list-table::
    :header-rows: 1
@@ -1298,26 +1307,26 @@ were measured on the shared machine under load.
      - smtbmc with Bitwuzla
      - 16
      - pass
-     - 245 s
-     - 6 of 6 reached, 111 s
+     - 146 s
+     - 6 of 6 reached, 129 s
    * - ``kp_rob``
      - ABC ``bmc3``
      - 20
      - pass
-     - 166 s
-     - 3 of 3 reached, 41 s
+     - 55 s
+     - 3 of 3 reached, 33 s
    * - ``kp_rate``
      - ABC ``pdr``
      - unbounded
      - pass
-     - 225 s
-     - 1 of 1 reached, 8 s
+     - 98 s
+     - 1 of 1 reached, 5 s
    * - ``kp_hist``
      - smtbmc with Bitwuzla, k-induction
      - unbounded (k = 8)
      - pass
-     - 59 s
-     - 2 of 2 reached, 61 s
+     - 38 s
+     - 2 of 2 reached, 60 s
 
 The unbounded attempts on the ROB did not close: ABC ``pdr`` was still
 working after ten minutes, and k-induction to depth 12 failed its induction
