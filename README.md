@@ -242,7 +242,7 @@ with the load of the machine.
 | `kp_rate` | 33,861 / 53,682 | 6,407 | 218 / 0 | 6.7 / 0 | 0, 0 | 6 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
 | `kp_coinc` | 6,046 / 9,179 | 1,010 | 865 / 0 | 4.2 / 0 | 0, 0 | 4 min | pass, 10 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
 | `kp_wave` | 12,885 / 27,822 | 5,496 | 490 / 0 | 5.1 / 0 | 0, 0 | 7 min | pass, 23 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
-| `kp_hist` | 39,852 / 77,995 | 442,584 | -11.9 / -32.2 (fails) | -6.4 / -76.8 (fails) | 0, 0 | 21 min | not run | not run | `make pnr-full TOP=kp_hist` |
+| `kp_hist` | 39,852 / 77,995 | 442,584 | -11.9 / -32.2 (fails) | -6.4 / -76.8 (fails) | 0, 0 | 21 min | pass, 33 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
 
 The cell counts and areas after layout include the memory macros of
 `kp_rob` (4), `kp_wave` (8) and `kp_hist` (128). Every unit of this table was laid out whole,
@@ -266,8 +266,6 @@ Not run:
   (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
   violations and unrouted nets. A layout at reduced size through its
   `NUM_SLOTS` parameter has not been tried.
-- Equivalence and the reset check on `kp_hist`, whose layout fails timing
-  (see known issues).
 - The top-level test on the synthesized netlist of the whole block. A
   gate-level model of 750,000 cells with the top-level testbench was not
   built in the time available.
