@@ -201,7 +201,7 @@ requirements.
 | Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
-| CI (lint, elaboration, 187 tests of which three are known failures, 38 mutant rows) on 8 cores | 582 s | 10 minutes | `bash .ci/run` |
+| CI from a clean clone (lint, elaboration, 202 tests with coverage of which six are known failures, 38 mutant rows, four proofs and their eight simulator twins) on 8 cores | 1,217 s | about 30 minutes | `bash .ci/run` |
 | Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,754 of 2,754 lines) | 90% | `make coverage` |
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,025 of 1,026 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
