@@ -693,9 +693,7 @@ module kp_dma_ring #(
     if (end_fire && (mode == MODE_ERROR)) begin
       drop_error_inc = {{(COUNT_INC_W - 1) {1'b0}}, 1'b1};
     end
-    if (b_hit && (stopped_reg || resp_error)) begin
-      drop_error_inc = drop_error_inc + {{(COUNT_INC_W - LEN_W) {1'b0}}, entry_items};
-    end
+    drop_error_inc = drop_error_inc + {{(COUNT_INC_W - LEN_W) {1'b0}}, burst_dropped_items};
     if (error_now && !disable_now) begin
       drop_error_inc = drop_error_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, staged_drop_items};
     end
