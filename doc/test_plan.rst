@@ -1374,18 +1374,38 @@ rather than on chosen ones, against the test's own stimulus.
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
 
-``make mutant-proofs`` proves the surviving rows M027 and M036 of the mutant
-table equivalent to the design. It applies each fault to a copy of
-``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and runs
-Yosys's equivalence passes (``equiv_make``, ``equiv_simple`` and
-``equiv_induct`` over four cycles, then ``equiv_status``) on the unit from
-``rtl/`` against the unit from the copy, with the macros as black boxes in
-both. Every signal of the same name is matched except the register that the
-row changes and the wires that only carry its value onward. The proof then
-shows that the unit's outputs and every other register agree from any state
-in which the matched registers agree. That covers the reset assumption these
-rows need, because a reset puts both copies in such a state and differs only
-in the changed register, so no separate reset constraint is needed.
+``make mutant-proofs`` proves the surviving rows M027, M032 and M036 of the
+mutant table equivalent to the design. It applies each fault to a copy of
+``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and proves
+the unit from ``rtl/`` against the unit from the copy in one of two ways.
+
+M027 and M036 go through Yosys's equivalence passes (``equiv_make``,
+``equiv_simple`` and ``equiv_induct`` over four cycles, then
+``equiv_status``), with the macros as black boxes in both. Every signal of
+the same name is matched except the register that the row changes and the
+wires that only carry its value onward. The proof then shows that the unit's
+outputs and every other register agree from any state in which the matched
+registers agree. A reset puts both copies in such a state and differs only in
+the changed register, so these rows need no separate reset constraint.
+
+M032 changes the reset value of the write sequencer's half flag in
+``kp_dma``. The flag and its delayed copy are harmless only in states that a
+reset reaches, which the equivalence passes cannot be told, so the row is
+proved on a miter (``dv/formal/kp_dma_miter.sv``). The mutated module is
+renamed ``kp_dma_gate`` and shares the unchanged submodules with the design.
+Both copies take the same free inputs and power up in the same state, every
+register and memory word alike, and reset is asserted in the first cycle.
+From the second cycle on every output of the two copies must agree. The
+script lists the unit's registers and memory words from the flattened design
+and asserts each equal in both copies, so that the induction has a strong
+enough hypothesis. The two changed registers are asserted equal only where
+they are read: the flag while a burst is active (``seq_active_reg``), its copy
+while a read is in flight (``read_pending_reg``). SymbiYosys proves this by
+k-induction at depth 3 with smtbmc and Bitwuzla, so the result holds for every
+cycle after reset. Its cover task shows that the flag does differ between the
+copies after reset, so the fault is live and the proof is not vacuous. A
+fault in the same register that does change behaviour (the flag set to 1 when
+a burst starts) fails the induction in about a minute.
 
 .. list-table::
    :header-rows: 1
@@ -1401,12 +1421,10 @@ in the changed register, so no separate reset constraint is needed.
      - equivalent, 5,027 signals matched and proved, about 1 minute
    * - M032
      - ``kp_dma``
-     - ``seq_high_reg``
-     - not proved: ``read_high_reg``, a delayed copy of the flag, stays
-       unproven, and with it unmatched too, so do the sequencer's beat count
-       and the rings' staged read index. They differ only before the first
-       burst after a reset, which these passes cannot be told, so the row
-       stays known.
+     - ``seq_high_reg`` and ``read_high_reg``, each matched only where it is
+       read
+     - equivalent, 158 registers and 52 memory words matched, k-induction
+       from reset, about 5 minutes
    * - M036
      - ``kp_hist``
      - ``do_clear_reg``

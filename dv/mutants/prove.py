@@ -1,15 +1,22 @@
 #!/usr/bin/env python3
-"""Proves surviving mutant rows equivalent to the design with Yosys's equivalence passes.
+"""Proves surviving mutant rows equivalent to the design.
 
 Each row's fault is applied to a copy of rtl/ under build/mutant_proofs/, as
-run.py does. Gold is the unit from rtl/, gate the unit from the copy, and the
-macros stay black boxes in both. Every signal of the same name is matched
-except the register that the row changes and the wires that only carry its
-value onward, so the proof shows that the unit's outputs and every other
-register agree from any state in which the matched signals agree, which
-includes every state after a reset.
+run.py does. Gold is the unit from rtl/ and gate the unit from the copy.
+
+Most rows go through Yosys's equivalence passes with the macros as black
+boxes. Every signal of the same name is matched except the register that the
+row changes and the wires that only carry its value onward, so the proof
+shows that the unit's outputs and every other register agree from any state
+in which the matched signals agree, which includes every state after a reset.
+
+A row whose register is harmless only in states that a reset reaches is
+proved on a miter instead: both copies start in one power-up state, reset is
+asserted in the first cycle, and k-induction shows that the outputs agree in
+every cycle after it.
 """
 import argparse
+import json
 import pathlib
 import re
 import shutil
@@ -25,17 +32,29 @@ MACROS = ["fakeram7_2048x39", "fakeram7_256x32", "fakeregfile_128x64", "fakeregf
 MACRO_FILES = ["rtl/macros/kp_model_ram_sp.v", "rtl/macros/kp_model_regfile.v"] + [
     f"rtl/macros/{name}.v" for name in MACROS]
 
-# Rows proved here: the unit's top module, its RTL as its tests build it, and
-# the wires that only carry the changed register's value onward, which are
-# left unmatched with it. M032 is not here, because its register is harmless
-# only in states that a reset reaches, and these passes take no reset
-# assumption.
+# Rows proved by the equivalence passes: the unit's top module, its RTL as its
+# tests build it, and the wires that only carry the changed register's value
+# onward, which are left unmatched with it
 UNITS = {
     "M027": ("kp_fe", ["rtl/kp_mul32x16.v", "rtl/kp_fe.v"], ["span_diff"]),
     "M036": ("kp_hist", ["rtl/kp_ram_sp.v", "rtl/kp_mul32x16.v", "rtl/kp_hist_rmw.v",
                          "rtl/kp_hist_search.v", "rtl/kp_hist.v"], []),
 }
 SEQUENCE_STEPS = 4
+
+# Rows proved on a reset miter: the unit's top module, its RTL, the miter
+# harness, and for each register that may differ the condition under which it
+# must agree. M032 changes the reset value of the write sequencer's half flag,
+# which is only read while a burst is active, and its delayed copy is only
+# read with the beat it came with.
+MITERS = {
+    "M032": ("kp_dma", ["rtl/kp_fifo.v", "rtl/kp_ram_1r1w.v", "rtl/kp_dma_counter.v",
+                        "rtl/kp_dma_ring.v", "rtl/kp_dma.v"], "dv/formal/kp_dma_miter.sv",
+             {"seq_high_reg": "seq_active_reg", "read_high_reg": "read_pending_reg"}),
+}
+MITER_DEPTH = 3
+MITER_COVER_DEPTH = 30
+FLOP_TYPES = {"$dff", "$adff", "$sdff", "$dffe", "$sdffe", "$adffe"}
 PROVEN = re.compile(r"Of those cells (\d+) are proven and 0 are unproven")
 
 
@@ -47,13 +66,19 @@ def read_unit(top, tree, files, name):
             f"design -stash {name}\n")
 
 
-def prove(row, wall):
-    top, files, carried = UNITS[row["id"]]
+def mutated_copy(row):
+    """The row's folder with the fault applied under gate/, or None."""
     folder = WORK / row["id"]
     shutil.rmtree(folder, ignore_errors=True)
     (folder / "gate").mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", folder / "gate/rtl")
-    if not run.apply(row, folder / "gate"):
+    return folder if run.apply(row, folder / "gate") else None
+
+
+def prove(row, wall):
+    top, files, carried = UNITS[row["id"]]
+    folder = mutated_copy(row)
+    if folder is None:
         return "line gone"
 
     # The changed register is left unmatched
@@ -83,22 +108,116 @@ def prove(row, wall):
     return f"equivalent ({match.group(1)} signals)"
 
 
+def list_state(top, files, folder):
+    """Registers and memories of the unit, by their flattened names."""
+    sources = " ".join(str(ROOT / path) for path in files)
+    script = (f"read_slang -I {ROOT / 'rtl'} --top {top} {sources}\n"
+              f"hierarchy -top {top}\nproc\nflatten\nmemory_collect\n"
+              f"write_json {folder / 'state.json'}\n")
+    (folder / "state.ys").write_text(script)
+    subprocess.run(["yosys", "-q", str(folder / "state.ys")], check=True,
+                   stdout=subprocess.DEVNULL)
+    module = json.loads((folder / "state.json").read_text())["modules"][top]
+    flop_bits = set()
+    words = []
+    for cell in module["cells"].values():
+        if cell["type"] in FLOP_TYPES:
+            flop_bits.update(cell["connections"]["Q"])
+        elif cell["type"] == "$mem_v2":
+            name = cell["parameters"]["MEMID"].lstrip("\\")
+            first = int(cell["parameters"]["OFFSET"], 2)
+            size = int(cell["parameters"]["SIZE"], 2)
+            words += [f"{name}[{index}]" for index in range(first, first + size)]
+    registers = []
+    named = set()
+    for name, net in module["netnames"].items():
+        if not net["hide_name"] and all(bit in flop_bits for bit in net["bits"]):
+            registers.append(name)
+            named.update(net["bits"])
+    # A flop without a name could not be matched, so the proof would not be
+    # sound about it
+    if flop_bits - named:
+        raise RuntimeError(f"{len(flop_bits - named)} flop bits of {top} have no register name")
+    return sorted(registers), words
+
+
+def write_state(registers, words, relations, path):
+    """The miter's state list: equal at power-up, then equal or related."""
+    lines = ["// Written by dv/mutants/prove.py from the registers of the unit\n",
+             "always @(*) begin\n", "  if (!started) begin\n"]
+    lines += [f"    assume (gold.{name} == gate.{name});\n" for name in registers + words]
+    lines.append("  end else begin\n")
+    for name in registers + words:
+        if name in relations:
+            lines.append(f"    assert (!gold.{relations[name]} || gold.{name} == gate.{name});\n")
+            lines.append(f"    cover (gold.{name} != gate.{name});\n")
+        else:
+            lines.append(f"    assert (gold.{name} == gate.{name});\n")
+    lines += ["  end\n", "end\n"]
+    path.write_text("".join(lines))
+
+
+def prove_miter(row, wall):
+    top, files, harness, relations = MITERS[row["id"]]
+    folder = mutated_copy(row)
+    if folder is None:
+        return "line gone"
+
+    # The mutated top takes its own name so that both copies share the
+    # unchanged submodules
+    text, renamed = re.subn(rf"^module {top} ", f"module {top}_gate ",
+                            (folder / "gate" / row["file"]).read_text(), flags=re.MULTILINE)
+    if renamed != 1 or row["file"] != f"rtl/{top}.v":
+        return "fault not in the top module"
+    (folder / f"{top}_gate.v").write_text(text)
+
+    registers, words = list_state(top, files, folder)
+    missing = set(relations) - set(registers)
+    if missing:
+        return f"no register {', '.join(sorted(missing))}"
+    write_state(registers, words, relations, folder / "miter_state.svh")
+
+    name = pathlib.Path(harness).stem
+    sources = [pathlib.Path(path).name for path in files]
+    config = (f"[tasks]\nprove\ncover\n\n"
+              f"[options]\nprove: mode prove\nprove: depth {MITER_DEPTH}\n"
+              f"cover: mode cover\ncover: depth {MITER_COVER_DEPTH}\n\n"
+              f"[engines]\nprove: smtbmc bitwuzla\ncover: smtbmc bitwuzla\n\n"
+              f"[script]\nread_slang --top {name} {name}.sv {' '.join(sources)} {top}_gate.v\n"
+              f"prep -top {name}\n\n"
+              f"[files]\n{ROOT / harness}\n{folder / 'miter_state.svh'}\n{folder / (top + '_gate.v')}\n" +
+              "".join(f"{ROOT / path}\n" for path in files + ["rtl/kp_defs.vh"]))
+    (folder / "miter.sby").write_text(config)
+    try:
+        result = subprocess.run(["mk/formal_run.sh", "sby", str(wall), str(folder / "miter.sby"),
+                                 str(folder / "miter")], cwd=ROOT, capture_output=True, text=True,
+                                timeout=2 * wall + 60, check=False)
+    except subprocess.TimeoutExpired:
+        return "time-out"
+    (folder / "miter.txt").write_text(result.stdout)
+    if result.returncode != 0:
+        return "not proved: " + "; ".join(result.stdout.split("\n")[:2])
+    return (f"equivalent ({len(registers)} registers and {len(words)} memory words matched, "
+            f"k-induction from reset)")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--ids", default=",".join(UNITS), help="rows to prove, such as M027,M036")
+    parser.add_argument("--ids", default=",".join(list(UNITS) + list(MITERS)),
+                        help="rows to prove, such as M027,M036")
     parser.add_argument("--wall", type=int, default=1200, help="wall-clock limit of one proof")
     arguments = parser.parse_args()
 
     wanted = arguments.ids.split(",")
     chosen = [row for row in run.rows() if row["id"] in wanted]
-    unknown = set(wanted) - set(UNITS)
+    unknown = set(wanted) - set(UNITS) - set(MITERS)
     if unknown or len(chosen) != len(wanted):
         print(f"no proof set up for {', '.join(sorted(unknown)) or 'a missing row'}")
         return 1
 
     failed = 0
     for row in chosen:
-        outcome = prove(row, arguments.wall)
+        outcome = prove_miter(row, arguments.wall) if row["id"] in MITERS else prove(row, arguments.wall)
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']}: {outcome}")
         failed += not outcome.startswith("equivalent")
     print(f"{len(chosen) - failed} proved, {failed} not proved")

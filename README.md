@@ -205,8 +205,8 @@ requirements.
 | Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,754 of 2,754 lines) | 90% | `make coverage` |
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,025 of 1,026 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
-| Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 2 proved equivalent, 1 known | every row killed, at most 2 waived | `make mutants` |
-| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched | both equivalent | proved equivalent or killed | `make mutant-proofs` |
+| Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in about 5 minutes | proved equivalent or killed | `make mutant-proofs` |
 | Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), each with its cover task | all pass | every proof passes | `make formal` |
 | The same properties as concurrent SVA in the second simulator, on eight unit tests | all pass | every test passes | `make formal-sva` |
 
@@ -280,7 +280,6 @@ Not run:
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Coverage of continuous assignments | Verilator's line and branch coverage has points in procedural code only, so logic written as continuous assignments (including their `?:`) is not measured by these figures. Toggle and expression coverage were not run. |
-| Mutant M032 survives | Equivalent by inspection (the reset value of the write sequencer's half flag, which every burst overwrites before it is read). The equivalence passes of `make mutant-proofs` take no reset assumption, and without one the flag, its delayed copy and the sequencer's beat count stay unproven, so the row has no proof yet. |
 | Bounded formal proofs | The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20, not beyond. On the reorder buffer the unbounded engines did not close (ABC's pdr was still working after ten minutes, and k-induction failed from an unreachable state), and the forest proof is sized so that every result falls inside its depth. Each proof runs at small sizes with narrow values (see `doc/test_plan.rst`, section Formal proofs). |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
