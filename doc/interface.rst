@@ -470,6 +470,37 @@ off.
   bit 10 never moves, but the pair 96, 507 starts 81 LSB below the baseline
   and rises by 411, more than 256, so bit 9 is stuck for the event. No lower
   bit is, because each of them changed.
+
+  A bit that sticks or comes free inside the span changes value there, so the
+  rules above miss it. For the bits that the lane noise moves at random there
+  is one more test over the event, the hold window. ``NOISE_BITS``
+  (``CH_FAULT[25:24]``) of the set latched at the trigger gives how many low
+  bits it judges, and 0 turns it off. The window ending at index ``m`` is the
+  32 indices ``m - 31`` to ``m``, and it counts only when each of them has
+  ``v = 1`` and its over-range bit clear. Bit ``i`` (0 to ``NOISE_BITS - 1``)
+  is stuck for the event when some counting window that ends at an index from
+  ``t + S`` to ``t + E + 31`` keeps bit ``i`` of ``x`` at one value while the
+  bits above it (``i + 1`` to 13) differ between two consecutive indices of
+  the window. ``S`` and ``E`` are the smallest start and the largest end
+  offset of the enabled gates, so a window may begin before the span and
+  before the trigger, and may end up to 31 indices after the span. Indices
+  before 0 do not exist, so no window ends before index 31. The windows
+  themselves depend on no setting. A bit found this way gives reason STUCK at
+  close like the rules above, sets no bit of ``CH_LANE_STATUS``, and does not
+  depend on ``STUCK_WINDOW`` or ``PU_THR``. An event with no enabled gate gets
+  no verdict from it.
+
+  A working lane keeps a bit that its noise moves at random over 32 samples
+  about once in ``2^31`` windows, and the change of a higher bit rules out a
+  quiet lane that sits inside one block of codes. The test is only sound for
+  bits whose weight is at most about twice the rms noise of the lane, so
+  ``NOISE_BITS`` is 3 for the 3 LSB noise of the use cases and smaller on a
+  quieter lane. For example, with bit 2 stuck at 0 on a lane at 100 LSB,
+  samples that truly read 100 to 103 arrive as 96 to 99, so the lane reads
+  mostly 96 to 99 and 104 to 107 and bit 3 changes every few samples. When
+  the bit sticks at ``t + E - 2``, bit 2 changes inside the span, but the
+  window from ``t + E - 2`` to ``t + E + 29`` keeps it at 0 while bit 3
+  changes, so the event is STUCK.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
   samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
   the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
@@ -1682,7 +1713,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_FAULT
      - RW
      - 0
-     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples).
+     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples),
+       ``[25:24]`` NOISE_BITS.
    * - ``0x60``
      - CH_LANE_STATUS
      - W1C

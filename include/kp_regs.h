@@ -93,6 +93,7 @@
 #define KP_GATE_OFFSETS(start, end) ((((unsigned)(start)) & 0xFFFu) | ((((unsigned)(end)) & 0xFFFu) << 16))
 #define KP_GATE(start, end)     (KP_GATE_OFFSETS(start, end) | KP_GATE_ENABLE)
 #define KP_GATE_OFF             KP_GATE_OFFSETS(1, 0)
+#define KP_CH_FAULT_NOISE_BITS(n) (((n) & 0x3u) << 24)
 #define KP_LANE_STUCK_MASK      0x3FFFu
 #define KP_LANE_OVR_FAULT       (1u << 16)
 #define KP_LANE_GAP_SEEN        (1u << 17)
