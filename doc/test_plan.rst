@@ -1075,6 +1075,79 @@ those arms (none times out now). Arm and re-arm on the slow tails then
 depended on a restored baseline that stood a few LSB from the lane's true
 offset at 2 Mcps, until the tail hold kept the tails out of the average.
 
+Probes
+------
+
+These tests are in ``dv/tb/kp_top_tests_probe.cpp``. They drive what the other
+tests leave alone: several faults in one event, faults on the first and last
+sample of a span, and random channel settings across the legal register space.
+Besides the record and counter checks of the harness, each probe keeps a log of
+every sample it drove and the set each channel took, and checks every record
+against the span rules of section Close-time flags from that log alone. GAP
+must be set exactly when a sample of the span was invalid, OVERRANGE exactly
+when a valid sample of the span had its over-range bit, and STUCK whenever a
+bit held one value over the span while the range, a higher bit or a step
+said it should move (exactly, where the stuck windows are off). A record is
+REJECT exactly when it has a reason, NONPOS follows TOTAL, a negative TAIL
+carries NEG_TAIL, PADDLE follows ``CH_CTRL``, FOREST and TABLE are clear after
+a close-time reason, and with ``PU_THR`` 0 or no span there is no pile-up
+result and SHIFT reads ``0x8000``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``probe_fault_mix``
+     - both
+     - Use-case settings, eight rounds of one fault combination per channel
+       on neutron-like pulses of 1,000 to 2,500 LSB: a gap inside a pile-up, an
+       over-range sample on a ramp, a stuck bit under a muon, undershoot after
+       a gap, invalid samples that also carry over-range (GAP without
+       OVERRANGE), a muon in the tail, a stuck bit with pile-up, undershoot
+       with pile-up and a gap, a gap in a muon's flat top, a ramp with
+       undershoot, a gap on the leading edge and a ramp with pile-up. Every
+       such event REJECT and never NEUTRON, the span rules on every record,
+       the rate unit's reason counts against the model. Corners: each
+       combination lands in its event's span at least three times, and clean
+       pulses of the same kind are classed NEUTRON.
+     - Close-time flags, Input faults; use case 2
+     - passing
+   * - ``probe_span_edges``
+     - both
+     - Noise-free pulses whose trigger sample is learned from a first pulse,
+       then one invalid or over-range sample at ``t + S - 1``, ``t + S``,
+       ``t + E`` and ``t + E + 1`` of the span, with the standard gates, the
+       widest span (-64 to 1,023, with a tail gate on sample 1,023 alone), and a
+       span of -8 to 100 with the peak window at 110 to 141, where a fault must
+       not flag the event. GAP and OVERRANGE exactly for the samples inside
+       the span. Corner: each case lands on its planned sample at least four
+       times.
+     - Close-time flags, Gates and features
+     - passing
+   * - ``probe_random_settings``
+     - both
+     - Three segments, each with a new random set on every channel (every
+       field of the channel page, random gates, PADDLE now and then), a plain
+       COMMIT under traffic and a SWAP to a random forest of one to eight trees
+       with reject leaves and the odd sixth test. Twelve extremes rotate over
+       the channels: a gate from -64 to 1,023, a gate on sample 1,023 alone,
+       CFD delay 1 and 32, fraction 0 and 63, HOLDOFF 0, BL_LOG2 below 4 and
+       above 10, ARM_THR 0 and 16,383 (no trigger at all) and ARM_TIMEOUT 0.
+       Refused gate words leave the shadow as it was. Every record against
+       the model, the span rules, the reason counts, and each extreme that
+       can trigger triggered. Pulses of 30 to 8,000 LSB, the coincidence
+       window random up to 40 on the full build.
+     - Channel registers, Configuration and commit, Evaluation, Close-time
+       flags
+     - failing (known issue): FOREST stays set with PADDLE or NEG_TAIL when
+       the forest reached a reject leaf before close, and the model keeps
+       FOREST with PU_IN
+
 Coverage
 --------
 

@@ -52,6 +52,12 @@ TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
     rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22
 
+# Probes: combined faults, span edges, random settings, racing commands and resets
+TOP_TB += dv/tb/kp_top_tests_probe.cpp
+TOP_PROBES := probe_fault_mix:71 probe_span_edges:72 probe_random_settings:73
+TOP_FULL += $(TOP_PROBES)
+TOP_MINIMAL += $(TOP_PROBES)
+
 # Cover points
 TOP_FULL += rob_full:61 tree_command_zero:62
 TOP_MINIMAL += rob_full:61 tree_command_zero:62

@@ -1,0 +1,690 @@
+// Probes of kp_top: combined input faults, span edges, random channel settings and racing commands
+#include <algorithm>
+#include <climits>
+#include <cmath>
+#include <random>
+
+#include "kp_top_tests.h"
+
+using namespace kp;
+
+namespace {
+
+// Port log
+
+// Every sample driven at the ports, with the baseline the model held for it, and the sets each
+// channel took; the span checks below read the samples back from here, not from the model
+class PortLog {
+  public:
+    explicit PortLog(Harness& h) : h_(h) {
+        restart();
+        h.after_edge.push_back([this]() { edge(); });
+    }
+    ~PortLog() { h_.after_edge.clear(); }
+
+    // After a reset of the block the indices start again from 0
+    void restart() {
+        for (int c = 0; c < kNumChannels; c++) {
+            samples_[c].clear();
+            baselines_[c].clear();
+            taken_[c].assign(1, {INT64_MIN, h_.model.channel(c).config});
+            take_[c] = h_.model.channel(c).take_index();
+        }
+    }
+
+    bool known(int64_t index) const { return index >= 0 && index < int64_t(samples_[0].size()); }
+    const LaneSample& sample(int c, int64_t index) const { return samples_[c][size_t(index)]; }
+    int32_t baseline(int c, int64_t index) const { return baselines_[c][size_t(index)]; }
+
+    // The set in effect at an index; a channel takes a set only outside its events
+    const ChannelConfig& config_at(int c, int64_t index) const {
+        const auto& list = taken_[c];
+        size_t i = list.size() - 1;
+        while (i > 0 && list[i].first > index)
+            i--;
+        return list[i].second;
+    }
+
+  private:
+    void edge() {
+        const int64_t index = h_.model.index() - 1;
+        for (int c = 0; c < kNumChannels; c++) {
+            if (int64_t(samples_[c].size()) != index) {
+                samples_[c].resize(size_t(index));
+                baselines_[c].resize(size_t(index));
+            }
+            samples_[c].push_back(h_.lane_sample(c));
+            baselines_[c].push_back(h_.model.channel(c).baseline_at(index));
+            const int64_t take = h_.model.channel(c).take_index();
+            if (take != take_[c]) {
+                taken_[c].push_back({take, h_.model.channel(c).config});
+                take_[c] = take;
+            }
+        }
+    }
+
+    Harness& h_;
+    std::vector<LaneSample> samples_[kNumChannels];
+    std::vector<int32_t> baselines_[kNumChannels];
+    std::vector<std::pair<int64_t, ChannelConfig>> taken_[kNumChannels];
+    int64_t take_[kNumChannels] = {};
+};
+
+// Span rules
+
+struct SpanFacts {
+    bool has_span = false;
+    bool gap = false;
+    bool overrange = false;
+    uint16_t stuck_bits = 0;
+};
+
+int bit_of(int x, int i) { return (x >> i) & 1; }
+
+// GAP, OVERRANGE and the stuck verdict over an event's span, from the driven samples
+SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int64_t t) {
+    SpanFacts facts;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return facts;
+    facts.has_span = true;
+    const int64_t first = t + config.first_gate_start();
+    const int64_t last = t + last_end;
+
+    int ones = 0, zeros = 0, low = INT_MAX, high = INT_MIN;
+    for (int64_t j = first; j <= last; j++) {
+        const LaneSample& s = log.sample(c, j);
+        if (!s.valid) {
+            facts.gap = true;
+            continue;
+        }
+        facts.overrange |= s.overrange;
+        const int x = s.x & 0x3FFF;
+        ones |= x;
+        zeros |= ~x & 0x3FFF;
+        low = std::min(low, int(s.x));
+        high = std::max(high, int(s.x));
+    }
+    if (low > high) return facts;
+
+    const int changed = ones & zeros;
+    for (int i = 0; i <= 12; i++) {
+        if (bit_of(changed, i)) continue;
+        bool stuck = high - low > (1 << (i + 1)) || (changed >> (i + 1)) != 0;
+        for (int64_t j = first + 1; j <= last && !stuck && config.pu_thr != 0; j++) {
+            const LaneSample& before = log.sample(c, j - 1);
+            const LaneSample& now = log.sample(c, j);
+            if (!before.valid || !now.valid) continue;
+            const int32_t y_before = 64 * before.x - log.baseline(c, j - 1);
+            stuck = 2 * (before.x - now.x) > (1 << i) ||
+                    (y_before < -32 * config.pu_thr && 2 * (now.x - before.x) > (1 << i));
+        }
+        if (stuck) facts.stuck_bits |= uint16_t(1u << i);
+    }
+    return facts;
+}
+
+// Records against the span rules and against their own fields, with the model's event of each
+struct SpanTally {
+    int records = 0;
+    int gap = 0;
+    int overrange = 0;
+    int stuck = 0;
+    int rejects = 0;
+};
+
+SpanTally check_span_rules(Harness& h, const PortLog& log, bool windows_off) {
+    std::map<std::pair<int, uint64_t>, const Event*> by_stamp;
+    const std::vector<Event> events = h.model.events();
+    for (const Event& event : events)
+        by_stamp[{event.channel, event.timestamp}] = &event;
+
+    SpanTally tally;
+    int reported = 0;
+    auto fail = [&](bool ok, const Event& event, const char* what, uint32_t reasons) {
+        h.bench.check(ok || reported >= 20, "channel %d t %lld: %s (reasons 0x%03x)", event.channel,
+                      (long long)event.t, what, reasons);
+        reported += !ok;
+    };
+    for (const Record& record : h.received) {
+        const uint32_t* w = record.data();
+        const auto found = by_stamp.find({int(KP_REC_CHANNEL(w)), KP_REC_TIMESTAMP(w)});
+        if (found == by_stamp.end()) continue;
+        const Event& event = *found->second;
+        const int c = event.channel;
+        const ChannelConfig& config = log.config_at(c, event.arm);
+        const int64_t first = event.t + std::min(config.first_gate_start(), 0);
+        const int64_t last = event.t + std::max(config.last_gate_end(), 0);
+        if (!log.known(first) || !log.known(last)) continue;
+
+        const uint32_t reasons = KP_REC_REASONS(w);
+        const SpanFacts facts = span_facts(log, c, config, event.t);
+        tally.records++;
+        tally.gap += facts.gap;
+        tally.overrange += facts.overrange;
+        tally.stuck += facts.stuck_bits != 0;
+        tally.rejects += KP_REC_CLASS(w) == KP_CLASS_REJECT;
+
+        fail(((reasons & KP_REASON_GAP) != 0) == facts.gap, event, "GAP against the samples of the span", reasons);
+        fail(((reasons & KP_REASON_OVERRANGE) != 0) == facts.overrange, event,
+             "OVERRANGE against the samples of the span", reasons);
+        if (facts.stuck_bits) fail(reasons & KP_REASON_STUCK, event, "a bit held over the span without STUCK", reasons);
+        if (windows_off)
+            fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0), event,
+                 "STUCK against the span verdict", reasons);
+        fail(((reasons & KP_REASON_PADDLE) != 0) == config.paddle, event, "PADDLE against CH_CTRL", reasons);
+        fail((reasons != 0) == (KP_REC_CLASS(w) == KP_CLASS_REJECT), event, "REJECT exactly when a reason is set",
+             reasons);
+        fail(((reasons & KP_REASON_NONPOS) != 0) == (KP_REC_TOTAL(w) <= 0), event, "NONPOS against TOTAL", reasons);
+        if (KP_REC_TAIL(w) < 0) fail(reasons & KP_REASON_NEG_TAIL, event, "negative TAIL without NEG_TAIL", reasons);
+        if (reasons & kCancelReasons)
+            fail(!(reasons & (KP_REASON_FOREST | KP_REASON_TABLE)), event, "forest reasons after a cancel", reasons);
+        if (config.pu_thr == 0 || !facts.has_span)
+            fail(KP_REC_SHIFT(w) == kShiftAbstain && !KP_REC_PU_POST(w) &&
+                     !(reasons & (KP_REASON_SHIFT | KP_REASON_PU_IN | KP_REASON_PU_PRE)),
+                 event, "pile-up results with the inspector off", reasons);
+    }
+    std::printf("span rules: %d records, %d with a gap, %d over range, %d with a held bit, %d REJECT\n",
+                tally.records, tally.gap, tally.overrange, tally.stuck, tally.rejects);
+    return tally;
+}
+
+// The model's event of a channel whose trigger lies within a few samples of a pulse start
+const Event* event_near(const std::vector<Event>& events, int c, double start) {
+    for (const Event& event : events)
+        if (event.channel == c && double(event.t) >= start - 8 && double(event.t) <= start + 8) return &event;
+    return nullptr;
+}
+
+const Record* record_of(const Harness& h, const Event& event) {
+    for (const Record& record : h.received)
+        if (int(KP_REC_CHANNEL(record.data())) == event.channel && KP_REC_TIMESTAMP(record.data()) == event.timestamp)
+            return &record;
+    return nullptr;
+}
+
+double uniform(std::mt19937_64& random, double low, double high) {
+    return low + (high - low) * double(random() >> 11) / double(uint64_t(1) << 53);
+}
+
+// Faults combined in one event
+
+enum Combo {
+    kGapInPileup,
+    kOverrangeOnRamp,
+    kStuckUnderMuon,
+    kUndershootAfterGap,
+    kInvalidOverrange,
+    kMuonInTail,
+    kStuckWithPileup,
+    kUndershootPileupGap,
+    kGapInMuonTop,
+    kRampAndUndershoot,
+    kGapOnLeadingEdge,
+    kRampAndPileup,
+    kCombos
+};
+
+const char* const kComboNames[kCombos] = {
+    "gap inside a pile-up",       "over-range on a ramp",    "stuck bit under a muon",
+    "undershoot after a gap",     "invalid over-range",      "muon in the tail",
+    "stuck bit with pile-up",     "undershoot, pile-up, gap", "gap in a muon's flat top",
+    "ramp and undershoot",        "gap on the leading edge", "ramp and pile-up"};
+
+struct Planned {
+    int channel;
+    Combo combo;
+    double start;
+};
+
+// One combination per channel and round, on neutron-like pulses that the forest classes NEUTRON
+// when they are clean; four pulses in sixteen stay clean. Every detector is on at the
+// use-case levels, with the stuck windows off, so the span verdict alone gives STUCK.
+void probe_fault_mix(Harness& h) {
+    constexpr int kRounds = 8;
+    constexpr double kSpacing = 1500;
+    h.reset();
+    PortLog log(h);
+    start_with(h, [&h](int c, ChannelSetup& s) { s = use_case_channel(h.lanes[size_t(c)].offset()); });
+    std::mt19937_64 random(named_seed("mix", h.seed));
+
+    std::vector<Planned> planned;
+    const double base = double(h.model.index()) + 500;
+    for (int k = 0; k < kRounds; k++)
+        for (int c = 0; c < kNumChannels; c++) {
+            const double at = base + kSpacing * k + 53.0 * c + uniform(random, 0, 1);
+            const int64_t t = int64_t(at);
+            Lane& lane = h.lanes[size_t(c)];
+            const Combo combo = Combo((c + 5 * k) % (kCombos + 4));
+            planned.push_back({c, std::min(combo, kCombos), at});
+            lane.add_pulse(make_pulse(at, uniform(random, 1000, 2500), true));
+            if (combo >= kCombos) continue;
+            const int64_t d = int64_t(uniform(random, 40, 180));
+            switch (combo) {
+            case kGapInPileup: {
+                lane.add_pulse(make_pulse(double(t + d), 800, false));
+                const int64_t gap = t + d + int64_t(uniform(random, -2, 4));
+                lane.add_fault(Fault{Fault::kValidGap, gap, gap + int64_t(uniform(random, 0, 12)), 0, 0, 0, 0});
+                break;
+            }
+            case kOverrangeOnRamp: {
+                const double slope = uniform(random, 0.02, 0.1) * (k & 1 ? -1 : 1);
+                lane.add_fault(Fault{Fault::kRamp, t - 300, t + 300, 0, 0, slope, 0});
+                lane.add_fault(Fault{Fault::kRamp, t + 300, t + 900, 0, 0, -slope, 0});
+                lane.add_fault(Fault{Fault::kOverrange, t + d, t + d, 0, 0, 0, 0});
+                break;
+            }
+            case kStuckUnderMuon:
+                lane.add_muon(at + 0.5);
+                lane.add_fault(Fault{Fault::kStuckBit, t - 400, t + 600, 4 + k % 5, k & 1, 0, 0});
+                break;
+            case kUndershootAfterGap: {
+                const int64_t gap = t + 20 + d / 4;
+                const int64_t length = int64_t(uniform(random, 1, 30));
+                lane.add_fault(Fault{Fault::kValidGap, gap, gap + length - 1, 0, 0, 0, 0});
+                lane.add_fault(Fault{Fault::kUndershoot, gap + length, gap + 400, 0, 0, 0, uniform(random, 60, 200)});
+                break;
+            }
+            case kInvalidOverrange:
+                lane.add_fault(Fault{Fault::kValidGap, t + d, t + d + 3, 0, 0, 0, 0});
+                lane.add_fault(Fault{Fault::kOverrange, t + d, t + d + 3, 0, 0, 0, 0});
+                break;
+            case kMuonInTail:
+                lane.add_muon(double(t + d) + 0.3);
+                break;
+            case kStuckWithPileup:
+                lane.add_pulse(make_pulse(double(t + d), 900, false));
+                lane.add_fault(Fault{Fault::kStuckBit, t - 400, t + 600, 3, 0, 0, 0});
+                break;
+            case kUndershootPileupGap:
+                lane.add_fault(Fault{Fault::kUndershoot, t + 25, t + 400, 0, 0, 0, uniform(random, 60, 200)});
+                lane.add_pulse(make_pulse(double(t + d), 700, false));
+                lane.add_fault(Fault{Fault::kValidGap, t + d + 30, t + d + 32, 0, 0, 0, 0});
+                break;
+            case kGapInMuonTop:
+                h.lanes[size_t(c)].add_muon(at + 0.5);
+                lane.add_fault(Fault{Fault::kValidGap, t + 15, t + 15 + d / 20, 0, 0, 0, 0});
+                break;
+            case kRampAndUndershoot:
+                lane.add_fault(Fault{Fault::kRamp, t + 20, t + 420, 0, 0, 0.1, 0});
+                lane.add_fault(Fault{Fault::kRamp, t + 420, t + 820, 0, 0, -0.1, 0});
+                lane.add_fault(Fault{Fault::kUndershoot, t + 25, t + 400, 0, 0, 0, uniform(random, 60, 200)});
+                break;
+            case kGapOnLeadingEdge:
+                lane.add_fault(Fault{Fault::kValidGap, t + 1, t + 2, 0, 0, 0, 0});
+                break;
+            case kRampAndPileup:
+                lane.add_fault(Fault{Fault::kRamp, t + 20, t + 420, 0, 0, -0.1, 0});
+                lane.add_fault(Fault{Fault::kRamp, t + 420, t + 820, 0, 0, 0.1, 0});
+                lane.add_pulse(make_pulse(double(t + d), 600, true));
+                break;
+            default:
+                break;
+            }
+        }
+    h.run(uint64_t(kSpacing * kRounds) + 1500);
+    finish_checks(h);
+    check_span_rules(h, log, true);
+    check_reason_counts(h);
+
+    // Every combination REJECT, never NEUTRON, with the fault that the span holds
+    const std::vector<Event> events = h.model.events();
+    int reached[kCombos] = {}, clean_neutron = 0;
+    for (const Planned& p : planned) {
+        const Event* event = event_near(events, p.channel, p.start);
+        if (event == nullptr) continue;
+        const Record* record = record_of(h, *event);
+        if (record == nullptr) continue;
+        const uint32_t* w = record->data();
+        if (p.combo == kCombos) {
+            clean_neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
+            continue;
+        }
+        h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT, "channel %d t %lld %s: class %u reasons 0x%03x",
+                      p.channel, (long long)event->t, kComboNames[p.combo], KP_REC_CLASS(w), KP_REC_REASONS(w));
+        h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld %s classed NEUTRON", p.channel,
+                      (long long)event->t, kComboNames[p.combo]);
+        const SpanFacts facts = span_facts(log, p.channel, log.config_at(p.channel, event->arm), event->t);
+        bool hit = true;
+        if (p.combo == kGapInPileup || p.combo == kUndershootAfterGap || p.combo == kUndershootPileupGap ||
+            p.combo == kGapInMuonTop || p.combo == kGapOnLeadingEdge)
+            hit = facts.gap;
+        if (p.combo == kOverrangeOnRamp || p.combo == kMuonInTail) hit = facts.overrange;
+        if (p.combo == kStuckUnderMuon) hit = facts.overrange && facts.stuck_bits != 0;
+        if (p.combo == kStuckWithPileup) hit = facts.stuck_bits != 0;
+        if (p.combo == kInvalidOverrange) hit = facts.gap && !facts.overrange;
+        reached[p.combo] += hit;
+    }
+    for (int combo = 0; combo < kCombos; combo++) {
+        std::printf("%-26s %d events reached\n", kComboNames[combo], reached[combo]);
+        expect_corner(h, reached[combo] >= 3, kComboNames[combo]);
+    }
+    expect_corner(h, clean_neutron >= 4, "clean neutron-like pulses classed NEUTRON");
+}
+
+// Faults on the first and last sample of a span
+
+enum EdgeCase { kGapBefore, kGapFirst, kGapLast, kGapAfter, kOvrBefore, kOvrFirst, kOvrLast, kOvrAfter, kEdgeCases };
+
+// Channels 0 to 5 have the standard gates, 6 to 11 the widest span (-64 to 1,023, with a tail gate of
+// the one sample 1,023), and 12 to 15 a span of -8 to 100 with the peak window at 110 to 141, past
+// the span, where a gap or an over-range sample must not flag the event
+ChannelSetup edge_channel(int c, int offset) {
+    ChannelSetup s = standard_channel(offset);
+    if (c >= 6 && c < 12) {
+        s.word[4] = KP_GATE(-64, 1023);
+        s.word[5] = KP_GATE(-64, 12);
+        s.word[6] = KP_GATE(13, 1023);
+        s.word[7] = KP_GATE(30, 1023);
+        s.word[8] = KP_GATE(1023, 1023);
+    } else if (c >= 12) {
+        s.word[4] = KP_GATE(-8, 100);
+        s.word[6] = KP_GATE(13, 100);
+        s.word[7] = KP_GATE(30, 100);
+        s.word[8] = KP_GATE(60, 100);
+        s.word[9] = KP_GATE(110, 141);
+    }
+    return s;
+}
+
+void probe_span_edges(Harness& h) {
+    constexpr int kRounds = 10;
+    constexpr double kSpacing = 1600;
+    constexpr double kPhase = 0.37;
+    h.reset();
+    quiet_lanes(h);
+    PortLog log(h);
+    start_with(h, [&h](int c, ChannelSetup& s) { s = edge_channel(c, h.lanes[size_t(c)].offset()); });
+
+    // A first pulse on each channel gives the trigger's place; noise-free lanes repeat it exactly
+    const double calibrate = std::floor(double(h.model.index()) + 400) + kPhase;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].add_pulse(make_pulse(calibrate + 40 * c, 1500, true));
+    h.run(uint64_t(kSpacing) + 600);
+    int64_t lead[kNumChannels] = {};
+    {
+        const std::vector<Event> events = h.model.events();
+        for (int c = 0; c < kNumChannels; c++) {
+            const Event* event = event_near(events, c, calibrate + 40 * c);
+            h.bench.check(event != nullptr, "channel %d: no trigger on the first pulse", c);
+            if (event) lead[c] = event->t - int64_t(std::floor(calibrate + 40 * c));
+        }
+    }
+
+    struct Placed {
+        int channel;
+        int kind;
+        int64_t t;
+        bool inside;
+        bool gap;
+    };
+    std::vector<Placed> placed;
+    const double base = std::floor(double(h.model.index()) + 400) + kPhase;
+    for (int k = 0; k < kRounds; k++)
+        for (int c = 0; c < kNumChannels; c++) {
+            const double at = base + kSpacing * k + 40 * c;
+            const int64_t t = int64_t(std::floor(at)) + lead[c];
+            const ChannelConfig config = log.config_at(c, h.model.index());
+            const int kind = (c + k) % (c >= 12 ? 10 : kEdgeCases);
+            const int64_t first = t + config.first_gate_start();
+            const int64_t last = t + config.last_gate_end();
+            int64_t index = 0;
+            switch (kind % 4) {
+            case 0:
+                index = first - 1;
+                break;
+            case 1:
+                index = first;
+                break;
+            case 2:
+                index = last;
+                break;
+            default:
+                index = last + 1;
+                break;
+            }
+            if (kind >= kEdgeCases) index = t + 110 + 15 * k % 32;
+            const bool gap = kind < 4 || kind == 8;
+            h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, true));
+            h.lanes[size_t(c)].add_fault(Fault{gap ? Fault::kValidGap : Fault::kOverrange, index, index, 0, 0, 0, 0});
+            placed.push_back({c, kind, t, index >= first && index <= last, gap});
+        }
+    h.run(uint64_t(kSpacing * kRounds) + 1500);
+    finish_checks(h);
+    check_span_rules(h, log, true);
+
+    // Each fault on its planned sample, GAP and OVERRANGE exactly for the samples inside the span
+    const std::vector<Event> events = h.model.events();
+    int reached[10] = {};
+    for (const Placed& p : placed) {
+        const Event* event = event_near(events, p.channel, double(p.t));
+        const Record* record = event ? record_of(h, *event) : nullptr;
+        if (record == nullptr || event->t != p.t) continue;
+        reached[p.kind]++;
+        const uint32_t reasons = KP_REC_REASONS(record->data());
+        const uint32_t want = p.inside ? (p.gap ? KP_REASON_GAP : KP_REASON_OVERRANGE) : 0;
+        h.bench.check((reasons & (KP_REASON_GAP | KP_REASON_OVERRANGE)) == want,
+                      "channel %d t %lld edge case %d: reasons 0x%03x, expected GAP/OVERRANGE 0x%03x", p.channel,
+                      (long long)p.t, p.kind, reasons, want);
+    }
+    for (int kind = 0; kind < 10; kind++)
+        expect_corner(h, reached[kind] >= 4, "a fault on every edge of the span and in the peak window");
+}
+
+// Random settings across the legal register space
+
+// A gate word with offsets in -64..1023 and end >= start, or a disabled one
+uint32_t random_gate(std::mt19937_64& random, int latest_start, int longest) {
+    if (random() % 8 == 0) return KP_GATE_OFFSETS(int(random() % 1088) - 64, int(random() % 1088) - 64);
+    const int start = random() % 6 == 0 ? -64 : -64 + int(random() % uint64_t(latest_start + 65));
+    const int end = random() % 6 == 0 ? 1023 : std::min(1023, start + int(random() % uint64_t(longest + 1)));
+    return KP_GATE(start, end);
+}
+
+// Extremes that every segment puts on a channel of its own, on top of the random words
+enum Extreme {
+    kWidestGate,
+    kLastSampleGate,
+    kDelayOne,
+    kDelayMax,
+    kFractionZero,
+    kFractionMax,
+    kHoldoffZero,
+    kWindowSmallest,
+    kWindowLargest,
+    kThresholdZero,
+    kThresholdTop,
+    kTimeoutZero,
+    kExtremes
+};
+
+const char* const kExtremeNames[kExtremes] = {
+    "gate from -64 to 1023", "gate on sample 1023 alone", "CFD delay 1",        "CFD delay 32",
+    "CFD fraction 0",        "CFD fraction 63",          "HOLDOFF 0",          "BL_LOG2 below 4",
+    "BL_LOG2 above 10",      "ARM_THR 0",                "ARM_THR 16383",      "ARM_TIMEOUT 0"};
+
+ChannelSetup random_channel(std::mt19937_64& random, int offset, int extreme) {
+    auto pick = [&random](std::initializer_list<uint32_t> values) {
+        return *(values.begin() + random() % values.size());
+    };
+    ChannelSetup s;
+    s.word[0] = KP_CH_CTRL_ENABLE | (random() % 10 == 0 ? KP_CH_CTRL_PADDLE : 0) |
+                KP_CH_CTRL_BL_LOG2(4 + random() % 7) | KP_CH_CTRL_TAIL_SEL(random() % 4) |
+                KP_CH_CTRL_TAIL_GUARD(pick({0, 0, 128, uint32_t(random() % 1024)}));
+    s.word[1] = KP_CH_ARM_THR(20 + random() % 400) | KP_CH_ARM_FREEZE(pick({0, 256, 1024, 4095, uint32_t(random() % 4096)}));
+    s.word[2] = KP_CH_CFD_FRACTION(random() % 64) | KP_CH_CFD_DELAY(1 + random() % 32);
+    s.word[3] = KP_CH_TIMING_ARM_TMO(pick({8, 32, 1023, uint32_t(1 + random() % 64)})) |
+                KP_CH_TIMING_HOLDOFF(pick({0, 64, 300, 2047, uint32_t(random() % 600)}));
+    s.word[4] = random_gate(random, 0, 400);
+    for (int g = 5; g < 10; g++)
+        s.word[g] = random_gate(random, 200, 300);
+    s.word[10] = KP_CH_ARM_THR(pick({0, 40, 16383, uint32_t(random() % 600)}));
+    s.word[11] = uint32_t(random() % 256) | uint32_t(random() % 256) << 8 |
+                 pick({0, 40, 16383, uint32_t(15 + random() % 200)}) << 16;
+    s.word[12] = pick({0, 40 * 64, uint32_t(random() % 65536)}) | pick({0, 4 * 64, uint32_t(random() % 65536)}) << 16;
+    s.word[13] = (random() % 3 == 0 ? 1u << 31 : 0) | (uint32_t(offset * 64 + int(random() % 640) - 320) & 0xFFFFF);
+    s.word[14] = pick({0, 10 * 64, uint32_t(random() % 65536)});
+    s.word[15] = uint32_t(random() % 256) | pick({0, 0, 256, uint32_t(16 + random() % 4096)}) << 8;
+
+    switch (extreme) {
+    case kWidestGate:
+        s.word[4] = KP_GATE(-64, 1023);
+        break;
+    case kLastSampleGate:
+        s.word[6 + random() % 3] = KP_GATE(1023, 1023);
+        break;
+    case kDelayOne:
+        s.word[2] = KP_CH_CFD_FRACTION(random() % 64) | KP_CH_CFD_DELAY(1);
+        break;
+    case kDelayMax:
+        s.word[2] = KP_CH_CFD_FRACTION(random() % 64) | KP_CH_CFD_DELAY(32);
+        break;
+    case kFractionZero:
+        s.word[2] = KP_CH_CFD_FRACTION(0) | KP_CH_CFD_DELAY(1 + random() % 32);
+        break;
+    case kFractionMax:
+        s.word[2] = KP_CH_CFD_FRACTION(63) | KP_CH_CFD_DELAY(1 + random() % 32);
+        break;
+    case kHoldoffZero:
+        s.word[3] &= ~KP_CH_TIMING_HOLDOFF(0x7FF);
+        break;
+    case kWindowSmallest:
+        s.word[0] = (s.word[0] & ~KP_CH_CTRL_BL_LOG2(15)) | KP_CH_CTRL_BL_LOG2(random() % 5);
+        break;
+    case kWindowLargest:
+        s.word[0] = (s.word[0] & ~KP_CH_CTRL_BL_LOG2(15)) | KP_CH_CTRL_BL_LOG2(10 + random() % 6);
+        break;
+    case kThresholdZero:
+        // Noise arms the channel all the time, so a long holdoff keeps a third trigger away from
+        // a slot whose release is still open
+        s.word[1] &= ~KP_CH_ARM_THR(0x3FFF);
+        s.word[3] = (s.word[3] & ~KP_CH_TIMING_HOLDOFF(0x7FF)) | KP_CH_TIMING_HOLDOFF(600);
+        s.word[11] &= ~0xFF00u;
+        break;
+    case kThresholdTop:
+        s.word[1] |= KP_CH_ARM_THR(0x3FFF);
+        break;
+    case kTimeoutZero:
+        s.word[3] &= ~KP_CH_TIMING_ARM_TMO(0x3FF);
+        break;
+    default:
+        break;
+    }
+    return s;
+}
+
+// A random forest that obeys the load rules: node children come from a counter that only rises,
+// so every child index lies above its parent. Now and then a fifth test has a node child, which
+// makes a sixth test.
+ForestBank random_forest(std::mt19937_64& random) {
+    ForestBank bank{};
+    bank.trees = 1 + int(random() % 8);
+    bank.neutron_thr = int16_t(int(random() % 17) - 2);
+    bank.gamma_thr = int16_t(-int(random() % 17) + 2);
+    const int32_t scales[] = {0, 64, 64 * 100, 64 * 1000, 64 * 10000, 64 * 100000, -64 * 100};
+    for (int t = 0; t < bank.trees; t++) {
+        int next = 0;
+        std::function<uint16_t(int)> child = [&](int depth) -> uint16_t {
+            const bool internal = depth <= kMaxTests ? random() % 10 < 6 : random() % 20 == 0;
+            if (!internal || next > 30) return random() % 30 == 0 ? child_reject() : child_leaf(int(random() % 11) - 5);
+            const int index = next++;
+            if (depth > kMaxTests) {
+                bank.node[t][index] = node_leaf(child_leaf(int(random() % 11) - 5));
+                return child_node(index);
+            }
+            const int x = int(random() % 8);
+            if (random() % 2) {
+                const int32_t scale = scales[random() % 7];
+                bank.node[t][index] = node_threshold(x, scale + int32_t(random() % 4096) * (scale / 64 + 1) / 64, 0, 0);
+            } else {
+                bank.node[t][index] = node_ratio(x, int(random() % 8), uint16_t(random()), uint16_t(random()), 0, 0);
+            }
+            const uint16_t if_true = child(depth + 1);
+            const uint16_t if_false = child(depth + 1);
+            bank.node[t][index] |= uint64_t(if_true) << 42 | uint64_t(if_false) << 32;
+            return child_node(index);
+        };
+        if (random() % 12 == 0) {
+            bank.node[t][0] = node_leaf(child_leaf(int(random() % 11) - 5));
+            continue;
+        }
+        const uint16_t root = child(1);
+        if ((root >> 8) != 0) bank.node[t][0] = node_leaf(root);
+    }
+    return bank;
+}
+
+// Every segment gives each channel new random settings, some at an extreme, with a plain COMMIT
+// under traffic and a SWAP to a random forest; refused gate words leave the shadow alone
+void probe_random_settings(Harness& h) {
+    constexpr int kSegments = 3;
+    constexpr int64_t kSegment = 16000;
+    std::mt19937_64 random(named_seed("settings", h.seed));
+    h.build.coinc_window = int(random() % 41);
+    h.model.build = h.build;
+    h.reset();
+    PortLog log(h);
+    start_with(h, [&](int c, ChannelSetup& s) { s = random_channel(random, h.lanes[size_t(c)].offset(), -1); });
+    if (kFullBuild) h.expect_write(KP_COINC_WINDOW, uint32_t(h.build.coinc_window), false, "COINC_WINDOW");
+
+    int reached[kExtremes] = {};
+    int bank = 1;
+    for (int segment = 0; segment < kSegments; segment++) {
+        // New sets: the extremes rotate over the channels
+        int extreme_of[kNumChannels];
+        for (int c = 0; c < kNumChannels; c++) {
+            extreme_of[c] = (c + 5 * segment) % (kExtremes + 4);
+            if (extreme_of[c] >= kExtremes) extreme_of[c] = -1;
+            h.configure_channel(c, random_channel(random, h.lanes[size_t(c)].offset(), extreme_of[c]));
+        }
+        const int c = int(random() % kNumChannels);
+        const uint32_t kept = h.read(KP_CH_ADDR(c, KP_CH_GATE_TAIL1));
+        for (uint32_t refused : {KP_GATE(20, 19), KP_GATE(0, 1024), KP_GATE_OFFSETS(-65, 0), 0x80000400u})
+            h.bench.check(!h.model_write(KP_CH_ADDR(c, KP_CH_GATE_TAIL1), refused, "refused gate word"),
+                          "gate word 0x%08x accepted by the model", refused);
+        h.bench.check(h.read(KP_CH_ADDR(c, KP_CH_GATE_TAIL1)) == kept, "a refused gate word changed the shadow");
+        h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+
+        // The other bank is free long after the last swap
+        h.run(3000);
+        h.load_bank(bank ^ 1, random_forest(random));
+        h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+        bank ^= 1;
+
+        uint64_t before[kNumChannels];
+        for (int k = 0; k < kNumChannels; k++)
+            before[k] = h.model.channel(k).triggers;
+        const int64_t first = h.model.index() + 100;
+        for (int k = 0; k < kNumChannels; k++) {
+            h.lanes[size_t(k)].poisson(1.0 / 2500, first, first + kSegment - 3000, 0.4, 30, 600);
+            h.lanes[size_t(k)].poisson(1.0 / 5000, first, first + kSegment - 3000, 0.4, 600, 8000);
+        }
+        h.run(uint64_t(kSegment - 3000));
+        for (int k = 0; k < kNumChannels; k++) {
+            const uint64_t triggers = h.model.channel(k).triggers - before[k];
+            if (extreme_of[k] < 0) continue;
+            if (extreme_of[k] == kThresholdTop)
+                h.bench.check(triggers == 0, "channel %d with ARM_THR 16383 triggered %llu times", k,
+                              (unsigned long long)triggers);
+            else if (extreme_of[k] != kTimeoutZero)
+                reached[extreme_of[k]] += triggers > 0;
+            else
+                reached[kTimeoutZero]++;
+        }
+    }
+
+    // A channel at ARM_THR 0 arms on noise, so arming stops before the drain
+    h.set_run(false);
+    finish_checks(h);
+    check_span_rules(h, log, false);
+    check_reason_counts(h);
+    for (int e = 0; e < kExtremes; e++)
+        if (e != kThresholdTop && e != kTimeoutZero) expect_corner(h, reached[e] >= 1, kExtremeNames[e]);
+}
+
+const TopTestEntry kTests[] = {
+    {"probe_fault_mix", probe_fault_mix, 200000},
+    {"probe_span_edges", probe_span_edges, 200000},
+    {"probe_random_settings", probe_random_settings, 400000},
+};
+
+}  // namespace
