@@ -247,6 +247,25 @@ arming the channel when the event ends. A normal pulse has decayed below half
 the threshold long before its event ends, so the channel is usually re-armed
 at ``e + 1``.
 
+With ``STEP_ARM`` set (``CH_ARM[31]``) the channel also arms on a steep leading
+edge, whether or not it is re-armed. The channel is step-ready at ``n`` when
+every condition of available holds except the re-armed state. It step-arms at
+``n`` when it is step-ready, ``v[n-1] = v[n] = 1`` and
+``x[n] - x[n-1] >= ARM_THR`` (``ARM_THR`` of 0 taken as 1). The difference is
+taken on the raw samples and does not depend on the baseline. The channel arms
+at ``n`` when the level rule or the step rule holds there, and when both hold
+it is one arm. A step arm starts an event and clears the re-armed state just as
+a level arm does. Noise does not step-arm as long as ``ARM_THR`` stands well
+clear of the rms difference of two samples (about 4.2 LSB at 3 LSB noise). With
+``STEP_ARM`` clear the channel arms by the level rule alone.
+
+For example, with ``ARM_THR = 40`` a pulse arrives on the tail of a late
+pile-up while the tail still stands 30 LSB above the baseline. The channel is
+not re-armed, so the level rule cannot arm it. Its first sample rises 400 LSB
+over the one before, so with ``STEP_ARM`` set it arms there. A step arm on a
+tail is ordinary pile-up, and the inspector of section Pile-up inspector
+judges the event as it would any other.
+
 Constant-fraction trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -280,6 +299,12 @@ Every other index is dead: disabled, stopped, invalid lane, inside an event
 (including the arm itself and arm timeouts), not yet re-armed after an event, or
 both slots held. Live and dead
 cycles are counted per channel (section Rates and live time).
+
+With ``STEP_ARM`` set the channel is live at ``n`` when it is step-ready and
+does not arm at ``n``. The wait for the re-arm then counts as live, because a
+steep pulse in it would arm the channel. Live time then depends only on the arm
+and trigger indices, which lie on steep edges, and not on where the noise of the
+baseline puts the re-arm.
 
 Gates and features
 ~~~~~~~~~~~~~~~~~~
@@ -1609,7 +1634,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_ARM
      - RW
      - 0
-     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples).
+     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples),
+       ``[31]`` STEP_ARM.
    * - ``0x08``
      - CH_CFD
      - RW
