@@ -51,6 +51,7 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.shift_limit = int(bits(words[14], 0, 16));
     config.ovr_run_limit = int(bits(words[15], 0, 8));
     config.stuck_window = int(bits(words[15], 8, 16));
+    config.step_arm = (words[1] >> kStepArmBit) & 1;
     return config;
 }
 
@@ -295,21 +296,27 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         rearmed_ = true;
         rearm_index_ = n;
     }
-    const bool open =
-        config.enable && run && lane.valid && !inside && !blocked && (rearmed_ || !build_.rearm);
+    const bool level_ready = rearmed_ || !build_.rearm;
+    const bool step_ready = config.step_arm;
+    const bool open = config.enable && run && lane.valid && !inside && !blocked && (level_ready || step_ready);
     const bool available = open && has_slot;
     if (open && !has_slot && uncertain) ambiguous++;
-    const bool arm = available && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
+    const bool level_arm = level_ready && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
+    const bool step_edge = n > 0 && at(n - 1).valid && 64 * (int32_t(lane.x) - at(n - 1).x) >= config.arm_level();
+    const bool arm = available && (level_arm || (step_ready && step_edge));
     if (arm) {
         armed_ = true;
         rearmed_ = false;
         arm_index_ = n;
+        arm_step_only_ = !level_arm;
         inside = true;
     }
     if (available && !arm)
         live++;
     else
         dead++;
+    now.arm_state = uint8_t((level_ready ? kArmRearmed : 0) | (available && !arm ? kArmLive : 0) |
+                            (step_ready && step_edge ? kArmStep : 0));
 
     // Trigger or arm timeout
     if (armed_ && cfd(n - 1) < 0 && cfd(n) >= 0) {
@@ -325,6 +332,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         Event event;
         event.channel = channel_;
         event.arm = arm_index_;
+        event.step_only = arm_step_only_;
         event.trigger_edge = n;
         event.t = n - 1;
         event.timestamp = previous_time;
@@ -559,6 +567,9 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
     for (int64_t j = last + 1; j <= last + config.pu_post; j++)
         event.pu_post |= edge(j);
 
+    // PU_PRE and PU_IN are close-time reasons too, so they cancel the forest's verdicts
+    if (event.reasons & kCancelReasons) event.reasons &= uint16_t(~(1u << kForest | 1u << kTable));
+
     bool abstain = event.pu_off;
     int64_t sum = 0;
     for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
@@ -684,6 +695,8 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset <= 0x3C) {
+            // CH_ARM keeps STEP_ARM only where the design has it
+            if (offset == 0x04 && !build.step_arm) data &= ~(1u << kStepArmBit);
             channel_[c].shadow[offset >> 2] = data;
             channel_[c].late_shadow_write(index_ - 1);
         }

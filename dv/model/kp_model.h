@@ -19,6 +19,7 @@ constexpr int kGuard = 16;
 constexpr int kBaselineLag = 4;
 constexpr int kPreTrigger = 64;
 constexpr int kRecordWords = 8;
+constexpr int kStepArmBit = 31;
 
 enum Reason {
     kStuck = 0,
@@ -76,6 +77,7 @@ struct ChannelConfig {
     int shift_limit = 0;
     int ovr_run_limit = 0;
     int stuck_window = 0;
+    bool step_arm = false;
 
     static ChannelConfig decode(const uint32_t words[16]);
     static bool gate_word_accepted(uint32_t word);
@@ -116,6 +118,8 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    // Armed by the step rule at an index where the level rule would not have armed
+    bool step_only = false;
     uint8_t frozen_before_arm = 0;
     ForestResult forest{};
 
@@ -135,6 +139,8 @@ struct BuildOptions {
     bool tail_hold = true;
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = true;
+    // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
+    bool step_arm = false;
 };
 
 // Pile-up detector marks per index
@@ -146,6 +152,11 @@ constexpr int kBusyInvalid = 1;
 constexpr int kBusyEvent = 2;
 constexpr int kBusyFreeze = 4;
 constexpr int kBusyTail = 8;
+
+// Arm state per index
+constexpr int kArmRearmed = 1;
+constexpr int kArmLive = 2;
+constexpr int kArmStep = 4;
 
 // CH_LANE_STATUS bits
 constexpr int kLaneOverrangeBit = 16;
@@ -171,6 +182,7 @@ class ChannelModel {
     bool over_threshold(int64_t index) const { return index >= 0 && at(index).valid && at_or_over(at(index).y); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint8_t busy_at(int64_t index) const { return index < 0 ? 0 : at(index).busy; }
+    uint8_t arm_state_at(int64_t index) const { return index < 0 ? 0 : at(index).arm_state; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
     void late_shadow_write(int64_t edge);
@@ -207,6 +219,7 @@ class ChannelModel {
         bool overrange = false;
         uint8_t busy = 0;
         uint8_t pileup = 0;
+        uint8_t arm_state = 0;
     };
 
     const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }
@@ -269,6 +282,7 @@ class ChannelModel {
     bool armed_ = false;
     bool rearmed_ = true;
     int64_t arm_index_ = 0;
+    bool arm_step_only_ = false;
     int64_t event_end_ = -1;
 
     // Tail hold: the re-arm index after the last event end, and whether a take or reset ended the hold

@@ -137,6 +137,51 @@ void stuck_fall(bool enabled) {
                 190, 178, 172, 170});
 }
 
+// The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
+// level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
+// triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
+// 399 through 457. With the switch off the model drops the bit and channel 0 behaves as channel 1.
+void step_arm(bool enabled) {
+    const char* name = enabled ? "step_arm" : "step_arm_off";
+    BuildOptions build;
+    build.step_arm = enabled;
+    BlockModel model(build);
+    for (int c = 0; c < 2; c++)
+        configure(model, c, 1024, 0, 0);
+    model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+
+    while (model.index() < 1000) {
+        const int n = int(model.index());
+        const int steep = n >= 420 ? int(std::lround(400.0 * std::exp(-(n - 420) / 10.0))) : 0;
+        step(model, {late_level(n, 458) + steep, late_level(n, 458) + steep});
+    }
+
+    std::vector<Event> events[2];
+    for (const Event& event : model.events())
+        events[event.channel].push_back(event);
+    const ChannelModel& on = model.channel(0);
+    const ChannelModel& off = model.channel(1);
+    auto live = [](const ChannelModel& channel, int64_t from, int64_t to) {
+        int count = 0;
+        for (int64_t j = from; j <= to; j++)
+            count += (channel.arm_state_at(j) & kArmLive) != 0;
+        return count;
+    };
+    expect(((on.shadow[1] >> kStepArmBit) & 1) == unsigned(enabled), name, "STEP_ARM kept only with the switch");
+    expect(events[1].size() == 1 && events[1][0].t == 303, name, "STEP_ARM clear: the pulse on the level ignored");
+    expect(live(off, 399, 457) == 0 && (off.arm_state_at(458) & kArmRearmed), name, "dead until the re-arm at 458");
+    if (enabled) {
+        expect(events[0].size() == 2 && events[0][1].arm == 420 && events[0][1].t == 423 && events[0][1].step_only,
+               name, "step arm at 420 and trigger at 423");
+        expect(live(on, 399, 419) == 21 && !(on.arm_state_at(419) & kArmRearmed), name,
+               "live from 399 to 419 before the re-arm");
+    } else {
+        expect(events[0].size() == 1 && live(on, 399, 457) == 0, name, "channel 0 as channel 1");
+    }
+}
+
 }  // namespace
 
 int main() {
@@ -147,5 +192,7 @@ int main() {
     stuck_rise(false);
     stuck_fall(true);
     stuck_fall(false);
+    step_arm(true);
+    step_arm(false);
     return hand_verdict("channel_model");
 }

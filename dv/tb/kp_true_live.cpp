@@ -56,13 +56,20 @@ TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfi
         // After an event the signal must fall below half the arm level before the next arm
         if (!armed && n > end && y_at(n) < level / 2) rearmed = true;
         const bool blocked = n >= last_t + 2 && n <= last_t + 8;
-        const bool available = !armed && rearmed && n > end && !blocked;
-        const bool arms = available && y_at(n - 1) < level && level <= y_at(n);
+
+        // With STEP_ARM a rise of ARM_THR between two samples arms whether or not the channel is
+        // re-armed, and the wait for the re-arm is live. The difference of two driven samples is a
+        // whole number of LSB, and rounding only removes the offset's floating-point residue.
+        const bool available = !armed && (rearmed || config.step_arm) && n > end && !blocked;
+        const bool level_arms = rearmed && y_at(n - 1) < level && level <= y_at(n);
+        const bool step_arms = config.step_arm && std::lround(y_at(n) - y_at(n - 1)) >= level;
+        const bool arms = available && (level_arms || step_arms);
         if (arms) {
             armed = true;
             rearmed = false;
             arm = n;
             arms_++;
+            step_arms_ += !level_arms;
         }
         live_[size_t(n - first)] = available && !arms;
 
