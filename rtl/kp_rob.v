@@ -290,7 +290,11 @@ module kp_rob #(
     end
   end
 
-  assign gather_late_reason = {gather_tree_reason, gather_shift_reject};
+  // A close-time reject cancels the forest, and a forest that ended before
+  // close must not report FOREST or TABLE either.
+  assign gather_late_reason = {
+    gather_tree_reason & {2{~(|gather_close_reason)}}, gather_shift_reject
+  };
   assign gather_reject = (|gather_close_reason) || (|gather_late_reason);
 
   always @(posedge clk) begin

@@ -112,9 +112,11 @@ struct Event {
 // section. The sequence number is filled in at retire.
 kp::Bits expected_record(const Event& event) {
   kp::Bits record(kp::words_for(kRecW), 0);
-  const unsigned reasons = static_cast<unsigned>(field(event.meta, kMetaReason, 12)) |
-                           (event.shift_reject << kReasonShift) |
-                           (event.tree_reason << kReasonForest);
+  // A close-time reason cancels the forest, so FOREST and TABLE are dropped
+  const unsigned close_reasons = static_cast<unsigned>(field(event.meta, kMetaReason, 12));
+  const unsigned forest_reasons = close_reasons != 0 ? 0 : event.tree_reason;
+  const unsigned reasons =
+      close_reasons | (event.shift_reject << kReasonShift) | (forest_reasons << kReasonForest);
   const unsigned tail_sel = static_cast<unsigned>(field(event.meta, kMetaTailSel, 2));
   const int tail_feature = tail_sel == 0 ? 2 : tail_sel == 1 ? 3 : 4;
   copy_field(record, 0, event.meta, kMetaTime, 48);
