@@ -1147,6 +1147,55 @@ result and SHIFT reads ``0x8000``.
      - failing (known issue): FOREST stays set with PADDLE or NEG_TAIL when
        the forest reached a reject leaf before close, and the model keeps
        FOREST with PU_IN
+   * - ``probe_swap_commit_race``
+     - both
+     - Poisson pulses at 1 Mcps a channel with ready low half the time in runs
+       of up to 300 cycles. Every 20 to 320 cycles a SWAP between two valid
+       banks (normal and inverted forest), a COMMIT of a new set on one to four
+       channels (two sets that differ in arm threshold, CFD, holdoff, gates,
+       ToT threshold and tail choice), or both, and now and then a shadow
+       write between a COMMIT and the take. Every record's BANK, CLASS and
+       features against the model, the span rules and the reason counts.
+       Corners: a hundred swaps and commits, triggers at a swap edge and at
+       the edge after, an arm at the edge of a COMMIT, and a hundred events
+       on each set and each bank.
+     - Bank use, Configuration and commit, Requests that meet; use case 4
+     - passing (124 swaps, 196 commits, 1,261 events on the minimal build)
+   * - ``probe_reset_phases``
+     - both
+     - Seven epochs of Poisson traffic, each cut by a reset of the block and
+       the AXI slave (1 to 8 cycles) with a burst open, a COMMIT pending, just
+       after a SWAP with the old bank held, one to four edges after a PPS
+       edge, between the two words of a node write, with a register read
+       open, or at a random cycle. Before each reset the records so far match
+       the model's events in order. After it an access starts in the first
+       cycle (ID, RATE_LATCHES, TIME_LO, HEAD, COMMIT, TREE_STATUS, a gate
+       shadow, COINC_WINDOW, LIVE_LO in turn) and completes normally, and the
+       control, ring, rate, tree and trigger registers read their reset
+       values. A last epoch is checked to the end.
+     - Reset; DR7
+     - passing
+   * - ``probe_backpressure_long``
+     - both
+     - Use case 1 for 150,000 cycles with ready low half the time in runs of
+       up to 1,000 cycles and write responses up to 300 cycles late, PPS
+       every 37,000 cycles with every latched set read and checked, and on
+       the full build the widest coincidence window. No drop, every record,
+       CLASS_LATENCY_MAX within 40.
+     - Host rings, Rates and live time; use case 1, DR11
+     - passing (CLASS_LATENCY_MAX 19 on both builds)
+   * - ``probe_pps_read_edges``
+     - both
+     - Forty PPS edges among light traffic with host polling paused, each
+       with one read timed to complete from ``k + 1`` to ``k + 7``: ELAPSED_LO
+       (against the PPS edges the test placed), RATE_LATCHES, a channel's
+       LIVE_LO (against the rate model) and IRQ_STATUS.PPS. A latched read
+       completing at ``k + 5`` or later returns the new set and an earlier one
+       the previous set, and PPS is seen from ``k + 3``. Corners: reads
+       completing at ``k + 4`` and ``k + 5`` of each latched kind, and at
+       ``k + 2`` and ``k + 3`` of IRQ_STATUS.
+     - Reading the latched set, Time base
+     - passing
 
 Coverage
 --------

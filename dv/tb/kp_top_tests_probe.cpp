@@ -4,6 +4,7 @@
 #include <cmath>
 #include <random>
 
+#include "kp_count_host.h"
 #include "kp_top_tests.h"
 
 using namespace kp;
@@ -681,10 +682,378 @@ void probe_random_settings(Harness& h) {
         if (e != kThresholdTop && e != kTimeoutZero) expect_corner(h, reached[e] >= 1, kExtremeNames[e]);
 }
 
+// Commands racing the traffic
+
+// A second set for every channel: other arm threshold, CFD, gates, ToT threshold and tail choice
+ChannelSetup other_channel(int offset) {
+    ChannelSetup s = standard_channel(offset, 150);
+    s.word[0] = (s.word[0] & ~KP_CH_CTRL_TAIL_SEL(3)) | KP_CH_CTRL_TAIL_SEL(1);
+    s.word[1] = KP_CH_ARM_THR(60) | KP_CH_ARM_FREEZE(256);
+    s.word[2] = KP_CH_CFD_FRACTION(24) | KP_CH_CFD_DELAY(5);
+    s.word[3] = KP_CH_TIMING_ARM_TMO(24) | KP_CH_TIMING_HOLDOFF(100);
+    s.word[7] = KP_GATE(40, 149);
+    s.word[10] = 80;
+    return s;
+}
+
+// SWAPs between two valid banks and COMMITs of alternating sets every 20 to 320 cycles, among
+// Poisson pulses at 1 Mcps a channel with back-pressure, so that both meet triggers, closes and
+// retires at every phase. Shadow writes also land between a COMMIT and the channel's take.
+void probe_swap_commit_race(Harness& h) {
+    constexpr int64_t kCycles = 60000;
+    std::mt19937_64 random(named_seed("race", h.seed));
+    h.reset();
+    PortLog log(h);
+    start(h, 16384);
+    h.run(60);
+    h.load_bank(0, shape_forest(8, true));
+    h.axi.max_run = 300;
+    const int64_t first = h.model.index() + 200;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+
+    std::vector<int64_t> swap_edges, commit_edges;
+    int late_shadows = 0;
+    while (h.model.index() < first + kCycles) {
+        h.run(20 + random() % 300);
+        const uint64_t action = random() % 4;
+        if (action == 0 || action == 3) {
+            const ApbAccess swap = h.write(KP_TREE_CTRL, KP_TREE_CMD_SWAP);
+            h.bench.check(!swap.slverr, "SWAP between two valid banks refused");
+            swap_edges.push_back(swap.index);
+        }
+        if (action >= 1) {
+            const int channels = 1 + int(random() % 4);
+            for (int i = 0; i < channels; i++) {
+                const int c = int(random() % kNumChannels);
+                const int offset = h.lanes[size_t(c)].offset();
+                h.configure_channel(c, random() % 2 ? other_channel(offset) : standard_channel(offset));
+            }
+            const ApbAccess commit = h.write(KP_COMMIT, KP_COMMIT_GO);
+            h.bench.check(!commit.slverr, "COMMIT refused");
+            commit_edges.push_back(commit.index);
+            if (action == 2) {
+                const int c = int(random() % kNumChannels);
+                const int offset = h.lanes[size_t(c)].offset();
+                const ChannelSetup s = random() % 2 ? other_channel(offset) : standard_channel(offset);
+                h.expect_write(KP_CH_ADDR(c, KP_CH_CFD), s.word[2], false, "shadow after COMMIT");
+                late_shadows++;
+            }
+        }
+    }
+    h.run(600);
+    finish_checks(h);
+    check_span_rules(h, log, true);
+    check_reason_counts(h);
+
+    // Triggers on both sides of a swap, commits met by arms, and events on both sets and banks
+    int at_swap = 0, after_swap = 0, arm_at_commit = 0, other_set = 0, standard_set = 0, bank_count[2] = {};
+    for (const Event& event : h.model.events()) {
+        at_swap += std::binary_search(swap_edges.begin(), swap_edges.end(), event.trigger_edge);
+        after_swap += std::binary_search(swap_edges.begin(), swap_edges.end(), event.trigger_edge - 1);
+        arm_at_commit += std::binary_search(commit_edges.begin(), commit_edges.end(), event.arm);
+        (log.config_at(event.channel, event.arm).tail_sel == 1 ? other_set : standard_set)++;
+        bank_count[event.bank & 1]++;
+    }
+    std::printf("%zu swaps, %zu commits, %d shadow writes after a COMMIT; triggers at a swap edge %d, the edge after "
+                "%d; arms at a COMMIT edge %d; events on the two sets %d and %d, on the banks %d and %d\n",
+                swap_edges.size(), commit_edges.size(), late_shadows, at_swap, after_swap, arm_at_commit,
+                standard_set, other_set, bank_count[0], bank_count[1]);
+    expect_corner(h, swap_edges.size() >= 100 && commit_edges.size() >= 100, "a hundred swaps and commits");
+    expect_corner(h, at_swap >= 2 && after_swap >= 2, "triggers at a swap edge and at the edge after");
+    expect_corner(h, arm_at_commit >= 1, "an arm at the edge of a COMMIT");
+    expect_corner(h, other_set >= 100 && standard_set >= 100 && bank_count[0] >= 100 && bank_count[1] >= 100,
+                  "events on both sets and both banks");
+}
+
+// Resets at random phases of the traffic
+
+// A register access started in the first cycle after a reset, and what it must return
+struct FirstAccess {
+    uint32_t address;
+    uint32_t data;
+    bool write;
+    const char* name;
+};
+
+const FirstAccess kFirstAccesses[] = {
+    {KP_ID, 0, false, "ID"},
+    {KP_RATE_LATCHES, 0, false, "RATE_LATCHES"},
+    {KP_TIME_LO, 0, false, "TIME_LO"},
+    {KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD), 0, false, "record HEAD"},
+    {KP_COMMIT, KP_COMMIT_GO, true, "COMMIT"},
+    {KP_TREE_STATUS, 0, false, "TREE_STATUS"},
+    {KP_CH_ADDR(3, KP_CH_GATE_SHORT), KP_GATE(-8, 12), true, "GATE_SHORT"},
+    {KP_COINC_WINDOW, 0, false, "COINC_WINDOW"},
+    {KP_COUNTER_ADDR(5, KP_CNT_LIVE_LO), 0, false, "LIVE_LO"},
+};
+
+void first_access(Harness& h, const FirstAccess& a) {
+    auto access = h.post(a.address, a.data, a.write);
+    h.cycle();
+    h.bench.check(h.bench.dut->s_apb_psel, "%s: no APB setup in the first cycle after reset", a.name);
+    while (!access->done)
+        h.cycle();
+    const bool refused = a.address == KP_COINC_WINDOW && !kFullBuild;
+    h.bench.check(access->slverr == refused && !access->aborted, "%s right after reset: PSLVERR %d", a.name,
+                  access->slverr);
+    uint32_t want = 0;
+    if (a.address == KP_ID) want = KP_ID_VALUE;
+    if (a.address == KP_TIME_LO) want = uint32_t(access->index);
+    if (a.write) {
+        h.bench.check(access->model_accepts, "%s right after reset refused by the model", a.name);
+        return;
+    }
+    h.bench.check(access->rdata == want, "%s right after reset reads 0x%08x, expected 0x%08x", a.name, access->rdata,
+                  want);
+}
+
+// The state a reset must leave, read back after the first access
+void check_after_reset(Harness& h, int epoch) {
+    const struct {
+        uint32_t address;
+        uint32_t value;
+        const char* name;
+    } table[] = {
+        {KP_CTRL, 0, "CTRL"},
+        {KP_ROB_STATUS, 0, "ROB_STATUS"},
+        {KP_IRQ_STATUS, 0, "IRQ_STATUS"},
+        {KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL), 0, "record RING_CTRL"},
+        {KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS), KP_RING_STATUS_IDLE, "record RING_STATUS"},
+        {KP_RING_ADDR(KP_RING_RECORD, KP_RING_WRITTEN), 0, "record WRITTEN"},
+        {KP_DMA_PROTOCOL_ERRORS, 0, "DMA_PROTOCOL_ERRORS"},
+        {KP_RATE_ELAPSED_LO, 0, "ELAPSED_LO"},
+        {KP_TREE_FAULTS, 0, "TREE_FAULTS"},
+        {KP_CLASS_LATENCY_MAX, 0, "CLASS_LATENCY_MAX"},
+    };
+    for (const auto& row : table) {
+        const uint32_t value = h.read(row.address);
+        h.bench.check(value == row.value, "epoch %d: %s 0x%08x after reset, expected 0x%08x", epoch, row.name, value,
+                      row.value);
+    }
+    for (int c = 0; c < kNumChannels; c++) {
+        const uint32_t triggers = h.read(KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS));
+        h.bench.check(triggers == 0, "epoch %d: channel %d TRIGGERS %u after reset", epoch, c, triggers);
+    }
+}
+
+enum ResetPhase {
+    kAnyCycle,
+    kBurstOpen,
+    kCommitPending,
+    kAfterSwap,
+    kAtLatch,
+    kHalfNodeWritten,
+    kReadOpen,
+    kResetPhases
+};
+
+const char* const kPhaseNames[kResetPhases] = {"any cycle",  "a burst open",       "a COMMIT pending",
+                                               "a SWAP",     "a PPS latch",        "half a node written",
+                                               "a register read open"};
+
+// Seven epochs of Poisson traffic, each cut by a reset of the block and the AXI slave at a phase of
+// its own, then one clean epoch checked to the end. Every record received before a reset must match
+// the model's events in order.
+void probe_reset_phases(Harness& h) {
+    std::mt19937_64 random(named_seed("resets", h.seed));
+    h.reset();
+    bool reached[kResetPhases] = {};
+    int rob_busy = 0;
+    for (int epoch = 0; epoch <= kResetPhases; epoch++) {
+        h.standard_setup(0);
+        h.start_ring(16384);
+        h.set_run(true);
+        h.axi.max_run = random() % 2 ? 0 : 200;
+        h.axi.b_delay_max = 24 + int(random() % 200);
+        const int64_t first = h.model.index() + 100;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[size_t(c)].poisson(1.0 / 400, first, first + 30000, 0.4, 300, 3000);
+        if (epoch == kResetPhases) {
+            h.run(12000);
+            h.set_run(false);
+            break;
+        }
+
+        h.run(3000 + random() % 4000);
+        const ResetPhase phase = ResetPhase(epoch);
+        std::shared_ptr<ApbAccess> open;
+        switch (phase) {
+        case kBurstOpen:
+            for (int i = 0; i < 20000 && !(h.axi.outstanding() > 0 && h.axi.busy()); i++)
+                h.cycle();
+            reached[phase] = h.axi.outstanding() > 0;
+            break;
+        case kCommitPending:
+            h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+            h.run(random() % 3);
+            reached[phase] = h.read(KP_COMMIT) != 0;
+            break;
+        case kAfterSwap:
+            h.load_bank(0, shape_forest(8, true));
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP back to bank 0");
+            h.run(random() % 4);
+            reached[phase] = (h.read(KP_TREE_STATUS) & KP_TREE_STATUS_HELD(1)) != 0;
+            break;
+        case kAtLatch: {
+            const int64_t edge = h.model.index() + 20;
+            pps_pulse(h, edge);
+            run_until(h, edge + 1 + int64_t(random() % 4));
+            reached[phase] = true;
+            break;
+        }
+        case kHalfNodeWritten:
+            h.expect_write(KP_TREE_NODE_LO(0, 0, 0), 0x12345678u, false, "node low word");
+            reached[phase] = true;
+            break;
+        case kReadOpen:
+            open = h.post(KP_RATE_ELAPSED_LO, 0, false);
+            h.cycle();
+            h.cycle();
+            reached[phase] = !open->done;
+            break;
+        default:
+            reached[phase] = true;
+            break;
+        }
+
+        // The records so far against the model, before the reset takes the model back too
+        rob_busy += h.model.events().size() > h.received.size() + 2;
+        h.check_records(CheckOptions{false, false});
+        h.bench.check(!h.received.empty(), "epoch %d: no record before the reset", epoch);
+        h.reset(1 + int(random() % 8));
+        if (open) h.bench.check(open->aborted, "the read open at the reset was not dropped");
+        h.received.clear();
+        const FirstAccess& access = kFirstAccesses[size_t(epoch) % (sizeof kFirstAccesses / sizeof kFirstAccesses[0])];
+        first_access(h, access);
+        check_after_reset(h, epoch);
+    }
+    finish_checks(h);
+    for (int phase = 0; phase < kResetPhases; phase++)
+        expect_corner(h, reached[phase], kPhaseNames[phase]);
+    expect_corner(h, rob_busy >= 3, "resets with events still on their way to the host");
+}
+
+// Back-pressure and the latched set
+
+// Use case 1 for 150,000 cycles with ready low half the time in runs of up to 1,000 cycles and write
+// responses up to 300 cycles late, with a PPS edge every 37,000 cycles and each latched set read:
+// no drop, every record, every latched count, and CLASS_LATENCY_MAX within 40
+void probe_backpressure_long(Harness& h) {
+    constexpr int64_t kCycles = 150000;
+    h.reset();
+    RateHost host(h);
+    host.count_ring_drops_from_host();
+    start(h, 16384);
+    if (kFullBuild) h.expect_write(KP_COINC_WINDOW, KP_COINC_WINDOW_MAX, false, "COINC_WINDOW");
+    h.axi.max_run = 1000;
+    h.axi.b_delay_max = 300;
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+    for (int64_t edge = first + 20000; edge < first + kCycles; edge += 37000) {
+        pps_pulse(h, edge);
+        host.read_after(edge);
+    }
+    run_until(h, first + kCycles + 500);
+    finish_checks(h);
+    const uint32_t latency = h.read(KP_CLASS_LATENCY_MAX) & 0xFF;
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.check(rob_drop_total(h));
+    std::printf("class latency max %u cycles, %llu triggers, %llu bursts\n", latency,
+                (unsigned long long)h.model.triggers(), (unsigned long long)h.axi.bursts(0));
+    h.bench.check(latency <= 40, "CLASS_LATENCY_MAX %u above 40", latency);
+    expect_corner(h, host.intervals_checked() == 5 && h.model.triggers() >= 3000, "five intervals of traffic");
+}
+
+// Latched registers read as PPS latches: a read completing at k + 5 or later returns the new set,
+// an earlier one the previous set, and IRQ_STATUS.PPS is seen from k + 3. Elapsed comes from the
+// PPS edges the test placed, live time from the rate model.
+void probe_pps_read_edges(Harness& h) {
+    constexpr int kEdges = 40;
+    h.reset();
+    RateHost host(h);
+    start(h, 16384);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 3000, first, first + 2000 * kEdges, 0.4, 300, 3000);
+
+    // Host polling off, so that nothing delays the timed reads
+    h.consume = false;
+    h.run(40);
+    auto latency_of = [&h](uint32_t address) {
+        const int64_t posted = h.model.index();
+        auto access = h.post(address, 0, false);
+        while (!access->done)
+            h.cycle();
+        return access->index - posted;
+    };
+    const int64_t rate_latency = latency_of(KP_RATE_ELAPSED_LO);
+    const int64_t plain_latency = latency_of(KP_IRQ_STATUS);
+
+    struct Timed {
+        std::shared_ptr<ApbAccess> access;
+        int kind;
+        int channel;
+    };
+    int64_t previous_latch = 0, elapsed_before = 0;
+    int seen_offsets[4][10] = {};
+    for (int i = 0; i < kEdges; i++) {
+        const int64_t k = first + 1500 + 2000 * i + 7 * (i % 5);
+        const int kind = i % 4;
+        const int target = 1 + (i / 4) % 7;
+        const uint32_t address = kind == 0   ? KP_RATE_ELAPSED_LO
+                                 : kind == 1 ? KP_RATE_LATCHES
+                                 : kind == 2 ? KP_COUNTER_ADDR(i % kNumChannels, KP_CNT_LIVE_LO)
+                                             : KP_IRQ_STATUS;
+        h.expect_write(KP_IRQ_STATUS, KP_IRQ_PPS, false, "PPS status clear");
+        pps_pulse(h, k);
+        run_until(h, k + target - (kind == 3 ? plain_latency : rate_latency));
+        auto access = h.post(address, 0, false);
+        while (!access->done)
+            h.cycle();
+        const int64_t offset = access->index - k;
+        const bool new_set = offset >= 5;
+        const int64_t latch = k + 2;
+        uint64_t want = 0;
+        if (kind == 0) want = new_set ? uint64_t(latch - previous_latch) : uint64_t(elapsed_before);
+        if (kind == 1) want = uint64_t(new_set ? i + 1 : i);
+        if (kind == 2) {
+            const auto& latches = host.model().latches();
+            const size_t set = size_t(new_set ? i : i - 1);
+            want = (new_set || i > 0) && set < latches.size() ? uint32_t(latches[set].cycles.live[i % kNumChannels]) : 0;
+        }
+        uint32_t seen = access->rdata;
+        if (kind == 3) {
+            want = offset >= 3;
+            seen = (seen & KP_IRQ_PPS) != 0;
+        }
+        h.bench.check(seen == uint32_t(want), "PPS edge %d at %lld, kind %d read completing at k + %lld: "
+                      "0x%08x, expected 0x%08llx", i, (long long)k, kind, (long long)offset, seen,
+                      (unsigned long long)want);
+        if (offset >= 0 && offset < 10) seen_offsets[kind][offset]++;
+        elapsed_before = latch - previous_latch;
+        previous_latch = latch;
+        run_until(h, k + 20);
+    }
+    h.consume = true;
+    run_until(h, first + 2000 * kEdges + 500);
+    finish_checks(h);
+    for (int kind = 0; kind < 3; kind++)
+        expect_corner(h, seen_offsets[kind][4] && seen_offsets[kind][5], "latched reads completing at k + 4 and k + 5");
+    expect_corner(h, seen_offsets[3][2] && seen_offsets[3][3], "IRQ_STATUS reads completing at k + 2 and k + 3");
+}
+
 const TopTestEntry kTests[] = {
     {"probe_fault_mix", probe_fault_mix, 200000},
     {"probe_span_edges", probe_span_edges, 200000},
     {"probe_random_settings", probe_random_settings, 400000},
+    {"probe_swap_commit_race", probe_swap_commit_race, 400000},
+    {"probe_reset_phases", probe_reset_phases, 400000},
+    {"probe_backpressure_long", probe_backpressure_long, 600000},
+    {"probe_pps_read_edges", probe_pps_read_edges, 300000},
 };
 
 }  // namespace
