@@ -1196,6 +1196,33 @@ result and SHIFT reads ``0x8000``.
        ``k + 2`` and ``k + 3`` of IRQ_STATUS.
      - Reading the latched set, Time base
      - passing
+   * - ``probe_random_faults``
+     - both
+     - Two segments of random sets and forests as in
+       ``probe_random_settings``, with a fault of a random kind every 300 to
+       1,200 samples on every lane: valid gaps and over-range runs of 1 to 100
+       samples, muons of 20 to 60 saturated samples, a random bit (0 to 12)
+       stuck at a random value for 200 to 2,200 samples, ramps that go and
+       come back, and undershoot under a neutron-like pulse. The stuck windows
+       stay off on the even channels, so STUCK there follows the span verdict
+       exactly. Every record against the model, the span rules and the reason
+       counts.
+     - Close-time flags, Input faults; use case 2
+     - failing (known issue): FOREST stays set beside a close-time reason, as
+       in ``probe_random_settings``
+   * - ``probe_ring_toggle``
+     - both
+     - Poisson pulses at 1 Mcps a channel into a 1 KiB record ring read by a
+       host that polls every 100 to 1,600 cycles, ENABLE cleared and set again
+       at random, and SLVERR or DECERR on six bursts (two of them in a row).
+       Right after each error response ENABLE is written, and it must be
+       refused while a burst is still out; once none is, it is accepted and
+       STOPPED clears. Every received record matches the model in order,
+       records plus drops equal the triggers, SEQUENCE rises, and the numbers
+       the host never saw equal DROP_FULL plus DROP_ERROR plus DROP_DISABLED.
+       Corners: drops of each kind, toggles, stops and a refused ENABLE.
+     - Host rings, Error outcomes, Requests that meet; DR9
+     - passing
 
 Coverage
 --------

@@ -124,7 +124,8 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
     return facts;
 }
 
-// Records against the span rules and against their own fields, with the model's event of each
+// Records against the span rules and against their own fields, with the model's event of each; STUCK
+// follows the span verdict exactly on the channels whose stuck windows stayed off since reset
 struct SpanTally {
     int records = 0;
     int gap = 0;
@@ -133,7 +134,7 @@ struct SpanTally {
     int rejects = 0;
 };
 
-SpanTally check_span_rules(Harness& h, const PortLog& log, bool windows_off) {
+SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off) {
     std::map<std::pair<int, uint64_t>, const Event*> by_stamp;
     const std::vector<Event> events = h.model.events();
     for (const Event& event : events)
@@ -169,7 +170,7 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, bool windows_off) {
         fail(((reasons & KP_REASON_OVERRANGE) != 0) == facts.overrange, event,
              "OVERRANGE against the samples of the span", reasons);
         if (facts.stuck_bits) fail(reasons & KP_REASON_STUCK, event, "a bit held over the span without STUCK", reasons);
-        if (windows_off)
+        if ((windows_off >> c) & 1)
             fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0), event,
                  "STUCK against the span verdict", reasons);
         fail(((reasons & KP_REASON_PADDLE) != 0) == config.paddle, event, "PADDLE against CH_CTRL", reasons);
@@ -324,7 +325,7 @@ void probe_fault_mix(Harness& h) {
         }
     h.run(uint64_t(kSpacing * kRounds) + 1500);
     finish_checks(h);
-    check_span_rules(h, log, true);
+    check_span_rules(h, log, 0xFFFF);
     check_reason_counts(h);
 
     // Every combination REJECT, never NEUTRON, with the fault that the span holds
@@ -451,7 +452,7 @@ void probe_span_edges(Harness& h) {
         }
     h.run(uint64_t(kSpacing * kRounds) + 1500);
     finish_checks(h);
-    check_span_rules(h, log, true);
+    check_span_rules(h, log, 0xFFFF);
 
     // Each fault on its planned sample, GAP and OVERRANGE exactly for the samples inside the span
     const std::vector<Event> events = h.model.events();
@@ -676,7 +677,7 @@ void probe_random_settings(Harness& h) {
     // A channel at ARM_THR 0 arms on noise, so arming stops before the drain
     h.set_run(false);
     finish_checks(h);
-    check_span_rules(h, log, false);
+    check_span_rules(h, log, 0);
     check_reason_counts(h);
     for (int e = 0; e < kExtremes; e++)
         if (e != kThresholdTop && e != kTimeoutZero) expect_corner(h, reached[e] >= 1, kExtremeNames[e]);
@@ -743,7 +744,7 @@ void probe_swap_commit_race(Harness& h) {
     }
     h.run(600);
     finish_checks(h);
-    check_span_rules(h, log, true);
+    check_span_rules(h, log, 0xFFFF);
     check_reason_counts(h);
 
     // Triggers on both sides of a swap, commits met by arms, and events on both sets and banks
@@ -1046,6 +1047,171 @@ void probe_pps_read_edges(Harness& h) {
     expect_corner(h, seen_offsets[3][2] && seen_offsets[3][3], "IRQ_STATUS reads completing at k + 2 and k + 3");
 }
 
+// Random settings with every input fault
+
+// Random sets as above with the pile-up and drift detectors kept in reach, and a fault of a random
+// kind every few hundred samples on every lane. The stuck windows stay off on the even channels, so
+// STUCK there follows the span verdict exactly.
+void probe_random_faults(Harness& h) {
+    constexpr int kSegments = 2;
+    constexpr int64_t kSegment = 24000;
+    std::mt19937_64 random(named_seed("random faults", h.seed));
+    h.reset();
+    PortLog log(h);
+    auto setup = [&](int c, int extreme) {
+        ChannelSetup s = random_channel(random, h.lanes[size_t(c)].offset(), extreme);
+        if (c % 2 == 0) s.word[15] &= 0xFFu;
+        return s;
+    };
+    start_with(h, [&](int c, ChannelSetup& s) { s = setup(c, -1); });
+
+    int kinds[6] = {};
+    for (int segment = 0; segment < kSegments; segment++) {
+        if (segment > 0) {
+            for (int c = 0; c < kNumChannels; c++)
+                h.configure_channel(c, setup(c, (c + 7 * segment) % (kExtremes + 4) < kExtremes ? (c + 7 * segment) % (kExtremes + 4) : -1));
+            h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+            h.run(3000);
+            h.load_bank(0, random_forest(random));
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+        }
+        const int64_t first = h.model.index() + 100;
+        const int64_t last = first + kSegment - 3000;
+        for (int c = 0; c < kNumChannels; c++) {
+            Lane& lane = h.lanes[size_t(c)];
+            lane.poisson(1.0 / 1500, first, last, 0.5, 40, 4000);
+            for (int64_t at = first + int64_t(random() % 500); at < last; at += 300 + int64_t(random() % 900)) {
+                const int kind = int(random() % 6);
+                kinds[kind]++;
+                const int64_t length = 1 + int64_t(random() % 100);
+                switch (kind) {
+                case 0:
+                    lane.add_fault(Fault{Fault::kValidGap, at, at + length - 1, 0, 0, 0, 0});
+                    break;
+                case 1:
+                    lane.add_fault(Fault{Fault::kOverrange, at, at + length - 1, 0, 0, 0, 0});
+                    break;
+                case 2:
+                    lane.add_muon(double(at) + uniform(random, 0, 1), 20 + int(random() % 40));
+                    break;
+                case 3:
+                    lane.add_fault(Fault{Fault::kStuckBit, at, at + 200 + int64_t(random() % 2000), int(random() % 13),
+                                         int(random() % 2), 0, 0});
+                    break;
+                case 4: {
+                    const double slope = uniform(random, -0.1, 0.1);
+                    lane.add_fault(Fault{Fault::kRamp, at, at + 400, 0, 0, slope, 0});
+                    lane.add_fault(Fault{Fault::kRamp, at + 400, at + 800, 0, 0, -slope, 0});
+                    break;
+                }
+                default:
+                    lane.add_pulse(make_pulse(double(at) + uniform(random, 0, 1), uniform(random, 500, 3000), true));
+                    lane.add_fault(Fault{Fault::kUndershoot, at + 25, at + 400, 0, 0, 0, uniform(random, 40, 200)});
+                    break;
+                }
+            }
+        }
+        h.run(uint64_t(kSegment - 3000));
+    }
+    h.set_run(false);
+    finish_checks(h);
+    const SpanTally tally = check_span_rules(h, log, 0x5555);
+    check_reason_counts(h);
+    expect_corner(h, tally.gap >= 20 && tally.overrange >= 50 && tally.stuck >= 20, "records with each span fault");
+}
+
+// The record ring toggled under traffic
+
+// A slow host on a 1 KiB ring, ENABLE cleared and set again at random, and error responses on
+// some bursts, after which the ring is re-enabled once its bursts are back. Every received record
+// matches the model in order, and the SEQUENCE numbers the host never saw are exactly the drops.
+void probe_ring_toggle(Harness& h) {
+    constexpr int64_t kCycles = 60000;
+    const uint32_t ctrl = KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL);
+    const uint32_t status_address = KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS);
+    std::mt19937_64 random(named_seed("ring", h.seed));
+    for (uint64_t burst : {20, 21, 50, 80, 110, 140})
+        h.axi.inject[{0, burst}] = burst % 2 ? kDecerr : kSlverr;
+    h.axi.b_delay_max = 120;
+    h.axi.max_run = 100;
+    start(h, 1024);
+    const int64_t first = h.model.index() + 200;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+
+    int toggles = 0, stops = 0, early_refused = 0;
+    uint64_t errors_seen = 0;
+    int64_t next_action = h.model.index() + 200;
+    while (h.model.index() < first + kCycles) {
+        h.cycle();
+
+        // ENABLE right after an error response, while the ring's later bursts are still out. Once
+        // none is out none can be issued, so a burst counted after the write was out at its edge.
+        if (h.axi.error_responses() != errors_seen) {
+            stops++;
+            const ApbAccess early = h.write(ctrl, KP_RING_CTRL_ENABLE);
+            if (h.axi.outstanding() > 0) {
+                h.bench.check(early.slverr, "ENABLE accepted with %d bursts in flight after an error",
+                              h.axi.outstanding());
+                early_refused += early.slverr;
+            }
+            if (early.slverr) {
+                for (int i = 0; i < 200 && (h.axi.outstanding() > 0 || !(h.read(status_address) & KP_RING_STATUS_IDLE));
+                     i++)
+                    h.run(10);
+                h.expect_write(ctrl, KP_RING_CTRL_ENABLE, false, "ENABLE once the bursts are back");
+            }
+            h.bench.check(!(h.read(status_address) & KP_RING_STATUS_STOPPED), "STOPPED still set after ENABLE");
+            errors_seen = h.axi.error_responses();
+            continue;
+        }
+        if (h.model.index() < next_action) continue;
+        next_action = h.model.index() + 200 + int64_t(random() % 1500);
+        h.poll_period = 100 + int(random() % 1500);
+        if (random() % 3 == 0) {
+            h.expect_write(ctrl, 0, false, "ENABLE clear");
+            h.run(random() % 300);
+            // An error response while ENABLE is clear stops the ring, which then refuses the set
+            const ApbAccess on = h.write(ctrl, KP_RING_CTRL_ENABLE);
+            h.bench.check(!on.slverr || h.axi.error_responses() != errors_seen, "ENABLE refused with no error");
+            toggles++;
+        }
+    }
+    h.set_run(false);
+    if (h.read(status_address) & KP_RING_STATUS_STOPPED) {
+        for (int i = 0; i < 200 && h.axi.outstanding() > 0; i++)
+            h.run(10);
+        h.expect_write(ctrl, KP_RING_CTRL_ENABLE, false, "ENABLE at the end");
+    }
+    h.poll_period = 200;
+    h.drain();
+    h.check_records(CheckOptions{false, false});
+    h.check_counters(CheckOptions{false, false});
+
+    // SEQUENCE rises with each record, and the numbers the host never saw are the ring drops
+    const RingCounters r = h.ring_counters();
+    const uint64_t handed = uint64_t(r.written) + r.drop_full + r.drop_error + r.drop_disabled;
+    std::vector<uint8_t> seen(size_t(handed), 0);
+    uint64_t previous = 0, missing = 0;
+    bool rising = true;
+    for (const Record& record : h.received) {
+        const uint64_t number = HistModel::unwrap(previous, KP_REC_SEQUENCE(record.data()));
+        rising = rising && (number > previous || (&record == &h.received.front()));
+        previous = number;
+        if (number < seen.size()) seen[size_t(number)] = 1;
+    }
+    for (uint8_t s : seen)
+        missing += !s;
+    h.bench.check(rising, "SEQUENCE of the received records does not rise");
+    h.bench.check(missing == uint64_t(r.drop_full) + r.drop_error + r.drop_disabled,
+                  "%llu sequence numbers missing at the host, drops full %u error %u disabled %u",
+                  (unsigned long long)missing, r.drop_full, r.drop_error, r.drop_disabled);
+    std::printf("%d toggles, %d stops, %d early ENABLE refused; written %u, full %u, error %u, disabled %u\n", toggles,
+                stops, early_refused, r.written, r.drop_full, r.drop_error, r.drop_disabled);
+    expect_corner(h, r.drop_full > 0 && r.drop_error > 0 && r.drop_disabled > 0, "drops of every kind");
+    expect_corner(h, toggles >= 5 && stops >= 3 && early_refused >= 1, "toggles, stops and an early ENABLE");
+}
+
 const TopTestEntry kTests[] = {
     {"probe_fault_mix", probe_fault_mix, 200000},
     {"probe_span_edges", probe_span_edges, 200000},
@@ -1054,6 +1220,8 @@ const TopTestEntry kTests[] = {
     {"probe_reset_phases", probe_reset_phases, 400000},
     {"probe_backpressure_long", probe_backpressure_long, 600000},
     {"probe_pps_read_edges", probe_pps_read_edges, 300000},
+    {"probe_random_faults", probe_random_faults, 300000},
+    {"probe_ring_toggle", probe_ring_toggle, 400000},
 };
 
 }  // namespace
