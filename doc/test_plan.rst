@@ -1075,6 +1075,155 @@ those arms (none times out now). Arm and re-arm on the slow tails then
 depended on a restored baseline that stood a few LSB from the lane's true
 offset at 2 Mcps, until the tail hold kept the tails out of the average.
 
+Probes
+------
+
+These tests are in ``dv/tb/kp_top_tests_probe.cpp``. They drive what the other
+tests leave alone: several faults in one event, faults on the first and last
+sample of a span, and random channel settings across the legal register space.
+Besides the record and counter checks of the harness, each probe keeps a log of
+every sample it drove and the set each channel took, and checks every record
+against the span rules of section Close-time flags from that log alone. GAP
+must be set exactly when a sample of the span was invalid, OVERRANGE exactly
+when a valid sample of the span had its over-range bit, and STUCK whenever a
+bit held one value over the span while the range, a higher bit or a step
+said it should move (exactly, where the stuck windows are off). A record is
+REJECT exactly when it has a reason, NONPOS follows TOTAL, a negative TAIL
+carries NEG_TAIL, PADDLE follows ``CH_CTRL``, FOREST and TABLE are clear after
+a close-time reason, and with ``PU_THR`` 0 or no span there is no pile-up
+result and SHIFT reads ``0x8000``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``probe_fault_mix``
+     - both
+     - Use-case settings, eight rounds of one fault combination per channel
+       on neutron-like pulses of 1,000 to 2,500 LSB: a gap inside a pile-up, an
+       over-range sample on a ramp, a stuck bit under a muon, undershoot after
+       a gap, invalid samples that also carry over-range (GAP without
+       OVERRANGE), a muon in the tail, a stuck bit with pile-up, undershoot
+       with pile-up and a gap, a gap in a muon's flat top, a ramp with
+       undershoot, a gap on the leading edge and a ramp with pile-up. Every
+       such event REJECT and never NEUTRON, the span rules on every record,
+       the rate unit's reason counts against the model. Corners: each
+       combination lands in its event's span at least three times, and clean
+       pulses of the same kind are classed NEUTRON.
+     - Close-time flags, Input faults; use case 2
+     - passing
+   * - ``probe_span_edges``
+     - both
+     - Noise-free pulses whose trigger sample is learned from a first pulse,
+       then one invalid or over-range sample at ``t + S - 1``, ``t + S``,
+       ``t + E`` and ``t + E + 1`` of the span, with the standard gates, the
+       widest span (-64 to 1,023, with a tail gate on sample 1,023 alone), and a
+       span of -8 to 100 with the peak window at 110 to 141, where a fault must
+       not flag the event. GAP and OVERRANGE exactly for the samples inside
+       the span. Corner: each case lands on its planned sample at least four
+       times.
+     - Close-time flags, Gates and features
+     - passing
+   * - ``probe_random_settings``
+     - both
+     - Three segments, each with a new random set on every channel (every
+       field of the channel page, random gates, PADDLE now and then), a plain
+       COMMIT under traffic and a SWAP to a random forest of one to eight trees
+       with reject leaves and the odd sixth test. Twelve extremes rotate over
+       the channels: a gate from -64 to 1,023, a gate on sample 1,023 alone,
+       CFD delay 1 and 32, fraction 0 and 63, HOLDOFF 0, BL_LOG2 below 4 and
+       above 10, ARM_THR 0 and 16,383 (no trigger at all) and ARM_TIMEOUT 0.
+       Refused gate words leave the shadow as it was. Every record against
+       the model, the span rules, the reason counts, and each extreme that
+       can trigger triggered. Pulses of 30 to 8,000 LSB, the coincidence
+       window random up to 40 on the full build.
+     - Channel registers, Configuration and commit, Evaluation, Close-time
+       flags
+     - failing (known issue): FOREST stays set with PADDLE or NEG_TAIL when
+       the forest reached a reject leaf before close, and the model keeps
+       FOREST with PU_IN
+   * - ``probe_swap_commit_race``
+     - both
+     - Poisson pulses at 1 Mcps a channel with ready low half the time in runs
+       of up to 300 cycles. Every 20 to 320 cycles a SWAP between two valid
+       banks (normal and inverted forest), a COMMIT of a new set on one to four
+       channels (two sets that differ in arm threshold, CFD, holdoff, gates,
+       ToT threshold and tail choice), or both, and now and then a shadow
+       write between a COMMIT and the take. Every record's BANK, CLASS and
+       features against the model, the span rules and the reason counts.
+       Corners: a hundred swaps and commits, triggers at a swap edge and at
+       the edge after, an arm at the edge of a COMMIT, and a hundred events
+       on each set and each bank.
+     - Bank use, Configuration and commit, Requests that meet; use case 4
+     - passing (124 swaps, 196 commits, 1,261 events on the minimal build)
+   * - ``probe_reset_phases``
+     - both
+     - Seven epochs of Poisson traffic, each cut by a reset of the block and
+       the AXI slave (1 to 8 cycles) with a burst open, a COMMIT pending, just
+       after a SWAP with the old bank held, one to four edges after a PPS
+       edge, between the two words of a node write, with a register read
+       open, or at a random cycle. Before each reset the records so far match
+       the model's events in order. After it an access starts in the first
+       cycle (ID, RATE_LATCHES, TIME_LO, HEAD, COMMIT, TREE_STATUS, a gate
+       shadow, COINC_WINDOW, LIVE_LO in turn) and completes normally, and the
+       control, ring, rate, tree and trigger registers read their reset
+       values. A last epoch is checked to the end.
+     - Reset; DR7
+     - passing
+   * - ``probe_backpressure_long``
+     - both
+     - Use case 1 for 150,000 cycles with ready low half the time in runs of
+       up to 1,000 cycles and write responses up to 300 cycles late, PPS
+       every 37,000 cycles with every latched set read and checked, and on
+       the full build the widest coincidence window. No drop, every record,
+       CLASS_LATENCY_MAX within 40.
+     - Host rings, Rates and live time; use case 1, DR11
+     - passing (CLASS_LATENCY_MAX 19 on both builds)
+   * - ``probe_pps_read_edges``
+     - both
+     - Forty PPS edges among light traffic with host polling paused, each
+       with one read timed to complete from ``k + 1`` to ``k + 7``: ELAPSED_LO
+       (against the PPS edges the test placed), RATE_LATCHES, a channel's
+       LIVE_LO (against the rate model) and IRQ_STATUS.PPS. A latched read
+       completing at ``k + 5`` or later returns the new set and an earlier one
+       the previous set, and PPS is seen from ``k + 3``. Corners: reads
+       completing at ``k + 4`` and ``k + 5`` of each latched kind, and at
+       ``k + 2`` and ``k + 3`` of IRQ_STATUS.
+     - Reading the latched set, Time base
+     - passing
+   * - ``probe_random_faults``
+     - both
+     - Two segments of random sets and forests as in
+       ``probe_random_settings``, with a fault of a random kind every 300 to
+       1,200 samples on every lane: valid gaps and over-range runs of 1 to 100
+       samples, muons of 20 to 60 saturated samples, a random bit (0 to 12)
+       stuck at a random value for 200 to 2,200 samples, ramps that go and
+       come back, and undershoot under a neutron-like pulse. The stuck windows
+       stay off on the even channels, so STUCK there follows the span verdict
+       exactly. Every record against the model, the span rules and the reason
+       counts.
+     - Close-time flags, Input faults; use case 2
+     - failing (known issue): FOREST stays set beside a close-time reason, as
+       in ``probe_random_settings``
+   * - ``probe_ring_toggle``
+     - both
+     - Poisson pulses at 1 Mcps a channel into a 1 KiB record ring read by a
+       host that polls every 100 to 1,600 cycles, ENABLE cleared and set again
+       at random, and SLVERR or DECERR on six bursts (two of them in a row).
+       Right after each error response ENABLE is written, and it must be
+       refused while a burst is still out; once none is, it is accepted and
+       STOPPED clears. Every received record matches the model in order,
+       records plus drops equal the triggers, SEQUENCE rises, and the numbers
+       the host never saw equal DROP_FULL plus DROP_ERROR plus DROP_DISABLED.
+       Corners: drops of each kind, toggles, stops and a refused ENABLE.
+     - Host rings, Error outcomes, Requests that meet; DR9
+     - passing
+
 Coverage
 --------
 

@@ -1,0 +1,1227 @@
+// Probes of kp_top: combined input faults, span edges, random channel settings and racing commands
+#include <algorithm>
+#include <climits>
+#include <cmath>
+#include <random>
+
+#include "kp_count_host.h"
+#include "kp_top_tests.h"
+
+using namespace kp;
+
+namespace {
+
+// Port log
+
+// Every sample driven at the ports, with the baseline the model held for it, and the sets each
+// channel took; the span checks below read the samples back from here, not from the model
+class PortLog {
+  public:
+    explicit PortLog(Harness& h) : h_(h) {
+        restart();
+        h.after_edge.push_back([this]() { edge(); });
+    }
+    ~PortLog() { h_.after_edge.clear(); }
+
+    // After a reset of the block the indices start again from 0
+    void restart() {
+        for (int c = 0; c < kNumChannels; c++) {
+            samples_[c].clear();
+            baselines_[c].clear();
+            taken_[c].assign(1, {INT64_MIN, h_.model.channel(c).config});
+            take_[c] = h_.model.channel(c).take_index();
+        }
+    }
+
+    bool known(int64_t index) const { return index >= 0 && index < int64_t(samples_[0].size()); }
+    const LaneSample& sample(int c, int64_t index) const { return samples_[c][size_t(index)]; }
+    int32_t baseline(int c, int64_t index) const { return baselines_[c][size_t(index)]; }
+
+    // The set in effect at an index; a channel takes a set only outside its events
+    const ChannelConfig& config_at(int c, int64_t index) const {
+        const auto& list = taken_[c];
+        size_t i = list.size() - 1;
+        while (i > 0 && list[i].first > index)
+            i--;
+        return list[i].second;
+    }
+
+  private:
+    void edge() {
+        const int64_t index = h_.model.index() - 1;
+        for (int c = 0; c < kNumChannels; c++) {
+            if (int64_t(samples_[c].size()) != index) {
+                samples_[c].resize(size_t(index));
+                baselines_[c].resize(size_t(index));
+            }
+            samples_[c].push_back(h_.lane_sample(c));
+            baselines_[c].push_back(h_.model.channel(c).baseline_at(index));
+            const int64_t take = h_.model.channel(c).take_index();
+            if (take != take_[c]) {
+                taken_[c].push_back({take, h_.model.channel(c).config});
+                take_[c] = take;
+            }
+        }
+    }
+
+    Harness& h_;
+    std::vector<LaneSample> samples_[kNumChannels];
+    std::vector<int32_t> baselines_[kNumChannels];
+    std::vector<std::pair<int64_t, ChannelConfig>> taken_[kNumChannels];
+    int64_t take_[kNumChannels] = {};
+};
+
+// Span rules
+
+struct SpanFacts {
+    bool has_span = false;
+    bool gap = false;
+    bool overrange = false;
+    uint16_t stuck_bits = 0;
+};
+
+int bit_of(int x, int i) { return (x >> i) & 1; }
+
+// GAP, OVERRANGE and the stuck verdict over an event's span, from the driven samples
+SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int64_t t) {
+    SpanFacts facts;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return facts;
+    facts.has_span = true;
+    const int64_t first = t + config.first_gate_start();
+    const int64_t last = t + last_end;
+
+    int ones = 0, zeros = 0, low = INT_MAX, high = INT_MIN;
+    for (int64_t j = first; j <= last; j++) {
+        const LaneSample& s = log.sample(c, j);
+        if (!s.valid) {
+            facts.gap = true;
+            continue;
+        }
+        facts.overrange |= s.overrange;
+        const int x = s.x & 0x3FFF;
+        ones |= x;
+        zeros |= ~x & 0x3FFF;
+        low = std::min(low, int(s.x));
+        high = std::max(high, int(s.x));
+    }
+    if (low > high) return facts;
+
+    const int changed = ones & zeros;
+    for (int i = 0; i <= 12; i++) {
+        if (bit_of(changed, i)) continue;
+        bool stuck = high - low > (1 << (i + 1)) || (changed >> (i + 1)) != 0;
+        for (int64_t j = first + 1; j <= last && !stuck && config.pu_thr != 0; j++) {
+            const LaneSample& before = log.sample(c, j - 1);
+            const LaneSample& now = log.sample(c, j);
+            if (!before.valid || !now.valid) continue;
+            const int32_t y_before = 64 * before.x - log.baseline(c, j - 1);
+            stuck = 2 * (before.x - now.x) > (1 << i) ||
+                    (y_before < -32 * config.pu_thr && 2 * (now.x - before.x) > (1 << i));
+        }
+        if (stuck) facts.stuck_bits |= uint16_t(1u << i);
+    }
+    return facts;
+}
+
+// Records against the span rules and against their own fields, with the model's event of each; STUCK
+// follows the span verdict exactly on the channels whose stuck windows stayed off since reset
+struct SpanTally {
+    int records = 0;
+    int gap = 0;
+    int overrange = 0;
+    int stuck = 0;
+    int rejects = 0;
+};
+
+SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off) {
+    std::map<std::pair<int, uint64_t>, const Event*> by_stamp;
+    const std::vector<Event> events = h.model.events();
+    for (const Event& event : events)
+        by_stamp[{event.channel, event.timestamp}] = &event;
+
+    SpanTally tally;
+    int reported = 0;
+    auto fail = [&](bool ok, const Event& event, const char* what, uint32_t reasons) {
+        h.bench.check(ok || reported >= 20, "channel %d t %lld: %s (reasons 0x%03x)", event.channel,
+                      (long long)event.t, what, reasons);
+        reported += !ok;
+    };
+    for (const Record& record : h.received) {
+        const uint32_t* w = record.data();
+        const auto found = by_stamp.find({int(KP_REC_CHANNEL(w)), KP_REC_TIMESTAMP(w)});
+        if (found == by_stamp.end()) continue;
+        const Event& event = *found->second;
+        const int c = event.channel;
+        const ChannelConfig& config = log.config_at(c, event.arm);
+        const int64_t first = event.t + std::min(config.first_gate_start(), 0);
+        const int64_t last = event.t + std::max(config.last_gate_end(), 0);
+        if (!log.known(first) || !log.known(last)) continue;
+
+        const uint32_t reasons = KP_REC_REASONS(w);
+        const SpanFacts facts = span_facts(log, c, config, event.t);
+        tally.records++;
+        tally.gap += facts.gap;
+        tally.overrange += facts.overrange;
+        tally.stuck += facts.stuck_bits != 0;
+        tally.rejects += KP_REC_CLASS(w) == KP_CLASS_REJECT;
+
+        fail(((reasons & KP_REASON_GAP) != 0) == facts.gap, event, "GAP against the samples of the span", reasons);
+        fail(((reasons & KP_REASON_OVERRANGE) != 0) == facts.overrange, event,
+             "OVERRANGE against the samples of the span", reasons);
+        if (facts.stuck_bits) fail(reasons & KP_REASON_STUCK, event, "a bit held over the span without STUCK", reasons);
+        if ((windows_off >> c) & 1)
+            fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0), event,
+                 "STUCK against the span verdict", reasons);
+        fail(((reasons & KP_REASON_PADDLE) != 0) == config.paddle, event, "PADDLE against CH_CTRL", reasons);
+        fail((reasons != 0) == (KP_REC_CLASS(w) == KP_CLASS_REJECT), event, "REJECT exactly when a reason is set",
+             reasons);
+        fail(((reasons & KP_REASON_NONPOS) != 0) == (KP_REC_TOTAL(w) <= 0), event, "NONPOS against TOTAL", reasons);
+        if (KP_REC_TAIL(w) < 0) fail(reasons & KP_REASON_NEG_TAIL, event, "negative TAIL without NEG_TAIL", reasons);
+        if (reasons & kCancelReasons)
+            fail(!(reasons & (KP_REASON_FOREST | KP_REASON_TABLE)), event, "forest reasons after a cancel", reasons);
+        if (config.pu_thr == 0 || !facts.has_span)
+            fail(KP_REC_SHIFT(w) == kShiftAbstain && !KP_REC_PU_POST(w) &&
+                     !(reasons & (KP_REASON_SHIFT | KP_REASON_PU_IN | KP_REASON_PU_PRE)),
+                 event, "pile-up results with the inspector off", reasons);
+    }
+    std::printf("span rules: %d records, %d with a gap, %d over range, %d with a held bit, %d REJECT\n",
+                tally.records, tally.gap, tally.overrange, tally.stuck, tally.rejects);
+    return tally;
+}
+
+// The model's event of a channel whose trigger lies within a few samples of a pulse start
+const Event* event_near(const std::vector<Event>& events, int c, double start) {
+    for (const Event& event : events)
+        if (event.channel == c && double(event.t) >= start - 8 && double(event.t) <= start + 8) return &event;
+    return nullptr;
+}
+
+const Record* record_of(const Harness& h, const Event& event) {
+    for (const Record& record : h.received)
+        if (int(KP_REC_CHANNEL(record.data())) == event.channel && KP_REC_TIMESTAMP(record.data()) == event.timestamp)
+            return &record;
+    return nullptr;
+}
+
+double uniform(std::mt19937_64& random, double low, double high) {
+    return low + (high - low) * double(random() >> 11) / double(uint64_t(1) << 53);
+}
+
+// Faults combined in one event
+
+enum Combo {
+    kGapInPileup,
+    kOverrangeOnRamp,
+    kStuckUnderMuon,
+    kUndershootAfterGap,
+    kInvalidOverrange,
+    kMuonInTail,
+    kStuckWithPileup,
+    kUndershootPileupGap,
+    kGapInMuonTop,
+    kRampAndUndershoot,
+    kGapOnLeadingEdge,
+    kRampAndPileup,
+    kCombos
+};
+
+const char* const kComboNames[kCombos] = {
+    "gap inside a pile-up",       "over-range on a ramp",    "stuck bit under a muon",
+    "undershoot after a gap",     "invalid over-range",      "muon in the tail",
+    "stuck bit with pile-up",     "undershoot, pile-up, gap", "gap in a muon's flat top",
+    "ramp and undershoot",        "gap on the leading edge", "ramp and pile-up"};
+
+struct Planned {
+    int channel;
+    Combo combo;
+    double start;
+};
+
+// One combination per channel and round, on neutron-like pulses that the forest classes NEUTRON
+// when they are clean; four pulses in sixteen stay clean. Every detector is on at the
+// use-case levels, with the stuck windows off, so the span verdict alone gives STUCK.
+void probe_fault_mix(Harness& h) {
+    constexpr int kRounds = 8;
+    constexpr double kSpacing = 1500;
+    h.reset();
+    PortLog log(h);
+    start_with(h, [&h](int c, ChannelSetup& s) { s = use_case_channel(h.lanes[size_t(c)].offset()); });
+    std::mt19937_64 random(named_seed("mix", h.seed));
+
+    std::vector<Planned> planned;
+    const double base = double(h.model.index()) + 500;
+    for (int k = 0; k < kRounds; k++)
+        for (int c = 0; c < kNumChannels; c++) {
+            const double at = base + kSpacing * k + 53.0 * c + uniform(random, 0, 1);
+            const int64_t t = int64_t(at);
+            Lane& lane = h.lanes[size_t(c)];
+            const Combo combo = Combo((c + 5 * k) % (kCombos + 4));
+            planned.push_back({c, std::min(combo, kCombos), at});
+            lane.add_pulse(make_pulse(at, uniform(random, 1000, 2500), true));
+            if (combo >= kCombos) continue;
+            const int64_t d = int64_t(uniform(random, 40, 180));
+            switch (combo) {
+            case kGapInPileup: {
+                lane.add_pulse(make_pulse(double(t + d), 800, false));
+                const int64_t gap = t + d + int64_t(uniform(random, -2, 4));
+                lane.add_fault(Fault{Fault::kValidGap, gap, gap + int64_t(uniform(random, 0, 12)), 0, 0, 0, 0});
+                break;
+            }
+            case kOverrangeOnRamp: {
+                const double slope = uniform(random, 0.02, 0.1) * (k & 1 ? -1 : 1);
+                lane.add_fault(Fault{Fault::kRamp, t - 300, t + 300, 0, 0, slope, 0});
+                lane.add_fault(Fault{Fault::kRamp, t + 300, t + 900, 0, 0, -slope, 0});
+                lane.add_fault(Fault{Fault::kOverrange, t + d, t + d, 0, 0, 0, 0});
+                break;
+            }
+            case kStuckUnderMuon:
+                lane.add_muon(at + 0.5);
+                lane.add_fault(Fault{Fault::kStuckBit, t - 400, t + 600, 4 + k % 5, k & 1, 0, 0});
+                break;
+            case kUndershootAfterGap: {
+                const int64_t gap = t + 20 + d / 4;
+                const int64_t length = int64_t(uniform(random, 1, 30));
+                lane.add_fault(Fault{Fault::kValidGap, gap, gap + length - 1, 0, 0, 0, 0});
+                lane.add_fault(Fault{Fault::kUndershoot, gap + length, gap + 400, 0, 0, 0, uniform(random, 60, 200)});
+                break;
+            }
+            case kInvalidOverrange:
+                lane.add_fault(Fault{Fault::kValidGap, t + d, t + d + 3, 0, 0, 0, 0});
+                lane.add_fault(Fault{Fault::kOverrange, t + d, t + d + 3, 0, 0, 0, 0});
+                break;
+            case kMuonInTail:
+                lane.add_muon(double(t + d) + 0.3);
+                break;
+            case kStuckWithPileup:
+                lane.add_pulse(make_pulse(double(t + d), 900, false));
+                lane.add_fault(Fault{Fault::kStuckBit, t - 400, t + 600, 3, 0, 0, 0});
+                break;
+            case kUndershootPileupGap:
+                lane.add_fault(Fault{Fault::kUndershoot, t + 25, t + 400, 0, 0, 0, uniform(random, 60, 200)});
+                lane.add_pulse(make_pulse(double(t + d), 700, false));
+                lane.add_fault(Fault{Fault::kValidGap, t + d + 30, t + d + 32, 0, 0, 0, 0});
+                break;
+            case kGapInMuonTop:
+                h.lanes[size_t(c)].add_muon(at + 0.5);
+                lane.add_fault(Fault{Fault::kValidGap, t + 15, t + 15 + d / 20, 0, 0, 0, 0});
+                break;
+            case kRampAndUndershoot:
+                lane.add_fault(Fault{Fault::kRamp, t + 20, t + 420, 0, 0, 0.1, 0});
+                lane.add_fault(Fault{Fault::kRamp, t + 420, t + 820, 0, 0, -0.1, 0});
+                lane.add_fault(Fault{Fault::kUndershoot, t + 25, t + 400, 0, 0, 0, uniform(random, 60, 200)});
+                break;
+            case kGapOnLeadingEdge:
+                lane.add_fault(Fault{Fault::kValidGap, t + 1, t + 2, 0, 0, 0, 0});
+                break;
+            case kRampAndPileup:
+                lane.add_fault(Fault{Fault::kRamp, t + 20, t + 420, 0, 0, -0.1, 0});
+                lane.add_fault(Fault{Fault::kRamp, t + 420, t + 820, 0, 0, 0.1, 0});
+                lane.add_pulse(make_pulse(double(t + d), 600, true));
+                break;
+            default:
+                break;
+            }
+        }
+    h.run(uint64_t(kSpacing * kRounds) + 1500);
+    finish_checks(h);
+    check_span_rules(h, log, 0xFFFF);
+    check_reason_counts(h);
+
+    // Every combination REJECT, never NEUTRON, with the fault that the span holds
+    const std::vector<Event> events = h.model.events();
+    int reached[kCombos] = {}, clean_neutron = 0;
+    for (const Planned& p : planned) {
+        const Event* event = event_near(events, p.channel, p.start);
+        if (event == nullptr) continue;
+        const Record* record = record_of(h, *event);
+        if (record == nullptr) continue;
+        const uint32_t* w = record->data();
+        if (p.combo == kCombos) {
+            clean_neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
+            continue;
+        }
+        h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT, "channel %d t %lld %s: class %u reasons 0x%03x",
+                      p.channel, (long long)event->t, kComboNames[p.combo], KP_REC_CLASS(w), KP_REC_REASONS(w));
+        h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld %s classed NEUTRON", p.channel,
+                      (long long)event->t, kComboNames[p.combo]);
+        const SpanFacts facts = span_facts(log, p.channel, log.config_at(p.channel, event->arm), event->t);
+        bool hit = true;
+        if (p.combo == kGapInPileup || p.combo == kUndershootAfterGap || p.combo == kUndershootPileupGap ||
+            p.combo == kGapInMuonTop || p.combo == kGapOnLeadingEdge)
+            hit = facts.gap;
+        if (p.combo == kOverrangeOnRamp || p.combo == kMuonInTail) hit = facts.overrange;
+        if (p.combo == kStuckUnderMuon) hit = facts.overrange && facts.stuck_bits != 0;
+        if (p.combo == kStuckWithPileup) hit = facts.stuck_bits != 0;
+        if (p.combo == kInvalidOverrange) hit = facts.gap && !facts.overrange;
+        reached[p.combo] += hit;
+    }
+    for (int combo = 0; combo < kCombos; combo++) {
+        std::printf("%-26s %d events reached\n", kComboNames[combo], reached[combo]);
+        expect_corner(h, reached[combo] >= 3, kComboNames[combo]);
+    }
+    expect_corner(h, clean_neutron >= 4, "clean neutron-like pulses classed NEUTRON");
+}
+
+// Faults on the first and last sample of a span
+
+enum EdgeCase { kGapBefore, kGapFirst, kGapLast, kGapAfter, kOvrBefore, kOvrFirst, kOvrLast, kOvrAfter, kEdgeCases };
+
+// Channels 0 to 5 have the standard gates, 6 to 11 the widest span (-64 to 1,023, with a tail gate of
+// the one sample 1,023), and 12 to 15 a span of -8 to 100 with the peak window at 110 to 141, past
+// the span, where a gap or an over-range sample must not flag the event
+ChannelSetup edge_channel(int c, int offset) {
+    ChannelSetup s = standard_channel(offset);
+    if (c >= 6 && c < 12) {
+        s.word[4] = KP_GATE(-64, 1023);
+        s.word[5] = KP_GATE(-64, 12);
+        s.word[6] = KP_GATE(13, 1023);
+        s.word[7] = KP_GATE(30, 1023);
+        s.word[8] = KP_GATE(1023, 1023);
+    } else if (c >= 12) {
+        s.word[4] = KP_GATE(-8, 100);
+        s.word[6] = KP_GATE(13, 100);
+        s.word[7] = KP_GATE(30, 100);
+        s.word[8] = KP_GATE(60, 100);
+        s.word[9] = KP_GATE(110, 141);
+    }
+    return s;
+}
+
+void probe_span_edges(Harness& h) {
+    constexpr int kRounds = 10;
+    constexpr double kSpacing = 1600;
+    constexpr double kPhase = 0.37;
+    h.reset();
+    quiet_lanes(h);
+    PortLog log(h);
+    start_with(h, [&h](int c, ChannelSetup& s) { s = edge_channel(c, h.lanes[size_t(c)].offset()); });
+
+    // A first pulse on each channel gives the trigger's place; noise-free lanes repeat it exactly
+    const double calibrate = std::floor(double(h.model.index()) + 400) + kPhase;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].add_pulse(make_pulse(calibrate + 40 * c, 1500, true));
+    h.run(uint64_t(kSpacing) + 600);
+    int64_t lead[kNumChannels] = {};
+    {
+        const std::vector<Event> events = h.model.events();
+        for (int c = 0; c < kNumChannels; c++) {
+            const Event* event = event_near(events, c, calibrate + 40 * c);
+            h.bench.check(event != nullptr, "channel %d: no trigger on the first pulse", c);
+            if (event) lead[c] = event->t - int64_t(std::floor(calibrate + 40 * c));
+        }
+    }
+
+    struct Placed {
+        int channel;
+        int kind;
+        int64_t t;
+        bool inside;
+        bool gap;
+    };
+    std::vector<Placed> placed;
+    const double base = std::floor(double(h.model.index()) + 400) + kPhase;
+    for (int k = 0; k < kRounds; k++)
+        for (int c = 0; c < kNumChannels; c++) {
+            const double at = base + kSpacing * k + 40 * c;
+            const int64_t t = int64_t(std::floor(at)) + lead[c];
+            const ChannelConfig config = log.config_at(c, h.model.index());
+            const int kind = (c + k) % (c >= 12 ? 10 : kEdgeCases);
+            const int64_t first = t + config.first_gate_start();
+            const int64_t last = t + config.last_gate_end();
+            int64_t index = 0;
+            switch (kind % 4) {
+            case 0:
+                index = first - 1;
+                break;
+            case 1:
+                index = first;
+                break;
+            case 2:
+                index = last;
+                break;
+            default:
+                index = last + 1;
+                break;
+            }
+            if (kind >= kEdgeCases) index = t + 110 + 15 * k % 32;
+            const bool gap = kind < 4 || kind == 8;
+            h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, true));
+            h.lanes[size_t(c)].add_fault(Fault{gap ? Fault::kValidGap : Fault::kOverrange, index, index, 0, 0, 0, 0});
+            placed.push_back({c, kind, t, index >= first && index <= last, gap});
+        }
+    h.run(uint64_t(kSpacing * kRounds) + 1500);
+    finish_checks(h);
+    check_span_rules(h, log, 0xFFFF);
+
+    // Each fault on its planned sample, GAP and OVERRANGE exactly for the samples inside the span
+    const std::vector<Event> events = h.model.events();
+    int reached[10] = {};
+    for (const Placed& p : placed) {
+        const Event* event = event_near(events, p.channel, double(p.t));
+        const Record* record = event ? record_of(h, *event) : nullptr;
+        if (record == nullptr || event->t != p.t) continue;
+        reached[p.kind]++;
+        const uint32_t reasons = KP_REC_REASONS(record->data());
+        const uint32_t want = p.inside ? (p.gap ? KP_REASON_GAP : KP_REASON_OVERRANGE) : 0;
+        h.bench.check((reasons & (KP_REASON_GAP | KP_REASON_OVERRANGE)) == want,
+                      "channel %d t %lld edge case %d: reasons 0x%03x, expected GAP/OVERRANGE 0x%03x", p.channel,
+                      (long long)p.t, p.kind, reasons, want);
+    }
+    for (int kind = 0; kind < 10; kind++)
+        expect_corner(h, reached[kind] >= 4, "a fault on every edge of the span and in the peak window");
+}
+
+// Random settings across the legal register space
+
+// A gate word with offsets in -64..1023 and end >= start, or a disabled one
+uint32_t random_gate(std::mt19937_64& random, int latest_start, int longest) {
+    if (random() % 8 == 0) return KP_GATE_OFFSETS(int(random() % 1088) - 64, int(random() % 1088) - 64);
+    const int start = random() % 6 == 0 ? -64 : -64 + int(random() % uint64_t(latest_start + 65));
+    const int end = random() % 6 == 0 ? 1023 : std::min(1023, start + int(random() % uint64_t(longest + 1)));
+    return KP_GATE(start, end);
+}
+
+// Extremes that every segment puts on a channel of its own, on top of the random words
+enum Extreme {
+    kWidestGate,
+    kLastSampleGate,
+    kDelayOne,
+    kDelayMax,
+    kFractionZero,
+    kFractionMax,
+    kHoldoffZero,
+    kWindowSmallest,
+    kWindowLargest,
+    kThresholdZero,
+    kThresholdTop,
+    kTimeoutZero,
+    kExtremes
+};
+
+const char* const kExtremeNames[kExtremes] = {
+    "gate from -64 to 1023", "gate on sample 1023 alone", "CFD delay 1",        "CFD delay 32",
+    "CFD fraction 0",        "CFD fraction 63",          "HOLDOFF 0",          "BL_LOG2 below 4",
+    "BL_LOG2 above 10",      "ARM_THR 0",                "ARM_THR 16383",      "ARM_TIMEOUT 0"};
+
+ChannelSetup random_channel(std::mt19937_64& random, int offset, int extreme) {
+    auto pick = [&random](std::initializer_list<uint32_t> values) {
+        return *(values.begin() + random() % values.size());
+    };
+    ChannelSetup s;
+    s.word[0] = KP_CH_CTRL_ENABLE | (random() % 10 == 0 ? KP_CH_CTRL_PADDLE : 0) |
+                KP_CH_CTRL_BL_LOG2(4 + random() % 7) | KP_CH_CTRL_TAIL_SEL(random() % 4) |
+                KP_CH_CTRL_TAIL_GUARD(pick({0, 0, 128, uint32_t(random() % 1024)}));
+    s.word[1] = KP_CH_ARM_THR(20 + random() % 400) | KP_CH_ARM_FREEZE(pick({0, 256, 1024, 4095, uint32_t(random() % 4096)}));
+    s.word[2] = KP_CH_CFD_FRACTION(random() % 64) | KP_CH_CFD_DELAY(1 + random() % 32);
+    s.word[3] = KP_CH_TIMING_ARM_TMO(pick({8, 32, 1023, uint32_t(1 + random() % 64)})) |
+                KP_CH_TIMING_HOLDOFF(pick({0, 64, 300, 2047, uint32_t(random() % 600)}));
+    s.word[4] = random_gate(random, 0, 400);
+    for (int g = 5; g < 10; g++)
+        s.word[g] = random_gate(random, 200, 300);
+    s.word[10] = KP_CH_ARM_THR(pick({0, 40, 16383, uint32_t(random() % 600)}));
+    s.word[11] = uint32_t(random() % 256) | uint32_t(random() % 256) << 8 |
+                 pick({0, 40, 16383, uint32_t(15 + random() % 200)}) << 16;
+    s.word[12] = pick({0, 40 * 64, uint32_t(random() % 65536)}) | pick({0, 4 * 64, uint32_t(random() % 65536)}) << 16;
+    s.word[13] = (random() % 3 == 0 ? 1u << 31 : 0) | (uint32_t(offset * 64 + int(random() % 640) - 320) & 0xFFFFF);
+    s.word[14] = pick({0, 10 * 64, uint32_t(random() % 65536)});
+    s.word[15] = uint32_t(random() % 256) | pick({0, 0, 256, uint32_t(16 + random() % 4096)}) << 8;
+
+    switch (extreme) {
+    case kWidestGate:
+        s.word[4] = KP_GATE(-64, 1023);
+        break;
+    case kLastSampleGate:
+        s.word[6 + random() % 3] = KP_GATE(1023, 1023);
+        break;
+    case kDelayOne:
+        s.word[2] = KP_CH_CFD_FRACTION(random() % 64) | KP_CH_CFD_DELAY(1);
+        break;
+    case kDelayMax:
+        s.word[2] = KP_CH_CFD_FRACTION(random() % 64) | KP_CH_CFD_DELAY(32);
+        break;
+    case kFractionZero:
+        s.word[2] = KP_CH_CFD_FRACTION(0) | KP_CH_CFD_DELAY(1 + random() % 32);
+        break;
+    case kFractionMax:
+        s.word[2] = KP_CH_CFD_FRACTION(63) | KP_CH_CFD_DELAY(1 + random() % 32);
+        break;
+    case kHoldoffZero:
+        s.word[3] &= ~KP_CH_TIMING_HOLDOFF(0x7FF);
+        break;
+    case kWindowSmallest:
+        s.word[0] = (s.word[0] & ~KP_CH_CTRL_BL_LOG2(15)) | KP_CH_CTRL_BL_LOG2(random() % 5);
+        break;
+    case kWindowLargest:
+        s.word[0] = (s.word[0] & ~KP_CH_CTRL_BL_LOG2(15)) | KP_CH_CTRL_BL_LOG2(10 + random() % 6);
+        break;
+    case kThresholdZero:
+        // Noise arms the channel all the time, so a long holdoff keeps a third trigger away from
+        // a slot whose release is still open
+        s.word[1] &= ~KP_CH_ARM_THR(0x3FFF);
+        s.word[3] = (s.word[3] & ~KP_CH_TIMING_HOLDOFF(0x7FF)) | KP_CH_TIMING_HOLDOFF(600);
+        s.word[11] &= ~0xFF00u;
+        break;
+    case kThresholdTop:
+        s.word[1] |= KP_CH_ARM_THR(0x3FFF);
+        break;
+    case kTimeoutZero:
+        s.word[3] &= ~KP_CH_TIMING_ARM_TMO(0x3FF);
+        break;
+    default:
+        break;
+    }
+    return s;
+}
+
+// A random forest that obeys the load rules: node children come from a counter that only rises,
+// so every child index lies above its parent. Now and then a fifth test has a node child, which
+// makes a sixth test.
+ForestBank random_forest(std::mt19937_64& random) {
+    ForestBank bank{};
+    bank.trees = 1 + int(random() % 8);
+    bank.neutron_thr = int16_t(int(random() % 17) - 2);
+    bank.gamma_thr = int16_t(-int(random() % 17) + 2);
+    const int32_t scales[] = {0, 64, 64 * 100, 64 * 1000, 64 * 10000, 64 * 100000, -64 * 100};
+    for (int t = 0; t < bank.trees; t++) {
+        int next = 0;
+        std::function<uint16_t(int)> child = [&](int depth) -> uint16_t {
+            const bool internal = depth <= kMaxTests ? random() % 10 < 6 : random() % 20 == 0;
+            if (!internal || next > 30) return random() % 30 == 0 ? child_reject() : child_leaf(int(random() % 11) - 5);
+            const int index = next++;
+            if (depth > kMaxTests) {
+                bank.node[t][index] = node_leaf(child_leaf(int(random() % 11) - 5));
+                return child_node(index);
+            }
+            const int x = int(random() % 8);
+            if (random() % 2) {
+                const int32_t scale = scales[random() % 7];
+                bank.node[t][index] = node_threshold(x, scale + int32_t(random() % 4096) * (scale / 64 + 1) / 64, 0, 0);
+            } else {
+                bank.node[t][index] = node_ratio(x, int(random() % 8), uint16_t(random()), uint16_t(random()), 0, 0);
+            }
+            const uint16_t if_true = child(depth + 1);
+            const uint16_t if_false = child(depth + 1);
+            bank.node[t][index] |= uint64_t(if_true) << 42 | uint64_t(if_false) << 32;
+            return child_node(index);
+        };
+        if (random() % 12 == 0) {
+            bank.node[t][0] = node_leaf(child_leaf(int(random() % 11) - 5));
+            continue;
+        }
+        const uint16_t root = child(1);
+        if ((root >> 8) != 0) bank.node[t][0] = node_leaf(root);
+    }
+    return bank;
+}
+
+// Every segment gives each channel new random settings, some at an extreme, with a plain COMMIT
+// under traffic and a SWAP to a random forest; refused gate words leave the shadow alone
+void probe_random_settings(Harness& h) {
+    constexpr int kSegments = 3;
+    constexpr int64_t kSegment = 16000;
+    std::mt19937_64 random(named_seed("settings", h.seed));
+    h.build.coinc_window = int(random() % 41);
+    h.model.build = h.build;
+    h.reset();
+    PortLog log(h);
+    start_with(h, [&](int c, ChannelSetup& s) { s = random_channel(random, h.lanes[size_t(c)].offset(), -1); });
+    if (kFullBuild) h.expect_write(KP_COINC_WINDOW, uint32_t(h.build.coinc_window), false, "COINC_WINDOW");
+
+    int reached[kExtremes] = {};
+    int bank = 1;
+    for (int segment = 0; segment < kSegments; segment++) {
+        // New sets: the extremes rotate over the channels
+        int extreme_of[kNumChannels];
+        for (int c = 0; c < kNumChannels; c++) {
+            extreme_of[c] = (c + 5 * segment) % (kExtremes + 4);
+            if (extreme_of[c] >= kExtremes) extreme_of[c] = -1;
+            h.configure_channel(c, random_channel(random, h.lanes[size_t(c)].offset(), extreme_of[c]));
+        }
+        const int c = int(random() % kNumChannels);
+        const uint32_t kept = h.read(KP_CH_ADDR(c, KP_CH_GATE_TAIL1));
+        for (uint32_t refused : {KP_GATE(20, 19), KP_GATE(0, 1024), KP_GATE_OFFSETS(-65, 0), 0x80000400u})
+            h.bench.check(!h.model_write(KP_CH_ADDR(c, KP_CH_GATE_TAIL1), refused, "refused gate word"),
+                          "gate word 0x%08x accepted by the model", refused);
+        h.bench.check(h.read(KP_CH_ADDR(c, KP_CH_GATE_TAIL1)) == kept, "a refused gate word changed the shadow");
+        h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+
+        // The other bank is free long after the last swap
+        h.run(3000);
+        h.load_bank(bank ^ 1, random_forest(random));
+        h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+        bank ^= 1;
+
+        uint64_t before[kNumChannels];
+        for (int k = 0; k < kNumChannels; k++)
+            before[k] = h.model.channel(k).triggers;
+        const int64_t first = h.model.index() + 100;
+        for (int k = 0; k < kNumChannels; k++) {
+            h.lanes[size_t(k)].poisson(1.0 / 2500, first, first + kSegment - 3000, 0.4, 30, 600);
+            h.lanes[size_t(k)].poisson(1.0 / 5000, first, first + kSegment - 3000, 0.4, 600, 8000);
+        }
+        h.run(uint64_t(kSegment - 3000));
+        for (int k = 0; k < kNumChannels; k++) {
+            const uint64_t triggers = h.model.channel(k).triggers - before[k];
+            if (extreme_of[k] < 0) continue;
+            if (extreme_of[k] == kThresholdTop)
+                h.bench.check(triggers == 0, "channel %d with ARM_THR 16383 triggered %llu times", k,
+                              (unsigned long long)triggers);
+            else if (extreme_of[k] != kTimeoutZero)
+                reached[extreme_of[k]] += triggers > 0;
+            else
+                reached[kTimeoutZero]++;
+        }
+    }
+
+    // A channel at ARM_THR 0 arms on noise, so arming stops before the drain
+    h.set_run(false);
+    finish_checks(h);
+    check_span_rules(h, log, 0);
+    check_reason_counts(h);
+    for (int e = 0; e < kExtremes; e++)
+        if (e != kThresholdTop && e != kTimeoutZero) expect_corner(h, reached[e] >= 1, kExtremeNames[e]);
+}
+
+// Commands racing the traffic
+
+// A second set for every channel: other arm threshold, CFD, gates, ToT threshold and tail choice
+ChannelSetup other_channel(int offset) {
+    ChannelSetup s = standard_channel(offset, 150);
+    s.word[0] = (s.word[0] & ~KP_CH_CTRL_TAIL_SEL(3)) | KP_CH_CTRL_TAIL_SEL(1);
+    s.word[1] = KP_CH_ARM_THR(60) | KP_CH_ARM_FREEZE(256);
+    s.word[2] = KP_CH_CFD_FRACTION(24) | KP_CH_CFD_DELAY(5);
+    s.word[3] = KP_CH_TIMING_ARM_TMO(24) | KP_CH_TIMING_HOLDOFF(100);
+    s.word[7] = KP_GATE(40, 149);
+    s.word[10] = 80;
+    return s;
+}
+
+// SWAPs between two valid banks and COMMITs of alternating sets every 20 to 320 cycles, among
+// Poisson pulses at 1 Mcps a channel with back-pressure, so that both meet triggers, closes and
+// retires at every phase. Shadow writes also land between a COMMIT and the channel's take.
+void probe_swap_commit_race(Harness& h) {
+    constexpr int64_t kCycles = 60000;
+    std::mt19937_64 random(named_seed("race", h.seed));
+    h.reset();
+    PortLog log(h);
+    start(h, 16384);
+    h.run(60);
+    h.load_bank(0, shape_forest(8, true));
+    h.axi.max_run = 300;
+    const int64_t first = h.model.index() + 200;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+
+    std::vector<int64_t> swap_edges, commit_edges;
+    int late_shadows = 0;
+    while (h.model.index() < first + kCycles) {
+        h.run(20 + random() % 300);
+        const uint64_t action = random() % 4;
+        if (action == 0 || action == 3) {
+            const ApbAccess swap = h.write(KP_TREE_CTRL, KP_TREE_CMD_SWAP);
+            h.bench.check(!swap.slverr, "SWAP between two valid banks refused");
+            swap_edges.push_back(swap.index);
+        }
+        if (action >= 1) {
+            const int channels = 1 + int(random() % 4);
+            for (int i = 0; i < channels; i++) {
+                const int c = int(random() % kNumChannels);
+                const int offset = h.lanes[size_t(c)].offset();
+                h.configure_channel(c, random() % 2 ? other_channel(offset) : standard_channel(offset));
+            }
+            const ApbAccess commit = h.write(KP_COMMIT, KP_COMMIT_GO);
+            h.bench.check(!commit.slverr, "COMMIT refused");
+            commit_edges.push_back(commit.index);
+            if (action == 2) {
+                const int c = int(random() % kNumChannels);
+                const int offset = h.lanes[size_t(c)].offset();
+                const ChannelSetup s = random() % 2 ? other_channel(offset) : standard_channel(offset);
+                h.expect_write(KP_CH_ADDR(c, KP_CH_CFD), s.word[2], false, "shadow after COMMIT");
+                late_shadows++;
+            }
+        }
+    }
+    h.run(600);
+    finish_checks(h);
+    check_span_rules(h, log, 0xFFFF);
+    check_reason_counts(h);
+
+    // Triggers on both sides of a swap, commits met by arms, and events on both sets and banks
+    int at_swap = 0, after_swap = 0, arm_at_commit = 0, other_set = 0, standard_set = 0, bank_count[2] = {};
+    for (const Event& event : h.model.events()) {
+        at_swap += std::binary_search(swap_edges.begin(), swap_edges.end(), event.trigger_edge);
+        after_swap += std::binary_search(swap_edges.begin(), swap_edges.end(), event.trigger_edge - 1);
+        arm_at_commit += std::binary_search(commit_edges.begin(), commit_edges.end(), event.arm);
+        (log.config_at(event.channel, event.arm).tail_sel == 1 ? other_set : standard_set)++;
+        bank_count[event.bank & 1]++;
+    }
+    std::printf("%zu swaps, %zu commits, %d shadow writes after a COMMIT; triggers at a swap edge %d, the edge after "
+                "%d; arms at a COMMIT edge %d; events on the two sets %d and %d, on the banks %d and %d\n",
+                swap_edges.size(), commit_edges.size(), late_shadows, at_swap, after_swap, arm_at_commit,
+                standard_set, other_set, bank_count[0], bank_count[1]);
+    expect_corner(h, swap_edges.size() >= 100 && commit_edges.size() >= 100, "a hundred swaps and commits");
+    expect_corner(h, at_swap >= 2 && after_swap >= 2, "triggers at a swap edge and at the edge after");
+    expect_corner(h, arm_at_commit >= 1, "an arm at the edge of a COMMIT");
+    expect_corner(h, other_set >= 100 && standard_set >= 100 && bank_count[0] >= 100 && bank_count[1] >= 100,
+                  "events on both sets and both banks");
+}
+
+// Resets at random phases of the traffic
+
+// A register access started in the first cycle after a reset, and what it must return
+struct FirstAccess {
+    uint32_t address;
+    uint32_t data;
+    bool write;
+    const char* name;
+};
+
+const FirstAccess kFirstAccesses[] = {
+    {KP_ID, 0, false, "ID"},
+    {KP_RATE_LATCHES, 0, false, "RATE_LATCHES"},
+    {KP_TIME_LO, 0, false, "TIME_LO"},
+    {KP_RING_ADDR(KP_RING_RECORD, KP_RING_HEAD), 0, false, "record HEAD"},
+    {KP_COMMIT, KP_COMMIT_GO, true, "COMMIT"},
+    {KP_TREE_STATUS, 0, false, "TREE_STATUS"},
+    {KP_CH_ADDR(3, KP_CH_GATE_SHORT), KP_GATE(-8, 12), true, "GATE_SHORT"},
+    {KP_COINC_WINDOW, 0, false, "COINC_WINDOW"},
+    {KP_COUNTER_ADDR(5, KP_CNT_LIVE_LO), 0, false, "LIVE_LO"},
+};
+
+void first_access(Harness& h, const FirstAccess& a) {
+    auto access = h.post(a.address, a.data, a.write);
+    h.cycle();
+    h.bench.check(h.bench.dut->s_apb_psel, "%s: no APB setup in the first cycle after reset", a.name);
+    while (!access->done)
+        h.cycle();
+    const bool refused = a.address == KP_COINC_WINDOW && !kFullBuild;
+    h.bench.check(access->slverr == refused && !access->aborted, "%s right after reset: PSLVERR %d", a.name,
+                  access->slverr);
+    uint32_t want = 0;
+    if (a.address == KP_ID) want = KP_ID_VALUE;
+    if (a.address == KP_TIME_LO) want = uint32_t(access->index);
+    if (a.write) {
+        h.bench.check(access->model_accepts, "%s right after reset refused by the model", a.name);
+        return;
+    }
+    h.bench.check(access->rdata == want, "%s right after reset reads 0x%08x, expected 0x%08x", a.name, access->rdata,
+                  want);
+}
+
+// The state a reset must leave, read back after the first access
+void check_after_reset(Harness& h, int epoch) {
+    const struct {
+        uint32_t address;
+        uint32_t value;
+        const char* name;
+    } table[] = {
+        {KP_CTRL, 0, "CTRL"},
+        {KP_ROB_STATUS, 0, "ROB_STATUS"},
+        {KP_IRQ_STATUS, 0, "IRQ_STATUS"},
+        {KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL), 0, "record RING_CTRL"},
+        {KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS), KP_RING_STATUS_IDLE, "record RING_STATUS"},
+        {KP_RING_ADDR(KP_RING_RECORD, KP_RING_WRITTEN), 0, "record WRITTEN"},
+        {KP_DMA_PROTOCOL_ERRORS, 0, "DMA_PROTOCOL_ERRORS"},
+        {KP_RATE_ELAPSED_LO, 0, "ELAPSED_LO"},
+        {KP_TREE_FAULTS, 0, "TREE_FAULTS"},
+        {KP_CLASS_LATENCY_MAX, 0, "CLASS_LATENCY_MAX"},
+    };
+    for (const auto& row : table) {
+        const uint32_t value = h.read(row.address);
+        h.bench.check(value == row.value, "epoch %d: %s 0x%08x after reset, expected 0x%08x", epoch, row.name, value,
+                      row.value);
+    }
+    for (int c = 0; c < kNumChannels; c++) {
+        const uint32_t triggers = h.read(KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS));
+        h.bench.check(triggers == 0, "epoch %d: channel %d TRIGGERS %u after reset", epoch, c, triggers);
+    }
+}
+
+enum ResetPhase {
+    kAnyCycle,
+    kBurstOpen,
+    kCommitPending,
+    kAfterSwap,
+    kAtLatch,
+    kHalfNodeWritten,
+    kReadOpen,
+    kResetPhases
+};
+
+const char* const kPhaseNames[kResetPhases] = {"any cycle",  "a burst open",       "a COMMIT pending",
+                                               "a SWAP",     "a PPS latch",        "half a node written",
+                                               "a register read open"};
+
+// Seven epochs of Poisson traffic, each cut by a reset of the block and the AXI slave at a phase of
+// its own, then one clean epoch checked to the end. Every record received before a reset must match
+// the model's events in order.
+void probe_reset_phases(Harness& h) {
+    std::mt19937_64 random(named_seed("resets", h.seed));
+    h.reset();
+    bool reached[kResetPhases] = {};
+    int rob_busy = 0;
+    for (int epoch = 0; epoch <= kResetPhases; epoch++) {
+        h.standard_setup(0);
+        h.start_ring(16384);
+        h.set_run(true);
+        h.axi.max_run = random() % 2 ? 0 : 200;
+        h.axi.b_delay_max = 24 + int(random() % 200);
+        const int64_t first = h.model.index() + 100;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[size_t(c)].poisson(1.0 / 400, first, first + 30000, 0.4, 300, 3000);
+        if (epoch == kResetPhases) {
+            h.run(12000);
+            h.set_run(false);
+            break;
+        }
+
+        h.run(3000 + random() % 4000);
+        const ResetPhase phase = ResetPhase(epoch);
+        std::shared_ptr<ApbAccess> open;
+        switch (phase) {
+        case kBurstOpen:
+            for (int i = 0; i < 20000 && !(h.axi.outstanding() > 0 && h.axi.busy()); i++)
+                h.cycle();
+            reached[phase] = h.axi.outstanding() > 0;
+            break;
+        case kCommitPending:
+            h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+            h.run(random() % 3);
+            reached[phase] = h.read(KP_COMMIT) != 0;
+            break;
+        case kAfterSwap:
+            h.load_bank(0, shape_forest(8, true));
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP back to bank 0");
+            h.run(random() % 4);
+            reached[phase] = (h.read(KP_TREE_STATUS) & KP_TREE_STATUS_HELD(1)) != 0;
+            break;
+        case kAtLatch: {
+            const int64_t edge = h.model.index() + 20;
+            pps_pulse(h, edge);
+            run_until(h, edge + 1 + int64_t(random() % 4));
+            reached[phase] = true;
+            break;
+        }
+        case kHalfNodeWritten:
+            h.expect_write(KP_TREE_NODE_LO(0, 0, 0), 0x12345678u, false, "node low word");
+            reached[phase] = true;
+            break;
+        case kReadOpen:
+            open = h.post(KP_RATE_ELAPSED_LO, 0, false);
+            h.cycle();
+            h.cycle();
+            reached[phase] = !open->done;
+            break;
+        default:
+            reached[phase] = true;
+            break;
+        }
+
+        // The records so far against the model, before the reset takes the model back too
+        rob_busy += h.model.events().size() > h.received.size() + 2;
+        h.check_records(CheckOptions{false, false});
+        h.bench.check(!h.received.empty(), "epoch %d: no record before the reset", epoch);
+        h.reset(1 + int(random() % 8));
+        if (open) h.bench.check(open->aborted, "the read open at the reset was not dropped");
+        h.received.clear();
+        const FirstAccess& access = kFirstAccesses[size_t(epoch) % (sizeof kFirstAccesses / sizeof kFirstAccesses[0])];
+        first_access(h, access);
+        check_after_reset(h, epoch);
+    }
+    finish_checks(h);
+    for (int phase = 0; phase < kResetPhases; phase++)
+        expect_corner(h, reached[phase], kPhaseNames[phase]);
+    expect_corner(h, rob_busy >= 3, "resets with events still on their way to the host");
+}
+
+// Back-pressure and the latched set
+
+// Use case 1 for 150,000 cycles with ready low half the time in runs of up to 1,000 cycles and write
+// responses up to 300 cycles late, with a PPS edge every 37,000 cycles and each latched set read:
+// no drop, every record, every latched count, and CLASS_LATENCY_MAX within 40
+void probe_backpressure_long(Harness& h) {
+    constexpr int64_t kCycles = 150000;
+    h.reset();
+    RateHost host(h);
+    host.count_ring_drops_from_host();
+    start(h, 16384);
+    if (kFullBuild) h.expect_write(KP_COINC_WINDOW, KP_COINC_WINDOW_MAX, false, "COINC_WINDOW");
+    h.axi.max_run = 1000;
+    h.axi.b_delay_max = 300;
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+    for (int64_t edge = first + 20000; edge < first + kCycles; edge += 37000) {
+        pps_pulse(h, edge);
+        host.read_after(edge);
+    }
+    run_until(h, first + kCycles + 500);
+    finish_checks(h);
+    const uint32_t latency = h.read(KP_CLASS_LATENCY_MAX) & 0xFF;
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.check(rob_drop_total(h));
+    std::printf("class latency max %u cycles, %llu triggers, %llu bursts\n", latency,
+                (unsigned long long)h.model.triggers(), (unsigned long long)h.axi.bursts(0));
+    h.bench.check(latency <= 40, "CLASS_LATENCY_MAX %u above 40", latency);
+    expect_corner(h, host.intervals_checked() == 5 && h.model.triggers() >= 3000, "five intervals of traffic");
+}
+
+// Latched registers read as PPS latches: a read completing at k + 5 or later returns the new set,
+// an earlier one the previous set, and IRQ_STATUS.PPS is seen from k + 3. Elapsed comes from the
+// PPS edges the test placed, live time from the rate model.
+void probe_pps_read_edges(Harness& h) {
+    constexpr int kEdges = 40;
+    h.reset();
+    RateHost host(h);
+    start(h, 16384);
+    const int64_t first = h.model.index() + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 3000, first, first + 2000 * kEdges, 0.4, 300, 3000);
+
+    // Host polling off, so that nothing delays the timed reads
+    h.consume = false;
+    h.run(40);
+    auto latency_of = [&h](uint32_t address) {
+        const int64_t posted = h.model.index();
+        auto access = h.post(address, 0, false);
+        while (!access->done)
+            h.cycle();
+        return access->index - posted;
+    };
+    const int64_t rate_latency = latency_of(KP_RATE_ELAPSED_LO);
+    const int64_t plain_latency = latency_of(KP_IRQ_STATUS);
+
+    struct Timed {
+        std::shared_ptr<ApbAccess> access;
+        int kind;
+        int channel;
+    };
+    int64_t previous_latch = 0, elapsed_before = 0;
+    int seen_offsets[4][10] = {};
+    for (int i = 0; i < kEdges; i++) {
+        const int64_t k = first + 1500 + 2000 * i + 7 * (i % 5);
+        const int kind = i % 4;
+        const int target = 1 + (i / 4) % 7;
+        const uint32_t address = kind == 0   ? KP_RATE_ELAPSED_LO
+                                 : kind == 1 ? KP_RATE_LATCHES
+                                 : kind == 2 ? KP_COUNTER_ADDR(i % kNumChannels, KP_CNT_LIVE_LO)
+                                             : KP_IRQ_STATUS;
+        h.expect_write(KP_IRQ_STATUS, KP_IRQ_PPS, false, "PPS status clear");
+        pps_pulse(h, k);
+        run_until(h, k + target - (kind == 3 ? plain_latency : rate_latency));
+        auto access = h.post(address, 0, false);
+        while (!access->done)
+            h.cycle();
+        const int64_t offset = access->index - k;
+        const bool new_set = offset >= 5;
+        const int64_t latch = k + 2;
+        uint64_t want = 0;
+        if (kind == 0) want = new_set ? uint64_t(latch - previous_latch) : uint64_t(elapsed_before);
+        if (kind == 1) want = uint64_t(new_set ? i + 1 : i);
+        if (kind == 2) {
+            const auto& latches = host.model().latches();
+            const size_t set = size_t(new_set ? i : i - 1);
+            want = (new_set || i > 0) && set < latches.size() ? uint32_t(latches[set].cycles.live[i % kNumChannels]) : 0;
+        }
+        uint32_t seen = access->rdata;
+        if (kind == 3) {
+            want = offset >= 3;
+            seen = (seen & KP_IRQ_PPS) != 0;
+        }
+        h.bench.check(seen == uint32_t(want), "PPS edge %d at %lld, kind %d read completing at k + %lld: "
+                      "0x%08x, expected 0x%08llx", i, (long long)k, kind, (long long)offset, seen,
+                      (unsigned long long)want);
+        if (offset >= 0 && offset < 10) seen_offsets[kind][offset]++;
+        elapsed_before = latch - previous_latch;
+        previous_latch = latch;
+        run_until(h, k + 20);
+    }
+    h.consume = true;
+    run_until(h, first + 2000 * kEdges + 500);
+    finish_checks(h);
+    for (int kind = 0; kind < 3; kind++)
+        expect_corner(h, seen_offsets[kind][4] && seen_offsets[kind][5], "latched reads completing at k + 4 and k + 5");
+    expect_corner(h, seen_offsets[3][2] && seen_offsets[3][3], "IRQ_STATUS reads completing at k + 2 and k + 3");
+}
+
+// Random settings with every input fault
+
+// Random sets as above with the pile-up and drift detectors kept in reach, and a fault of a random
+// kind every few hundred samples on every lane. The stuck windows stay off on the even channels, so
+// STUCK there follows the span verdict exactly.
+void probe_random_faults(Harness& h) {
+    constexpr int kSegments = 2;
+    constexpr int64_t kSegment = 24000;
+    std::mt19937_64 random(named_seed("random faults", h.seed));
+    h.reset();
+    PortLog log(h);
+    auto setup = [&](int c, int extreme) {
+        ChannelSetup s = random_channel(random, h.lanes[size_t(c)].offset(), extreme);
+        if (c % 2 == 0) s.word[15] &= 0xFFu;
+        return s;
+    };
+    start_with(h, [&](int c, ChannelSetup& s) { s = setup(c, -1); });
+
+    int kinds[6] = {};
+    for (int segment = 0; segment < kSegments; segment++) {
+        if (segment > 0) {
+            for (int c = 0; c < kNumChannels; c++)
+                h.configure_channel(c, setup(c, (c + 7 * segment) % (kExtremes + 4) < kExtremes ? (c + 7 * segment) % (kExtremes + 4) : -1));
+            h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+            h.run(3000);
+            h.load_bank(0, random_forest(random));
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+        }
+        const int64_t first = h.model.index() + 100;
+        const int64_t last = first + kSegment - 3000;
+        for (int c = 0; c < kNumChannels; c++) {
+            Lane& lane = h.lanes[size_t(c)];
+            lane.poisson(1.0 / 1500, first, last, 0.5, 40, 4000);
+            for (int64_t at = first + int64_t(random() % 500); at < last; at += 300 + int64_t(random() % 900)) {
+                const int kind = int(random() % 6);
+                kinds[kind]++;
+                const int64_t length = 1 + int64_t(random() % 100);
+                switch (kind) {
+                case 0:
+                    lane.add_fault(Fault{Fault::kValidGap, at, at + length - 1, 0, 0, 0, 0});
+                    break;
+                case 1:
+                    lane.add_fault(Fault{Fault::kOverrange, at, at + length - 1, 0, 0, 0, 0});
+                    break;
+                case 2:
+                    lane.add_muon(double(at) + uniform(random, 0, 1), 20 + int(random() % 40));
+                    break;
+                case 3:
+                    lane.add_fault(Fault{Fault::kStuckBit, at, at + 200 + int64_t(random() % 2000), int(random() % 13),
+                                         int(random() % 2), 0, 0});
+                    break;
+                case 4: {
+                    const double slope = uniform(random, -0.1, 0.1);
+                    lane.add_fault(Fault{Fault::kRamp, at, at + 400, 0, 0, slope, 0});
+                    lane.add_fault(Fault{Fault::kRamp, at + 400, at + 800, 0, 0, -slope, 0});
+                    break;
+                }
+                default:
+                    lane.add_pulse(make_pulse(double(at) + uniform(random, 0, 1), uniform(random, 500, 3000), true));
+                    lane.add_fault(Fault{Fault::kUndershoot, at + 25, at + 400, 0, 0, 0, uniform(random, 40, 200)});
+                    break;
+                }
+            }
+        }
+        h.run(uint64_t(kSegment - 3000));
+    }
+    h.set_run(false);
+    finish_checks(h);
+    const SpanTally tally = check_span_rules(h, log, 0x5555);
+    check_reason_counts(h);
+    expect_corner(h, tally.gap >= 20 && tally.overrange >= 50 && tally.stuck >= 20, "records with each span fault");
+}
+
+// The record ring toggled under traffic
+
+// A slow host on a 1 KiB ring, ENABLE cleared and set again at random, and error responses on
+// some bursts, after which the ring is re-enabled once its bursts are back. Every received record
+// matches the model in order, and the SEQUENCE numbers the host never saw are exactly the drops.
+void probe_ring_toggle(Harness& h) {
+    constexpr int64_t kCycles = 60000;
+    const uint32_t ctrl = KP_RING_ADDR(KP_RING_RECORD, KP_RING_CTRL);
+    const uint32_t status_address = KP_RING_ADDR(KP_RING_RECORD, KP_RING_STATUS);
+    std::mt19937_64 random(named_seed("ring", h.seed));
+    for (uint64_t burst : {20, 21, 50, 80, 110, 140})
+        h.axi.inject[{0, burst}] = burst % 2 ? kDecerr : kSlverr;
+    h.axi.b_delay_max = 120;
+    h.axi.max_run = 100;
+    start(h, 1024);
+    const int64_t first = h.model.index() + 200;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+
+    int toggles = 0, stops = 0, early_refused = 0;
+    uint64_t errors_seen = 0;
+    int64_t next_action = h.model.index() + 200;
+    while (h.model.index() < first + kCycles) {
+        h.cycle();
+
+        // ENABLE right after an error response, while the ring's later bursts are still out. Once
+        // none is out none can be issued, so a burst counted after the write was out at its edge.
+        if (h.axi.error_responses() != errors_seen) {
+            stops++;
+            const ApbAccess early = h.write(ctrl, KP_RING_CTRL_ENABLE);
+            if (h.axi.outstanding() > 0) {
+                h.bench.check(early.slverr, "ENABLE accepted with %d bursts in flight after an error",
+                              h.axi.outstanding());
+                early_refused += early.slverr;
+            }
+            if (early.slverr) {
+                for (int i = 0; i < 200 && (h.axi.outstanding() > 0 || !(h.read(status_address) & KP_RING_STATUS_IDLE));
+                     i++)
+                    h.run(10);
+                h.expect_write(ctrl, KP_RING_CTRL_ENABLE, false, "ENABLE once the bursts are back");
+            }
+            h.bench.check(!(h.read(status_address) & KP_RING_STATUS_STOPPED), "STOPPED still set after ENABLE");
+            errors_seen = h.axi.error_responses();
+            continue;
+        }
+        if (h.model.index() < next_action) continue;
+        next_action = h.model.index() + 200 + int64_t(random() % 1500);
+        h.poll_period = 100 + int(random() % 1500);
+        if (random() % 3 == 0) {
+            h.expect_write(ctrl, 0, false, "ENABLE clear");
+            h.run(random() % 300);
+            // An error response while ENABLE is clear stops the ring, which then refuses the set
+            const ApbAccess on = h.write(ctrl, KP_RING_CTRL_ENABLE);
+            h.bench.check(!on.slverr || h.axi.error_responses() != errors_seen, "ENABLE refused with no error");
+            toggles++;
+        }
+    }
+    h.set_run(false);
+    if (h.read(status_address) & KP_RING_STATUS_STOPPED) {
+        for (int i = 0; i < 200 && h.axi.outstanding() > 0; i++)
+            h.run(10);
+        h.expect_write(ctrl, KP_RING_CTRL_ENABLE, false, "ENABLE at the end");
+    }
+    h.poll_period = 200;
+    h.drain();
+    h.check_records(CheckOptions{false, false});
+    h.check_counters(CheckOptions{false, false});
+
+    // SEQUENCE rises with each record, and the numbers the host never saw are the ring drops
+    const RingCounters r = h.ring_counters();
+    const uint64_t handed = uint64_t(r.written) + r.drop_full + r.drop_error + r.drop_disabled;
+    std::vector<uint8_t> seen(size_t(handed), 0);
+    uint64_t previous = 0, missing = 0;
+    bool rising = true;
+    for (const Record& record : h.received) {
+        const uint64_t number = HistModel::unwrap(previous, KP_REC_SEQUENCE(record.data()));
+        rising = rising && (number > previous || (&record == &h.received.front()));
+        previous = number;
+        if (number < seen.size()) seen[size_t(number)] = 1;
+    }
+    for (uint8_t s : seen)
+        missing += !s;
+    h.bench.check(rising, "SEQUENCE of the received records does not rise");
+    h.bench.check(missing == uint64_t(r.drop_full) + r.drop_error + r.drop_disabled,
+                  "%llu sequence numbers missing at the host, drops full %u error %u disabled %u",
+                  (unsigned long long)missing, r.drop_full, r.drop_error, r.drop_disabled);
+    std::printf("%d toggles, %d stops, %d early ENABLE refused; written %u, full %u, error %u, disabled %u\n", toggles,
+                stops, early_refused, r.written, r.drop_full, r.drop_error, r.drop_disabled);
+    expect_corner(h, r.drop_full > 0 && r.drop_error > 0 && r.drop_disabled > 0, "drops of every kind");
+    expect_corner(h, toggles >= 5 && stops >= 3 && early_refused >= 1, "toggles, stops and an early ENABLE");
+}
+
+const TopTestEntry kTests[] = {
+    {"probe_fault_mix", probe_fault_mix, 200000},
+    {"probe_span_edges", probe_span_edges, 200000},
+    {"probe_random_settings", probe_random_settings, 400000},
+    {"probe_swap_commit_race", probe_swap_commit_race, 400000},
+    {"probe_reset_phases", probe_reset_phases, 400000},
+    {"probe_backpressure_long", probe_backpressure_long, 600000},
+    {"probe_pps_read_edges", probe_pps_read_edges, 300000},
+    {"probe_random_faults", probe_random_faults, 300000},
+    {"probe_ring_toggle", probe_ring_toggle, 400000},
+};
+
+}  // namespace
