@@ -800,7 +800,12 @@ tree in a reject leaf when ``Y <= 0``, and otherwise tests ``a*X >= b*Y``
 exactly (signed 49-bit products). The chosen child is followed. A tree ends at a
 leaf or a reject leaf. A tree that would take a sixth test ends in a reject leaf
 and counts a table fault (reason TABLE and ``TREE_FAULTS``, one per tree,
-saturating; faults counted before a cancel stay counted). A LEAF word ends the
+saturating). A tree of an event that a close-time reason cancels (section Close-time flags)
+counts its fault only when it took the sixth test before the cancel. That
+depends on the evaluators' schedule, so ``TREE_FAULTS`` may or may not include
+such a tree, and a count read back lies between the faults of the trees of
+uncancelled events and that number plus the sixth tests the cancelled events'
+trees would take on their final features. A LEAF word ends the
 tree with its TRUE child (a leaf or a reject leaf) without a test; its FALSE
 field is ignored and not checked. A RATIO node that ends in a reject leaf
 because ``Y <= 0`` counts as a test. A tree visits at most five node words, a
