@@ -94,6 +94,7 @@ ForestResult forest_eval(const ForestBank& bank, const int32_t features[8]) {
         result.needed[tree] = walked.needed;
         result.forest_reject |= walked.reject;
         result.table_fault |= walked.table_fault;
+        result.table_fault_trees += walked.table_fault;
         result.score_sum += walked.score;
     }
 

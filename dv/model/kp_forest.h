@@ -26,6 +26,8 @@ struct ForestResult {
     int cls;
     bool forest_reject;
     bool table_fault;
+    // Trees that reached a sixth test
+    int table_fault_trees;
     int score_sum;
     int tests[8];
     uint8_t needed[8];

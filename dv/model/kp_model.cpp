@@ -135,7 +135,6 @@ void ChannelModel::take_config(int64_t n) {
     updates_.clear();
     updates_.emplace_back(n, baseline);
     update_count_ = 0;
-    bl_ref_ = config.bl_ref;
     window_count_ = 0;
     take_index_ = n;
     rearmed_ = true;
@@ -147,7 +146,6 @@ void ChannelModel::take_config(int64_t n) {
 void ChannelModel::late_shadow_write(int64_t edge) {
     if (edge > take_index_ + 2) return;
     config = ChannelConfig::decode(shadow);
-    bl_ref_ = config.bl_ref;
     for (auto& pending : pending_pu_thr_)
         if (pending.first == take_index_ + 2) pending.second = config.pu_thr;
 }
@@ -267,7 +265,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     }
 
     // BL_REF capture as RUN rises
-    if (run && !run_before_ && config.bl_ref_capture) bl_ref_ = baseline;
+    if (run && !run_before_) captured_baseline_ = baseline;
     run_before_ = run;
     const bool over = lane.valid && at_or_over(64 * int32_t(lane.x) - baseline);
     lane_detectors(n, lane, over);
@@ -341,7 +339,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.tail_sel = config.tail_sel;
         // Drift is judged on the B in effect for the trigger index t + 1
         event.baseline = baseline;
-        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - bl_ref_) > config.drift_dist;
+        const int32_t reference = config.bl_ref_capture ? captured_baseline_ : config.bl_ref;
+        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - reference) > config.drift_dist;
         event.drift_slope = drift_slope_exceeded(n);
         for (int bit = 0; bit <= 12; bit++)
             if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
@@ -597,6 +596,7 @@ void BlockModel::reset() {
     run_ = false;
     index_ = 0;
     table_faults_ = 0;
+    table_faults_max_ = 0;
     swap_edge_ = INT64_MIN / 2;
     done_.clear();
     coinc.reset();
@@ -627,7 +627,8 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     // Late fields of the events that just finished
     for (size_t i = before; i < done_.size(); i++) {
         Event& event = done_[i];
-        if (event.reasons & (1u << kTable)) table_faults_++;
+        if (event.reasons & (1u << kTable)) table_faults_ += uint64_t(event.forest.table_fault_trees);
+        table_faults_max_ += uint64_t(event.forest.table_fault_trees);
         event.cls = (event.reasons != 0) ? kReject : event.forest.cls;
     }
     index_++;

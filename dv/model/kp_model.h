@@ -254,7 +254,8 @@ class ChannelModel {
     // Baseline updates since reset or the last commit, the first entry being the value before them
     std::deque<std::pair<int64_t, int32_t>> updates_;
     int update_count_ = 0;
-    int32_t bl_ref_ = 0;
+    // B at the last RUN rise, whatever CH_BL_REF[31] was then
+    int32_t captured_baseline_ = 0;
     bool run_before_ = false;
 
     // Lane detectors and CH_LANE_STATUS
@@ -317,7 +318,10 @@ class BlockModel {
     std::vector<Event> events() const;
     uint64_t triggers() const;
     uint64_t ambiguous() const;
+    // A tree of a cancelled event may count its sixth test before the cancel or never reach it, so
+    // TREE_FAULTS lies between the faults of the events that end with TABLE and all sixth tests
     uint64_t table_faults() const { return table_faults_; }
+    uint64_t table_faults_max() const { return table_faults_max_; }
 
     BuildOptions build;
     CoincModel coinc;
@@ -346,6 +350,7 @@ class BlockModel {
     bool run_ = false;
     int64_t index_ = 0;
     uint64_t table_faults_ = 0;
+    uint64_t table_faults_max_ = 0;
 
     // Time base: C of the current edge, the load value and PPS at the last three edges
     uint64_t time_ = 0;

@@ -487,8 +487,10 @@ void Harness::check_counters(const CheckOptions& options) {
     if (options.expect_no_drops)
         bench.check(accounted == r.written, "drops where none were expected: full %u error %u disabled %u ROB %llu",
                     r.drop_full, r.drop_error, r.drop_disabled, (unsigned long long)rob_drops);
-    bench.check(read(KP_TREE_FAULTS) == model.table_faults(), "TREE_FAULTS against %llu table faults of the model",
-                (unsigned long long)model.table_faults());
+    const uint32_t tree_faults = read(KP_TREE_FAULTS);
+    bench.check(tree_faults >= model.table_faults() && tree_faults <= model.table_faults_max(),
+                "TREE_FAULTS %u, model %llu to %llu", tree_faults, (unsigned long long)model.table_faults(),
+                (unsigned long long)model.table_faults_max());
     bench.check(read(KP_DMA_PROTOCOL_ERRORS) == axi.stray_sent(), "DMA_PROTOCOL_ERRORS against %llu stray responses",
                 (unsigned long long)axi.stray_sent());
     bench.check(options.allow_ambiguous || model.ambiguous() == 0,
