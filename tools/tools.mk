@@ -209,7 +209,7 @@ margin: check-lists
 SVA_DIR := $(BUILD_DIR)/sva
 SVA_FILES := $(sort $(wildcard dv/formal/sva/*.sv))
 SVA_TESTS := rob_burst rob_random tree_random tree_latency rate_pps_phase rate_narrow hist_rate \
-    hist_saturate
+    hist_saturate dma_error dma_disable
 
 SVA_BUILD = $(SIM_TOOL) verilate --build $(VERILATOR_TEST_FLAGS) \
     -MAKEFLAGS "$(VERILATOR_MAKE_VARS)" --Mdir $(SVA_DIR)/$(1)/obj \
