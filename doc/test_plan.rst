@@ -1223,6 +1223,19 @@ result and SHIFT reads ``0x8000``.
        Corners: drops of each kind, toggles, stops and a refused ENABLE.
      - Host rings, Error outcomes, Requests that meet; DR9
      - passing
+   * - ``probe_bl_ref_capture``
+     - both
+     - Noise-free lanes and DRIFT_DIST 20 LSB. BL_REF at the lane's level
+       (channels 0 to 3) and 50 LSB off (4 to 7), bit 31 of CH_BL_REF set
+       from the start (8 to 11), and a set with bit 31 and BL_REF 70 LSB off
+       taken after RUN rose (12 to 15), so that the reference is the baseline
+       captured at that rise. Then RUN falls, lanes 0 to 3 and 8 to 15 rise by
+       40 LSB and RUN rises again. DRIFT of every record is judged from the
+       lane levels as well as against the model.
+     - Input faults (drift)
+     - failing (known issue): the model takes the programmed BL_REF for the
+       set taken after RUN rose, where the specification takes the captured
+       value, as the design does
 
 Coverage
 --------

@@ -1212,6 +1212,71 @@ void probe_ring_toggle(Harness& h) {
     expect_corner(h, toggles >= 5 && stops >= 3 && early_refused >= 1, "toggles, stops and an early ENABLE");
 }
 
+// The drift reference captured as RUN rises
+
+// Noise-free lanes and DRIFT_DIST 20 LSB. Channels 0 to 3 keep the lane's level as BL_REF,
+// channels 4 to 7 a BL_REF 50 LSB off, channels 8 to 11 take the captured value from the start,
+// and channels 12 to 15 take a set with bit 31 and a far BL_REF only after RUN has risen, so their
+// reference is the value captured at that rise. Then RUN falls, lanes 0 to 3 and 8 to 15 rise by
+// 40 LSB, and RUN rises again, which captures the new level. DRIFT is judged from the lane levels.
+void probe_bl_ref_capture(Harness& h) {
+    constexpr int kDriftLsb = 20;
+    h.reset();
+    quiet_lanes(h);
+    auto setup = [&h](int c, bool capture, int ref_lsb) {
+        ChannelSetup s = standard_channel(h.lanes[size_t(c)].offset());
+        s.word[12] = uint32_t(kDriftLsb * 64);
+        s.word[13] = (capture ? 1u << 31 : 0) | uint32_t((h.lanes[size_t(c)].offset() + ref_lsb) * 64);
+        return s;
+    };
+    start_with(h, [&](int c, ChannelSetup& s) { s = setup(c, c >= 8 && c < 12, c >= 4 && c < 8 ? 50 : 0); });
+    h.run(200);
+    for (int c = 12; c < kNumChannels; c++)
+        h.configure_channel(c, setup(c, true, -70));
+    h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
+
+    struct Placed {
+        int channel;
+        double start;
+        bool drift;
+    };
+    std::vector<Placed> placed;
+    double at = double(h.model.index()) + 300;
+    for (int c = 0; c < kNumChannels; c++)
+        placed.push_back({c, at + 60.0 * c, c >= 4 && c < 8});
+    for (const Placed& p : placed)
+        h.lanes[size_t(p.channel)].add_pulse(make_pulse(p.start, 1500, true));
+    h.run(60 * kNumChannels + 600);
+
+    // The lanes move while RUN is clear, and the restorer follows them before RUN rises again
+    h.set_run(false);
+    const int64_t ramp = h.model.index() + 20;
+    for (int c = 0; c < kNumChannels; c++)
+        if (c < 4 || c >= 8) h.lanes[size_t(c)].add_fault(Fault{Fault::kRamp, ramp, ramp + 400, 0, 0, 0.1, 0});
+    h.run(800);
+    h.set_run(true);
+    at = double(h.model.index()) + 300;
+    for (int c = 0; c < kNumChannels; c++) {
+        placed.push_back({c, at + 60.0 * c, c < 8});
+        h.lanes[size_t(c)].add_pulse(make_pulse(at + 60.0 * c, 1500, true));
+    }
+    h.run(60 * kNumChannels + 600);
+    finish_checks(h);
+
+    const std::vector<Event> events = h.model.events();
+    int checked = 0;
+    for (const Placed& p : placed) {
+        const Event* event = event_near(events, p.channel, p.start);
+        const Record* record = event ? record_of(h, *event) : nullptr;
+        if (record == nullptr) continue;
+        checked++;
+        const bool drift = KP_REC_REASONS(record->data()) & KP_REASON_DRIFT;
+        h.bench.check(drift == p.drift, "channel %d t %lld: DRIFT %s, expected %s", p.channel, (long long)event->t,
+                      drift ? "set" : "clear", p.drift ? "set" : "clear");
+    }
+    expect_corner(h, checked == 2 * kNumChannels, "a record of every pulse");
+}
+
 const TopTestEntry kTests[] = {
     {"probe_fault_mix", probe_fault_mix, 200000},
     {"probe_span_edges", probe_span_edges, 200000},
@@ -1222,6 +1287,7 @@ const TopTestEntry kTests[] = {
     {"probe_pps_read_edges", probe_pps_read_edges, 300000},
     {"probe_random_faults", probe_random_faults, 300000},
     {"probe_ring_toggle", probe_ring_toggle, 400000},
+    {"probe_bl_ref_capture", probe_bl_ref_capture, 100000},
 };
 
 }  // namespace
