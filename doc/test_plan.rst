@@ -1144,9 +1144,9 @@ result and SHIFT reads ``0x8000``.
        window random up to 40 on the full build.
      - Channel registers, Configuration and commit, Evaluation, Close-time
        flags
-     - failing (known issue): FOREST stays set with PADDLE or NEG_TAIL when
-       the forest reached a reject leaf before close, and the model keeps
-       FOREST with PU_IN
+     - passing (it found FOREST kept beside PADDLE and NEG_TAIL when the
+       forest reached a reject leaf before close, and the model keeping FOREST
+       beside PU_IN, both since fixed)
    * - ``probe_swap_commit_race``
      - both
      - Poisson pulses at 1 Mcps a channel with ready low half the time in runs
@@ -1208,8 +1208,7 @@ result and SHIFT reads ``0x8000``.
        exactly. Every record against the model, the span rules and the reason
        counts.
      - Close-time flags, Input faults; use case 2
-     - failing (known issue): FOREST stays set beside a close-time reason, as
-       in ``probe_random_settings``
+     - passing
    * - ``probe_ring_toggle``
      - both
      - Poisson pulses at 1 Mcps a channel into a 1 KiB record ring read by a
