@@ -1232,9 +1232,8 @@ result and SHIFT reads ``0x8000``.
        40 LSB and RUN rises again. DRIFT of every record is judged from the
        lane levels as well as against the model.
      - Input faults (drift)
-     - failing (known issue): the model takes the programmed BL_REF for the
-       set taken after RUN rose, where the specification takes the captured
-       value, as the design does
+     - passing (it found the model taking the programmed BL_REF for the set
+       taken after RUN rose, since fixed)
 
 Coverage
 --------
