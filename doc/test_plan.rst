@@ -1091,7 +1091,10 @@ said it should move (exactly, where the stuck windows are off). A record is
 REJECT exactly when it has a reason, NONPOS follows TOTAL, a negative TAIL
 carries NEG_TAIL, PADDLE follows ``CH_CTRL``, FOREST and TABLE are clear after
 a close-time reason, and with ``PU_THR`` 0 or no span there is no pile-up
-result and SHIFT reads ``0x8000``.
+result and SHIFT reads ``0x8000``. The probes also run the pile-up edge
+detector of section Pile-up inspector over the logged samples, with the
+baseline the model held for each, and PU_PRE, PU_IN, PU_POST, the SHIFT value
+and reason SHIFT of every record must equal what its windows give.
 
 .. list-table::
    :header-rows: 1
@@ -1234,6 +1237,19 @@ result and SHIFT reads ``0x8000``.
      - Input faults (drift)
      - passing (it found the model taking the programmed BL_REF for the set
        taken after RUN rose, since fixed)
+   * - ``probe_pileup_edges``
+     - both
+     - Noise-free gamma pulses with PU_THR 20 LSB, a pre-gate window of 32
+       and a post-gate window of 64, each with a small pulse (about 30 LSB,
+       under ARM_THR) whose edge lands one index before the pre-gate window,
+       on its first and last index, on the last index of the span, on the
+       first index after it, on the last shift sample, on the last guard
+       sample and the one after, and on the last index of the post-gate window
+       and the one after. PU_PRE, PU_IN, PU_POST and whether the shift test
+       abstains follow from the window each edge falls in. Corner: every
+       edge lands on its planned index at least five times.
+     - Pile-up inspector
+     - passing
 
 Coverage
 --------

@@ -34,6 +34,8 @@ class PortLog {
     }
 
     bool known(int64_t index) const { return index >= 0 && index < int64_t(samples_[0].size()); }
+    int64_t size() const { return int64_t(samples_[0].size()); }
+    const std::vector<std::pair<int64_t, ChannelConfig>>& taken(int c) const { return taken_[c]; }
     const LaneSample& sample(int c, int64_t index) const { return samples_[c][size_t(index)]; }
     int32_t baseline(int c, int64_t index) const { return baselines_[c][size_t(index)]; }
 
@@ -124,6 +126,93 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
     return facts;
 }
 
+// Pile-up edge detector, run over the logged samples of one channel; a set taken at index j
+// reaches the detector at j + 2
+std::vector<uint8_t> detector_marks(const PortLog& log, int c) {
+    std::vector<uint8_t> marks(size_t(log.size()), 0);
+    const auto& taken = log.taken(c);
+    size_t set = 0;
+    bool rising = false;
+    int32_t level = 0;
+    for (int64_t n = 0; n < log.size(); n++) {
+        while (set + 1 < taken.size() && taken[set + 1].first <= n - 2)
+            set++;
+        const int32_t threshold = 64 * taken[set].second.pu_thr;
+        const LaneSample& sample = log.sample(c, n);
+        if (threshold == 0) {
+            rising = false;
+            level = 0;
+            continue;
+        }
+        if (!sample.valid) continue;
+        const int32_t y = 64 * sample.x - log.baseline(c, n);
+        if (!rising && y >= level + threshold) {
+            marks[size_t(n)] = kPileupEdge;
+            rising = true;
+            level = y;
+        } else if (!rising) {
+            level = std::max(0, std::min(level, y));
+        } else if (y <= level - threshold) {
+            marks[size_t(n)] = kPileupPeak;
+            rising = false;
+            level = std::max(0, y);
+        } else {
+            level = std::max(level, y);
+        }
+    }
+    return marks;
+}
+
+struct PileupFacts {
+    bool known = false;
+    uint32_t reasons = 0;
+    bool post = false;
+    int shift = kShiftAbstain;
+};
+
+// PU_PRE, PU_IN, SHIFT and PU_POST of one event from the detector's marks and the logged samples
+PileupFacts pileup_facts(const PortLog& log, const std::vector<uint8_t>& marks, int c, const ChannelConfig& config,
+                         int64_t t) {
+    PileupFacts facts;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) {
+        facts.known = true;
+        return facts;
+    }
+    const int64_t first = t + config.first_gate_start();
+    const int64_t last = t + last_end;
+    const int64_t reach = last + std::max(config.pu_post, kShiftSamples + kShiftGuard);
+    if (!log.known(first - config.pu_pre) || !log.known(std::min<int64_t>(first, t + std::min(config.first_gate_start(), 0))) ||
+        !log.known(reach))
+        return facts;
+    facts.known = true;
+    auto edge = [&marks](int64_t j) { return (marks[size_t(j)] & kPileupEdge) != 0; };
+
+    for (int64_t j = first - config.pu_pre; j < first; j++)
+        if (edge(j)) facts.reasons |= KP_REASON_PU_PRE;
+    bool peak = false;
+    for (int64_t j = t + std::min(config.first_gate_start(), 0); j <= last; j++) {
+        if (j >= first && edge(j) && peak) facts.reasons |= KP_REASON_PU_IN;
+        peak |= (marks[size_t(j)] & kPileupPeak) != 0;
+    }
+    for (int64_t j = last + 1; j <= last + config.pu_post; j++)
+        facts.post |= edge(j);
+
+    bool abstain = config.pu_thr == 0;
+    int64_t sum = 0;
+    for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
+        abstain |= edge(j);
+        if (j > last + kShiftSamples) continue;
+        abstain |= !log.sample(c, j).valid;
+        sum += 64 * log.sample(c, j).x - log.baseline(c, j);
+    }
+    if (abstain) return facts;
+    const int64_t mean = sum >= 0 ? sum / kShiftSamples : -((-sum + kShiftSamples - 1) / kShiftSamples);
+    facts.shift = int(std::clamp<int64_t>(mean, -32767, 32767));
+    if (config.shift_limit != 0 && std::llabs(mean) > config.shift_limit) facts.reasons |= KP_REASON_SHIFT;
+    return facts;
+}
+
 // Records against the span rules and against their own fields, with the model's event of each; STUCK
 // follows the span verdict exactly on the channels whose stuck windows stayed off since reset
 struct SpanTally {
@@ -132,6 +221,8 @@ struct SpanTally {
     int overrange = 0;
     int stuck = 0;
     int rejects = 0;
+    int pileup = 0;
+    int shift = 0;
 };
 
 SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off) {
@@ -141,6 +232,9 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
         by_stamp[{event.channel, event.timestamp}] = &event;
 
     SpanTally tally;
+    std::vector<uint8_t> marks[kNumChannels];
+    for (int c = 0; c < kNumChannels; c++)
+        marks[c] = detector_marks(log, c);
     int reported = 0;
     auto fail = [&](bool ok, const Event& event, const char* what, uint32_t reasons) {
         h.bench.check(ok || reported >= 20, "channel %d t %lld: %s (reasons 0x%03x)", event.channel,
@@ -180,13 +274,23 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
         if (KP_REC_TAIL(w) < 0) fail(reasons & KP_REASON_NEG_TAIL, event, "negative TAIL without NEG_TAIL", reasons);
         if (reasons & kCancelReasons)
             fail(!(reasons & (KP_REASON_FOREST | KP_REASON_TABLE)), event, "forest reasons after a cancel", reasons);
+        const PileupFacts pileup = pileup_facts(log, marks[c], c, config, event.t);
+        if (pileup.known) {
+            tally.pileup += (pileup.reasons & (KP_REASON_PU_PRE | KP_REASON_PU_IN)) != 0 || pileup.post;
+            tally.shift += pileup.shift != kShiftAbstain;
+            const uint32_t bits = KP_REASON_PU_PRE | KP_REASON_PU_IN | KP_REASON_SHIFT;
+            fail((reasons & bits) == pileup.reasons, event, "PU_PRE, PU_IN or SHIFT against the detector", reasons);
+            fail(bool(KP_REC_PU_POST(w)) == pileup.post, event, "PU_POST against the detector", reasons);
+            fail(KP_REC_SHIFT(w) == pileup.shift, event, "SHIFT field against the logged samples", reasons);
+        }
         if (config.pu_thr == 0 || !facts.has_span)
             fail(KP_REC_SHIFT(w) == kShiftAbstain && !KP_REC_PU_POST(w) &&
                      !(reasons & (KP_REASON_SHIFT | KP_REASON_PU_IN | KP_REASON_PU_PRE)),
                  event, "pile-up results with the inspector off", reasons);
     }
-    std::printf("span rules: %d records, %d with a gap, %d over range, %d with a held bit, %d REJECT\n",
-                tally.records, tally.gap, tally.overrange, tally.stuck, tally.rejects);
+    std::printf("span rules: %d records, %d with a gap, %d over range, %d with a held bit, %d with pile-up, %d with a "
+                "SHIFT value, %d REJECT\n",
+                tally.records, tally.gap, tally.overrange, tally.stuck, tally.pileup, tally.shift, tally.rejects);
     return tally;
 }
 
@@ -363,6 +467,44 @@ void probe_fault_mix(Harness& h) {
     expect_corner(h, clean_neutron >= 4, "clean neutron-like pulses classed NEUTRON");
 }
 
+// A first 1500 LSB pulse on each channel, 40 samples apart, gives the trigger sample's place
+// from the pulse start; noise-free lanes repeat it exactly for pulses of the same phase
+void learn_trigger_leads(Harness& h, double phase, bool neutron, int64_t lead[kNumChannels]) {
+    const double calibrate = std::floor(double(h.model.index()) + 400) + phase;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].add_pulse(make_pulse(calibrate + 40 * c, 1500, neutron));
+    h.run(2200);
+    const std::vector<Event> events = h.model.events();
+    for (int c = 0; c < kNumChannels; c++) {
+        const Event* event = event_near(events, c, calibrate + 40 * c);
+        h.bench.check(event != nullptr, "channel %d: no trigger on the first pulse", c);
+        if (event) lead[c] = event->t - int64_t(std::floor(calibrate + 40 * c));
+    }
+}
+
+// Every planned pulse starts this far past a whole sample, so that noise-free lanes repeat its trigger
+constexpr double kPhase = 0.37;
+
+// A fault or a second pulse placed against the trigger sample of a planned event
+struct Placement {
+    int channel;
+    int kind;
+    int64_t t;
+    int64_t index;
+};
+
+// Every round and channel: the pulse start, 40 samples apart on the channels, and the trigger
+// sample it will have
+void for_each_place(Harness& h, double phase, int rounds, double spacing, const int64_t lead[kNumChannels],
+                    const std::function<void(int, int, double, int64_t)>& place) {
+    const double base = std::floor(double(h.model.index()) + 400) + phase;
+    for (int k = 0; k < rounds; k++)
+        for (int c = 0; c < kNumChannels; c++) {
+            const double at = base + spacing * k + 40 * c;
+            place(k, c, at, int64_t(std::floor(at)) + lead[c]);
+        }
+}
+
 // Faults on the first and last sample of a span
 
 enum EdgeCase { kGapBefore, kGapFirst, kGapLast, kGapAfter, kOvrBefore, kOvrFirst, kOvrLast, kOvrAfter, kEdgeCases };
@@ -391,65 +533,41 @@ ChannelSetup edge_channel(int c, int offset) {
 void probe_span_edges(Harness& h) {
     constexpr int kRounds = 10;
     constexpr double kSpacing = 1600;
-    constexpr double kPhase = 0.37;
     h.reset();
     quiet_lanes(h);
     PortLog log(h);
     start_with(h, [&h](int c, ChannelSetup& s) { s = edge_channel(c, h.lanes[size_t(c)].offset()); });
 
-    // A first pulse on each channel gives the trigger's place; noise-free lanes repeat it exactly
-    const double calibrate = std::floor(double(h.model.index()) + 400) + kPhase;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].add_pulse(make_pulse(calibrate + 40 * c, 1500, true));
-    h.run(uint64_t(kSpacing) + 600);
     int64_t lead[kNumChannels] = {};
-    {
-        const std::vector<Event> events = h.model.events();
-        for (int c = 0; c < kNumChannels; c++) {
-            const Event* event = event_near(events, c, calibrate + 40 * c);
-            h.bench.check(event != nullptr, "channel %d: no trigger on the first pulse", c);
-            if (event) lead[c] = event->t - int64_t(std::floor(calibrate + 40 * c));
-        }
-    }
+    learn_trigger_leads(h, kPhase, true, lead);
 
-    struct Placed {
-        int channel;
-        int kind;
-        int64_t t;
-        bool inside;
-        bool gap;
-    };
-    std::vector<Placed> placed;
-    const double base = std::floor(double(h.model.index()) + 400) + kPhase;
-    for (int k = 0; k < kRounds; k++)
-        for (int c = 0; c < kNumChannels; c++) {
-            const double at = base + kSpacing * k + 40 * c;
-            const int64_t t = int64_t(std::floor(at)) + lead[c];
-            const ChannelConfig config = log.config_at(c, h.model.index());
-            const int kind = (c + k) % (c >= 12 ? 10 : kEdgeCases);
-            const int64_t first = t + config.first_gate_start();
-            const int64_t last = t + config.last_gate_end();
-            int64_t index = 0;
-            switch (kind % 4) {
-            case 0:
-                index = first - 1;
-                break;
-            case 1:
-                index = first;
-                break;
-            case 2:
-                index = last;
-                break;
-            default:
-                index = last + 1;
-                break;
-            }
-            if (kind >= kEdgeCases) index = t + 110 + 15 * k % 32;
-            const bool gap = kind < 4 || kind == 8;
-            h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, true));
-            h.lanes[size_t(c)].add_fault(Fault{gap ? Fault::kValidGap : Fault::kOverrange, index, index, 0, 0, 0, 0});
-            placed.push_back({c, kind, t, index >= first && index <= last, gap});
+    std::vector<Placement> placed;
+    for_each_place(h, kPhase, kRounds, kSpacing, lead, [&](int k, int c, double at, int64_t t) {
+        const ChannelConfig config = log.config_at(c, h.model.index());
+        const int kind = (c + k) % (c >= 12 ? 10 : kEdgeCases);
+        const int64_t first = t + config.first_gate_start();
+        const int64_t last = t + config.last_gate_end();
+        int64_t index = 0;
+        switch (kind % 4) {
+        case 0:
+            index = first - 1;
+            break;
+        case 1:
+            index = first;
+            break;
+        case 2:
+            index = last;
+            break;
+        default:
+            index = last + 1;
+            break;
         }
+        if (kind >= kEdgeCases) index = t + 110 + 15 * k % 32;
+        const bool gap = kind < 4 || kind == 8;
+        h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, true));
+        h.lanes[size_t(c)].add_fault(Fault{gap ? Fault::kValidGap : Fault::kOverrange, index, index, 0, 0, 0, 0});
+        placed.push_back({c, kind, t, index});
+    });
     h.run(uint64_t(kSpacing * kRounds) + 1500);
     finish_checks(h);
     check_span_rules(h, log, 0xFFFF);
@@ -457,13 +575,16 @@ void probe_span_edges(Harness& h) {
     // Each fault on its planned sample, GAP and OVERRANGE exactly for the samples inside the span
     const std::vector<Event> events = h.model.events();
     int reached[10] = {};
-    for (const Placed& p : placed) {
+    for (const Placement& p : placed) {
         const Event* event = event_near(events, p.channel, double(p.t));
         const Record* record = event ? record_of(h, *event) : nullptr;
         if (record == nullptr || event->t != p.t) continue;
         reached[p.kind]++;
+        const ChannelConfig& config = log.config_at(p.channel, event->arm);
+        const bool inside = p.index >= p.t + config.first_gate_start() && p.index <= p.t + config.last_gate_end();
+        const bool gap = p.kind < 4 || p.kind == 8;
         const uint32_t reasons = KP_REC_REASONS(record->data());
-        const uint32_t want = p.inside ? (p.gap ? KP_REASON_GAP : KP_REASON_OVERRANGE) : 0;
+        const uint32_t want = inside ? (gap ? KP_REASON_GAP : KP_REASON_OVERRANGE) : 0;
         h.bench.check((reasons & (KP_REASON_GAP | KP_REASON_OVERRANGE)) == want,
                       "channel %d t %lld edge case %d: reasons 0x%03x, expected GAP/OVERRANGE 0x%03x", p.channel,
                       (long long)p.t, p.kind, reasons, want);
@@ -1212,6 +1333,124 @@ void probe_ring_toggle(Harness& h) {
     expect_corner(h, toggles >= 5 && stops >= 3 && early_refused >= 1, "toggles, stops and an early ENABLE");
 }
 
+// Pile-up windows at their edges
+
+enum PileupCase {
+    kBeforePre,
+    kPreFirst,
+    kPreLast,
+    kSpanLast,
+    kPostFirst,
+    kShiftLast,
+    kGuardLast,
+    kPastGuard,
+    kPostLast,
+    kPastPost,
+    kPileupCases
+};
+
+// Noise-free gamma pulses whose trigger sample is learned from a first pulse, and one small pulse
+// per event that stands above PU_THR but under ARM_THR, placed so that its edge falls on the first
+// or last index of a window or one index outside it. The outcomes follow from the windows alone.
+void probe_pileup_edges(Harness& h) {
+    constexpr int kThreshold = 20;
+    constexpr int kPre = 32;
+    constexpr int kPost = 64;
+    constexpr int kRounds = 6;
+    constexpr double kSpacing = 1500;
+    h.reset();
+    quiet_lanes(h);
+    PortLog log(h);
+    start_with(h, [&h](int c, ChannelSetup& s) {
+        s = standard_channel(h.lanes[size_t(c)].offset());
+        s.word[11] = uint32_t(kPre) | uint32_t(kPost) << 8 | uint32_t(kThreshold) << 16;
+        s.word[14] = 5 * 64;
+    });
+    const ChannelConfig& config = log.config_at(0, h.model.index());
+    const int first = config.first_gate_start();
+    const int last = config.last_gate_end();
+
+    // A small pulse peaking near 30 LSB, and the samples from its start to its edge
+    Pulse unit = make_pulse(kPhase, 1, false);
+    double top = 0;
+    for (int n = 0; n < 20; n++)
+        top = std::max(top, Lane::pulse_value(unit, n));
+    const double small = 30.0 / top;
+    unit.amplitude = small;
+    int edge_lead = 0;
+    while (std::lround(Lane::pulse_value(unit, edge_lead)) < kThreshold)
+        edge_lead++;
+
+    int64_t lead[kNumChannels] = {};
+    learn_trigger_leads(h, kPhase, false, lead);
+
+    std::vector<Placement> placed;
+    for_each_place(h, kPhase, kRounds, kSpacing, lead, [&](int k, int c, double at, int64_t t) {
+        const PileupCase kind = PileupCase((c + 3 * k) % kPileupCases);
+        const int64_t offsets[kPileupCases] = {first - kPre - 1, first - kPre, first - 1, last, last + 1,
+                                               last + kShiftSamples, last + kShiftSamples + kShiftGuard,
+                                               last + kShiftSamples + kShiftGuard + 1, last + kPost,
+                                               last + kPost + 1};
+        const int64_t edge = t + offsets[kind];
+        h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, false));
+        h.lanes[size_t(c)].add_pulse(make_pulse(double(edge - edge_lead) + kPhase, small, false));
+        placed.push_back({c, kind, t, edge});
+    });
+    h.run(uint64_t(kSpacing * kRounds) + 1500);
+    finish_checks(h);
+    check_span_rules(h, log, 0xFFFF);
+
+    // The small pulse's edge on its planned index, then the outcome its window gives
+    const std::vector<Event> events = h.model.events();
+    int reached[kPileupCases] = {};
+    for (const Placement& p : placed) {
+        const std::vector<uint8_t> marks = detector_marks(log, p.channel);
+        const Event* event = event_near(events, p.channel, double(p.t));
+        const Record* record = event ? record_of(h, *event) : nullptr;
+        if (record == nullptr || event->t != p.t || !(marks[size_t(p.index)] & kPileupEdge)) continue;
+        reached[p.kind]++;
+        const uint32_t* w = record->data();
+        const uint32_t reasons = KP_REC_REASONS(w);
+        const bool abstain = KP_REC_SHIFT(w) == kShiftAbstain;
+        bool ok = true;
+        switch (p.kind) {
+        case kBeforePre:
+            ok = !(reasons & KP_REASON_PU_PRE);
+            break;
+        case kPreFirst:
+        case kPreLast:
+            ok = reasons & KP_REASON_PU_PRE;
+            break;
+        case kSpanLast:
+            ok = (reasons & KP_REASON_PU_IN) && !KP_REC_PU_POST(w);
+            break;
+        case kPostFirst:
+            ok = KP_REC_PU_POST(w) && abstain;
+            break;
+        case kShiftLast:
+        case kGuardLast:
+            ok = abstain;
+            break;
+        case kPastGuard:
+            ok = !abstain;
+            break;
+        case kPostLast:
+            ok = KP_REC_PU_POST(w);
+            break;
+        default:
+            ok = !KP_REC_PU_POST(w);
+            break;
+        }
+        h.bench.check(ok, "channel %d t %lld: pulse edge at t %+lld gives reasons 0x%03x, PU_POST %u, SHIFT %d",
+                      p.channel, (long long)p.t, (long long)(p.index - p.t), reasons, KP_REC_PU_POST(w),
+                      KP_REC_SHIFT(w));
+    }
+    for (int kind = 0; kind < kPileupCases; kind++) {
+        std::printf("pile-up case %d: %d events with the edge on its index\n", kind, reached[kind]);
+        expect_corner(h, reached[kind] >= 5, "a pulse edge on every window edge");
+    }
+}
+
 // The drift reference captured as RUN rises
 
 // Noise-free lanes and DRIFT_DIST 20 LSB. Channels 0 to 3 keep the lane's level as BL_REF,
@@ -1288,6 +1527,7 @@ const TopTestEntry kTests[] = {
     {"probe_random_faults", probe_random_faults, 300000},
     {"probe_ring_toggle", probe_ring_toggle, 400000},
     {"probe_bl_ref_capture", probe_bl_ref_capture, 100000},
+    {"probe_pileup_edges", probe_pileup_edges, 100000},
 };
 
 }  // namespace
