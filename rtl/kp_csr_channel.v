@@ -57,7 +57,7 @@ module kp_csr_channel (
   localparam [31:0] MASK_DRIFT = 32'hFFFF_FFFF;
   localparam [31:0] MASK_BL_REF = 32'h800F_FFFF;
   localparam [31:0] MASK_SHIFT = 32'h0000_FFFF;
-  localparam [31:0] MASK_FAULT = 32'h00FF_FFFF;
+  localparam [31:0] MASK_FAULT = 32'h03FF_FFFF;
   localparam [CFG_W-1:0] CFG_MASK = {
     MASK_FAULT,
     MASK_SHIFT,

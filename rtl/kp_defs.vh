@@ -188,6 +188,8 @@
 `define KP_SHIFT_LIMIT_W     16
 `define KP_CFG_OVR_RUN_LSB   480
 `define KP_CFG_STUCK_WIN_LSB 488
+`define KP_CFG_NOISE_BITS_LSB 504
+`define KP_NOISE_BITS_W      2
 
 // Channel status, per channel
 `define KP_CH_STATUS_W       32

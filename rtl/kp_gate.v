@@ -64,6 +64,7 @@ module kp_gate #(
   localparam TAIL_SEL_W = 2;
   localparam REASON_W = `KP_REASON_W;
   localparam FRAC_W = `KP_FRAC_W;
+  localparam NOISE_BITS_W = `KP_NOISE_BITS_W;
 
   // Delay line, read at t - 64 in the trigger cycle
   localparam DELAY = TRIG_LAG + `KP_PRE_TRIGGER;
@@ -194,6 +195,100 @@ module kp_gate #(
       .wr_data({cond_x, cond_ovr, cond_gap, cond_y})
   );
 
+  // Hold tracker on the undelayed lane. A sample is marked when a window of 32
+  // clean samples around it kept a noise bit while a higher bit changed. The
+  // mark is known 31 samples later, so marks wait in a shift line until the
+  // delay line hands out their sample, which lets a window end after the span.
+  localparam HOLD_BITS = (1 << NOISE_BITS_W) - 1;
+  localparam HOLD_PAIRS = 31;
+  localparam RUN_W = 5;
+  localparam SINCE_W = RUN_W + 1;
+  localparam [RUN_W-1:0] RUN_FULL = HOLD_PAIRS;
+  localparam [RUN_W-1:0] RUN_ONE = 1;
+  localparam [SINCE_W-1:0] SINCE_FULL = {SINCE_W{1'b1}};
+  localparam [SINCE_W-1:0] SINCE_ONE = 1;
+  localparam HOLD_STAGES = 4;
+  localparam MARK_DELAY = DELAY + 1 - HOLD_STAGES - HOLD_PAIRS;
+  localparam MARK_LINE_W = MARK_DELAY * HOLD_BITS;
+
+  reg [SAMPLE_W-1:0] hold_x_reg;
+  reg [SAMPLE_W-1:0] hold_prev_x_reg;
+  reg hold_ok_reg;
+  reg hold_prev_ok_reg;
+  reg [HOLD_BITS-1:0] hold_same_reg;
+  reg [HOLD_BITS-1:0] hold_higher_reg;
+  reg [RUN_W-1:0] hold_run_reg[0:HOLD_BITS-1];
+  reg [RUN_W-1:0] hold_age_reg[0:HOLD_BITS-1];
+  reg [SINCE_W-1:0] hold_since_reg[0:HOLD_BITS-1];
+  reg [MARK_LINE_W-1:0] mark_line_reg;
+  wire [SAMPLE_W-1:0] hold_diff = hold_x_reg ^ hold_prev_x_reg;
+  wire hold_pair_ok = hold_ok_reg && hold_prev_ok_reg;
+  wire [HOLD_BITS-1:0] hold_mark;
+  wire [HOLD_BITS-1:0] mark_out = mark_line_reg[MARK_LINE_W-1-:HOLD_BITS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_ok_reg      <= 1'b0;
+      hold_prev_ok_reg <= 1'b0;
+    end else begin
+      hold_ok_reg      <= !cond_gap && !cond_ovr;
+      hold_prev_ok_reg <= hold_ok_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_x_reg      <= cond_x;
+    hold_prev_x_reg <= hold_x_reg;
+  end
+
+  generate
+    for (bit_index = 0; bit_index < HOLD_BITS; bit_index = bit_index + 1) begin : g_hold_bit
+      wire held = hold_run_reg[bit_index] == RUN_FULL;
+      wire changed_recently = hold_age_reg[bit_index] != RUN_FULL;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_same_reg[bit_index]   <= 1'b0;
+          hold_higher_reg[bit_index] <= 1'b0;
+          hold_run_reg[bit_index]    <= {RUN_W{1'b0}};
+          hold_age_reg[bit_index]    <= RUN_FULL;
+          hold_since_reg[bit_index]  <= SINCE_FULL;
+        end else begin
+          hold_same_reg[bit_index]   <= hold_pair_ok && !hold_diff[bit_index];
+          hold_higher_reg[bit_index] <= hold_pair_ok && (|hold_diff[SAMPLE_W-1:bit_index+1]);
+
+          if (!hold_same_reg[bit_index]) begin
+            hold_run_reg[bit_index] <= {RUN_W{1'b0}};
+          end else if (!held) begin
+            hold_run_reg[bit_index] <= hold_run_reg[bit_index] + RUN_ONE;
+          end
+
+          if (hold_higher_reg[bit_index]) begin
+            hold_age_reg[bit_index] <= {RUN_W{1'b0}};
+          end else if (changed_recently) begin
+            hold_age_reg[bit_index] <= hold_age_reg[bit_index] + RUN_ONE;
+          end
+
+          if (held && changed_recently) begin
+            hold_since_reg[bit_index] <= {SINCE_W{1'b0}};
+          end else if (hold_since_reg[bit_index] != SINCE_FULL) begin
+            hold_since_reg[bit_index] <= hold_since_reg[bit_index] + SINCE_ONE;
+          end
+        end
+      end
+
+      assign hold_mark[bit_index] = !hold_since_reg[bit_index][SINCE_W-1];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_line_reg <= {MARK_LINE_W{1'b0}};
+    end else begin
+      mark_line_reg <= {mark_line_reg[MARK_LINE_W-HOLD_BITS-1:0], hold_mark};
+    end
+  end
+
   // Event settings, latched at the trigger because a commit may land while
   // the delayed samples of the event are still being integrated
   reg [OFFSET_W-1:0] event_start_reg[0:NUM_WINDOWS-1];
@@ -202,6 +297,7 @@ module kp_gate #(
   reg [REL_W-1:0] event_search_start_reg;
   reg [TOT_THR_W-1:0] event_tot_thr_reg;
   reg [PU_THR_W-1:0] event_pu_thr_reg;
+  reg [NOISE_BITS_W-1:0] event_noise_bits_reg;
   reg event_slot_reg;
   reg [REL_W-1:0] rel_reg;
 
@@ -222,6 +318,7 @@ module kp_gate #(
       event_search_start_reg <= cfg_search_start;
       event_tot_thr_reg      <= cfg[`KP_CFG_TOT_THR_LSB+:TOT_THR_W];
       event_pu_thr_reg       <= cfg[`KP_CFG_PU_THR_LSB+:PU_THR_W];
+      event_noise_bits_reg   <= cfg[`KP_CFG_NOISE_BITS_LSB+:NOISE_BITS_W];
       event_slot_reg         <= take_slot;
     end
   end
@@ -250,6 +347,8 @@ module kp_gate #(
   wire steps_on;
   wire [Y_W-1:0] dip_level;
   wire s0_dip;
+  wire [HOLD_BITS-1:0] hold_judged;
+  wire [HOLD_BITS-1:0] s0_hold;
 
   assign rel = $signed(rel_reg);
   assign search_start = $signed(event_search_start_reg);
@@ -292,6 +391,14 @@ module kp_gate #(
   };
   assign s0_dip = steps_on && ($signed(~s0_y) >= $signed(dip_level));
 
+  generate
+    for (bit_index = 0; bit_index < HOLD_BITS; bit_index = bit_index + 1) begin : g_hold_judged
+      assign hold_judged[bit_index] = event_noise_bits_reg > bit_index;
+    end
+  endgenerate
+
+  assign s0_hold = {HOLD_BITS{s0_in_span}} & hold_judged & mark_out;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       event_open_reg <= 1'b0;
@@ -325,6 +432,7 @@ module kp_gate #(
   reg s1_ovr_reg;
   reg s1_span_valid_reg;
   reg s1_dip_reg;
+  reg [HOLD_BITS-1:0] s1_hold_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
 
   always @(posedge clk) begin
@@ -341,6 +449,7 @@ module kp_gate #(
       s1_ovr_reg          <= 1'b0;
       s1_span_valid_reg   <= 1'b0;
       s1_dip_reg          <= 1'b0;
+      s1_hold_reg         <= {HOLD_BITS{1'b0}};
     end else begin
       s1_valid_reg        <= event_open_reg;
       s1_first_reg        <= s0_first;
@@ -354,6 +463,7 @@ module kp_gate #(
       s1_ovr_reg          <= s0_in_span && s0_ovr;
       s1_span_valid_reg   <= s0_in_span && !s0_gap;
       s1_dip_reg          <= s0_in_span && !s0_gap && s0_dip;
+      s1_hold_reg         <= s0_hold;
     end
   end
 
@@ -443,6 +553,17 @@ module kp_gate #(
     end
   end
 
+  // Noise bits marked anywhere in the span
+  reg  [HOLD_BITS-1:0] hold_seen_reg;
+  wire [HOLD_BITS-1:0] hold_seen_base = s1_first_reg ? {HOLD_BITS{1'b0}} : hold_seen_reg;
+  wire [HOLD_BITS-1:0] hold_seen_next = hold_seen_base | s1_hold_reg;
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      hold_seen_reg <= hold_seen_next;
+    end
+  end
+
   // Steps between consecutive valid span samples: the largest fall, and the
   // largest rise from a sample below half the pile-up threshold, each a cycle
   // after its step. A stuck bit turns noise at its edge into falls, and makes a
@@ -515,12 +636,16 @@ module kp_gate #(
 
   reg stuck2_valid_reg;
   reg stuck2_slot_reg;
+  reg stuck2_seen_reg;
+  reg [HOLD_BITS-1:0] stuck2_hold_reg;
   reg [SAMPLE_W-1:0] stuck2_moved_reg;
   reg [SAMPLE_W-1:0] stuck2_min_reg;
   reg [SAMPLE_W-1:0] stuck2_max_reg;
   reg stuck2_steps_on_reg;
   reg stuck3_valid_reg;
   reg stuck3_slot_reg;
+  reg stuck3_seen_reg;
+  reg [STUCK_BITS-1:0] stuck3_hold_reg;
   reg [SAMPLE_W-1:0] stuck3_moved_reg;
   reg [RANGE_W-1:0] stuck3_range_reg;
   reg [RANGE_W-1:0] stuck3_dip_rise_reg;
@@ -533,7 +658,7 @@ module kp_gate #(
       stuck2_valid_reg <= 1'b0;
       stuck3_valid_reg <= 1'b0;
     end else begin
-      stuck2_valid_reg <= s1_last_reg && stuck_any_next;
+      stuck2_valid_reg <= s1_last_reg && (stuck_any_next || (|hold_seen_next));
       stuck3_valid_reg <= stuck2_valid_reg;
     end
   end
@@ -541,6 +666,8 @@ module kp_gate #(
   always @(posedge clk) begin
     if (s1_last_reg) begin
       stuck2_slot_reg <= s1_slot_reg;
+      stuck2_seen_reg <= stuck_any_next;
+      stuck2_hold_reg <= hold_seen_next;
       stuck2_moved_reg <= stuck_and_next ^ stuck_or_next;
       stuck2_min_reg <= stuck_min_next;
       stuck2_max_reg <= stuck_max_next;
@@ -551,6 +678,8 @@ module kp_gate #(
   always @(posedge clk) begin
     if (stuck2_valid_reg) begin
       stuck3_slot_reg <= stuck2_slot_reg;
+      stuck3_seen_reg <= stuck2_seen_reg;
+      stuck3_hold_reg <= {{(STUCK_BITS - HOLD_BITS) {1'b0}}, stuck2_hold_reg};
       stuck3_moved_reg <= stuck2_moved_reg;
       stuck3_range_reg <= {stuck2_max_reg[SAMPLE_W-1], stuck2_max_reg} -
           {stuck2_min_reg[SAMPLE_W-1], stuck2_min_reg};
@@ -566,10 +695,11 @@ module kp_gate #(
       wire [RANGE_W:0] step_min_twice = {stuck3_step_min_reg, 1'b0};
       wire fall_hit = stuck3_steps_on_reg && ($signed(step_min_twice) < $signed(FALL_LIMIT));
 
-      assign stuck_bits[bit_index] = !stuck3_moved_reg[bit_index] &&
+      assign stuck_bits[bit_index] = stuck3_hold_reg[bit_index] ||
+          (stuck3_seen_reg && !stuck3_moved_reg[bit_index] &&
           ((stuck3_range_reg > (RANGE_ONE << (bit_index + 1))) ||
           (|stuck3_moved_reg[SAMPLE_W-1:bit_index+1]) ||
-          ({stuck3_dip_rise_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}) || fall_hit);
+          ({stuck3_dip_rise_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}) || fall_hit));
     end
   endgenerate
 

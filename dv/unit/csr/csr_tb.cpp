@@ -68,7 +68,7 @@ constexpr std::array<uint32_t, kCfgWords> kCfgFields = {
     0xFFFFFFFFu,
     0x800FFFFFu,
     0x0000FFFFu,
-    0x00FFFFFFu};
+    0x03FFFFFFu};
 constexpr uint32_t kCtrlReset = KP_CH_CTRL_BL_LOG2(4);
 constexpr uint32_t kLaneFields = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
 constexpr uint32_t kBaselineFields = 0xFFFFFu;

@@ -31,6 +31,7 @@ constexpr int kCfgGateEnd = 16;
 constexpr int kCfgGateEnable = 31;
 constexpr int kCfgTotThr = 320;
 constexpr int kCfgPuThr = 368;
+constexpr int kCfgNoiseBits = 504;
 
 // Slot buses
 constexpr int kNumFeat = 8;
@@ -51,6 +52,7 @@ constexpr int32_t kYMax = (1 << 20) - 1;
 constexpr int32_t kYMin = -(1 << 20);
 constexpr int kSampleBits = 14;
 constexpr int kStuckBits = 13;
+constexpr int kHoldWindow = 32;
 
 struct Window {
   int start = 0;
@@ -63,6 +65,7 @@ struct Config {
   std::array<Window, kNumWindows> window;
   int tot_thr = 0;
   int pu_thr = 0;
+  int noise_bits = 0;
   bool paddle = false;
   int tail_sel = 0;
   kp::Bits raw;
@@ -143,6 +146,7 @@ enum Cover {
   kCoverStuck,
   kCoverSpanStuck,
   kCoverRiseStuck,
+  kCoverHoldStuck,
   kCoverDrift,
   kCoverClean,
   kCoverBackToBack,
@@ -156,11 +160,11 @@ constexpr const char* kCoverNames[kCoverCount] = {
     "events",         "gate from -64", "1,024-sample gate", "disabled gate",
     "no gate",        "peak window over 32", "peak not positive", "rise above 0",
     "GAP",            "OVERRANGE",     "NONPOS",            "NEG_TAIL",
-    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "DRIFT", "no reason",
+    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "STUCK by a hold window", "DRIFT", "no reason",
     "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot",
     "peak search behind a rise"};
 constexpr int kCoverMin[kCoverCount] = {2000, 20, 5, 50, 5, 20, 20, 200, 20, 20, 20, 20,
-                                        20,   20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
+                                        20,   20, 20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
 
 class Reference {
  public:
@@ -253,6 +257,7 @@ class Reference {
         if (!sample.gap && sample.ovr) bits |= 1u << OVERRANGE;
       }
       if (span_stuck(event.t + first, event.t + last, cfg.pu_thr)) bits |= 1u << STUCK;
+      if (hold_stuck(event.t + first, event.t + last, cfg.noise_bits)) bits |= 1u << STUCK;
     }
 
     if (sum(event.t, cfg.window[TOTAL]) <= 0) bits |= 1u << NONPOS;
@@ -299,18 +304,59 @@ class Reference {
     return by_range || by_rise;
   }
 
-  // The event is STUCK by a step alone
-  bool stuck_by_rise_only(const Event& event) const {
+  // A low bit kept over a window of 32 clean samples while a higher bit
+  // changed, for a window that ends from the span's first sample to 31 after
+  // its last
+  bool hold_stuck(int64_t first, int64_t last, int noise_bits) const {
+    for (int64_t end = first; end <= last + kHoldWindow - 1; ++end) {
+      bool clean = true;
+      for (int64_t j = end - kHoldWindow + 1; j <= end && clean; ++j) {
+        const Sample sample = at(j);
+        clean = j >= 0 && !sample.gap && !sample.ovr;
+      }
+      if (!clean) continue;
+      for (int i = 0; i < noise_bits; ++i) {
+        bool held = true;
+        bool higher = false;
+        for (int64_t j = end - kHoldWindow + 2; j <= end; ++j) {
+          const unsigned now = static_cast<unsigned>(at(j).x) & ((1u << kSampleBits) - 1u);
+          const unsigned before = static_cast<unsigned>(at(j - 1).x) & ((1u << kSampleBits) - 1u);
+          held = held && ((now ^ before) >> i & 1u) == 0;
+          higher = higher || (now >> (i + 1)) != (before >> (i + 1));
+        }
+        if (held && higher) return true;
+      }
+    }
+    return false;
+  }
+
+  // Offsets of the first and last sample of the span, false when no gate is on
+  static bool span_of(const Config& cfg, int* first, int* last) {
     bool any = false;
-    int first = 0;
-    int last = 0;
     for (int gate = 0; gate < 5; ++gate) {
-      const Window& window = event.cfg.window[gate];
+      const Window& window = cfg.window[gate];
       if (!window.enabled()) continue;
-      first = any ? std::min(first, window.start) : window.start;
-      last = any ? std::max(last, window.end) : window.end;
+      *first = any ? std::min(*first, window.start) : window.start;
+      *last = any ? std::max(*last, window.end) : window.end;
       any = true;
     }
+    return any;
+  }
+
+  // The event is STUCK by a hold window and by nothing else
+  bool stuck_by_hold_only(const Event& event) const {
+    int first = 0;
+    int last = 0;
+    const bool any = span_of(event.cfg, &first, &last);
+    return any && (event.flags & 1u) == 0 && !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr) &&
+           hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits);
+  }
+
+  // The event is STUCK by a step alone
+  bool stuck_by_rise_only(const Event& event) const {
+    int first = 0;
+    int last = 0;
+    const bool any = span_of(event.cfg, &first, &last);
     bool by_rise_only = false;
     return any && (event.flags & 1u) == 0 &&
            span_stuck(event.t + first, event.t + last, event.cfg.pu_thr, &by_rise_only) && by_rise_only;
@@ -661,6 +707,7 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
   cfg.pu_thr = bench.chance(50) ? static_cast<int>(bench.below(64))
                                 : static_cast<int>(bench.below(1u << 14));
   put_field(cfg.raw, kCfgPuThr, 14, static_cast<uint64_t>(cfg.pu_thr));
+  cfg.noise_bits = static_cast<int>(get_field(cfg.raw, kCfgNoiseBits, 2));
   for (int index = 0; index < kNumWindows; ++index) {
     const int lsb = kCfgGateTotal + 32 * index;
     put_field(cfg.raw, lsb, 12, static_cast<uint64_t>(cfg.window[index].start) & 0xfffu);
@@ -858,6 +905,7 @@ int main(int argc, char** argv) {
         event->release_at = index + 1 + static_cast<int64_t>(bench.below(phase.release_max + 1));
         count_cover(*event, &cover);
         if (reference.stuck_by_rise_only(*event)) ++cover[kCoverRiseStuck];
+        if (reference.stuck_by_hold_only(*event)) ++cover[kCoverHoldStuck];
       }
     }
     bench.check(dut.slot_close == expected_close, "slot_close %u, expected %u", dut.slot_close,
