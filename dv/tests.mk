@@ -127,6 +127,12 @@ trig_stuck_span.args := +test=span
 $(call add_test,trig_stuck_edges,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
 trig_stuck_edges.rtl := $(CHANNEL_RTL)
 trig_stuck_edges.args := +test=edges
+$(call add_test,trig_stuck_loose,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
+trig_stuck_loose.rtl := $(CHANNEL_RTL)
+trig_stuck_loose.args := +test=loose
+$(call add_test,trig_stuck_hold_edges,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
+trig_stuck_hold_edges.rtl := $(CHANNEL_RTL)
+trig_stuck_hold_edges.args := +test=hold_edges
 SIM_TESTS += fe_faults trig_drift
 
 # Pile-up inspector, inside the channel

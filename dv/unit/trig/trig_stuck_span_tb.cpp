@@ -1,7 +1,10 @@
 // Stuck bits judged over each event's span with the lane windows off, at the
 // use-case noise and settings. span: a bit sticks between two events at 1 Mcps,
 // and every later event is STUCK, no earlier one. edges: a bit stuck at 0 or 1
-// under pulses just below and just above each edge of its block.
+// under pulses just below and just above each edge of its block. loose: a bit
+// that sticks and comes free wherever the pulses are. hold_edges: bit 2
+// sticking or coming free just before and after each edge of a span and of the
+// hold windows that reach it.
 #include "../fe/kp_fault_model.h"
 #include "../fe/kp_fe_check.h"
 #include "Vdut.h"
@@ -18,6 +21,9 @@ constexpr int kSpanLast = 199;
 constexpr int kStuckBits = 13;
 constexpr int kPuThrLsb = 16;
 constexpr int kPuThrMask = 0x3fff;
+constexpr int kFaultWord = 15;
+constexpr int kNoiseBitsLsb = 24;
+constexpr int kHoldWindow = 32;
 
 // The settings of the use-case tests: 200-sample total gate from -8, short
 // gate to 12, tails from 13, 30 and 60, peak window [-4, 20]
@@ -51,6 +57,8 @@ kp::ChannelConfig use_case_config(int level_lsb) {
 struct SpanVerdict {
   bool stuck = false;
   bool by_step_only = false;
+  bool by_span = false;
+  bool by_hold = false;
 };
 
 SpanVerdict span_stuck(const std::vector<kp::Sample>& samples, const std::vector<int>& baselines, int64_t first,
@@ -87,10 +95,53 @@ SpanVerdict span_stuck(const std::vector<kp::Sample>& samples, const std::vector
   return SpanVerdict{by_range || by_step, by_step && !by_range};
 }
 
+// The hold window: some 32 consecutive valid samples clear of over-range keep
+// a low bit while a higher bit changes between two of them, and end from the
+// first sample of the span to 31 after its last
+bool hold_stuck(const std::vector<kp::Sample>& samples, int64_t first, int64_t last, int noise_bits) {
+  const int64_t end_max = std::min<int64_t>(last + kHoldWindow - 1, static_cast<int64_t>(samples.size()) - 1);
+  for (int64_t end = std::max<int64_t>(first, kHoldWindow - 1); end <= end_max; ++end) {
+    bool clean = true;
+    for (int64_t j = end - kHoldWindow + 1; j <= end && clean; ++j) {
+      const kp::Sample& sample = samples[static_cast<size_t>(j)];
+      clean = sample.valid && !sample.overrange;
+    }
+    for (int i = 0; clean && i < noise_bits; ++i) {
+      bool held = true;
+      bool higher = false;
+      for (int64_t j = end - kHoldWindow + 2; j <= end; ++j) {
+        const unsigned now = static_cast<unsigned>(samples[static_cast<size_t>(j)].x) & 0x3fffu;
+        const unsigned before = static_cast<unsigned>(samples[static_cast<size_t>(j - 1)].x) & 0x3fffu;
+        held = held && ((now ^ before) >> i & 1u) == 0;
+        higher = higher || (now >> (i + 1)) != (before >> (i + 1));
+      }
+      if (held && higher) return true;
+    }
+  }
+  return false;
+}
+
+// Stretches of samples over which one bit is forced
+struct StuckFault {
+  int bit = 0;
+  bool value = false;
+  std::vector<std::pair<int64_t, int64_t>> stretches;
+
+  bool covers(int64_t k) const {
+    for (const auto& stretch : stretches) {
+      if (k >= stretch.first && k <= stretch.second) return true;
+    }
+    return false;
+  }
+};
+
 struct EventSeen {
   int64_t t = 0;
   bool stuck = false;
   SpanVerdict want;
+  int altered = 0;
+  int valid = 0;
+  bool hold_three = false;
 };
 
 // One run of the channel from reset with one set, pulses started at their
@@ -98,12 +149,13 @@ struct EventSeen {
 // and the baselines, and each trigger is matched to its close in order.
 std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
                                    kp::Stream& stream, const std::vector<std::pair<int64_t, double>>& pulses,
-                                   int64_t cycles, int64_t fault_at, int stuck_bit, bool stuck_value) {
+                                   int64_t cycles, const StuckFault& fault) {
   Vdut& dut = *bench.dut;
   kp::reset_channel(bench);
   kp::ChannelState state;
   state.shadows.push_back(config);
   std::vector<kp::Sample> samples;
+  std::vector<int> clean;
   std::vector<kp::ChannelCycle> records(static_cast<size_t>(cycles) + 2);
   std::vector<kp::Bits> metas(static_cast<size_t>(cycles) + 2);
   size_t next_pulse = 0;
@@ -118,7 +170,8 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
       ++next_pulse;
     }
     kp::Sample sample = stream.next();
-    if (k >= fault_at) kp::force_bit(sample, stuck_bit, stuck_value);
+    clean.push_back(sample.x);
+    if (fault.covers(k)) kp::force_bit(sample, fault.bit, fault.value);
     samples.push_back(sample);
 
     kp::ChannelControl control;
@@ -140,6 +193,7 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
   }
 
   const int pu_thr = static_cast<int>((config.other[11] >> kPuThrLsb) & kPuThrMask);
+  const int noise_bits = static_cast<int>((config.other[kFaultWord] >> kNoiseBitsLsb) & 3u);
   std::vector<EventSeen> events;
   size_t matched = 0;
   for (const kp::TriggerEvent& want : model.triggers()) {
@@ -155,8 +209,17 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
     event.stuck = (kp::meta_field(metas[static_cast<size_t>(cycle + 1)], slot, kp::kMetaReason, 12) >>
                    kReasonStuck) & 1u;
     event.want = span_stuck(samples, baselines, first, last, pu_thr);
+    event.want.by_span = event.want.stuck;
+    event.want.by_hold = hold_stuck(samples, first, last, noise_bits);
+    event.hold_three = hold_stuck(samples, first, last, 3);
+    event.want.stuck = event.want.stuck || event.want.by_hold;
     bench.check(event.stuck == event.want.stuck, "STUCK %d at close of the trigger at sample %" PRId64,
                 event.stuck, want.t);
+    for (int64_t j = std::max<int64_t>(first, 0); j <= last; ++j) {
+      if (!samples[static_cast<size_t>(j)].valid) continue;
+      ++event.valid;
+      event.altered += samples[static_cast<size_t>(j)].x != clean[static_cast<size_t>(j)];
+    }
     events.push_back(event);
   }
   return events;
@@ -210,8 +273,9 @@ void stuck_span(kp::Bench<Vdut>& bench) {
     }
     bench.check(!faulty || fault_at < kCycles, "no quiet stretch for the fault in segment %d", segment);
 
+    const StuckFault fault{stuck_bit, stuck_value, {{fault_at, kCycles + 1}}};
     const std::vector<EventSeen> events =
-        run_segment(bench, rng, use_case_config(level), stream, pulses, kCycles, fault_at, stuck_bit, stuck_value);
+        run_segment(bench, rng, use_case_config(level), stream, pulses, kCycles, fault);
     for (const EventSeen& event : events) {
       const int64_t first = event.t + kSpanFirst;
       const int64_t last = event.t + kSpanLast;
@@ -310,8 +374,8 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
 
       kp::ChannelConfig config = use_case_config(level);
       config.other[11] = 40u << kPuThrLsb;
-      const std::vector<EventSeen> events =
-          run_segment(bench, rng, config, stream, pulses, kCycles, kFaultAt, bit, value != 0);
+      const StuckFault fault{bit, value != 0, {{kFaultAt, kCycles + 1}}};
+      const std::vector<EventSeen> events = run_segment(bench, rng, config, stream, pulses, kCycles, fault);
 
       int seen[kEdges] = {};
       int stuck[kEdges] = {};
@@ -351,10 +415,212 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
   std::printf("folded pulses caught by a step alone %d\n", folds_by_step);
 }
 
+// Poisson arrivals at one in 500 samples, half of them small
+std::vector<std::pair<int64_t, double>> mixed_pulses(std::mt19937_64& rng, int64_t cycles) {
+  std::vector<std::pair<int64_t, double>> pulses;
+  std::exponential_distribution<double> gap(1.0 / 500);
+  for (double at = 300 + gap(rng); at < cycles - 400; at += gap(rng)) {
+    const bool small = (rng() & 1) != 0;
+    const double amplitude = small ? 60 + static_cast<double>(rng() % 141) : 1000 + static_cast<double>(rng() % 2001);
+    pulses.push_back({static_cast<int64_t>(at), amplitude});
+  }
+  return pulses;
+}
+
+kp::Stream lane_stream(std::mt19937_64& rng, int level, double noise) {
+  kp::StreamShape shape;
+  shape.pulse_rate = 0;
+  shape.noise = noise;
+  shape.level = level;
+  shape.decay_min = 20;
+  shape.decay_max = 120;
+  return kp::Stream(shape, rng());
+}
+
+kp::ChannelConfig hold_config(int level, int noise_bits) {
+  kp::ChannelConfig config = use_case_config(level);
+  config.other[11] = 40u << kPuThrLsb;
+  config.other[kFaultWord] = static_cast<uint32_t>(noise_bits) << kNoiseBitsLsb;
+  return config;
+}
+
+bool harmed(const EventSeen& event) { return event.altered > 0 && event.altered < event.valid; }
+
+// A bit that sticks for 500 to 3,000 samples and comes free for as long, from
+// sample 2,000 on, under pulses of 60 to 200 and 1,000 to 3,000 LSB at 1 Mcps,
+// with PU_THR at 40 LSB and NOISE_BITS at 3. An event is harmed when the bit
+// changed some but not all valid samples of its span. On bit 2 every harmed
+// event must be STUCK. Bits 5, 7 and 12 are run for the record: the hold window
+// does not judge them, and a harmed event that no span rule sees is counted.
+// On clean lanes at 3 and 2 LSB of noise with NOISE_BITS at 3, and at 1.5 LSB
+// with NOISE_BITS at 2, the hold window must flag no event.
+void stuck_loose(kp::Bench<Vdut>& bench) {
+  constexpr int64_t kFaultCycles = 80000;
+  constexpr int64_t kCleanCycles = 500000;
+  constexpr int64_t kFaultFrom = 2000;
+  constexpr int kNoFault = -1;
+  struct LooseCase {
+    int bit;
+    bool value;
+    int level;
+    double noise;
+    int noise_bits;
+  };
+  const LooseCase cases[] = {{2, false, 100, 3, 3},        {2, true, 107, 3, 3},         {2, false, 121, 3, 3},
+                             {5, false, 114, 3, 3},        {7, false, 128, 3, 3},        {12, true, 177, 3, 3},
+                             {kNoFault, false, 135, 3, 3}, {kNoFault, false, 142, 2, 3}, {kNoFault, false, 149, 1.5, 2}};
+  std::mt19937_64 rng(bench.random());
+  int straddled = 0;
+
+  for (const LooseCase& loose : cases) {
+    const bool faulty = loose.bit != kNoFault;
+    const int64_t cycles = faulty ? kFaultCycles : kCleanCycles;
+    kp::Stream stream = lane_stream(rng, loose.level, loose.noise);
+    const std::vector<std::pair<int64_t, double>> pulses = mixed_pulses(rng, cycles);
+    StuckFault fault{faulty ? loose.bit : 0, loose.value, {}};
+    std::vector<int64_t> edges;
+    for (int64_t at = kFaultFrom; faulty && at < cycles;) {
+      const int64_t last = at + 499 + static_cast<int64_t>(rng() % 2501);
+      fault.stretches.push_back({at, last});
+      edges.push_back(at);
+      edges.push_back(last + 1);
+      at = last + 501 + static_cast<int64_t>(rng() % 2501);
+    }
+
+    const std::vector<EventSeen> events =
+        run_segment(bench, rng, hold_config(loose.level, loose.noise_bits), stream, pulses, cycles, fault);
+
+    int harmed_count = 0, stuck = 0, by_span = 0, unharmed = 0, unharmed_stuck = 0, unharmed_hold = 0;
+    int unharmed_three = 0;
+    for (const EventSeen& event : events) {
+      if (harmed(event)) {
+        ++harmed_count;
+        stuck += event.stuck;
+        by_span += event.want.by_span;
+        const int64_t first = event.t + kSpanFirst;
+        const int64_t last = event.t + kSpanLast;
+        for (int64_t edge : edges) straddled += edge > first && edge <= last;
+        if (loose.bit <= 2) {
+          bench.check(event.stuck, "bit %d at %d: harmed event at sample %" PRId64 " is not STUCK", loose.bit,
+                      loose.value, event.t);
+        }
+      } else if (event.altered == 0) {
+        ++unharmed;
+        unharmed_stuck += event.stuck;
+        unharmed_hold += event.want.by_hold;
+        unharmed_three += event.hold_three;
+        if (!faulty) {
+          bench.check(!event.want.by_hold, "clean lane: event at sample %" PRId64 " is STUCK by the hold window",
+                      event.t);
+        }
+      }
+    }
+    if (faulty) {
+      std::printf("bit %2d at %d, lane at %d LSB: %d harmed, %d STUCK (%d without the hold window); %d unharmed, %d"
+                  " STUCK\n",
+                  loose.bit, loose.value, loose.level, harmed_count, stuck, by_span, unharmed, unharmed_stuck);
+      bench.check(harmed_count >= 20, "bit %d at %d: only %d harmed events", loose.bit, loose.value, harmed_count);
+    } else {
+      std::printf("clean lane at %d LSB, %.1f LSB noise, NOISE_BITS %d: %d events, %d STUCK (%d by the hold window);"
+                  " NOISE_BITS 3 would flag %d\n",
+                  loose.level, loose.noise, loose.noise_bits, unharmed, unharmed_stuck, unharmed_hold, unharmed_three);
+      bench.check(unharmed >= 500, "clean lane at %.1f LSB noise: only %d events", loose.noise, unharmed);
+    }
+  }
+  std::printf("harmed events with the bit sticking or coming free inside the span: %d\n", straddled);
+  bench.check(straddled >= 50, "only %d harmed events with an edge inside the span", straddled);
+}
+
+// Bit 2 stuck at 0 and at 1 on lanes just below and just above an edge of the
+// bit (99 and 100, 103 and 104 LSB), under a pulse of 300 to 3,000 LSB every
+// 1,000 samples. For each pulse the bit either sticks at an offset from it and
+// stays stuck for 400 samples, or comes free there after 400 stuck samples. The
+// offsets sweep the first and last samples of the span and the last index a
+// hold window may end on. Every harmed event must be STUCK, and the run checks
+// that each edge was met exactly.
+void stuck_hold_edges(kp::Bench<Vdut>& bench) {
+  constexpr int64_t kSpacing = 1000;
+  constexpr int64_t kFirstPulse = 2000;
+  constexpr int kPulses = 60;
+  constexpr int64_t kCycles = kFirstPulse + kPulses * kSpacing + 500;
+  constexpr int64_t kStretch = 400;
+  // The trigger comes about 4 samples after the start of the pulse
+  const int offsets[] = {-6,  -5,  -4,  -3,  -2,  -1,  0,   1,   2,   200, 201, 202, 203, 204,
+                         205, 206, 207, 208, 231, 232, 233, 234, 235, 236, 237, 238, 239};
+  constexpr int kOffsets = sizeof(offsets) / sizeof(offsets[0]);
+  const int levels[] = {99, 100, 103, 104};
+  std::mt19937_64 rng(bench.random());
+
+  // Events met with the edge exactly at the first or last sample of the span,
+  // or one past it, by mode (0 sticks, 1 comes free)
+  int at_first[2][2] = {};
+  int at_last[2][2] = {};
+  int unharmed_stuck = 0;
+  int harmed_late = 0;
+
+  for (int value = 0; value <= 1; ++value) {
+    for (int level : levels) {
+      kp::Stream stream = lane_stream(rng, level, 3);
+      std::vector<std::pair<int64_t, double>> pulses;
+      StuckFault fault{2, value != 0, {}};
+      std::vector<std::pair<int64_t, int>> edges;
+      for (int k = 0; k < kPulses; ++k) {
+        const int64_t at = kFirstPulse + k * kSpacing;
+        pulses.push_back({at, 300 + static_cast<double>(rng() % 2701)});
+        const int mode = k % 2;
+        const int64_t edge = at + offsets[(k / 2) % kOffsets];
+        fault.stretches.push_back(mode == 0 ? std::make_pair(edge, edge + kStretch - 1)
+                                            : std::make_pair(edge - kStretch, edge - 1));
+        edges.push_back({edge, mode});
+      }
+
+      const std::vector<EventSeen> events =
+          run_segment(bench, rng, hold_config(level, 3), stream, pulses, kCycles, fault);
+      for (const EventSeen& event : events) {
+        for (const auto& edge : edges) {
+          const int64_t offset = edge.first - event.t;
+          if (offset == kSpanFirst || offset == kSpanFirst + 1) ++at_first[edge.second][offset - kSpanFirst];
+          if (offset == kSpanLast || offset == kSpanLast + 1) ++at_last[edge.second][offset - kSpanLast];
+        }
+        if (event.altered == 0 && event.stuck) ++unharmed_stuck;
+        if (!harmed(event)) continue;
+        bench.check(event.stuck, "bit 2 at %d, lane at %d LSB: harmed event at sample %" PRId64 " is not STUCK",
+                    value, level, event.t);
+        for (const auto& edge : edges) {
+          if (edge.second == 0 && edge.first - event.t > kSpanLast - 3 && edge.first - event.t <= kSpanLast) {
+            ++harmed_late;
+          }
+        }
+      }
+    }
+  }
+
+  std::printf("edge at the span's first sample: sticks %d, comes free %d; one after it: sticks %d, comes free %d\n",
+              at_first[0][0], at_first[1][0], at_first[0][1], at_first[1][1]);
+  std::printf("edge at the span's last sample: sticks %d, comes free %d; one after it: sticks %d, comes free %d\n",
+              at_last[0][0], at_last[1][0], at_last[0][1], at_last[1][1]);
+  std::printf("STUCK events with no changed sample %d, harmed events that stick in the last 3 samples %d\n",
+              unharmed_stuck, harmed_late);
+  for (int mode = 0; mode < 2; ++mode) {
+    for (int past = 0; past < 2; ++past) {
+      bench.check(at_first[mode][past] >= 2 && at_last[mode][past] >= 2,
+                  "mode %d: too few edges at the span's ends (%d first, %d last, %d past them)", mode,
+                  at_first[mode][past], at_last[mode][past], past);
+    }
+  }
+  bench.check(unharmed_stuck >= 2 && harmed_late >= 2,
+              "too few window corners: %d STUCK with no changed sample, %d harmed in the last 3 samples",
+              unharmed_stuck, harmed_late);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
-  kp::Bench<Vdut> bench(argc, argv, "trig_stuck_span", 8 * 40040 + 8 * 26040);
-  const kp::TestList tests = {{"span", [&] { stuck_span(bench); }}, {"edges", [&] { stuck_edges(bench); }}};
+  kp::Bench<Vdut> bench(argc, argv, "trig_stuck_span",
+                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540);
+  const kp::TestList tests = {{"span", [&] { stuck_span(bench); }},
+                              {"edges", [&] { stuck_edges(bench); }},
+                              {"loose", [&] { stuck_loose(bench); }},
+                              {"hold_edges", [&] { stuck_hold_edges(bench); }}};
   return kp::run_tests(bench, tests);
 }
