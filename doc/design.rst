@@ -268,6 +268,111 @@ at the trigger from the baseline's distance to a reference and from its recent
 slope scaled to the event's length, so a slow ramp under a frozen restorer
 cannot turn a gamma into a neutron.
 
+Intermittent stuck bits
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every rule above needs the bit to keep one value over the whole span. A bit
+that sticks or comes free inside a span changes value there, so none of them
+fires. ``make test-top_fault_stuck_loose`` sticks each bit of the sweep for
+500 to 3,000 samples and frees it for as long, wherever the pulses are.
+Before the hold window, 12 of its 361 harmed events had no close-time reason
+at all. Ten were on bit 2, 4 of them NEUTRON, and SHIFT rejected the other
+two (bit 7 stuck at 0 and bit 12 stuck at 1).
+
+Bit 2 sits inside the 3 LSB noise, so while it is stuck the samples only take
+codes with bit 2 at the stuck value. That is what the hold window looks for.
+A working lane keeps a bit that its noise moves at random over 32 samples
+about once in ``2^31``, and the change of a higher bit in the same window
+rules out a quiet lane that simply sits inside one block of codes. Because the
+window may end up to 31 samples after the span, it also catches a bit that
+sticks in the last few samples of a span, and because it may begin before the
+span, one that comes free in the first few. The rule is only sound while the
+judged bits lie inside the noise, so ``NOISE_BITS`` has to be set from the
+lane's measured noise. At 1.5 LSB, bit 2 is already out: a lane that sits in
+the middle of a block of four codes stays in it for 32 samples now and then,
+and a pulse whose first sample keeps bit 2 completes the window.
+
+The hold tracker runs on the undelayed lane in the gate. For each judged bit
+it keeps a count of consecutive pairs of clean samples that kept the bit, the
+pairs since the last change of a higher bit, and the samples since the last
+full window. A sample is marked when a full window ends within 31 samples
+after it, which is known 35 cycles after the sample arrives. The marks then
+wait in a 39-stage shift line (three bits wide) until the delay line hands out
+their sample, and the span ORs the marks of its samples into the verdict. So
+the look ahead costs no latency, and most of the new flops are that shift
+line. ``make test-trig_stuck_loose`` runs the same kind of fault through one
+channel:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 16 32
+
+   * - Lane
+     - Harmed
+     - STUCK
+     - STUCK without the window
+   * - bit 2 stuck at 0, level 100 LSB
+     - 57
+     - 57
+     - 42
+   * - bit 2 stuck at 1, level 107 LSB
+     - 55
+     - 55
+     - 49
+   * - bit 2 stuck at 0, level 121 LSB
+     - 59
+     - 59
+     - 40
+   * - bit 5 stuck at 0, level 114 LSB
+     - 52
+     - 42
+     - 42
+   * - bit 7 stuck at 0, level 128 LSB
+     - 106
+     - 92
+     - 92
+   * - bit 12 stuck at 1, level 177 LSB
+     - 27
+     - 22
+     - 22
+
+On clean lanes the same test sees no event flagged by the window at 3 LSB
+(611 events) and 2 LSB (604 events) with ``NOISE_BITS`` at 3, nor at 1.5 LSB
+(583 events) with ``NOISE_BITS`` at 2, where 3 would have flagged 2.
+``make test-trig_stuck_hold_edges`` moves the point where bit 2 sticks or
+comes free across the first and last samples of the span and the last index
+a window may end on, on lanes just below and above an edge of the bit.
+
+What is left are bits 5 to 12, whose stuck part often shows only as a step.
+A bit 12 stuck at 1 on a lane whose level has it clear lifts the lane by 4,096
+LSB in one sample, and that step triggers an event of its own whose pulse
+never decays. A bit 5 or 7 stuck at 1 on a lane whose noise now and then
+reaches codes with the bit clear turns each such sample into a spike of
+``2^i``, which can trigger too. A bit 5 stuck at 0 on a lane whose level has it
+set moves the whole lane down by 32 LSB. A bit 7 stuck at 0 on a lane at its
+edge gives the noise steps that the fall rule looks for, but only in the last
+samples of the span. SHIFT rejects most of these events, but not all.
+
+We tried a few rules for them, and none is in the design:
+
+* A stretch of small steps cannot work. If every step of a stretch is at most
+  ``2^i`` and bit ``i`` keeps one value, the samples stay inside one block of
+  ``2^i`` codes, because reaching the next block with the same value needs a
+  step over a whole block of the other value. The range then stays under
+  ``2^i``, whether the bit is stuck or not.
+* Counting falls of more than ``2^(i-1)`` inside a window where bit ``i`` held
+  catches the noise steps at an edge, but the fast decay of a large pulse
+  skips whole blocks and can land on the held value several samples in a row.
+* A step of about ``2^i`` that flips bit ``i`` and is followed by a flat
+  stretch catches the lifted lane, but a small pulse is flat enough. For
+  example, a 70 LSB pulse on a lane at 184 LSB reads 176, 226, 251, 248 and
+  then decays by only 49 LSB over 16 samples, all within ``2^(i-1)`` of 226
+  for bit 6.
+* A spike rule (one sample far above both neighbours, which stand at the
+  baseline) should catch the triggered spikes and no clean pulse, because the
+  use-case pulses are round at the top, but we did not measure it and it
+  covers only one of the cases.
+
 Class rules
 -----------
 

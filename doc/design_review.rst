@@ -199,16 +199,22 @@ of the plan added findings R1 to R6.
        bit's edge. With ``PU_THR`` not 0 the span verdict also marks a bit
        that kept one value while the span falls by more than half its weight
        between two samples, or rises that far from a sample more than half
-       the pile-up threshold below the baseline.
+       the pile-up threshold below the baseline. A bit inside the noise that
+       sticks or comes free inside the span is caught by a hold window of 32
+       clean samples that may end 31 samples after the span (``NOISE_BITS``).
      - ``trig_stuck_span`` (use-case settings at 1 Mcps with 3 LSB noise:
        every event with a pulse after the fault is STUCK, none before it,
        and every event armed by the stuck bit itself),
        ``trig_stuck_edges`` (bits 7 to 10 at 0 and 1 under pulses just
        below and above both edges of their block: every crossing pulse
-       STUCK, 94 of them by a step alone), ``top_fault_stuck_rate`` and
+       STUCK, 96 of them by a step alone), ``top_fault_stuck_rate`` and
        ``top_fault_stuck_rate_min`` (every harmed event REJECT, none
-       NEUTRON) and ``gate_lag9`` (the verdict against the rule on random
-       spans, and on spans folded by a stuck bit).
+       NEUTRON), ``gate_lag9`` (the verdict against the rule on random
+       spans, and on spans folded by a stuck bit), ``trig_stuck_loose`` (bit
+       2 sticking and coming free every 500 to 3,000 samples: every harmed
+       event STUCK, no clean event flagged by the window) and
+       ``trig_stuck_hold_edges`` (bit 2 sticking or coming free at each end
+       of the span and of the window's reach).
    * - C2
      - medium
      - A gate with ``end < start`` meant disabled, while offsets outside
