@@ -225,11 +225,14 @@ bool ChannelModel::under_half(int32_t y) const { return y < config.arm_level() /
 // After an event ends, until TAIL_GUARD indices past the re-arm and at most FREEZE_TIMEOUT past the end
 bool ChannelModel::tail_hold_on(int64_t n) const {
     if (!build_.tail_hold || hold_ended_ || config.tail_guard == 0 || config.freeze_timeout == 0) return false;
-    return n > event_end_ && n <= event_end_ + config.freeze_timeout && n < rearm_index_ + config.tail_guard;
+    return n > hold_end_ && n <= hold_end_ + config.freeze_timeout && n < rearm_index_ + config.tail_guard;
 }
 
+// An event step-armed before the re-arm leaves the hold's end where it was
 void ChannelModel::end_event(int64_t end) {
     event_end_ = end;
+    if (arm_chained_) return;
+    hold_end_ = end;
     rearm_index_ = INT64_MAX / 2;
     hold_ended_ = false;
 }
@@ -307,6 +310,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         rearmed_ = false;
         arm_index_ = n;
         arm_step_only_ = !level_arm;
+        arm_chained_ = !level_ready;
         inside = true;
     }
     if (available && !arm)

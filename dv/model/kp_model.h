@@ -284,9 +284,12 @@ class ChannelModel {
     bool rearmed_ = true;
     int64_t arm_index_ = 0;
     bool arm_step_only_ = false;
+    bool arm_chained_ = false;
     int64_t event_end_ = -1;
 
-    // Tail hold: the re-arm index after the last event end, and whether a take or reset ended the hold
+    // Tail hold: the end of the last event armed while re-armed, the re-arm index after it, and
+    // whether a take or reset ended the hold
+    int64_t hold_end_ = -1;
     int64_t rearm_index_ = INT64_MAX / 2;
     bool hold_ended_ = true;
     struct Open {

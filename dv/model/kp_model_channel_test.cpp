@@ -141,24 +141,28 @@ void stuck_fall(bool enabled) {
 // level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
 // triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
 // 399 through 457. With the switch off the model drops the bit and channel 0 behaves as channel 1.
+// Channel 2 is channel 0 with TAIL_GUARD 128 and FREEZE_TIMEOUT 100. Its step-armed event ends at
+// 518 and does not move the hold's end from 398, so the hold stops at 498 although the re-arm comes
+// only at 519.
 void step_arm(bool enabled) {
     const char* name = enabled ? "step_arm" : "step_arm_off";
     BuildOptions build;
     build.step_arm = enabled;
     BlockModel model(build);
-    for (int c = 0; c < 2; c++)
-        configure(model, c, 1024, 0, 0);
+    for (int c = 0; c < 3; c++)
+        configure(model, c, c == 2 ? 100 : 1024, 0, c == 2 ? 128 : 0);
     model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
+    model.apb_write(channel_address(2, 0x04), 40u | 100u << 16 | 1u << kStepArmBit);
     model.apb_write(0x00C, 1);
     model.apb_write(0x008, 1);
 
     while (model.index() < 1000) {
         const int n = int(model.index());
         const int steep = n >= 420 ? int(std::lround(400.0 * std::exp(-(n - 420) / 10.0))) : 0;
-        step(model, {late_level(n, 458) + steep, late_level(n, 458) + steep});
+        step(model, {late_level(n, 458) + steep, late_level(n, 458) + steep, late_level(n, 458) + steep});
     }
 
-    std::vector<Event> events[2];
+    std::vector<Event> events[3];
     for (const Event& event : model.events())
         events[event.channel].push_back(event);
     const ChannelModel& on = model.channel(0);
@@ -180,6 +184,12 @@ void step_arm(bool enabled) {
     } else {
         expect(events[0].size() == 1 && live(on, 399, 457) == 0, name, "channel 0 as channel 1");
     }
+    bool held_late = false;
+    for (int64_t j = 499; j < 1000; j++)
+        held_late = held_late || (model.channel(2).busy_at(j) & kBusyTail);
+    expect(events[2].size() == (enabled ? 2u : 1u), name, "channel 2 step-arms as channel 0");
+    expect((model.channel(2).busy_at(399) & kBusyTail) && (model.channel(2).busy_at(498) & kBusyTail) && !held_late,
+           name, "the hold ends at 398 + FREEZE_TIMEOUT");
 }
 
 }  // namespace
