@@ -180,6 +180,76 @@ $(addprefix reset-x-,$(BUILDS)): reset-x-%: $(NETLIST_PREREQ)
 	$(SIM_TOOL) sim -nospecify --top kp_reset_x_tb $(ASAP7_CELL_MODELS) $(MACRO_FILES) \
 	    $(call RESET_X_DIR,$*)/kp_reset_x_tb.sv $(call NETLIST_FILE,$*)
 
+# Registered tests on a netlist, outside CI. poppy verilate builds the test's
+# own C++ testbench against the netlist (GATE_NETLIST: synth, the default, or
+# routed), the kit's cell models and the macro models, without the bound
+# checkers, which name RTL signals. TEST lists tests of one testbench and
+# parameter set, and TEST=all takes every top-level test of the build. Each
+# test runs from its own folder, as make test does, so the testbench finds
+# its name there and starts from random state with the same plusargs.
+GATE_NETLIST ?= synth
+GATE_WALL_SCALE ?= 4
+GATE_DIR = $(BUILD_DIR)/gate/$(1)_$(TOP)_$(GATE_NETLIST)
+GATE_NETLIST_FILE = $(or $(NETLIST_FILE.$(GATE_NETLIST)),$(error GATE_NETLIST must be routed or synth))
+GATE_PREREQ = $(if $(filter synth,$(GATE_NETLIST)),synth-%,check-lists)
+GATE_DEFAULT.full := top_single_pulse
+GATE_DEFAULT.minimal := top_single_pulse_min
+GATE_ALL.full = $(foreach test,$(TOP_FULL),top_$(call top_test,$(test)))
+GATE_ALL.minimal = $(foreach test,$(TOP_MINIMAL),top_$(call top_test,$(test))_min)
+GATE_TESTS = $(if $(filter all,$(TEST)),$(GATE_ALL.$(1)),$(or $(TEST),$(GATE_DEFAULT.$(1))))
+GATE_FIRST = $(firstword $(call GATE_TESTS,$(1)))
+GATE_TIMER ?= /usr/bin/time
+
+# A test is refused unless it is registered, its top is TOP, it shares the
+# first test's testbench and parameters, and on kp_top its parameters are the
+# build's own.
+gate_refusal = $(strip \
+    $(if $($(2).top),,$(2) is not a registered test.) \
+    $(if $(filter-out $(TOP),$($(2).top)),$(2) tests $($(2).top) rather than $(TOP).) \
+    $(if $(filter-out $($(call GATE_FIRST,$(1)).tb),$($(2).tb))$(filter-out $($(2).tb),$($(call GATE_FIRST,$(1)).tb)),$(2) has another testbench than $(call GATE_FIRST,$(1)).) \
+    $(if $(filter-out $($(call GATE_FIRST,$(1)).params),$($(2).params))$(filter-out $($(2).params),$($(call GATE_FIRST,$(1)).params)),$(2) has other parameters than $(call GATE_FIRST,$(1)).) \
+    $(if $(filter kp_top,$(TOP)),$(if $(filter-out $(BUILD_PARAMS.$(1)),$($(2).params))$(filter-out $($(2).params),$(BUILD_PARAMS.$(1))),$(2) is not a test of the $(1) build.)))
+
+GATE_REFUSALS = $(strip $(foreach test,$(call GATE_TESTS,$(1)),$(call gate_refusal,$(1),$(test))))
+
+define GATE_RUN
+	@mkdir -p $(call GATE_DIR,$(1))/$(2) && rm -f $(call GATE_DIR,$(1))/$(2)/status
+	@ln -sfn ../obj $(call GATE_DIR,$(1))/$(2)/obj
+	@$(GATE_TIMER) -f '%e s, %M KB' -o $(call GATE_DIR,$(1))/$(2)/time mk/run_test.sh \
+	    $$(( $(call test_wall,$(2)) * $(GATE_WALL_SCALE) )) $(call GATE_DIR,$(1))/$(2) \
+	    $(call GATE_DIR,$(1))/$(2)/obj/Vdut $(call test_run_args,$(2))
+	@echo "gate-test $(2): $$(cat $(call GATE_DIR,$(1))/$(2)/status), $$(tail -n 1 $(call GATE_DIR,$(1))/$(2)/time)"
+
+endef
+
+.PHONY: $(addprefix gate-test-,$(BUILDS)) $(addprefix gate-check-,$(BUILDS))
+
+# Checked before synthesis, so that a refused test costs no netlist
+$(addprefix gate-check-,$(BUILDS)): gate-check-%:
+	@command -v $(SIM_TOOL) > /dev/null || { echo "$(SIM_TOOL) is not installed"; exit 1; }
+	@test -x $(GATE_TIMER) || { echo "$(GATE_TIMER) is not installed"; exit 1; }
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(call GATE_TESTS,$*)" || { echo "no test to run"; exit 1; }
+	$(if $(call GATE_REFUSALS,$*),@echo "gate-test: $(call GATE_REFUSALS,$*)"; exit 1)
+
+$(addprefix gate-test-,$(BUILDS)): gate-test-%: gate-check-% $(GATE_PREREQ)
+	@test -f $(call GATE_NETLIST_FILE,$*) || { echo "no $(GATE_NETLIST) netlist $(call GATE_NETLIST_FILE,$*)"; exit 1; }
+	@rm -rf $(call GATE_DIR,$*) && mkdir -p $(call GATE_DIR,$*)
+	@echo "gate-test: building $(call GATE_FIRST,$*) on $(call GATE_NETLIST_FILE,$*)"
+	@$(GATE_TIMER) -f '%e s, %M KB' -o $(call GATE_DIR,$*)/build.time \
+	    $(SIM_TOOL) verilate --build $(VERILATOR_TEST_FLAGS) -MAKEFLAGS "$(VERILATOR_MAKE_VARS)" \
+	    --Mdir $(call GATE_DIR,$*)/obj --top-module $(TOP) \
+	    -CFLAGS "-I$(abspath dv/common) $(addprefix -DTB_,$($(call GATE_FIRST,$*).params))" \
+	    -f $(MACRO_LIST) $(ASAP7_CELL_MODELS) $(call GATE_NETLIST_FILE,$*) \
+	    $(abspath $($(call GATE_FIRST,$*).tb)) > $(call GATE_DIR,$*)/build.log 2>&1 || \
+	    { tail -n 20 $(call GATE_DIR,$*)/build.log; exit 1; }
+	@test -x $(call GATE_DIR,$*)/obj/Vdut || { echo "no model in $(call GATE_DIR,$*)/obj"; exit 1; }
+	@echo "gate-test: model built, $$(tail -n 1 $(call GATE_DIR,$*)/build.time)"
+	@grep '^poppy: note' $(call GATE_DIR,$*)/build.log || true
+	$(foreach test,$(call GATE_TESTS,$*),$(call GATE_RUN,$*,$(test)))
+	@for test in $(call GATE_TESTS,$*); do grep "^$$test " $(KNOWN_ISSUES) || true; done > $(call GATE_DIR,$*)/known_issues.txt
+	@mk/summary.sh $(call GATE_DIR,$*)/known_issues.txt $(call GATE_DIR,$*) $(call GATE_TESTS,$*)
+
 # Timing margin of one module (TOP=unit), outside CI: a build for speed under
 # the constraints of synthesis, so that the slack shows the depth of the logic rather
 # than what the balanced build trades for area. Endpoints with less than
