@@ -212,13 +212,20 @@ gate_refusal = $(strip \
 
 GATE_REFUSALS = $(strip $(foreach test,$(call GATE_TESTS,$(1)),$(call gate_refusal,$(1),$(test))))
 
+# A run argument that names the test's folder under make test names its
+# folder here instead
+gate_run_args = $(subst $(BUILD_DIR)/$(2),$(call GATE_DIR,$(1))/$(2),$(call test_run_args,$(2)))
+
 define GATE_RUN
 	@mkdir -p $(call GATE_DIR,$(1))/$(2) && rm -f $(call GATE_DIR,$(1))/$(2)/status
 	@ln -sfn ../obj $(call GATE_DIR,$(1))/$(2)/obj
 	@$(GATE_TIMER) -f '%e s, %M KB' -o $(call GATE_DIR,$(1))/$(2)/time mk/run_test.sh \
 	    $$(( $(call test_wall,$(2)) * $(GATE_WALL_SCALE) )) $(call GATE_DIR,$(1))/$(2) \
-	    $(call GATE_DIR,$(1))/$(2)/obj/Vdut $(call test_run_args,$(2))
+	    $(call GATE_DIR,$(1))/$(2)/obj/Vdut $(call gate_run_args,$(1),$(2))
 	@echo "gate-test $(2): $$(cat $(call GATE_DIR,$(1))/$(2)/status), $$(tail -n 1 $(call GATE_DIR,$(1))/$(2)/time)"
+	@test ! -f $(BUILD_DIR)/$(2)/run.log || { sed 's|$(call GATE_DIR,$(1))/$(2)|$(BUILD_DIR)/$(2)|g' \
+	    $(call GATE_DIR,$(1))/$(2)/run.log | cmp -s $(BUILD_DIR)/$(2)/run.log - && \
+	    echo "gate-test $(2): same log as make test" || echo "gate-test $(2): log differs from $(BUILD_DIR)/$(2)/run.log"; }
 
 endef
 
