@@ -247,6 +247,25 @@ arming the channel when the event ends. A normal pulse has decayed below half
 the threshold long before its event ends, so the channel is usually re-armed
 at ``e + 1``.
 
+With ``STEP_ARM`` set (``CH_ARM[31]``) the channel also arms on a steep leading
+edge, whether or not it is re-armed. The channel is step-ready at ``n`` when
+every condition of available holds except the re-armed state. It step-arms at
+``n`` when it is step-ready, ``v[n-1] = v[n] = 1`` and
+``x[n] - x[n-1] >= ARM_THR`` (``ARM_THR`` of 0 taken as 1). The difference is
+taken on the raw samples and does not depend on the baseline. The channel arms
+at ``n`` when the level rule or the step rule holds there, and when both hold
+it is one arm. A step arm starts an event and clears the re-armed state just as
+a level arm does. Noise does not step-arm as long as ``ARM_THR`` stands well
+clear of the rms difference of two samples (about 4.2 LSB at 3 LSB noise). With
+``STEP_ARM`` clear the channel arms by the level rule alone.
+
+For example, with ``ARM_THR = 40`` a pulse arrives on the tail of a late
+pile-up while the tail still stands 30 LSB above the baseline. The channel is
+not re-armed, so the level rule cannot arm it. Its first sample rises 400 LSB
+over the one before, so with ``STEP_ARM`` set it arms there. A step arm on a
+tail is ordinary pile-up, and the inspector of section Pile-up inspector
+judges the event as it would any other.
+
 Constant-fraction trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -280,6 +299,12 @@ Every other index is dead: disabled, stopped, invalid lane, inside an event
 (including the arm itself and arm timeouts), not yet re-armed after an event, or
 both slots held. Live and dead
 cycles are counted per channel (section Rates and live time).
+
+With ``STEP_ARM`` set the channel is live at ``n`` when it is step-ready and
+does not arm at ``n``. The wait for the re-arm then counts as live, because a
+steep pulse in it would arm the channel. Live time then depends only on the arm
+and trigger indices, which lie on steep edges, and not on where the noise of the
+baseline puts the re-arm.
 
 Gates and features
 ~~~~~~~~~~~~~~~~~~
@@ -470,6 +495,37 @@ off.
   bit 10 never moves, but the pair 96, 507 starts 81 LSB below the baseline
   and rises by 411, more than 256, so bit 9 is stuck for the event. No lower
   bit is, because each of them changed.
+
+  A bit that sticks or comes free inside the span changes value there, so the
+  rules above miss it. For the bits that the lane noise moves at random there
+  is one more test over the event, the hold window. ``NOISE_BITS``
+  (``CH_FAULT[25:24]``) of the set latched at the trigger gives how many low
+  bits it judges, and 0 turns it off. The window ending at index ``m`` is the
+  32 indices ``m - 31`` to ``m``, and it counts only when each of them has
+  ``v = 1`` and its over-range bit clear. Bit ``i`` (0 to ``NOISE_BITS - 1``)
+  is stuck for the event when some counting window that ends at an index from
+  ``t + S`` to ``t + E + 31`` keeps bit ``i`` of ``x`` at one value while the
+  bits above it (``i + 1`` to 13) differ between two consecutive indices of
+  the window. ``S`` and ``E`` are the smallest start and the largest end
+  offset of the enabled gates, so a window may begin before the span and
+  before the trigger, and may end up to 31 indices after the span. Indices
+  before 0 do not exist, so no window ends before index 31. The windows
+  themselves depend on no setting. A bit found this way gives reason STUCK at
+  close like the rules above, sets no bit of ``CH_LANE_STATUS``, and does not
+  depend on ``STUCK_WINDOW`` or ``PU_THR``. An event with no enabled gate gets
+  no verdict from it.
+
+  A working lane keeps a bit that its noise moves at random over 32 samples
+  about once in ``2^31`` windows, and the change of a higher bit rules out a
+  quiet lane that sits inside one block of codes. The test is only sound for
+  bits whose weight is at most about twice the rms noise of the lane, so
+  ``NOISE_BITS`` is 3 for the 3 LSB noise of the use cases and smaller on a
+  quieter lane. For example, with bit 2 stuck at 0 on a lane at 100 LSB,
+  samples that truly read 100 to 103 arrive as 96 to 99, so the lane reads
+  mostly 96 to 99 and 104 to 107 and bit 3 changes every few samples. When
+  the bit sticks at ``t + E - 2``, bit 2 changes inside the span, but the
+  window from ``t + E - 2`` to ``t + E + 29`` keeps it at 0 while bit 3
+  changes, so the event is STUCK.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
   samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
   the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
@@ -744,7 +800,12 @@ tree in a reject leaf when ``Y <= 0``, and otherwise tests ``a*X >= b*Y``
 exactly (signed 49-bit products). The chosen child is followed. A tree ends at a
 leaf or a reject leaf. A tree that would take a sixth test ends in a reject leaf
 and counts a table fault (reason TABLE and ``TREE_FAULTS``, one per tree,
-saturating; faults counted before a cancel stay counted). A LEAF word ends the
+saturating). A tree of an event that a close-time reason cancels (section Close-time flags)
+counts its fault only when it took the sixth test before the cancel. That
+depends on the evaluators' schedule, so ``TREE_FAULTS`` may or may not include
+such a tree, and a count read back lies between the faults of the trees of
+uncancelled events and that number plus the sixth tests the cancelled events'
+trees would take on their final features. A LEAF word ends the
 tree with its TRUE child (a leaf or a reject leaf) without a test; its FALSE
 field is ignored and not checked. A RATIO node that ends in a reject leaf
 because ``Y <= 0`` counts as a test. A tree visits at most five node words, a
@@ -1609,7 +1670,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_ARM
      - RW
      - 0
-     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples).
+     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples),
+       ``[31]`` STEP_ARM.
    * - ``0x08``
      - CH_CFD
      - RW
@@ -1682,7 +1744,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_FAULT
      - RW
      - 0
-     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples).
+     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples),
+       ``[25:24]`` NOISE_BITS.
    * - ``0x60``
      - CH_LANE_STATUS
      - W1C

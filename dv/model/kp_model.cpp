@@ -51,6 +51,7 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.shift_limit = int(bits(words[14], 0, 16));
     config.ovr_run_limit = int(bits(words[15], 0, 8));
     config.stuck_window = int(bits(words[15], 8, 16));
+    config.step_arm = (words[1] >> kStepArmBit) & 1;
     return config;
 }
 
@@ -134,7 +135,6 @@ void ChannelModel::take_config(int64_t n) {
     updates_.clear();
     updates_.emplace_back(n, baseline);
     update_count_ = 0;
-    bl_ref_ = config.bl_ref;
     window_count_ = 0;
     take_index_ = n;
     rearmed_ = true;
@@ -146,7 +146,6 @@ void ChannelModel::take_config(int64_t n) {
 void ChannelModel::late_shadow_write(int64_t edge) {
     if (edge > take_index_ + 2) return;
     config = ChannelConfig::decode(shadow);
-    bl_ref_ = config.bl_ref;
     for (auto& pending : pending_pu_thr_)
         if (pending.first == take_index_ + 2) pending.second = config.pu_thr;
 }
@@ -266,7 +265,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     }
 
     // BL_REF capture as RUN rises
-    if (run && !run_before_ && config.bl_ref_capture) bl_ref_ = baseline;
+    if (run && !run_before_) captured_baseline_ = baseline;
     run_before_ = run;
     const bool over = lane.valid && at_or_over(64 * int32_t(lane.x) - baseline);
     lane_detectors(n, lane, over);
@@ -295,21 +294,27 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         rearmed_ = true;
         rearm_index_ = n;
     }
-    const bool open =
-        config.enable && run && lane.valid && !inside && !blocked && (rearmed_ || !build_.rearm);
+    const bool level_ready = rearmed_ || !build_.rearm;
+    const bool step_ready = config.step_arm;
+    const bool open = config.enable && run && lane.valid && !inside && !blocked && (level_ready || step_ready);
     const bool available = open && has_slot;
     if (open && !has_slot && uncertain) ambiguous++;
-    const bool arm = available && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
+    const bool level_arm = level_ready && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
+    const bool step_edge = n > 0 && at(n - 1).valid && 64 * (int32_t(lane.x) - at(n - 1).x) >= config.arm_level();
+    const bool arm = available && (level_arm || (step_ready && step_edge));
     if (arm) {
         armed_ = true;
         rearmed_ = false;
         arm_index_ = n;
+        arm_step_only_ = !level_arm;
         inside = true;
     }
     if (available && !arm)
         live++;
     else
         dead++;
+    now.arm_state = uint8_t((level_ready ? kArmRearmed : 0) | (available && !arm ? kArmLive : 0) |
+                            (step_ready && step_edge ? kArmStep : 0));
 
     // Trigger or arm timeout
     if (armed_ && cfd(n - 1) < 0 && cfd(n) >= 0) {
@@ -325,6 +330,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         Event event;
         event.channel = channel_;
         event.arm = arm_index_;
+        event.step_only = arm_step_only_;
         event.trigger_edge = n;
         event.t = n - 1;
         event.timestamp = previous_time;
@@ -333,7 +339,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.tail_sel = config.tail_sel;
         // Drift is judged on the B in effect for the trigger index t + 1
         event.baseline = baseline;
-        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - bl_ref_) > config.drift_dist;
+        const int32_t reference = config.bl_ref_capture ? captured_baseline_ : config.bl_ref;
+        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - reference) > config.drift_dist;
         event.drift_slope = drift_slope_exceeded(n);
         for (int bit = 0; bit <= 12; bit++)
             if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
@@ -559,6 +566,9 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
     for (int64_t j = last + 1; j <= last + config.pu_post; j++)
         event.pu_post |= edge(j);
 
+    // PU_PRE and PU_IN are close-time reasons too, so they cancel the forest's verdicts
+    if (event.reasons & kCancelReasons) event.reasons &= uint16_t(~(1u << kForest | 1u << kTable));
+
     bool abstain = event.pu_off;
     int64_t sum = 0;
     for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
@@ -586,6 +596,7 @@ void BlockModel::reset() {
     run_ = false;
     index_ = 0;
     table_faults_ = 0;
+    table_faults_max_ = 0;
     swap_edge_ = INT64_MIN / 2;
     done_.clear();
     coinc.reset();
@@ -616,7 +627,8 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     // Late fields of the events that just finished
     for (size_t i = before; i < done_.size(); i++) {
         Event& event = done_[i];
-        if (event.reasons & (1u << kTable)) table_faults_++;
+        if (event.reasons & (1u << kTable)) table_faults_ += uint64_t(event.forest.table_fault_trees);
+        table_faults_max_ += uint64_t(event.forest.table_fault_trees);
         event.cls = (event.reasons != 0) ? kReject : event.forest.cls;
     }
     index_++;
@@ -684,6 +696,8 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset <= 0x3C) {
+            // CH_ARM keeps STEP_ARM only where the design has it
+            if (offset == 0x04 && !build.step_arm) data &= ~(1u << kStepArmBit);
             channel_[c].shadow[offset >> 2] = data;
             channel_[c].late_shadow_write(index_ - 1);
         }
