@@ -1144,9 +1144,9 @@ result and SHIFT reads ``0x8000``.
        window random up to 40 on the full build.
      - Channel registers, Configuration and commit, Evaluation, Close-time
        flags
-     - failing (known issue): FOREST stays set with PADDLE or NEG_TAIL when
-       the forest reached a reject leaf before close, and the model keeps
-       FOREST with PU_IN
+     - passing (it found FOREST kept beside PADDLE and NEG_TAIL when the
+       forest reached a reject leaf before close, and the model keeping FOREST
+       beside PU_IN, both since fixed)
    * - ``probe_swap_commit_race``
      - both
      - Poisson pulses at 1 Mcps a channel with ready low half the time in runs
@@ -1208,8 +1208,7 @@ result and SHIFT reads ``0x8000``.
        exactly. Every record against the model, the span rules and the reason
        counts.
      - Close-time flags, Input faults; use case 2
-     - failing (known issue): FOREST stays set beside a close-time reason, as
-       in ``probe_random_settings``
+     - passing
    * - ``probe_ring_toggle``
      - both
      - Poisson pulses at 1 Mcps a channel into a 1 KiB record ring read by a
@@ -1223,6 +1222,18 @@ result and SHIFT reads ``0x8000``.
        Corners: drops of each kind, toggles, stops and a refused ENABLE.
      - Host rings, Error outcomes, Requests that meet; DR9
      - passing
+   * - ``probe_bl_ref_capture``
+     - both
+     - Noise-free lanes and DRIFT_DIST 20 LSB. BL_REF at the lane's level
+       (channels 0 to 3) and 50 LSB off (4 to 7), bit 31 of CH_BL_REF set
+       from the start (8 to 11), and a set with bit 31 and BL_REF 70 LSB off
+       taken after RUN rose (12 to 15), so that the reference is the baseline
+       captured at that rise. Then RUN falls, lanes 0 to 3 and 8 to 15 rise by
+       40 LSB and RUN rises again. DRIFT of every record is judged from the
+       lane levels as well as against the model.
+     - Input faults (drift)
+     - passing (it found the model taking the programmed BL_REF for the set
+       taken after RUN rose, since fixed)
 
 Coverage
 --------
