@@ -52,6 +52,7 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.ovr_run_limit = int(bits(words[15], 0, 8));
     config.stuck_window = int(bits(words[15], 8, 16));
     config.step_arm = (words[1] >> kStepArmBit) & 1;
+    config.noise_bits = int(bits(words[15], 24, 2));
     return config;
 }
 
@@ -358,7 +359,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.pu_off = config.pu_thr == 0;
         for (int64_t j = arm_index_ - kGuard; j < arm_index_; j++)
             if (j >= 0) event.frozen_before_arm |= at(j).busy;
-        const int late = std::max(kShiftSamples + kShiftGuard, config.pu_post);
+        const int late = std::max({kShiftSamples + kShiftGuard, config.pu_post,
+                                   build_.stuck_hold && config.noise_bits ? kHoldWindow - 1 : 0});
         const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + late;
         open_.push_back(Open{event, config, false, event.t + std::max(config.close_offset(), late_end)});
 
@@ -402,6 +404,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         }
     for (size_t i = 0; i < open_.size();) {
         if (open_[i].closed && n >= open_[i].emit) {
+            if (stuck_hold_window(open_[i].config, open_[i].event.t)) open_[i].event.reasons |= 1u << kStuck;
             inspect_pileup(open_[i].event, open_[i].config);
             done.push_back(open_[i].event);
             open_.erase(open_.begin() + long(i));
@@ -515,6 +518,31 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
         const bool fall_step = fall != INT_MIN && 2 * fall > (1 << bit);
         if (constant && (high - low > (1 << (bit + 1)) || higher_changed || rise_step || fall_step))
             stuck |= uint16_t(1u << bit);
+    }
+    return stuck;
+}
+
+// Low bits held over 32 valid samples without over-range while a higher bit moves, in a window that
+// ends from the span's first index to 31 past its last
+uint16_t ChannelModel::stuck_hold_window(const ChannelConfig& config, int64_t t) const {
+    const int last_end = config.last_gate_end();
+    if (!build_.stuck_hold || config.noise_bits == 0 || last_end == INT_MIN) return 0;
+    auto raw = [this](int64_t j) { return uint32_t(uint16_t(at(j).x)) & 0x3FFF; };
+    uint16_t stuck = 0;
+    const int64_t first = std::max<int64_t>(kHoldWindow - 1, t + config.first_gate_start());
+    for (int64_t m = first; m <= t + last_end + kHoldWindow - 1; m++) {
+        bool counts = true;
+        for (int64_t j = m - kHoldWindow + 1; j <= m && counts; j++)
+            counts = at(j).valid && !at(j).overrange;
+        if (!counts) continue;
+        for (int bit = 0; bit < config.noise_bits; bit++) {
+            bool held = true, higher_moved = false;
+            for (int64_t j = m - kHoldWindow + 2; j <= m; j++) {
+                held = held && ((raw(j) ^ raw(j - 1)) >> bit & 1) == 0;
+                higher_moved = higher_moved || (raw(j) >> (bit + 1)) != (raw(j - 1) >> (bit + 1));
+            }
+            if (held && higher_moved) stuck |= uint16_t(1u << bit);
+        }
     }
     return stuck;
 }
@@ -700,8 +728,9 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset <= 0x3C) {
-            // CH_ARM keeps STEP_ARM only where the design has it
-            if (offset == 0x04 && !build.step_arm) data &= ~(1u << kStepArmBit);
+            // STEP_ARM and NOISE_BITS are kept only where the design has them
+            if (offset == 0x04) data &= 0x0FFF3FFFu | (build.step_arm ? 1u << kStepArmBit : 0u);
+            if (offset == 0x3C) data &= build.stuck_hold ? 0x03FFFFFFu : 0x00FFFFFFu;
             channel_[c].shadow[offset >> 2] = data;
             channel_[c].late_shadow_write(index_ - 1);
         }

@@ -20,6 +20,7 @@ constexpr int kBaselineLag = 4;
 constexpr int kPreTrigger = 64;
 constexpr int kRecordWords = 8;
 constexpr int kStepArmBit = 31;
+constexpr int kHoldWindow = 32;
 
 enum Reason {
     kStuck = 0,
@@ -78,6 +79,7 @@ struct ChannelConfig {
     int ovr_run_limit = 0;
     int stuck_window = 0;
     bool step_arm = false;
+    int noise_bits = 0;
 
     static ChannelConfig decode(const uint32_t words[16]);
     static bool gate_word_accepted(uint32_t word);
@@ -141,6 +143,8 @@ struct BuildOptions {
     bool stuck_fold = true;
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
     bool step_arm = false;
+    // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
+    bool stuck_hold = false;
 };
 
 // Pile-up detector marks per index
@@ -236,6 +240,7 @@ class ChannelModel {
     bool drift_slope_exceeded(int64_t t) const;
     void pileup_detector(int64_t n, const Past& now);
     uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t) const;
+    uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
     void close_event(Event& event, const ChannelConfig& latched, const ForestBank* const banks[2]);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;
 

@@ -192,6 +192,44 @@ void step_arm(bool enabled) {
            name, "the hold ends at 398 + FREEZE_TIMEOUT");
 }
 
+// The example of section Input faults: a lane at 100 LSB whose noise runs over 96 to 107, and a
+// 200 LSB pulse at 300 that triggers at t = 303, so the span is 295 to 333. Bit 2 sticks at 0 from
+// t + E - 2 = 331 on channels 0 and 2, and channel 1 keeps it. NOISE_BITS is 3 on channels 0 and 1
+// and 2 on channel 2, which then judges bits 0 and 1 only. The level freeze is off and RUN rises at
+// 200, so the restorer has found the lane before the pulse.
+void stuck_hold(bool enabled) {
+    const char* name = enabled ? "stuck_hold" : "stuck_hold_off";
+    BuildOptions build;
+    build.stuck_hold = enabled;
+    BlockModel model(build);
+    for (int c = 0; c < 3; c++) {
+        configure(model, c, 0, 0, 0);
+        model.apb_write(channel_address(c, 0x3C), uint32_t(c == 2 ? 2 : 3) << 24);
+    }
+    model.apb_write(0x00C, 1);
+
+    uint32_t noise = 12345;
+    while (model.index() < 700) {
+        const int n = int(model.index());
+        if (n == 200) model.apb_write(0x008, 1);
+        noise = noise * 1103515245u + 12345u;
+        const int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
+        const int clean = 96 + int((noise >> 16) % 12) + pulse;
+        const int stuck = n >= 331 ? clean & ~4 : clean;
+        step(model, {stuck, clean, stuck});
+    }
+
+    std::vector<Event> events[3];
+    for (const Event& event : model.events())
+        events[event.channel].push_back(event);
+    auto flagged = [&events](int c) { return events[c].size() == 1 && ((events[c][0].reasons >> kStuck) & 1); };
+    expect(events[0].size() == 1 && events[0][0].t == 303, name, "one trigger at t = 303");
+    expect(((model.channel(0).shadow[15] >> 24) & 3) == (enabled ? 3u : 0u), name, "NOISE_BITS kept only with the switch");
+    expect(flagged(0) == enabled, name, "bit 2 stuck at t + E - 2 gives STUCK only with the rule");
+    expect(!flagged(1), name, "the clean lane never STUCK");
+    expect(!flagged(2), name, "NOISE_BITS 2 leaves bit 2 alone");
+}
+
 }  // namespace
 
 int main() {
@@ -204,5 +242,7 @@ int main() {
     stuck_fall(false);
     step_arm(true);
     step_arm(false);
+    stuck_hold(true);
+    stuck_hold(false);
     return hand_verdict("channel_model");
 }

@@ -65,10 +65,10 @@ ChannelSetup standard_channel(int offset_lsb, int long_gate) {
 // Every detector on, at levels that 3 LSB noise and clean pulses of up to 3000 LSB never reach:
 // pile-up threshold 40 LSB with a 255-sample pre-gate and 64-sample post-gate window, SHIFT_LIMIT
 // 10 LSB (a 3000 LSB neutron still stands 5 LSB high after a 200-sample gate), DRIFT_DIST 40 LSB,
-// DRIFT_SLOPE 4 LSB and over-range runs longer than a muon. Holdoff 300 with a freeze timeout of
-// 1000 keeps the slow tails out of the baseline. The stuck windows stay off, because a window that
-// ends on a pulse's first samples sees its middle bits constant under a changing top bit, and the
-// verdict over each event's span remains. Tail3 is off, because from sample 60 a 300 LSB pulse
+// DRIFT_SLOPE 4 LSB, over-range runs longer than a muon, and the hold window on the three low bits
+// that 3 LSB noise moves. Holdoff 300 with a freeze timeout of 1000 keeps the slow tails out of the
+// baseline. The stuck windows stay off, because a window that ends on a pulse's first samples sees
+// its middle bits constant under a changing top bit, and the verdict over each event's span remains. Tail3 is off, because from sample 60 a 300 LSB pulse
 // leaves a tail that noise drives negative about one time in fifty.
 ChannelSetup use_case_channel(int offset_lsb) {
     ChannelSetup s = standard_channel(offset_lsb);
@@ -78,7 +78,7 @@ ChannelSetup use_case_channel(int offset_lsb) {
     s.word[11] = 255u | 64u << 8 | 40u << 16;
     s.word[12] = uint32_t(40 * 64) | uint32_t(4 * 64) << 16;
     s.word[14] = 10 * 64;
-    s.word[15] = 100u;
+    s.word[15] = 100u | KP_CH_FAULT_NOISE_BITS(3);
     return s;
 }
 

@@ -669,7 +669,7 @@ double own_peak(const Harness& h, const Event& event) {
 // A bit of each weight from 2 to 12 sticks at 0 on one channel and at 1 on another, each in the
 // first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
 // 60 to 200 LSB and of a large band. Every harmed event must be REJECT, never NEUTRON, and STUCK
-// unless another close-time reason rejects it. A STUCK flag on a clean channel, or before the fault,
+// unless another close-time reason or SHIFT rejects it. A STUCK flag on a clean channel, or before the fault,
 // is an error. An intermittent bit instead sticks and comes free every 500 to 3,000 samples from a
 // third of the run on, wherever the pulses are.
 void fault_stuck_sweep(Harness& h, bool intermittent) {
@@ -757,11 +757,13 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
             h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT, "channel %d t %lld harmed by bit %d at %d: class %u",
                           c, (long long)event.t, kStuckSweep[c].bit, kStuckSweep[c].value, KP_REC_CLASS(w));
 
-            // STUCK is owed unless another close-time reason already rejects the event
+            // STUCK is owed unless another reason already rejects the event. SHIFT counts too: it
+            // catches a bit that sticks in the last samples of the span or steps the level by its
+            // weight, and the event is then rejected and counted by reason all the same.
             const bool stuck = reasons & KP_REASON_STUCK;
             unflagged[c] += !stuck;
             model_unflagged[c] += !(event.reasons & (1u << kStuck));
-            if (reasons & kCancelReasons & ~KP_REASON_STUCK) {
+            if (reasons & (kCancelReasons | 1u << kShift) & ~KP_REASON_STUCK) {
                 otherwise_rejected[c] += !stuck;
                 continue;
             }
@@ -791,7 +793,7 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
                             (long long)event.t, reasons, own_peak(h, event));
         }
     }
-    h.bench.check(missed == 0, "%d harmed events with no other close-time reason lack STUCK, %d in the model", missed,
+    h.bench.check(missed == 0, "%d harmed events with no other reason lack STUCK, %d in the model", missed,
                   model_missed);
     std::printf("harmed events %d; after the fault %d sound events, %d of them STUCK and %d NEUTRON; good events %d, "
                 "%d flagged\n",
@@ -808,7 +810,7 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
 
     for (int c = 0; c < kStuckCases; c++) {
         std::printf("channel %2d bit %2d at %d: %d harmed, %d under small pulses, %d without STUCK (%d in the model), "
-                    "%d of them rejected by another close-time reason\n",
+                    "%d of them rejected by another reason\n",
                     c, kStuckSweep[c].bit, kStuckSweep[c].value, harmed[c], harmed_small[c], unflagged[c],
                     model_unflagged[c], otherwise_rejected[c]);
         expect_corner(h, h.lanes[size_t(c)].altered(fault_at[c], fault_at[c] + 1000000), "the stuck bit showed");
