@@ -513,7 +513,9 @@ off.
   themselves depend on no setting. A bit found this way gives reason STUCK at
   close like the rules above, sets no bit of ``CH_LANE_STATUS``, and does not
   depend on ``STUCK_WINDOW`` or ``PU_THR``. An event with no enabled gate gets
-  no verdict from it.
+  no verdict from it. Every event closes more than 31 cycles after sample
+  ``t + E`` is taken at the port, so the window costs no wait: the class of an
+  event waits for the same verdicts whatever ``NOISE_BITS`` is.
 
   A working lane keeps a bit that its noise moves at random over 32 samples
   about once in ``2^31`` windows, and the change of a higher bit rules out a
