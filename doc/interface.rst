@@ -191,8 +191,9 @@ the baseline through.
 
 The tail hold keeps the slow tails of the last pulses of an event out of the
 average after the event has ended. Let ``e`` be the end of the latest event or
-aborted event that ended before index ``j``, and ``q`` the first index after
-``e`` at which the channel is re-armed (section Arm). The hold is on at ``j``
+aborted event that ended before index ``j`` and whose arm found the channel
+re-armed, and ``q`` the first index after ``e`` at which the channel is
+re-armed (section Arm). The hold is on at ``j``
 when ``TAIL_GUARD`` is not 0, ``j <= e + FREEZE_TIMEOUT``, and either the
 channel is not yet re-armed at ``j`` or ``j < q + TAIL_GUARD``. A take at
 index ``j`` ends the hold, which is then off from ``j`` until the next event
@@ -201,6 +202,13 @@ ends. ``TAIL_GUARD`` and ``FREEZE_TIMEOUT`` are those of the set in effect at
 lets a baseline step that keeps the channel from re-arming through, from index
 ``e + FREEZE_TIMEOUT + 1`` on. The hold only stops the restorer, and the
 channel is live or dead during it as usual.
+
+An event armed by the step rule before the re-arm (``STEP_ARM``, section Arm)
+does not move ``e``. Pulses that keep arming this way while a baseline step
+holds off the re-arm therefore cannot keep the hold on past
+``e + FREEZE_TIMEOUT``, and from then on the restorer takes the quiet samples
+between their events. With ``STEP_ARM`` clear every arm finds the channel
+re-armed, so ``e`` is simply the end of the latest event.
 
 For example, with ``TAIL_GUARD = 128`` and ``FREEZE_TIMEOUT = 1024``, an event
 that ends at ``e = 1000`` on the tail of a late pile-up, which falls below half
