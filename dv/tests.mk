@@ -83,11 +83,13 @@ $(call add_test,trig_random_seed2,kp_trig_bench,dv/unit/trig/trig_random_tb.cpp,
 $(call add_test,trig_cfd_sweep,kp_trig_bench,dv/unit/trig/trig_cfd_sweep_tb.cpp,,1)
 $(call add_test,trig_events,kp_trig_bench,dv/unit/trig/trig_events_tb.cpp,,1)
 $(call add_test,trig_tail_hold,kp_trig_bench,dv/unit/trig/trig_tail_hold_tb.cpp,,1)
+$(call add_test,trig_step_arm,kp_trig_bench,dv/unit/trig/trig_step_arm_tb.cpp,,1)
 trig_random.rtl := $(TRIG_RTL)
 trig_random_seed2.rtl := $(TRIG_RTL)
 trig_cfd_sweep.rtl := $(TRIG_RTL)
 trig_events.rtl := $(TRIG_RTL)
 trig_tail_hold.rtl := $(TRIG_RTL)
+trig_step_arm.rtl := $(TRIG_RTL)
 
 # Register file, time base and interrupts
 CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v

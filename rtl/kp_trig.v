@@ -1,5 +1,8 @@
 // Leading-edge arm, constant-fraction trigger, event tracking and live time
 //
+// The channel arms where the conditioned signal crosses the threshold, once it
+// has fallen below half of it after the last event, or, with STEP_ARM on, where
+// the raw sample rises by the threshold over the one before.
 // The CFD signal is formed in two stages and its zero crossing is resolved in
 // the arm stage, one index behind the arm decision, which is enough because a
 // crossing can only change whether the following index is inside the event. A
@@ -20,11 +23,13 @@ module kp_trig (
     input  wire                    run,
     input  wire [  `KP_TIME_W-1:0] time_lagged,
 
-    // Conditioned sample, index n in cycle n + 1, and its level in cycle n + 2
-    input wire [`KP_Y_W-1:0] cond_y,
-    input wire               cond_valid,
-    input wire               level_over,
-    input wire               level_quiet,
+    // Conditioned and raw sample, index n in cycle n + 1, and its level in
+    // cycle n + 2
+    input wire [     `KP_Y_W-1:0] cond_y,
+    input wire [`KP_SAMPLE_W-1:0] cond_x,
+    input wire                    cond_valid,
+    input wire                    level_over,
+    input wire                    level_quiet,
 
     // Slots and restorer
     input  wire slot_free,
@@ -40,6 +45,9 @@ module kp_trig (
 
   // Sizes
   localparam Y_W = `KP_Y_W;
+  localparam SAMPLE_W = `KP_SAMPLE_W;
+  localparam THR_W = 14;
+  localparam STEP_W = SAMPLE_W + 1;
   localparam FRAC_W = `KP_FRAC_W;
   localparam FINE_W = `KP_FINE_W;
   localparam TIME_W = `KP_TIME_W;
@@ -71,6 +79,7 @@ module kp_trig (
   localparam [PENDING_W-1:0] PENDING_READY = 3;
   localparam [PENDING_W-1:0] PENDING_ONE = 1;
   localparam [FINE_W-1:0] FINE_ONE = 1;
+  localparam [THR_W-1:0] THR_ONE = 1;
   localparam [SPAN_W-1:0] PRE_TRIGGER = `KP_PRE_TRIGGER;
 
   // Tail hold ages saturate above the largest timeout and guard
@@ -89,6 +98,8 @@ module kp_trig (
   wire [HOLDOFF_W-1:0] holdoff = cfg[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W];
   wire [ FREEZE_W-1:0] freeze_timeout = cfg[`KP_CFG_FREEZE_LSB+:FREEZE_W];
   wire [  GUARD_W-1:0] tail_guard = cfg[`KP_CFG_TAIL_GUARD_LSB+:GUARD_W];
+  wire [    THR_W-1:0] arm_thr = cfg[`KP_CFG_ARM_THR_LSB+:THR_W];
+  wire                 step_on = cfg[`KP_CFG_STEP_ARM];
 
   // Event length from the enabled gates and peak window: the crossing index and
   // the max(HOLDOFF, Emax + 65) - 1 indices after it are inside the event. Three
@@ -226,6 +237,31 @@ module kp_trig (
     end
   end
 
+  // Raw step x[n] - x[n-1], subtracted in cycle n + 1 and compared in the arm
+  // stage. The threshold comes from the active set without the take bypass,
+  // because no index from a take to two after it can arm.
+  reg  [SAMPLE_W-1:0] x_prev_reg;
+  reg  [  STEP_W-1:0] step_reg;
+  reg                 step_valid_reg;
+
+  wire [  STEP_W-1:0] x_wide = {cond_x[SAMPLE_W-1], cond_x};
+  wire [  STEP_W-1:0] x_prev_wide = {x_prev_reg[SAMPLE_W-1], x_prev_reg};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      x_prev_reg     <= {SAMPLE_W{1'b0}};
+      step_reg       <= {STEP_W{1'b0}};
+      step_valid_reg <= 1'b0;
+    end else begin
+      x_prev_reg     <= cond_x;
+      step_reg       <= x_wide - x_prev_wide;
+      step_valid_reg <= cond_valid & valid_reg;
+    end
+  end
+
+  wire [THR_W-1:0] step_thr = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
+  wire step_over = step_valid_reg & ($signed(step_reg) >= $signed({1'b0, step_thr}));
+
   // Fine-time pipeline, declared here for the slot count of the arm stage
   reg [FINE_W-1:0] fine_reg[0:FINE_W-1];
   reg [REM_W-1:0] rem_reg[0:FINE_W-1];
@@ -262,14 +298,19 @@ module kp_trig (
   // so the channel does not arm at the take index or the two after it. After
   // reset the same wait covers the event length stages.
   // After an event the signal has to fall below half the threshold before the
-  // channel can arm again, so that the noisy tail of a late pile-up does not
-  // arm it. A take counts as re-armed.
+  // level rule can arm again, so that the noisy tail of a late pile-up does not
+  // arm it. A take counts as re-armed. The step rule does not wait for this,
+  // and with it on the wait is live.
   reg rearmed_reg;
   wire rearmed = rearmed_reg | take | (idle & level_quiet);
 
-  wire                 available = enable & run_reg[1] & valid_reg & idle & slot_open & !take &
-                                   rearmed & (settle_reg == {SETTLE_W{1'b0}});
-  wire arm = available & !over_prev_reg & level_over;
+  wire step_ready = enable & run_reg[1] & valid_reg & idle & slot_open & !take &
+                    (settle_reg == {SETTLE_W{1'b0}});
+  wire available = step_ready & rearmed;
+  wire level_arm = available & !over_prev_reg & level_over;
+  wire step_arm = step_on & step_ready & step_over;
+  wire arm = level_arm | step_arm;
+  wire live_now = step_on ? step_ready : available;
   wire [TIMEOUT_W-1:0] timeout_used = (arm_timeout == {TIMEOUT_W{1'b0}}) ? TIMEOUT_ONE :
       arm_timeout;
 
@@ -279,10 +320,15 @@ module kp_trig (
   // Tail hold: from the end of an event until TAIL_GUARD indices after the
   // re-arm, and never past FREEZE_TIMEOUT indices after the end. The hold is
   // off at a take, so the set of the take index does not matter.
+  // Events armed by a step before the re-arm keep the age of the first end
+  // running. Otherwise pulses at a high rate on a lane whose baseline has
+  // stepped would hold the restorer forever, and it could never follow.
   reg [END_AGE_W-1:0] end_age_reg;
   reg [REARM_AGE_W-1:0] rearm_age_reg;
+  reg chained_reg;
 
   wire within_event = !idle | arm;
+  wire chained = arm ? !rearmed : chained_reg;
   wire [REARM_AGE_W-1:0] rearm_age = rearmed_reg ? rearm_age_reg : {REARM_AGE_W{1'b0}};
   wire guard_open = !rearmed | (rearm_age < {1'b0, tail_guard});
   wire hold = (tail_guard != {GUARD_W{1'b0}}) & !within_event & !take &
@@ -301,6 +347,7 @@ module kp_trig (
       rearmed_reg     <= 1'b1;
       pending_age_reg <= {PENDING_W{1'b0}};
       end_age_reg     <= END_AGE_MAX;
+      chained_reg     <= 1'b0;
       rearm_age_reg   <= REARM_AGE_MAX;
       busy_reg        <= 1'b1;
       hold_reg        <= 1'b0;
@@ -324,7 +371,8 @@ module kp_trig (
         pending_age_reg <= pending_age_reg + PENDING_ONE;
       end
 
-      if (within_event) begin
+      chained_reg <= chained;
+      if (within_event && !chained) begin
         end_age_reg <= END_AGE_ONE;
       end else if (take) begin
         end_age_reg <= END_AGE_MAX;
@@ -340,7 +388,7 @@ module kp_trig (
 
       busy_reg <= within_event;
       hold_reg <= hold;
-      live_reg <= available & !arm;
+      live_reg <= live_now & !arm;
     end
   end
 

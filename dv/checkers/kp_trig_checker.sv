@@ -13,6 +13,8 @@ module kp_trig_checker #(
     input logic                 slot_free,
     input logic                 idle,
     input logic                 arm,
+    input logic                 rearmed,
+    input logic                 step_on,
     input logic                 trigger,
     input logic                 pend_reg,
     input logic [TIMEOUT_W-1:0] pend_left_reg,
@@ -50,6 +52,8 @@ module kp_trig_checker #(
   assert property (arm |-> idle);
   a_arm_needs_free_slot :
   assert property (arm |-> slot_free && stage_valid_reg == '0 && !trigger);
+  a_arm_before_rearm_is_step :
+  assert property (arm && !rearmed |-> step_on);
   a_trigger_only_when_armed :
   assert property (trigger |-> pend_reg);
 
@@ -83,6 +87,8 @@ bind kp_trig kp_trig_checker u_kp_trig_checker (
     .slot_free      (slot_free),
     .idle           (idle),
     .arm            (arm),
+    .rearmed        (rearmed),
+    .step_on        (step_on),
     .trigger        (trigger),
     .pend_reg       (pend_reg),
     .pend_left_reg  (pend_left_reg),

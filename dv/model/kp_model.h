@@ -140,7 +140,7 @@ struct BuildOptions {
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = true;
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
-    bool step_arm = false;
+    bool step_arm = true;
 };
 
 // Pile-up detector marks per index

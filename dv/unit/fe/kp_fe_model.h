@@ -18,6 +18,7 @@ struct ChannelConfig {
   unsigned tail_guard = 0;
   unsigned arm_thr = 0;
   unsigned freeze_timeout = 0;
+  bool step_arm = false;
   unsigned cfd_fraction = 0;
   unsigned cfd_delay_field = 0;  // delay minus one
   unsigned arm_timeout = 0;
@@ -57,6 +58,7 @@ struct ChannelConfig {
     field(0, 16, 10, tail_guard);
     field(1, 0, 14, arm_thr);
     field(1, 16, 12, freeze_timeout);
+    field(1, 31, 1, step_arm);
     field(2, 0, 6, cfd_fraction);
     field(2, 8, 5, cfd_delay_field);
     field(3, 0, 10, arm_timeout);

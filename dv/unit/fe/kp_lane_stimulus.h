@@ -53,6 +53,12 @@ class Stream {
 
   void step_level(double change) { level_ += change; }
 
+  // Rise times of the pulses added from now on
+  void set_rise(double low, double high) {
+    shape_.rise_min = low;
+    shape_.rise_max = high;
+  }
+
   Sample next() {
     if (uniform(0, 1) < shape_.pulse_rate) {
       add_pulse(uniform(0, 1), uniform(shape_.amplitude_min, shape_.amplitude_max));
@@ -126,6 +132,8 @@ inline ChannelConfig random_config(std::mt19937_64& rng) {
   ChannelConfig config;
   config.other.resize(16);
   for (auto& word : config.other) word = static_cast<uint32_t>(rng());
+  // Taken from a bit already drawn, so that the draws of the other fields stay as they were
+  config.step_arm = (config.other[1] >> 31) != 0;
   config.enable = pick(10) != 0;
   config.bl_log2 = pick(16);
   config.arm_thr = pick(20) == 0 ? 0 : 30 + pick(600);

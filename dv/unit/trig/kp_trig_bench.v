@@ -68,6 +68,7 @@ module kp_trig_bench (
       .run        (run),
       .time_lagged(time_lagged),
       .cond_y     (cond_y),
+      .cond_x     (cond_x),
       .cond_valid (cond_valid),
       .level_over (level_over),
       .level_quiet(level_quiet),

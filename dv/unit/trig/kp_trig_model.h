@@ -98,15 +98,30 @@ class ChannelModel {
     // Re-armed after reset, at a take, and at a valid index outside any event below half the threshold
     const bool rearmed = rearmed_ || out.take || (idle && fe_.quiet(n));
     if (rearmed && !rearmed_) rearm_index_ = n;
-    const bool available = cfg.enable && in.run && in.sample.valid && idle && rearmed && in.slot_free &&
-                           !in_flight && !settling;
-    out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    // With STEP_ARM a raw rise of the threshold arms without the re-arm, and the wait for it is live
+    const bool step_ready =
+        cfg.enable && in.run && in.sample.valid && idle && in.slot_free && !in_flight && !settling;
+    const bool available = step_ready && rearmed;
+    const bool steep = n >= 1 && fe_.sample(n - 1).valid && in.sample.x - fe_.sample(n - 1).x >= cfg.threshold();
+    const bool level_arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    out.arm = level_arm || (cfg.step_arm && step_ready && steep);
+    out.live = (cfg.step_arm ? step_ready : available) && !out.arm;
+
+    // What happened while the channel waited for the re-arm
+    const bool waiting = step_ready && !rearmed;
+    waiting_.push_back(waiting);
+    if (waiting) {
+      ++waits_;
+      if (steep) ++steep_in_wait_;
+      if (out.arm) ++arms_in_wait_;
+      if (out.live) ++waits_live_;
+    }
     rearmed_ = rearmed && !out.arm;
-    out.live = available && !out.arm;
     out.inside = !idle || out.arm;
 
-    // Tail hold after the end of the latest event, ended by a take
-    if (out.inside) {
+    // Tail hold after the end of the latest event armed while re-armed, ended by a take
+    if (out.arm) chained_ = !rearmed;
+    if (out.inside && !chained_) {
       last_inside_ = n;
     } else if (out.take) {
       last_inside_ = -1;
@@ -165,6 +180,13 @@ class ChannelModel {
   const std::vector<TriggerEvent>& triggers() const { return triggers_; }
   const std::vector<int64_t>& takes() const { return takes_; }
   int64_t timeouts() const { return timeouts_; }
+  // Indices at which the channel could arm but for the re-arm, and of those
+  // the ones with a raw rise of the threshold, the arms and the live ones
+  bool waiting(int64_t n) const { return n >= 0 && n < static_cast<int64_t>(waiting_.size()) && waiting_[n]; }
+  int64_t waits() const { return waits_; }
+  int64_t steep_in_wait() const { return steep_in_wait_; }
+  int64_t arms_in_wait() const { return arms_in_wait_; }
+  int64_t waits_live() const { return waits_live_; }
   const HoldEnds& hold_ends() const { return hold_ends_; }
   int64_t cfd(int64_t n) const { return s_[n]; }
   const ChannelConfig& config() const { return config_; }
@@ -181,9 +203,15 @@ class ChannelModel {
   bool rearmed_ = true;
   int64_t rearm_index_ = -1;
   int64_t last_inside_ = -1;
+  bool chained_ = false;
   bool held_ = false;
   HoldEnds hold_ends_;
   int64_t timeouts_ = 0;
+  std::vector<bool> waiting_;
+  int64_t waits_ = 0;
+  int64_t steep_in_wait_ = 0;
+  int64_t arms_in_wait_ = 0;
+  int64_t waits_live_ = 0;
   std::vector<int64_t> s_;
   std::vector<TriggerEvent> triggers_;
   std::vector<TriggerEvent> triggers_recent_;

@@ -52,6 +52,25 @@ struct SegmentResult {
   int64_t live_count = 0;
 };
 
+// Directed arm and restorer cases: 40 LSB threshold, CFD of 16/64 over three
+// samples, holdoff 64, 1024-sample freeze timeout and every window off
+inline ChannelConfig directed_config(std::mt19937_64& rng) {
+  ChannelConfig config = random_config(rng);
+  config.enable = true;
+  config.step_arm = false;
+  config.arm_thr = 40;
+  config.freeze_timeout = 1024;
+  config.arm_timeout = 6;
+  config.holdoff = 64;
+  config.cfd_fraction = 16;
+  config.cfd_delay_field = 2;
+  for (int window = 0; window < ChannelConfig::kWindows; ++window) {
+    config.gate_start[window] = 0;
+    config.gate_end[window] = -1;
+  }
+  return config;
+}
+
 // A class template, so that the channel testbenches, whose top has other
 // ports, can include this header for the step below
 template <typename Dut>

@@ -10,6 +10,7 @@ namespace {
 kp::ChannelConfig base_config(std::mt19937_64& rng) {
   kp::ChannelConfig config = kp::random_config(rng);
   config.enable = true;
+  config.step_arm = false;
   config.arm_thr = 100;
   config.freeze_timeout = 0;
   config.arm_timeout = 200;

@@ -9,20 +9,9 @@ namespace {
 constexpr int kOffset = 100;
 
 kp::ChannelConfig hold_config(std::mt19937_64& rng) {
-  kp::ChannelConfig config = kp::random_config(rng);
-  config.enable = true;
+  kp::ChannelConfig config = kp::directed_config(rng);
   config.bl_log2 = 8;
-  config.arm_thr = 40;
-  config.freeze_timeout = 1024;
   config.tail_guard = 256;
-  config.arm_timeout = 6;
-  config.holdoff = 64;
-  config.cfd_fraction = 16;
-  config.cfd_delay_field = 2;
-  for (int window = 0; window < kp::ChannelConfig::kWindows; ++window) {
-    config.gate_start[window] = 0;
-    config.gate_end[window] = -1;
-  }
   config.gate_start[0] = -8;
   config.gate_end[0] = 199;
   return config;
