@@ -123,6 +123,9 @@ Trigger
   After an event the channel only arms again once ``y`` has been below half
   the threshold. Without that, the noisy tail of a pulse that piled up late in
   the event crosses the threshold upwards, arms the channel and times out.
+  With ``STEP_ARM`` set the channel also arms where a raw sample rises by the
+  threshold over the one before, without waiting for the re-arm, and the wait
+  counts as live (section Baseline and live time at high rate).
 
 Event end
   An event holds the channel until the later of the holdoff and the point
@@ -228,6 +231,56 @@ offset between two edges and met 0.1% on the harness's offsets. It only
 moves the edge, so lanes near half an LSB failed instead, and it tipped a
 pulse that peaks at the threshold into the average of a fault test. We took
 it out.
+
+The step arm removes the baseline from the decision instead. With
+``STEP_ARM`` set the channel also arms at ``n`` when ``x[n] - x[n-1] >=
+ARM_THR`` on two valid raw samples, re-armed or not, and the indices spent
+waiting for the re-arm count as live. The re-arm then only gates the level
+rule. A steep pulse in the wait arms by its step, so whether the channel had
+re-armed a cycle earlier or later no longer decides whether the pulse is
+counted, and live time rests on the arm and trigger indices alone. Both sit on
+edges that rise hundreds of LSB a sample, and the step is taken on raw codes,
+which the harness sees exactly as the design does. A copy of the model with
+the rule, run against the harness's rule on the settings of the live-time
+tests, left one-cycle differences where the old rule missed by whole events.
+We also tried a two-sample step (``x[n] - x[n-2]`` as well), which changed
+nothing, so we kept one subtractor. The measured figures are in the README.
+
+Two small effects are left. Where the first sample of a pulse stands just at
+the level threshold, the level rule can arm one index before the step rule,
+and which of the two it is still depends on ``B``. That moves live time by one
+cycle. Rarely a whole event moves. A step arm on the tail of a pile-up can
+land where the CFD sum right after the arm is within
+``(64 - F) * (B - 64 * offset)`` of zero, so the design finds a crossing where
+the harness times out, or the other way round. At whole-LSB offsets the
+harness's sum can be exactly zero there, which makes it likelier. That is the
+CFD's own baseline dependence, which no arm rule removes.
+
+Noise does not step-arm. With 3 LSB rms noise the difference of two samples is
+4.2 LSB rms, so a 40 LSB threshold stands nearly ten sigma clear. Slow pulses
+that never rise by the threshold in one sample still need the re-arm. A pulse
+that step-arms on the tail of an earlier one is ordinary pile-up. A harness
+pulse of up to 3,000 LSB leaves a tail above half the threshold for at most
+about 145 samples, so the edge of the pulse that left it falls inside the
+255-sample pre-gate window of the use-case settings, and the new event carries
+PU_PRE. A muon arms on its leading edge by either rule, and its flat top and
+fall give no upward step.
+
+The step arm needed one change to the tail hold. Random unit configurations
+found it: at 2 Mcps with the baseline still far from the lane, as after reset,
+every pulse step-armed before the re-arm, each new event end restarted the
+hold's ``FREEZE_TIMEOUT`` bound, and the restorer never took another sample.
+The bound now counts from the end of the latest event whose arm found the
+channel re-armed, so chained step arms cannot extend it
+(``make test-trig_step_arm`` starts from ``B = 0`` with a lane at 100 LSB and
+ends within 2 LSB of it). With ``STEP_ARM`` clear every arm finds the channel
+re-armed, and nothing changes.
+
+In ``kp_trig`` the raw difference is taken in the cycle the sample leaves the
+front end, and the compare against ``ARM_THR`` sits beside the level compare
+in the arm stage, so the arm stage gains a 15-bit compare and an OR. The
+threshold comes from the active set without the take bypass that the level
+compare has, because the three indices from a take on cannot arm anyway.
 
 Lane faults
 -----------
