@@ -197,8 +197,8 @@ re-armed (section Arm). The hold is on at ``j``
 when ``TAIL_GUARD`` is not 0, ``j <= e + FREEZE_TIMEOUT``, and either the
 channel is not yet re-armed at ``j`` or ``j < q + TAIL_GUARD``. A take at
 index ``j`` ends the hold, which is then off from ``j`` until the next event
-ends. ``TAIL_GUARD`` and ``FREEZE_TIMEOUT`` are those of the set in effect at
-``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
+whose arm found the channel re-armed ends. ``TAIL_GUARD`` and
+``FREEZE_TIMEOUT`` are those of the set in effect at ``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
 lets a baseline step that keeps the channel from re-arming through, from index
 ``e + FREEZE_TIMEOUT + 1`` on. The hold only stops the restorer, and the
 channel is live or dead during it as usual.
@@ -288,6 +288,20 @@ The fine time is the largest ``f`` in 0..63 with
 ``t + f/64`` and ``t + (f+1)/64`` on the straight line through the two samples.
 The hardware finds it by six bisection steps without a divide, and this
 definition is what the bisection returns.
+
+When ``STEP_ARM`` is set and the step rule holds at the arm index ``a``
+(section Arm), the trigger search and the fine time use
+``s'[n] = s[n] - (64 - F)*y[a-1]`` in place of ``s[n]``. This is the CFD of
+``y[n] - y[a-1]``, the signal measured from the sample before the arm. ``B``
+cancels out of ``s'`` wherever the samples involved share one baseline, so the
+trigger of a pulse that arms on a tail does not depend on the restorer. A pulse
+on a high tail also still finds a crossing, where ``s``, which carries
+``(64 - F)`` times the tail, can stay positive. An arm by the level rule alone
+uses ``s``. For example, with ``F = 16`` and ``D = 3`` a pulse arrives on a
+flat tail at 100 LSB and reads 250, 330, 300 and 270 LSB at indices ``a`` to
+``a + 3``. In LSB, ``s`` stays positive there (2,400, 1,120,
+1,600 and 11,680), so it would find no crossing, while ``s'`` reads -2,400,
+-3,680, -3,200 and 6,880 and triggers with ``t = a + 2``.
 
 If no trigger is found with ``n <= a + ARM_TIMEOUT`` (0 taken as 1), the arm
 times out. The channel is then inside the aborted event through index
