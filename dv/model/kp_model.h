@@ -142,7 +142,7 @@ struct BuildOptions {
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = true;
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
-    bool step_arm = false;
+    bool step_arm = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
     bool stuck_hold = true;
 };
