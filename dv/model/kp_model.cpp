@@ -238,8 +238,10 @@ void ChannelModel::end_event(int64_t end) {
     hold_ended_ = false;
 }
 
+// A step arm measures the signal from the sample before its arm, so B drops out of the search
 int64_t ChannelModel::cfd(int64_t index) const {
-    return 64 * int64_t(y_at(index - config.cfd_delay)) - int64_t(config.cfd_fraction) * y_at(index);
+    const int64_t reference = arm_reference_ * (64 - int64_t(config.cfd_fraction));
+    return 64 * int64_t(y_at(index - config.cfd_delay)) - int64_t(config.cfd_fraction) * y_at(index) - reference;
 }
 
 // Slots as they stand at index n
@@ -312,6 +314,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         arm_index_ = n;
         arm_step_only_ = !level_arm;
         arm_chained_ = !level_ready;
+        arm_reference_ = build_.step_cfd && step_ready && step_edge ? y_at(n - 1) : 0;
         inside = true;
     }
     if (available && !arm)

@@ -143,6 +143,8 @@ struct BuildOptions {
     bool stuck_fold = true;
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
     bool step_arm = true;
+    // CFD of a step-armed event measured from the sample before the arm
+    bool step_cfd = false;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
     bool stuck_hold = true;
 };
@@ -290,6 +292,7 @@ class ChannelModel {
     int64_t arm_index_ = 0;
     bool arm_step_only_ = false;
     bool arm_chained_ = false;
+    int32_t arm_reference_ = 0;
     int64_t event_end_ = -1;
 
     // Tail hold: the end of the last event armed while re-armed, the re-arm index after it, and

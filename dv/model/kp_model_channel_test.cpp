@@ -230,6 +230,40 @@ void stuck_hold(bool enabled) {
     expect(!flagged(2), name, "NOISE_BITS 2 leaves bit 2 alone");
 }
 
+// The example of section Constant-fraction trigger with F = 16 and D = 3: a ramp to a 100 LSB level
+// arms and ends its own event by 340, and the level, which the level freeze keeps out of the
+// baseline, keeps the channel from re-arming. A pulse reading
+// 250, 330, 300 and 270 LSB from index 400 then step-arms there. Measured from the sample before
+// the arm it triggers at t = 402 with fine time 20; on the plain CFD it never crosses and times out.
+void step_cfd(bool enabled) {
+    const char* name = enabled ? "step_cfd" : "step_cfd_off";
+    BuildOptions build;
+    build.step_arm = true;
+    build.step_cfd = enabled;
+    BlockModel model(build);
+    configure(model, 0, 1024, 0, 0);
+    model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
+    model.apb_write(channel_address(0, 0x08), 16u | 2u << 8);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+
+    const int pulse[] = {250, 330, 300, 270, 240, 210, 180, 150, 120};
+    while (model.index() < 800) {
+        const int n = int(model.index());
+        int x = n < 240 ? 0 : std::min(100, 10 * (n - 239));
+        if (n >= 400 && n < 409) x = pulse[n - 400];
+        step(model, {x});
+    }
+
+    const std::vector<Event> events = model.events();
+    expect(!events.empty() && events[0].t < 260, name, "the ramp triggers first");
+    const bool late = events.size() == 2 && events[1].arm == 400 && events[1].step_only;
+    if (enabled)
+        expect(late && events[1].t == 402 && events[1].fine == 20, name, "step arm at 400, t = 402, fine 20");
+    else
+        expect(events.size() == 1, name, "the plain CFD finds no crossing");
+}
+
 }  // namespace
 
 int main() {
@@ -244,5 +278,7 @@ int main() {
     step_arm(false);
     stuck_hold(true);
     stuck_hold(false);
+    step_cfd(true);
+    step_cfd(false);
     return hand_verdict("channel_model");
 }

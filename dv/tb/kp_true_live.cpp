@@ -40,8 +40,13 @@ TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfi
         const int64_t i = n - first + kLead;
         return i >= 0 && i < int64_t(signal.size()) ? signal[size_t(i)] : 0.0;
     };
+    // A step arm measures the CFD from the sample before the arm. The offset then cancels exactly, so
+    // rounding removes only the floating-point residue and a tie at 0 stays a tie.
+    bool referenced = false;
+    double reference = 0;
     auto cfd = [&](int64_t n) {
-        return 64.0 * y_at(n - config.cfd_delay) - double(config.cfd_fraction) * y_at(n);
+        const double s = 64.0 * y_at(n - config.cfd_delay) - double(config.cfd_fraction) * y_at(n);
+        return referenced ? std::round(s - (64.0 - config.cfd_fraction) * reference) : s;
     };
 
     const double level = config.arm_level();
@@ -70,6 +75,8 @@ TrueLiveTime::TrueLiveTime(const std::vector<double>& signal, const ChannelConfi
             arm = n;
             arms_++;
             step_arms_ += !level_arms;
+            referenced = step_arms;
+            reference = y_at(n - 1);
         }
         live_[size_t(n - first)] = available && !arms;
 
