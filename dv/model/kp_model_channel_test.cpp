@@ -141,24 +141,28 @@ void stuck_fall(bool enabled) {
 // level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
 // triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
 // 399 through 457. With the switch off the model drops the bit and channel 0 behaves as channel 1.
+// Channel 2 is channel 0 with TAIL_GUARD 128 and FREEZE_TIMEOUT 100. Its step-armed event ends at
+// 518 and does not move the hold's end from 398, so the hold stops at 498 although the re-arm comes
+// only at 519.
 void step_arm(bool enabled) {
     const char* name = enabled ? "step_arm" : "step_arm_off";
     BuildOptions build;
     build.step_arm = enabled;
     BlockModel model(build);
-    for (int c = 0; c < 2; c++)
-        configure(model, c, 1024, 0, 0);
+    for (int c = 0; c < 3; c++)
+        configure(model, c, c == 2 ? 100 : 1024, 0, c == 2 ? 128 : 0);
     model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
+    model.apb_write(channel_address(2, 0x04), 40u | 100u << 16 | 1u << kStepArmBit);
     model.apb_write(0x00C, 1);
     model.apb_write(0x008, 1);
 
     while (model.index() < 1000) {
         const int n = int(model.index());
         const int steep = n >= 420 ? int(std::lround(400.0 * std::exp(-(n - 420) / 10.0))) : 0;
-        step(model, {late_level(n, 458) + steep, late_level(n, 458) + steep});
+        step(model, {late_level(n, 458) + steep, late_level(n, 458) + steep, late_level(n, 458) + steep});
     }
 
-    std::vector<Event> events[2];
+    std::vector<Event> events[3];
     for (const Event& event : model.events())
         events[event.channel].push_back(event);
     const ChannelModel& on = model.channel(0);
@@ -180,6 +184,84 @@ void step_arm(bool enabled) {
     } else {
         expect(events[0].size() == 1 && live(on, 399, 457) == 0, name, "channel 0 as channel 1");
     }
+    bool held_late = false;
+    for (int64_t j = 499; j < 1000; j++)
+        held_late = held_late || (model.channel(2).busy_at(j) & kBusyTail);
+    expect(events[2].size() == (enabled ? 2u : 1u), name, "channel 2 step-arms as channel 0");
+    expect((model.channel(2).busy_at(399) & kBusyTail) && (model.channel(2).busy_at(498) & kBusyTail) && !held_late,
+           name, "the hold ends at 398 + FREEZE_TIMEOUT");
+}
+
+// The example of section Input faults: a lane at 100 LSB whose noise runs over 96 to 107, and a
+// 200 LSB pulse at 300 that triggers at t = 303, so the span is 295 to 333. Bit 2 sticks at 0 from
+// t + E - 2 = 331 on channels 0 and 2, and channel 1 keeps it. NOISE_BITS is 3 on channels 0 and 1
+// and 2 on channel 2, which then judges bits 0 and 1 only. The level freeze is off and RUN rises at
+// 200, so the restorer has found the lane before the pulse.
+void stuck_hold(bool enabled) {
+    const char* name = enabled ? "stuck_hold" : "stuck_hold_off";
+    BuildOptions build;
+    build.stuck_hold = enabled;
+    BlockModel model(build);
+    for (int c = 0; c < 3; c++) {
+        configure(model, c, 0, 0, 0);
+        model.apb_write(channel_address(c, 0x3C), uint32_t(c == 2 ? 2 : 3) << 24);
+    }
+    model.apb_write(0x00C, 1);
+
+    uint32_t noise = 12345;
+    while (model.index() < 700) {
+        const int n = int(model.index());
+        if (n == 200) model.apb_write(0x008, 1);
+        noise = noise * 1103515245u + 12345u;
+        const int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
+        const int clean = 96 + int((noise >> 16) % 12) + pulse;
+        const int stuck = n >= 331 ? clean & ~4 : clean;
+        step(model, {stuck, clean, stuck});
+    }
+
+    std::vector<Event> events[3];
+    for (const Event& event : model.events())
+        events[event.channel].push_back(event);
+    auto flagged = [&events](int c) { return events[c].size() == 1 && ((events[c][0].reasons >> kStuck) & 1); };
+    expect(events[0].size() == 1 && events[0][0].t == 303, name, "one trigger at t = 303");
+    expect(((model.channel(0).shadow[15] >> 24) & 3) == (enabled ? 3u : 0u), name, "NOISE_BITS kept only with the switch");
+    expect(flagged(0) == enabled, name, "bit 2 stuck at t + E - 2 gives STUCK only with the rule");
+    expect(!flagged(1), name, "the clean lane never STUCK");
+    expect(!flagged(2), name, "NOISE_BITS 2 leaves bit 2 alone");
+}
+
+// The example of section Constant-fraction trigger with F = 16 and D = 3: a ramp to a 100 LSB level
+// arms and ends its own event by 340, and the level, which the level freeze keeps out of the
+// baseline, keeps the channel from re-arming. A pulse reading
+// 250, 330, 300 and 270 LSB from index 400 then step-arms there. Measured from the sample before
+// the arm it triggers at t = 402 with fine time 20; on the plain CFD it never crosses and times out.
+void step_cfd(bool enabled) {
+    const char* name = enabled ? "step_cfd" : "step_cfd_off";
+    BuildOptions build;
+    build.step_arm = true;
+    build.step_cfd = enabled;
+    BlockModel model(build);
+    configure(model, 0, 1024, 0, 0);
+    model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
+    model.apb_write(channel_address(0, 0x08), 16u | 2u << 8);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+
+    const int pulse[] = {250, 330, 300, 270, 240, 210, 180, 150, 120};
+    while (model.index() < 800) {
+        const int n = int(model.index());
+        int x = n < 240 ? 0 : std::min(100, 10 * (n - 239));
+        if (n >= 400 && n < 409) x = pulse[n - 400];
+        step(model, {x});
+    }
+
+    const std::vector<Event> events = model.events();
+    expect(!events.empty() && events[0].t < 260, name, "the ramp triggers first");
+    const bool late = events.size() == 2 && events[1].arm == 400 && events[1].step_only;
+    if (enabled)
+        expect(late && events[1].t == 402 && events[1].fine == 20, name, "step arm at 400, t = 402, fine 20");
+    else
+        expect(events.size() == 1, name, "the plain CFD finds no crossing");
 }
 
 }  // namespace
@@ -194,5 +276,9 @@ int main() {
     stuck_fall(false);
     step_arm(true);
     step_arm(false);
+    stuck_hold(true);
+    stuck_hold(false);
+    step_cfd(true);
+    step_cfd(false);
     return hand_verdict("channel_model");
 }
