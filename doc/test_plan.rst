@@ -1383,21 +1383,22 @@ top level only, and the others count in the unit tests too.
 Formal proofs
 -------------
 
-Four properties that simulation misses most easily are proved with
-SymbiYosys on one unit each, at small sizes (``make formal``). Each harness in
+Five units carry the properties that simulation misses most easily, and
+SymbiYosys proves them at small sizes (``make formal``). Each harness in
 ``dv/formal`` drives the unit with free inputs, constrains them only as the
 specification does, and checks the unit against a small reference of its own
 written from the specification. A cover task with every proof shows that the
 harness reaches the interesting cases, so no proof passes for want of
 stimulus. Every proof starts with reset asserted in its first cycle, and the
 forest, ROB and rate harnesses also allow reset again at any later cycle.
+The histogram and DMA harnesses take reset in the first cycle only.
 
 Yosys takes only immediate assertions, so each harness states its properties
 that way. The same properties are written again as concurrent SVA in
 ``dv/formal/sva``, bound into the unit, and run in the second simulator on
 existing tests (``make formal-sva``). A proof that fails, ends undecided or
-runs out of time (``FORMAL_WALL``, 900 s a task) fails ``make formal``. It is
-never read as a pass.
+runs out of time (``FORMAL_WALL``, 900 s a task, 1,800 s for the DMA proof)
+fails ``make formal``. It is never read as a pass.
 
 .. list-table::
    :header-rows: 1
@@ -1453,6 +1454,25 @@ never read as a pass.
        macro (``dv/formal/fakeram7_2048x39.v``) keeps only the chosen word,
        and any other address reads a free value. The chosen bin starts at a
        free count. Records are at least two cycles apart.
+   * - ``kp_dma``
+     - The record ring's drop total handed to the rate unit in a cycle equals
+       what ``DROP_FULL``, ``DROP_ERROR`` and ``DROP_DISABLED`` take from that
+       cycle (section Rates and live time). The head moves only in the cycle
+       after an OKAY response to a record-ring burst, and then to the end of
+       the oldest burst in flight, so bursts complete in issue order, and a
+       SIZE write is the only other thing that moves it. Every burst starts
+       where the last one ended, at the head when writing restarts after an
+       error, or at 0 after a SIZE write. It lies after the head and ends at
+       least one slot short of the tail, so no record is written twice, none
+       is skipped and no slot that the host still owns is written (section
+       Host rings).
+     - Rings of 256 or 512 bytes (8 or 16 slots) at base 0, ``FLUSH_TIMEOUT``
+       0 to 3, and register writes only, since a read moves no record. The
+       host moves ``TAIL`` only forward over written records. AXI ready
+       signals, response IDs and response codes are free, but a response to
+       a record-ring burst comes only after its last beat, and a response
+       with no burst out (ignored by the unit) may come at any time. The
+       trace ring is never written, so it stays disabled and empty.
 
 The forest proof found one rule of the evaluator's ports that the unit
 relies on: a feature's value must be in place at least one cycle before the
@@ -1461,6 +1481,25 @@ rule holds there, and the harness models it the same way. With the value and
 its bit arriving together, a pass issued in the cycle before reads the old
 value and fires on it.
 
+The DMA proofs are unbounded. The drop total closes by k-induction on its
+own, because both sides of it are registered from the same cycle. The order
+properties do not: an induction step can start from a state that no reset
+reaches, such as a queue entry that disagrees with the burst the harness
+saw. The harness therefore also asserts helper invariants, which are proved
+with the properties. They tie the harness's queue of bursts to the entries of
+the ring's own response queue, keep the record ring free of partial items and
+the trace ring empty, and keep the head, the bursts in flight, the issue
+offset and the write offset in ring order from the tail with one slot free.
+Because they name registers of the unit, a change of the ring's RTL can break
+a helper without breaking the properties, and the proof then fails until the
+helper is updated.
+
+The record balance (once a ring is idle, the records taken equal
+``WRITTEN`` plus the three drop counts) was tried the same way and did not
+close: its induction also needs the write sequencer's queues and output
+beats tied to the staging pointers, and each added helper exposed another
+unreachable state. It stays a simulation check (``kp_dma_ring_count_checker``).
+
 Results
 ~~~~~~~
 
@@ -1468,6 +1507,8 @@ The ROB and forest proofs are bounded and hold to the depth given, counted
 in cycles from reset. The rate and histogram proofs are unbounded. The times
 are those of one ``make formal -j4`` on the shared machine, which took 4.6
 minutes in all. Under heavier load the same tasks took up to twice as long.
+The DMA rows were timed alone (``make formal-kp_dma``) with the machine's
+8 cores loaded about three times over, so they are upper figures.
 
 .. list-table::
    :header-rows: 1
@@ -1503,6 +1544,27 @@ minutes in all. Under heavier load the same tasks took up to twice as long.
      - pass
      - 38 s
      - 2 of 2 reached, 60 s
+   * - ``kp_dma``, drop total
+     - smtbmc with Bitwuzla, k-induction
+     - unbounded (k = 4)
+     - pass
+     - 27 to 44 s
+     - 5 of 5 reached, 568 s (depth 23, AXI always ready)
+   * - ``kp_dma``, head and bursts
+     - smtbmc with Bitwuzla, k-induction
+     - unbounded (k = 4)
+     - pass
+     - 466 to 1,192 s
+     - the same cover task
+
+The DMA cover task runs with the bus always ready to keep its search short.
+It reaches a response that moves the head while a later burst is in flight,
+a response while the ring is stopped, a restart, a full drop and a disabled
+drop after records were written. A wrap of the ring needs about 30 cycles
+from reset and is not covered, though the induction holds for it. Plain
+bounded checks of the DMA properties slowed down fast (ABC ``bmc3`` reached
+depth 20 in about a minute and depth 23 in nearly seven), which is why they
+are proved by induction. ABC ``pdr`` had not closed them after fifteen minutes.
 
 The unbounded attempts on the ROB did not close: ABC ``pdr`` was still
 working after ten minutes, and k-induction to depth 12 failed its induction
@@ -1517,6 +1579,13 @@ Twins in the simulator
 
 The concurrent twins check the same properties on every event of a test
 rather than on chosen ones, against the test's own stimulus.
+The DMA drop total and the record balance are checked in simulation by
+``kp_dma_ring_count_checker`` in ``dv/checkers``, which is bound into both
+rings in every test that builds the DMA master. Every cycle, the drop total
+handed to the rate unit must equal what the three drop counters take one
+edge later. In the cycle after a ring is idle, ``WRITTEN`` plus the three
+drop counts must equal the items taken at its port up to the cycle before,
+because the counters lag their decisions by two edges.
 
 .. list-table::
    :header-rows: 1
@@ -1546,6 +1615,13 @@ rather than on chosen ones, against the test's own stimulus.
        never more, and exact after 40 quiet cycles. It follows the live bank
        and ``SHIFT`` as the unit holds them.
      - ``hist_rate``, ``hist_saturate``
+   * - ``kp_dma_order_sva``
+     - The record ring's head moves only on an OKAY response, to the end of
+       the oldest burst in flight. Each burst starts where the last one
+       ended (or at 0 after a BASE or SIZE write, at the head after a
+       restart), lies inside the ring after the head and stops one slot
+       short of the tail. At most eight bursts are in flight.
+     - ``dma_error``, ``dma_disable``
 
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
@@ -1600,7 +1676,7 @@ a burst starts) fails the induction in about a minute.
      - ``seq_high_reg`` and ``read_high_reg``, each matched only where it is
        read
      - equivalent, 158 registers and 52 memory words matched, k-induction
-       from reset, about 5 minutes
+       from reset, 5 to 11 minutes
    * - M036
      - ``kp_hist``
      - ``do_clear_reg``

@@ -48,7 +48,7 @@ make coverage    # the tests, then line, branch and cover-point coverage of the 
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make formal      # SymbiYosys proofs of four units, each with its cover task
+make formal      # SymbiYosys proofs of five units, each with its cover task
 make formal-sva  # the proofs' properties as concurrent SVA, on unit tests in the second simulator
 make ci          # lint, elab, coverage (with the tests), the mutant rows of CI tests and the proofs, as CI runs them (bash .ci/run)
 ```
@@ -210,9 +210,9 @@ requirements.
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,025 of 1,026 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
-| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in about 5 minutes | proved equivalent or killed | `make mutant-proofs` |
-| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), each with its cover task | all pass | every proof passes | `make formal` |
-| The same properties as concurrent SVA in the second simulator, on eight unit tests | all pass | every test passes | `make formal-sva` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in 5 to 11 minutes | proved equivalent or killed | `make mutant-proofs` |
+| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), the record ring's head and burst order and the drop total handed to the rate unit (unbounded, k-induction at depth 4, 8 to 20 minutes under load), each with its cover task | all pass | every proof passes | `make formal` |
+| The same properties as concurrent SVA in the second simulator, on ten unit tests | all pass | every test passes | `make formal-sva` |
 
 ## Layout
 
@@ -285,6 +285,7 @@ Not run:
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Coverage of continuous assignments | Verilator's line and branch coverage has points in procedural code only, so logic written as continuous assignments (including their `?:`) is not measured by these figures. Toggle and expression coverage were not run. |
 | Bounded formal proofs | The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20, not beyond. On the reorder buffer the unbounded engines did not close (ABC's pdr was still working after ten minutes, and k-induction failed from an unreachable state), and the forest proof is sized so that every result falls inside its depth. Each proof runs at small sizes with narrow values (see `doc/test_plan.rst`, section Formal proofs). |
+| Scope of the DMA proof | The DMA proof runs with the ring at base 0, rings of 8 or 16 slots, register writes only, the trace ring unused and reset in the first cycle only. Its order proof closes only with helper invariants that name registers of the ring, so a change of the ring's RTL may need them updated. The record balance (once a ring is idle, the records taken equal `WRITTEN` plus the three drop counts) did not close by k-induction in the time available, because the induction also needs the write sequencer's queues tied to the staging pointers. It is checked in every test by a bound checker, not proved. Its cover task does not reach a wrap of the ring, which needs about 30 cycles from reset. The order task took 8 to 20 minutes on the loaded 8-core machine, over the few minutes aimed at for each proof, so it has a wall of 1,800 s (see `doc/test_plan.rst`, section Formal proofs). |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
