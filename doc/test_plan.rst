@@ -1549,7 +1549,7 @@ The DMA rows were timed alone (``make formal-kp_dma``) with the machine's
      - unbounded (k = 4)
      - pass
      - 27 to 44 s
-     - 5 of 5 reached, 568 s (depth 23, AXI always ready)
+     - 5 of 5 reached, 370 to 568 s (depth 23, AXI always ready)
    * - ``kp_dma``, head and bursts
      - smtbmc with Bitwuzla, k-induction
      - unbounded (k = 4)
