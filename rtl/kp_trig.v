@@ -61,8 +61,9 @@ module kp_trig (
   localparam NUM_PAIRS = NUM_WINDOWS / 2;
   localparam WINDOW_STRIDE = 32;
 
-  // CFD arithmetic: |64*y| and |F*y| stay below 2^26
-  localparam CFD_W = 28;
+  // CFD arithmetic: |64*y| and |F*y| stay below 2^26, and a difference of two
+  // y values, which the step reference forms, below 2^27
+  localparam CFD_W = 29;
   localparam REM_W = CFD_W;
   localparam DIFF_W = CFD_W + 2;
 
@@ -200,7 +201,7 @@ module kp_trig (
   reg [CFD_W-1:0] high_reg;
 
   always @(posedge clk) begin
-    delayed_reg <= {delayed_y[Y_W-1], delayed_y, fraction};
+    delayed_reg <= {{(CFD_W - Y_W - FRAC_W) {delayed_y[Y_W-1]}}, delayed_y, fraction};
     low_reg     <= low_save + low_carry;
     high_reg    <= high_save + high_carry;
   end
@@ -217,6 +218,23 @@ module kp_trig (
   always @(posedge clk) begin
     cfd_reg      <= cfd_save + cfd_carry;
     cfd_prev_reg <= cfd_reg;
+  end
+
+  // Step reference K = (64 - F)*y[m-1] for an arm at index m, ready in the arm
+  // stage of m. It is formed from 64*y[m-1] + F and the fraction sums of
+  // y[m-1], which stand in the stage-1 registers one cycle earlier.
+  wire [Y_W-1:0] y_before = line_reg[Y_W-1:0];
+  wire [CFD_W-1:0] before_scaled = {{(CFD_W - Y_W - FRAC_W) {y_before[Y_W-1]}}, y_before, fraction};
+  wire [CFD_W-1:0] ref_save = before_scaled ^ low_reg ^ high_reg;
+  wire [CFD_W-2:0] ref_major = (before_scaled[CFD_W-2:0] & low_reg[CFD_W-2:0]) |
+      (before_scaled[CFD_W-2:0] & high_reg[CFD_W-2:0]) | (low_reg[CFD_W-2:0] & high_reg[CFD_W-2:0]);
+  wire [CFD_W-1:0] ref_carry = {ref_major, 1'b0};
+
+  reg [CFD_W-1:0] ref_next_reg;
+  reg [CFD_W-1:0] ref_held_reg;
+
+  always @(posedge clk) begin
+    ref_next_reg <= ref_save + ref_carry;
   end
 
   // Arm stage inputs for index n. RUN is delayed to the index taken at the
@@ -275,9 +293,39 @@ module kp_trig (
   reg [SPAN_W-1:0] event_left_reg;
   reg [SETTLE_W-1:0] settle_reg;
 
-  wire crossing = cfd_prev_reg[CFD_W-1] & !cfd_reg[CFD_W-1];
+  // Step reference flags of the pending arm, and s' = s - K of the search
+  reg ref_event_reg;
+  reg ref_first_reg;
+  reg [CFD_W-1:0] shifted_reg;
+  reg [CFD_W-1:0] shifted_prev_reg;
+  reg [CFD_W-1:0] shifted_first_reg;
+
+  // The search runs on s' after a step arm, on s after a level arm alone
+  wire [CFD_W-1:0] search_now = ref_event_reg ? shifted_reg : cfd_reg;
+  wire [CFD_W-1:0] search_prev = !ref_event_reg ? cfd_prev_reg :
+                                 ref_first_reg ? shifted_first_reg : shifted_prev_reg;
+  wire crossing = search_prev[CFD_W-1] & !search_now[CFD_W-1];
   wire trigger = pend_reg & crossing;
   wire pend_stays = pend_reg & !crossing & (pend_left_reg != {TIMEOUT_W{1'b0}});
+
+  // s' = s - K beside s. Stage 2 of an index runs in that index's arm stage,
+  // before its arm is known, so it takes the K formed for an arm there unless
+  // a step search goes on, which rules the arm out; then it takes the K held
+  // at the arm. s'[a-1] is formed apart, from s[a-1].
+  wire ref_pending = ref_event_reg & pend_stays;
+  wire [CFD_W-1:0] ref_used = ref_pending ? ref_held_reg : ref_next_reg;
+  wire [CFD_W-1:0] ref_not = ~ref_used;
+  wire [CFD_W-1:0] shifted_save = cfd_save ^ cfd_carry ^ ref_not;
+  wire [CFD_W-2:0] shifted_major = (cfd_save[CFD_W-2:0] & cfd_carry[CFD_W-2:0]) |
+      (cfd_save[CFD_W-2:0] & ref_not[CFD_W-2:0]) | (cfd_carry[CFD_W-2:0] & ref_not[CFD_W-2:0]);
+  wire [CFD_W-1:0] shifted_carry = {shifted_major, 1'b1};
+
+  always @(posedge clk) begin
+    shifted_reg       <= shifted_save + shifted_carry;
+    shifted_prev_reg  <= shifted_reg;
+    shifted_first_reg <= cfd_reg - ref_next_reg;
+  end
+
   wire event_in = trigger ? !span_zero_reg : (event_left_reg != {SPAN_W{1'b0}});
   wire [SPAN_W-1:0] event_left = trigger ? span_reg : event_left_reg;
   wire idle = !pend_stays & !event_in;
@@ -308,7 +356,8 @@ module kp_trig (
                     (settle_reg == {SETTLE_W{1'b0}});
   wire available = step_ready & rearmed;
   wire level_arm = available & !over_prev_reg & level_over;
-  wire step_arm = step_on & step_ready & step_over;
+  wire step_hit = step_on & step_over;
+  wire step_arm = step_hit & step_ready;
   wire arm = level_arm | step_arm;
   wire live_now = step_on ? step_ready : available;
   wire [TIMEOUT_W-1:0] timeout_used = (arm_timeout == {TIMEOUT_W{1'b0}}) ? TIMEOUT_ONE :
@@ -341,6 +390,9 @@ module kp_trig (
   always @(posedge clk) begin
     if (!rst_n) begin
       pend_reg        <= 1'b0;
+      ref_event_reg   <= 1'b0;
+      ref_first_reg   <= 1'b0;
+      ref_held_reg    <= {CFD_W{1'b0}};
       pend_left_reg   <= {TIMEOUT_W{1'b0}};
       event_left_reg  <= {SPAN_W{1'b0}};
       settle_reg      <= SETTLE_AFTER_RESET;
@@ -354,7 +406,10 @@ module kp_trig (
       live_reg        <= 1'b0;
     end else begin
       pend_reg <= pend_stays | arm;
+      ref_first_reg <= arm & step_hit;
       if (arm) begin
+        ref_event_reg <= step_hit;
+        ref_held_reg  <= ref_next_reg;
         pend_left_reg <= timeout_used;
       end else if (pend_stays) begin
         pend_left_reg <= pend_left_reg - TIMEOUT_ONE;
@@ -400,10 +455,10 @@ module kp_trig (
   // Fine time, first step: s[t] and s[t+1] bracket the crossing. The bisection
   // keeps the remainder of (64*(-s[t]) - 1 - f*d) scaled to the current bit,
   // and the first step folds into one add, s[t] + s[t+1].
-  wire [CFD_W-1:0] step_diff = cfd_reg - cfd_prev_reg;
-  wire [  CFD_W:0] step_sum = {cfd_reg[CFD_W-1], cfd_reg} + {cfd_prev_reg[CFD_W-1], cfd_prev_reg};
-  wire             first_bit = step_sum[CFD_W];
-  wire [CFD_W-1:0] first_rem = first_bit ? ~step_sum[CFD_W-1:0] : ~{cfd_prev_reg[CFD_W-2:0], 1'b0};
+  wire [CFD_W-1:0] step_diff = search_now - search_prev;
+  wire [CFD_W:0] step_sum = {search_now[CFD_W-1], search_now} + {search_prev[CFD_W-1], search_prev};
+  wire first_bit = step_sum[CFD_W];
+  wire [CFD_W-1:0] first_rem = first_bit ? ~step_sum[CFD_W-1:0] : ~{search_prev[CFD_W-2:0], 1'b0};
 
   always @(posedge clk) begin
     if (!rst_n) begin

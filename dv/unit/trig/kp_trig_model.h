@@ -142,21 +142,25 @@ class ChannelModel {
     }
     held_ = out.hold;
 
+    // A step arm searches on s' = s - (64 - F)*y[a-1]
     if (out.arm) {
+      reference_ = cfg.step_arm && steep ? (64 - static_cast<int64_t>(cfg.cfd_fraction)) * fe_.y(n - 1) : 0;
       phase_ = Phase::kSearch;
       arm_ = n;
     }
 
     // Trigger search, from the arm through ARM_TIMEOUT
     if (phase_ == Phase::kSearch) {
-      if (n >= 1 && s_[n - 1] < 0 && s_[n] >= 0) {
+      const int64_t before = n >= 1 ? s_[n - 1] - reference_ : 0;
+      const int64_t now = s_[n] - reference_;
+      if (n >= 1 && before < 0 && now >= 0) {
         TriggerEvent trigger;
         trigger.arm = arm_;
         trigger.t = n - 1;
         const int64_t by_holdoff = trigger.t + cfg.holdoff;
         const int64_t by_gates = trigger.t + cfg.end_max() + 65;
         trigger.end = by_holdoff > by_gates ? by_holdoff : by_gates;
-        trigger.fine = fine_time(s_[n - 1], s_[n]);
+        trigger.fine = fine_time(before, now);
         trigger.delay = cfg.cfd_delay();
         trigger.fraction = cfg.cfd_fraction;
         triggers_.push_back(trigger);
@@ -198,6 +202,7 @@ class ChannelModel {
   FeModel fe_;
   Phase phase_ = Phase::kIdle;
   int64_t arm_ = 0;
+  int64_t reference_ = 0;
   int64_t end_ = -1;
   int64_t last_take_ = -100;
   bool rearmed_ = true;

@@ -1,6 +1,7 @@
 // Directed cases of the step arm: steep pulses on a tail before the re-arm,
-// slow pulses and noise in that wait, the field off, and the restorer
-// following a baseline that starts far off while pulses keep arming
+// which arm and trigger on the tail's own level, slow pulses and noise in that
+// wait, the field off, and the restorer following a baseline that starts far
+// off while pulses keep arming
 #include <cstdlib>
 
 #include "kp_trig_tb.h"
@@ -78,9 +79,12 @@ int main(int argc, char** argv) {
     const int waiting = waiting_at(result, seconds, last_index);
     const kp::ChannelModel& model = result.model;
     live_on = result.live_count;
-    std::printf("steep, STEP_ARM on: %d of %zu second pulses in the wait, %" PRId64 " arms there, %" PRId64
-                " live waiting indices\n",
-                waiting, seconds.size(), model.arms_in_wait(), model.waits_live());
+    int triggered = 0;
+    for (const kp::TriggerEvent& trigger : model.triggers()) triggered += model.waiting(trigger.arm);
+    std::printf("steep, STEP_ARM on: %d of %zu second pulses in the wait, %" PRId64
+                " arms and %d triggers there, %" PRId64 " live waiting indices\n",
+                waiting, seconds.size(), model.arms_in_wait(), triggered, model.waits_live());
+    tb.bench.check(triggered >= waiting, "%d triggers for %d steep pulses on the tails", triggered, waiting);
     tb.bench.check(waiting >= 30, "only %d second pulses arrived before the re-arm", waiting);
     tb.bench.check(model.arms_in_wait() >= waiting, "%" PRId64 " arms for %d steep pulses in the wait",
                    model.arms_in_wait(), waiting);
