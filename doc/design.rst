@@ -246,15 +246,22 @@ tests, left one-cycle differences where the old rule missed by whole events.
 We also tried a two-sample step (``x[n] - x[n-2]`` as well), which changed
 nothing, so we kept one subtractor. The measured figures are in the README.
 
-Two small effects are left. Where the first sample of a pulse stands just at
-the level threshold, the level rule can arm one index before the step rule,
-and which of the two it is still depends on ``B``. That moves live time by one
-cycle. Rarely a whole event moves. A step arm on the tail of a pile-up can
-land where the CFD sum right after the arm is within
-``(64 - F) * (B - 64 * offset)`` of zero, so the design finds a crossing where
-the harness times out, or the other way round. At whole-LSB offsets the
-harness's sum can be exactly zero there, which makes it likelier. That is the
-CFD's own baseline dependence, which no arm rule removes.
+One more decision still read ``B``. The CFD sum ``64*y[n-D] - F*y[n]``
+carries ``(64 - F)`` times the baseline error, and after a step arm on a
+pile-up tail it can sit right at zero: the pulse then triggers in the design
+and times out in the harness, or the other way round, which moves a whole
+event. At whole-LSB offsets the harness's sum can be exactly zero there, so
+this showed up in the live-time runs with the step arm. A step arm therefore
+searches on ``s' = s - (64 - F)*y[a-1]``, the CFD of the signal measured from
+the sample before the arm, in which ``B`` cancels. It also gives a pulse on a
+high tail a proper trigger, where ``s`` keeps ``(64 - F)`` times the tail and
+can stay positive until the arm times out. With ``s'`` the copy of the model
+lost its whole-event misses and nearly all of its arm timeouts. A level arm
+alone keeps ``s``, so nothing changes with ``STEP_ARM`` clear.
+
+What is left is a one-cycle effect. Where the first sample of a pulse stands
+just at the level threshold, the level rule can arm one index before the step
+rule, and which of the two it is still depends on ``B``.
 
 Noise does not step-arm. With 3 LSB rms noise the difference of two samples is
 4.2 LSB rms, so a 40 LSB threshold stands nearly ten sigma clear. Slow pulses
@@ -281,6 +288,17 @@ front end, and the compare against ``ARM_THR`` sits beside the level compare
 in the arm stage, so the arm stage gains a 15-bit compare and an OR. The
 threshold comes from the active set without the take bypass that the level
 compare has, because the three indices from a take on cannot arm anyway.
+
+For ``s'`` we form ``K = (64 - F)*y[m-1]`` for every index ``m`` one cycle
+ahead of its arm stage, from ``64*y[m-1]`` and the fraction sums that the CFD
+already keeps for ``y[m-1]``, and a second stage-2 adder forms ``s - K``
+beside ``s``. The arm index itself goes through stage 2 in the same cycle as
+its arm decision, so that adder takes the ``K`` formed for an arm there
+unless a step search is still going on, and the ``K`` held at the arm after
+that. ``s'[a-1]`` is one subtraction of ``s[a-1]``, which stands in the CFD
+register in the arm cycle. The search then reads ``s'`` or ``s`` through a
+two-way mux, and the fine-time bisection follows the same pair. We widened the
+CFD to 29 bits, because ``s'`` holds differences of two ``y`` values.
 
 Lane faults
 -----------
