@@ -1087,11 +1087,12 @@ against the span rules of section Close-time flags from that log alone. GAP
 must be set exactly when a sample of the span was invalid, OVERRANGE exactly
 when a valid sample of the span had its over-range bit, and STUCK whenever a
 bit held one value over the span while the range, a higher bit or a step
-said it should move (exactly, where the stuck windows are off). A record is
+said it should move (exactly, where the stuck windows and the hold window are
+off). A record is
 REJECT exactly when it has a reason, NONPOS follows TOTAL, a negative TAIL
 carries NEG_TAIL, PADDLE follows ``CH_CTRL``, FOREST and TABLE are clear after
-a close-time reason, and with ``PU_THR`` 0 or no span there is no pile-up
-result and SHIFT reads ``0x8000``. The probes also run the pile-up edge
+a close-time reason, with no span there is no pile-up result, and with no span
+or ``PU_THR`` 0 SHIFT reads ``0x8000``. The probes also run the pile-up edge
 detector of section Pile-up inspector over the logged samples, with the
 baseline the model held for each, and PU_PRE, PU_IN, PU_POST, the SHIFT value
 and reason SHIFT of every record must equal what its windows give.
@@ -1135,9 +1136,10 @@ and reason SHIFT of every record must equal what its windows give.
    * - ``probe_random_settings``
      - both
      - Three segments, each with a new random set on every channel (every
-       field of the channel page, random gates, PADDLE now and then), a plain
-       COMMIT under traffic and a SWAP to a random forest of one to eight trees
-       with reject leaves and the odd sixth test. Twelve extremes rotate over
+       field of the channel page, random gates, PADDLE and STEP_ARM now and
+       then, NOISE_BITS 0 to 3), a plain COMMIT under traffic and a SWAP to a
+       random forest of one to eight trees with reject leaves and the odd
+       sixth test. Twelve extremes rotate over
        the channels: a gate from -64 to 1,023, a gate on sample 1,023 alone,
        CFD delay 1 and 32, fraction 0 and 63, HOLDOFF 0, BL_LOG2 below 4 and
        above 10, ARM_THR 0 and 16,383 (no trigger at all) and ARM_TIMEOUT 0.

@@ -214,7 +214,8 @@ PileupFacts pileup_facts(const PortLog& log, const std::vector<uint8_t>& marks, 
 }
 
 // Records against the span rules and against their own fields, with the model's event of each; STUCK
-// follows the span verdict exactly on the channels whose stuck windows stayed off since reset
+// follows the span verdict exactly on the channels whose stuck windows stayed off since reset, for
+// sets without the hold window (NOISE_BITS 0)
 struct SpanTally {
     int records = 0;
     int gap = 0;
@@ -264,7 +265,7 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
         fail(((reasons & KP_REASON_OVERRANGE) != 0) == facts.overrange, event,
              "OVERRANGE against the samples of the span", reasons);
         if (facts.stuck_bits) fail(reasons & KP_REASON_STUCK, event, "a bit held over the span without STUCK", reasons);
-        if ((windows_off >> c) & 1)
+        if (((windows_off >> c) & 1) && config.noise_bits == 0)
             fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0), event,
                  "STUCK against the span verdict", reasons);
         fail(((reasons & KP_REASON_PADDLE) != 0) == config.paddle, event, "PADDLE against CH_CTRL", reasons);
@@ -283,10 +284,15 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
             fail(bool(KP_REC_PU_POST(w)) == pileup.post, event, "PU_POST against the detector", reasons);
             fail(KP_REC_SHIFT(w) == pileup.shift, event, "SHIFT field against the logged samples", reasons);
         }
-        if (config.pu_thr == 0 || !facts.has_span)
+        if (!facts.has_span)
             fail(KP_REC_SHIFT(w) == kShiftAbstain && !KP_REC_PU_POST(w) &&
                      !(reasons & (KP_REASON_SHIFT | KP_REASON_PU_IN | KP_REASON_PU_PRE)),
-                 event, "pile-up results with the inspector off", reasons);
+                 event, "pile-up results without a span", reasons);
+
+        // The windows before the arm and after the event may see another set's PU_THR, the shift test not
+        if (config.pu_thr == 0)
+            fail(KP_REC_SHIFT(w) == kShiftAbstain && !(reasons & KP_REASON_SHIFT), event,
+                 "a shift verdict with PU_THR 0", reasons);
     }
     std::printf("span rules: %d records, %d with a gap, %d over range, %d with a held bit, %d with pile-up, %d with a "
                 "SHIFT value, %d REJECT\n",
@@ -344,7 +350,7 @@ struct Planned {
 
 // One combination per channel and round, on neutron-like pulses that the forest classes NEUTRON
 // when they are clean; four pulses in sixteen stay clean. Every detector is on at the
-// use-case levels, with the stuck windows off, so the span verdict alone gives STUCK.
+// use-case levels.
 void probe_fault_mix(Harness& h) {
     constexpr int kRounds = 8;
     constexpr double kSpacing = 1500;
@@ -646,7 +652,9 @@ ChannelSetup random_channel(std::mt19937_64& random, int offset, int extreme) {
     s.word[12] = pick({0, 40 * 64, uint32_t(random() % 65536)}) | pick({0, 4 * 64, uint32_t(random() % 65536)}) << 16;
     s.word[13] = (random() % 3 == 0 ? 1u << 31 : 0) | (uint32_t(offset * 64 + int(random() % 640) - 320) & 0xFFFFF);
     s.word[14] = pick({0, 10 * 64, uint32_t(random() % 65536)});
-    s.word[15] = uint32_t(random() % 256) | pick({0, 0, 256, uint32_t(16 + random() % 4096)}) << 8;
+    s.word[15] = uint32_t(random() % 256) | pick({0, 0, 256, uint32_t(16 + random() % 4096)}) << 8 |
+                 KP_CH_FAULT_NOISE_BITS(random() % 4);
+    if (random() % 3 == 0) s.word[1] |= KP_CH_ARM_STEP;
 
     switch (extreme) {
     case kWidestGate:
