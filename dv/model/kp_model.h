@@ -144,7 +144,7 @@ struct BuildOptions {
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
     bool step_arm = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
-    bool stuck_hold = false;
+    bool stuck_hold = true;
 };
 
 // Pile-up detector marks per index
