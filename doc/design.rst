@@ -330,7 +330,8 @@ fires. ``make test-top_fault_stuck_loose`` sticks each bit of the sweep for
 500 to 3,000 samples and frees it for as long, wherever the pulses are.
 Before the hold window, 12 of its 361 harmed events had no close-time reason
 at all. Ten were on bit 2, 4 of them NEUTRON, and SHIFT rejected the other
-two (bit 7 stuck at 0 and bit 12 stuck at 1).
+two (bit 7 stuck at 0 and bit 12 stuck at 1). With ``NOISE_BITS`` at 3 in the
+use-case settings every bit-2 event is STUCK, and all 361 are REJECT.
 
 Bit 2 sits inside the 3 LSB noise, so while it is stuck the samples only take
 codes with bit 2 at the stuck value. That is what the hold window looks for.

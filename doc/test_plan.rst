@@ -685,8 +685,8 @@ The build column gives the shipped builds a test runs on.
        it also sticks or comes free inside a span. Same checks, and at least
        20 harmed events with such an edge inside their span (83 in the run).
      - Input faults; use case 2
-     - failing (known issue: bit 2 moving within a span is seen by no rule,
-       and 10 of 361 harmed events are not REJECT, 4 of them NEUTRON)
+     - passing with NOISE_BITS 3: all 361 harmed events REJECT, 313 STUCK
+       and the 48 others rejected by another reason, SHIFT among them
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

@@ -179,6 +179,7 @@ requirements.
 | Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
 | Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (96 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Bit 2 sticking and coming free every 500 to 3,000 samples on one channel at 1 Mcps, with NOISE_BITS 3 | all 171 harmed events STUCK (40 of them by the hold window alone); no event flagged by the window among 1,798 on clean lanes at 3 and 2 LSB noise, and at 1.5 LSB with NOISE_BITS 2 | every affected event flagged, no good event flagged | `make test-trig_stuck_loose` |
+| Use case 2, bits 2 to 12 sticking and coming free every 500 to 3,000 samples at 1 Mcps, wherever the pulses are | all 361 harmed events REJECT, none NEUTRON; 313 carry STUCK and the 48 others are rejected by another reason, SHIFT among them | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_loose` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
 | Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024), level re-arm alone (`STEP_ARM` clear), against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 10 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
 | Use case 3 live time as above, full build | worst 0.92%, 10 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
@@ -288,7 +289,7 @@ Not run:
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
-| Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, but not all: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON. `make test-top_fault_stuck_loose` is a known failure for this (doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
+| Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, and at the seed of `make test-top_fault_stuck_loose` all of them, but not every one: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON (channel 9 of the binary of `make test-top_fault_stuck_loose_min` run with `+seed=42`; doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). |
 | STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
