@@ -182,7 +182,11 @@ An index ``j`` is busy when any of these holds:
 
 The level freeze keeps pulses that cannot arm out of the average. Sample ``j``
 is over threshold when ``v[j] = 1`` and ``64*x[j] - B >= 64*ARM_THR``
-(``ARM_THR`` of 0 taken as 1, as for the arm). The
+(``ARM_THR`` of 0 taken as 1, as for the arm). With ``FREEZE_HALF`` set
+(``CH_ARM[30]``) the level freeze counts sample ``j`` as over threshold
+already when ``64*x[j] - B >= 32*ARM_THR``, the re-arm level of section Arm,
+so that a pulse peaking between half the threshold and the threshold stays out
+of the average too. The bit changes nothing else. The
 freeze condition holds at ``j`` when some index in ``[j - HOLDOFF, j]`` is over
 threshold. The freeze is on at ``j`` when the condition holds and it has held
 for at most ``FREEZE_TIMEOUT`` consecutive indices ending at ``j``. With
@@ -1695,7 +1699,7 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - RW
      - 0
      - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples),
-       ``[31]`` STEP_ARM.
+       ``[30]`` FREEZE_HALF, ``[31]`` STEP_ARM.
    * - ``0x08``
      - CH_CFD
      - RW
