@@ -70,11 +70,13 @@ $(call add_test,fe_random,kp_fe,dv/unit/fe/fe_random_tb.cpp,,1)
 $(call add_test,fe_blocks,kp_fe,dv/unit/fe/fe_blocks_tb.cpp,,1)
 $(call add_test,fe_freeze,kp_fe,dv/unit/fe/fe_freeze_tb.cpp,,1)
 $(call add_test,fe_faults,kp_fe,dv/unit/fe/fe_faults_tb.cpp,,1)
+$(call add_test,fe_freeze_half,kp_fe,dv/unit/fe/fe_freeze_half_tb.cpp,,1)
 FE_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v
 fe_random.rtl := $(FE_RTL)
 fe_blocks.rtl := $(FE_RTL)
 fe_freeze.rtl := $(FE_RTL)
 fe_faults.rtl := $(FE_RTL)
+fe_freeze_half.rtl := $(FE_RTL)
 
 # Channel conditioning and trigger
 TRIG_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v dv/unit/trig/kp_trig_bench.v

@@ -85,6 +85,7 @@
 #define KP_CH_CTRL_TAIL_GUARD(n) (((n) & 0x3FFu) << 16)
 #define KP_CH_ARM_THR(t)        ((t) & 0x3FFFu)
 #define KP_CH_ARM_FREEZE(n)     (((n) & 0xFFFu) << 16)
+#define KP_CH_ARM_FREEZE_HALF   (1u << 30)
 #define KP_CH_ARM_STEP          (1u << 31)
 #define KP_CH_CFD_FRACTION(f)   ((f) & 0x3Fu)
 #define KP_CH_CFD_DELAY(d)      ((((d) - 1) & 0x1Fu) << 8)

@@ -48,7 +48,7 @@ module kp_csr_channel (
 
   // Stored bits of each shadow word
   localparam [31:0] MASK_CTRL = 32'h03FF_03F7;
-  localparam [31:0] MASK_ARM = 32'h8FFF_3FFF;
+  localparam [31:0] MASK_ARM = 32'hCFFF_3FFF;
   localparam [31:0] MASK_CFD = 32'h0000_1F3F;
   localparam [31:0] MASK_TIMING = 32'h07FF_03FF;
   localparam [31:0] MASK_GATE = 32'h8FFF_0FFF;

@@ -162,6 +162,7 @@
 `define KP_CFG_TAIL_GUARD_LSB 16
 `define KP_CFG_ARM_THR_LSB   32
 `define KP_CFG_FREEZE_LSB    48
+`define KP_CFG_FREEZE_HALF   62
 `define KP_CFG_STEP_ARM      63
 `define KP_CFG_CFD_FRAC_LSB  64
 `define KP_CFG_CFD_DELAY_LSB 72

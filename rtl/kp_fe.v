@@ -96,6 +96,7 @@ module kp_fe (
                                  cfg[`KP_CFG_ARM_THR_LSB+:THR_W];
   wire [ FREEZE_W-1:0] freeze_timeout = cfg_take ? cfg_shadow[`KP_CFG_FREEZE_LSB+:FREEZE_W] :
                                         cfg[`KP_CFG_FREEZE_LSB+:FREEZE_W];
+  wire freeze_half = cfg_take ? cfg_shadow[`KP_CFG_FREEZE_HALF] : cfg[`KP_CFG_FREEZE_HALF];
   wire [HOLDOFF_W-1:0] holdoff = cfg_take ? cfg_shadow[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W] :
                                  cfg[`KP_CFG_HOLDOFF_LSB+:HOLDOFF_W];
   wire [   LOG2_W-1:0] bl_log2 = cfg_take ? cfg_shadow[`KP_CFG_BL_LOG2_LSB+:LOG2_W] :
@@ -162,18 +163,21 @@ module kp_fe (
   end
 
   wire [THR_W-1:0] thr_used = (arm_thr == {THR_W{1'b0}}) ? THR_ONE : arm_thr;
-  wire [  Y_W-1:0] thr_scaled = {1'b0, thr_used, {FRAC_W{1'b0}}};
-  wire [  Y_W-1:0] thr_half = {2'b00, thr_used, {(FRAC_W - 1) {1'b0}}};
+  wire [Y_W-1:0] thr_scaled = {1'b0, thr_used, {FRAC_W{1'b0}}};
+  wire [Y_W-1:0] thr_half = {2'b00, thr_used, {(FRAC_W - 1) {1'b0}}};
+
+  wire below_half = $signed(level_y_reg) < $signed(thr_half);
 
   assign level_over  = level_valid_reg & ($signed(level_y_reg) >= $signed(thr_scaled));
-  assign level_quiet = level_valid_reg & ($signed(level_y_reg) < $signed(thr_half));
+  assign level_quiet = level_valid_reg & below_half;
 
-  // Level freeze
+  // Level freeze, from the re-arm level with FREEZE_HALF
+  wire               freeze_over = freeze_half ? level_valid_reg & !below_half : level_over;
   reg  [SINCE_W-1:0] since_over_reg;
   reg  [  RUN_W-1:0] freeze_run_reg;
   reg                quiet_block_reg;
 
-  wire               freeze_cond = level_over | (since_over_reg < {1'b0, holdoff});
+  wire               freeze_cond = freeze_over | (since_over_reg < {1'b0, holdoff});
   wire               freeze_on = freeze_cond & (freeze_run_reg < {1'b0, freeze_timeout});
 
   always @(posedge clk) begin
@@ -182,7 +186,7 @@ module kp_fe (
       freeze_run_reg  <= {RUN_W{1'b0}};
       quiet_block_reg <= 1'b1;
     end else begin
-      if (level_over) begin
+      if (freeze_over) begin
         since_over_reg <= {SINCE_W{1'b0}};
       end else if (since_over_reg != SINCE_MAX) begin
         since_over_reg <= since_over_reg + SINCE_ONE;

@@ -19,6 +19,7 @@ struct ChannelConfig {
   unsigned arm_thr = 0;
   unsigned freeze_timeout = 0;
   bool step_arm = false;
+  bool freeze_half = false;
   unsigned cfd_fraction = 0;
   unsigned cfd_delay_field = 0;  // delay minus one
   unsigned arm_timeout = 0;
@@ -58,6 +59,7 @@ struct ChannelConfig {
     field(0, 16, 10, tail_guard);
     field(1, 0, 14, arm_thr);
     field(1, 16, 12, freeze_timeout);
+    field(1, 30, 1, freeze_half);
     field(1, 31, 1, step_arm);
     field(2, 0, 6, cfd_fraction);
     field(2, 8, 5, cfd_delay_field);
@@ -111,7 +113,8 @@ class FeModel {
     const bool over = sample.valid && y >= int64_t{64} * config.threshold();
     over_.push_back(over);
     quiet_.push_back(sample.valid && y < int64_t{32} * config.threshold());
-    if (over) last_over_ = n;
+    const int64_t freeze_level = int64_t{config.freeze_half ? 32 : 64} * config.threshold();
+    if (sample.valid && y >= freeze_level) last_over_ = n;
     baseline_at_.push_back(b);
   }
 

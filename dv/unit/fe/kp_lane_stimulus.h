@@ -134,6 +134,7 @@ inline ChannelConfig random_config(std::mt19937_64& rng) {
   for (auto& word : config.other) word = static_cast<uint32_t>(rng());
   // Taken from a bit already drawn, so that the draws of the other fields stay as they were
   config.step_arm = (config.other[1] >> 31) != 0;
+  config.freeze_half = ((config.other[1] >> 30) & 1) != 0;
   config.enable = pick(10) != 0;
   config.bl_log2 = pick(16);
   config.arm_thr = pick(20) == 0 ? 0 : 30 + pick(600);
