@@ -104,9 +104,15 @@ Conditioning
   end of the event, in gaps, and while any sample is above the arm threshold,
   even when the channel cannot arm because both its slots are busy. That last
   freeze gives up after ``FREEZE_TIMEOUT`` samples, so a real step of the
-  baseline is followed. With ``TAIL_GUARD`` set, the restorer also stays
-  stopped after the event until ``TAIL_GUARD`` samples past the re-arm (the
-  tail hold), within ``FREEZE_TIMEOUT`` of the event's end.
+  baseline is followed. It starts at the arm threshold, so a pulse that peaks
+  just under it would get into the average. With ``FREEZE_HALF`` set the
+  freeze starts at half the threshold, the re-arm level, which 3 LSB noise
+  still does not reach at the usual thresholds (``make
+  test-fe_freeze_half``: 0.36 LSB of baseline error under 30 to 45 LSB
+  pulses against ``ARM_THR`` 50, 6.1 LSB with the bit clear). With
+  ``TAIL_GUARD`` set, the restorer also stays stopped after the event until
+  ``TAIL_GUARD`` samples past the re-arm (the tail hold), within
+  ``FREEZE_TIMEOUT`` of the event's end.
 
 Trigger
   The conditioned signal ``y`` is compared with the arm threshold. When the

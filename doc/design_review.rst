@@ -111,8 +111,11 @@ of the plan added findings R1 to R6.
        at 2 Mcps against a 0.1% limit.
      - Dead from the arm through the end of the event.
      - ``trig_random`` checks live and dead at every index against the
-       reference. The use case 3 live-time run (``top_live_time_min``) misses
-       the 0.1% figure and is a known issue (README).
+       reference, and ``trig_step_arm`` the live wait of the step arm. The
+       use case 3 live-time runs with ``STEP_ARM`` set (``top_live_time_step``
+       on both builds, its fractional-offset twin and ``make
+       live-time-step-long``) meet 0.1% (README). With the level re-arm alone
+       (``top_live_time_min``) the figure is missed, a known issue.
    * - DR11
      - medium
      - Long ready-low runs filled the reorder buffer in use case 1.

@@ -82,7 +82,8 @@ the top level on both builds. Each line below has its own tests (see
 - Channel front end (`kp_fe`, `kp_trig`, `kp_gate`, `kp_channel`): lane
   register with gap handling, gated baseline restorer (2^4 to 2^10 samples,
   14.6 fixed point) with a 16-sample guard, event and gap freeze, a level
-  freeze with timeout for pulses that cannot arm, and a tail hold after each
+  freeze with timeout for pulses that cannot arm (from half the threshold
+  with `FREEZE_HALF`), and a tail hold after each
   event; constant-fraction trigger
   (fraction 0 to 63/64, delay 1 to 32) with leading-edge arm, an optional
   step arm on a raw rise of the threshold that does not wait for the re-arm,
@@ -185,12 +186,15 @@ requirements.
 | Use case 3 live time as above, full build | worst 0.92%, 10 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
 | Use case 3 live time as above, long run | worst 0.155% over four intervals of 1,000,000 cycles, 21 of 64 channel intervals over 0.1% (seed 23; 0.67% before the tail hold) | 0.1% on every channel and interval | `make live-time-long` |
 | Use case 3 live time as above, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.34%, 3 of 32 channel intervals over 0.1% (minimal build, seed 22); worst 0.91%, 5 of 32 (full build, seed 27) | 0.1% on every channel and interval | `make test-top_live_time_offset_min`, `make test-top_live_time_offset` |
+| Use case 3 live time as above with `STEP_ARM` set, worse of two lane seeds | worst 0.0042% (minimal build, seed 22) and 0.0044% (full build, seed 27), 0 of 32 channel intervals over 0.1%, no arm timeout | 0.1% on every channel and interval | `make test-top_live_time_step_min`, `make test-top_live_time_step` |
+| Use case 3 live time with `STEP_ARM` set, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.0000% (minimal build, seed 22) and 0.0041% (full build, seed 27), 0 of 32 channel intervals over 0.1% | 0.1% on every channel and interval | `make test-top_live_time_step_offset_min`, `make test-top_live_time_step_offset` |
 | Step arm: steep pulses on a tail before the re-arm, the same with `STEP_ARM` clear, slow pulses and noise in the wait, 2 Mcps from `B` = 0 on a 100 LSB lane | 47 of 47 steep pulses arm and trigger on the tail (none arms with the field clear), no arm in the wait under slow pulses or noise (12,868 waiting indices), baseline 100.02 LSB at the end | every steep pulse arms and triggers, nothing else arms in the wait, restorer reaches the lane | `make test-trig_step_arm` |
 | Restorer's tail hold at 2 Mcps, slow tails of 30 to 50 samples, `TAIL_GUARD` 256 | baseline 0.164 LSB from the lane offset on average (0.841 LSB with `TAIL_GUARD` 0) | under 0.5 LSB and half the distance without the hold | `make test-trig_tail_hold` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
 | Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
 | Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
+| Baseline under pulses that peak between half the arm threshold and the threshold (30 to 45 LSB against `ARM_THR` 50, one per 250 to 350 samples), `FREEZE_HALF` set | 0.360 LSB from the lane on average (6.123 LSB with the bit clear) | no pulse in the average | `make test-fe_freeze_half` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
@@ -279,7 +283,7 @@ Not run:
 
 | Item | Reason |
 |---|---|
-| Live time of use case 3 | With the level re-arm alone (`STEP_ARM` clear) live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
+| Live time of use case 3 with `STEP_ARM` clear | With the level re-arm alone live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
