@@ -52,6 +52,7 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.ovr_run_limit = int(bits(words[15], 0, 8));
     config.stuck_window = int(bits(words[15], 8, 16));
     config.step_arm = (words[1] >> kStepArmBit) & 1;
+    config.freeze_half = (words[1] >> kFreezeHalfBit) & 1;
     config.noise_bits = int(bits(words[15], 24, 2));
     return config;
 }
@@ -283,8 +284,9 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     now.y = lane.valid ? 64 * int32_t(lane.x) - baseline : 0;
     pileup_detector(n, now);
 
-    // Level freeze
-    if (over) last_over_ = n;
+    // Level freeze, from half the threshold with FREEZE_HALF
+    const int32_t freeze_level = config.freeze_half ? config.arm_level() / 2 : config.arm_level();
+    if (lane.valid && 64 * int32_t(lane.x) - baseline >= freeze_level) last_over_ = n;
     const bool freeze_condition = last_over_ >= n - config.holdoff;
     freeze_run_ = freeze_condition ? freeze_run_ + 1 : 0;
     const bool freeze = config.freeze_timeout > 0 && freeze_condition && freeze_run_ <= config.freeze_timeout;
@@ -731,8 +733,10 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset <= 0x3C) {
-            // STEP_ARM and NOISE_BITS are kept only where the design has them
-            if (offset == 0x04) data &= 0x0FFF3FFFu | (build.step_arm ? 1u << kStepArmBit : 0u);
+            // STEP_ARM, FREEZE_HALF and NOISE_BITS are kept only where the design has them
+            if (offset == 0x04)
+                data &= 0x0FFF3FFFu | (build.step_arm ? 1u << kStepArmBit : 0u) |
+                        (build.freeze_half ? 1u << kFreezeHalfBit : 0u);
             if (offset == 0x3C) data &= build.stuck_hold ? 0x03FFFFFFu : 0x00FFFFFFu;
             channel_[c].shadow[offset >> 2] = data;
             channel_[c].late_shadow_write(index_ - 1);

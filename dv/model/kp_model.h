@@ -20,6 +20,7 @@ constexpr int kBaselineLag = 4;
 constexpr int kPreTrigger = 64;
 constexpr int kRecordWords = 8;
 constexpr int kStepArmBit = 31;
+constexpr int kFreezeHalfBit = 30;
 constexpr int kHoldWindow = 32;
 
 enum Reason {
@@ -79,6 +80,7 @@ struct ChannelConfig {
     int ovr_run_limit = 0;
     int stuck_window = 0;
     bool step_arm = false;
+    bool freeze_half = false;
     int noise_bits = 0;
 
     static ChannelConfig decode(const uint32_t words[16]);
@@ -143,6 +145,8 @@ struct BuildOptions {
     bool stuck_fold = true;
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
     bool step_arm = true;
+    // Level freeze from half the arm threshold where CH_ARM.FREEZE_HALF is set
+    bool freeze_half = false;
     // CFD of a step-armed event measured from the sample before the arm
     bool step_cfd = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
@@ -184,7 +188,7 @@ class ChannelModel {
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
     int32_t conditioned_at(int64_t index) const { return y_at(index); }
-    // Sample over the arm threshold, as the level freeze sees it
+    // Sample over the arm threshold, as the stuck windows see it
     bool over_threshold(int64_t index) const { return index >= 0 && at(index).valid && at_or_over(at(index).y); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint8_t busy_at(int64_t index) const { return index < 0 ? 0 : at(index).busy; }

@@ -264,6 +264,34 @@ void step_cfd(bool enabled) {
         expect(events.size() == 1, name, "the plain CFD finds no crossing");
 }
 
+// A 30 LSB bump at 300 to 304 on a quiet lane, between half and all of ARM_THR 40, with HOLDOFF 64:
+// with FREEZE_HALF on channel 0 the level freeze holds the restorer from 300 through 368, and
+// channel 1, without it, never freezes. With the switch off the model drops the bit.
+void freeze_half(bool enabled) {
+    const char* name = enabled ? "freeze_half" : "freeze_half_off";
+    BuildOptions build;
+    build.freeze_half = enabled;
+    BlockModel model(build);
+    for (int c = 0; c < 2; c++)
+        configure(model, c, 1024, 0, 0);
+    model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kFreezeHalfBit);
+    model.apb_write(0x00C, 1);
+    while (model.index() < 600) {
+        const int n = int(model.index());
+        const int x = n >= 300 && n <= 304 ? 30 : 0;
+        step(model, {x, x});
+    }
+    auto frozen = [&model](int c, int64_t j) { return (model.channel(c).busy_at(j) & kBusyFreeze) != 0; };
+    bool any = false;
+    for (int64_t j = 0; j < 600; j++)
+        any = any || frozen(1, j) || (!enabled && frozen(0, j));
+    expect(((model.channel(0).shadow[1] >> kFreezeHalfBit) & 1) == unsigned(enabled), name,
+           "FREEZE_HALF kept only with the switch");
+    if (enabled)
+        expect(!frozen(0, 299) && frozen(0, 300) && frozen(0, 368) && !frozen(0, 369), name, "frozen from 300 to 368");
+    expect(!any, name, "no freeze without FREEZE_HALF");
+}
+
 }  // namespace
 
 int main() {
@@ -280,5 +308,7 @@ int main() {
     stuck_hold(false);
     step_cfd(true);
     step_cfd(false);
+    freeze_half(true);
+    freeze_half(false);
     return hand_verdict("channel_model");
 }
