@@ -86,9 +86,11 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        per-index live count, and the class, veto and reason counts of a range
        of records.
    * - ``dv/tb/kp_true_live``
-     - The harness's own live time of a lane: the arm, trigger and event-end
-       rules applied to the samples it drove, above the lane's true offset,
-       or to the noise-free pulse sum.
+     - The harness's own live time of a lane: the arm, re-arm, step-arm,
+       trigger and event-end rules applied to the samples it drove, above the
+       lane's true offset, or to the noise-free pulse sum. It keeps no
+       baseline of its own, and a step arm's CFD is measured from the sample
+       before the arm as the text says.
    * - ``dv/model/kp_model_wave``
      - Waveform capture from its section: prescale counts read at ``t + 11``,
        candidates decided at ``t + 12`` in channel order, two engines, trace
@@ -181,6 +183,10 @@ clean pulses of up to 3,000 LSB never reach:
      - 0
      - A window that ends on a pulse's first samples flags a middle bit (see
        known issues), so only the verdict over each event's span runs.
+   * - NOISE_BITS
+     - 3
+     - The hold window judges the three low bits that 3 LSB noise moves at
+       random, and no higher one.
    * - GATE_TAIL3
      - disabled
      - From sample 60, noise drives the tail of a 300 LSB pulse negative
@@ -658,8 +664,10 @@ The build column gives the shipped builds a test runs on.
        is harmed when the bit changed some samples of its span and not others,
        or changed all of them while the baseline had not yet followed the
        shift. Every harmed event must be REJECT and never NEUTRON, and STUCK
-       unless another close-time reason (bits 1 to 7 or 11) rejects it. A
-       folded pulse top often looks like a second pulse and is rejected by
+       unless another close-time reason (bits 1 to 7 or 11) or SHIFT rejects
+       it. SHIFT catches a bit that sticks in the last samples of a span or
+       steps the level by its weight, and the event is then flagged and
+       counted as use case 2 asks. A folded pulse top often looks like a second pulse and is rejected by
        PU_IN, which flags and counts it as use case 2 asks. REASON_STUCK over
        APB must count every STUCK record and at least the harmed events that
        owe STUCK, every reason counter must equal the model's, and the run
@@ -828,9 +836,7 @@ Histograms, rates and coincidence
 ---------------------------------
 
 These tests are in ``dv/tb/kp_top_tests_count.cpp``, and the host steps they
-share with the use-case runs are in ``dv/tb/kp_count_host``. All of them pass
-except ``live_time``, which misses the live-time figure of use case 3 and is
-listed in ``dv/known_issues.txt``.
+share with the use-case runs are in ``dv/tb/kp_count_host``. All of them pass.
 
 A histogram test logs what the host does (HIST_SHIFT, boundaries, SNAPSHOT,
 SWAP, CLEAR, window reads) and replays the log on the model after the run,
@@ -972,31 +978,6 @@ the interval that never reached the host.
        never with ALARM_WINDOW 0.
      - Neutron rate alarm
      - passing
-   * - ``live_time``
-     - both
-     - Use case 3's live time: Poisson 2 Mcps per channel, PPS every 50,000
-       cycles, LIVE of every channel and interval within 0.1% of the harness's
-       own live time, seed 22 on the minimal build and 27 on the full one.
-       ARM_TIMEOUT is 6 here (a pulse triggers within five edges of its arm),
-       because every arm that times out costs ``ARM_TIMEOUT + 1`` dead cycles.
-       BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128 and ARM_THR 40 are the
-       use case 3 settings, because the noise of a 64-sample average alone
-       moves the baseline 0.375 LSB rms.
-       ``make live-time-long`` runs four intervals of 1,000,000 cycles outside
-       CI.
-     - Events and live time; use case 3, DR10
-     - failing (known issue): LIVE equals the model's, up to 0.54%
-       (minimal) and 0.92% (full) from the harness's live time (below)
-   * - ``live_time_offset``
-     - both
-     - The ``live_time`` run with lane offsets that are not whole LSB: lane
-       ``c`` sits ``0.03 + 0.06c`` LSB above its whole offset before the
-       converter rounds, and the harness takes the exact offset. Same check,
-       seed 22 on the minimal build and 27 on the full one.
-     - Events and live time, Conditioned signal; use case 3
-     - failing (known issue): LIVE equals the model's, up to 0.34% (minimal)
-       and 0.91% (full) from the harness's live time, on lanes whose offset
-       lies within a quarter LSB of a whole LSB
    * - ``coinc_window``, ``coinc_window_255``
      - full
      - Channel pairs triggering ``W``, ``W + 1``, ``-W``, ``-(W + 1)``, 0 and
@@ -1029,43 +1010,123 @@ drained run with one PPS edge and checks every REASON counter, the class and
 VETOED counts against the model. The use-case-2 run calls it so that every
 affected event is seen counted by reason over APB.
 
-Live time at 2 Mcps
-~~~~~~~~~~~~~~~~~~~
+Live time and the step arm
+--------------------------
 
-The rate unit's LIVE equals the model's on every channel and interval of
-``live_time`` and ``live_time_offset``, so the counting follows section Events
-and live time exactly. The table gives the worst error of LIVE against the
-harness's own live time over two intervals of 50,000 cycles, at the use case 3
-settings (BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128, ARM_THR 40), with the
-tail hold in the design.
+These tests are in ``dv/tb/kp_top_tests_live.cpp``. Each live-time run offers
+Poisson pulses of 300 to 3,000 LSB at 2 Mcps on every channel, with a PPS edge
+every 50,000 cycles, and compares LIVE of every channel and interval with the
+harness's own live time (``dv/tb/kp_true_live``). The settings are those of use
+case 3: BL_LOG2 8, FREEZE_TIMEOUT 1024, TAIL_GUARD 128 and ARM_THR 40.
+ARM_TIMEOUT is 6 (a pulse triggers within five edges of its arm), because every
+arm that times out costs ``ARM_TIMEOUT + 1`` dead cycles. The step-arm runs
+add STEP_ARM and take the test's seed and then a second lane seed, each on
+fresh lanes, so that a rule is never judged on the stimulus it was tuned on.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``live_time``
+     - both
+     - LIVE of every channel and interval within 0.1% of the harness's live
+       time, with the level re-arm alone (STEP_ARM clear), seed 22 on the
+       minimal build and 27 on the full one. ``make live-time-long`` runs four
+       intervals of 1,000,000 cycles outside CI.
+     - Events and live time; use case 3, DR10
+     - failing (known issue): LIVE equals the model's, up to 0.54%
+       (minimal) and 0.92% (full) from the harness's live time (below)
+   * - ``live_time_offset``
+     - both
+     - The ``live_time`` run with lane offsets that are not whole LSB: lane
+       ``c`` sits ``0.03 + 0.06c`` LSB above its whole offset before the
+       converter rounds, and the harness takes the exact offset.
+     - Events and live time, Conditioned signal; use case 3
+     - failing (known issue): up to 0.34% (minimal) and 0.91% (full), on
+       lanes whose offset lies within a quarter LSB of a whole LSB
+   * - ``live_time_step``
+     - both
+     - The ``live_time`` run with STEP_ARM set, on the test's seed (22
+       minimal, 27 full) and a second lane seed. Same check, and at least one
+       arm by the step rule alone.
+     - Arm, Events and live time, Constant-fraction trigger; use case 3, DR10
+     - passing, at most 0.0044%
+   * - ``live_time_step_offset``
+     - both
+     - ``live_time_offset`` with STEP_ARM set, on the same two seeds.
+     - Arm, Events and live time, Conditioned signal; use case 3
+     - passing, at most 0.0041%
+   * - ``step_arm``
+     - both
+     - Directed, four rounds on use-case channels. A pulse triggers, a
+       neutron-like pulse piles up 240 samples later inside its event, and
+       its tail holds the channel above half the threshold past the event's
+       end. A steep pulse on that tail before the re-arm must arm by the step
+       rule alone on channels 0 to 3, give one record with PU_PRE and never
+       NEUTRON, and be left alone on channels 4 to 7, which have STEP_ARM
+       clear. A pulse rising 15 LSB a sample at most on the same tail must not
+       arm on channels 8 to 11, and on a quiet re-armed lane (channels 12 to
+       15) it arms by the level rule. CH_ARM reads back as the model holds it,
+       the wait for the re-arm is live exactly on the STEP_ARM channels, and
+       LIVE and DEAD of every PPS interval equal the model's.
+     - Arm, Events and live time, Pile-up inspector
+     - passing, every corner reached in all 16 rounds
+
+Live time at 2 Mcps
+~~~~~~~~~~~~~~~~~~~
+
+The rate unit's LIVE equals the model's on every channel and interval of these
+runs, so the counting follows section Events and live time exactly. The table
+gives the worst error of LIVE against the harness's own live time over two
+intervals of 50,000 cycles on every channel. The step-arm figures are the worse
+of the test's two lane seeds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
 
    * - Run
-     - Whole-LSB offsets
-     - Offsets 0.03 to 0.93 LSB above
-     - Use case 3
+     - Level re-arm alone, whole-LSB offsets
+     - Level re-arm alone, offsets 0.03 to 0.93 LSB above
+     - STEP_ARM, whole-LSB offsets
+     - STEP_ARM, offsets 0.03 to 0.93 LSB above
    * - Minimal build, seed 22
      - 0.54% (``make test-top_live_time_min``)
      - 0.34% (``make test-top_live_time_offset_min``)
-     - 0.1%
+     - 0.0042% (``make test-top_live_time_step_min``)
+     - 0.0000% (``make test-top_live_time_step_offset_min``)
    * - Full build, seed 27
      - 0.92% (``make test-top_live_time``)
      - 0.91% (``make test-top_live_time_offset``)
-     - 0.1%
+     - 0.0044% (``make test-top_live_time_step``)
+     - 0.0041% (``make test-top_live_time_step_offset``)
 
-Every miss lies on a lane whose offset is within a quarter LSB of a whole LSB.
-The arm and re-arm compares act on ``x - B/64`` against whole LSB, so at such an
-offset the code edge of a decision sits within the noise of the 256-sample
-baseline (0.19 LSB rms), and a decision on a slow tail flips with it. For a
-while the level compares rounded ``y`` to whole LSB. That moved the edge half an
-LSB away from whole-LSB offsets and gave 0.017% and 0.090% in the first column,
-but 1.05% and 0.16% in the second, and it let a pulse peaking at ARM_THR into
-the baseline average in ``fault_stuck_rate``, so it was taken out again.
-Before the tail hold the same settings gave 0.99% and 0.75% in the first
+The target of use case 3 is 0.1% on every channel and interval. With the level
+re-arm alone, every miss lies on a lane whose offset is within a quarter LSB of
+a whole LSB. The arm and re-arm compares act on ``x - B/64`` against whole LSB,
+so at such an offset the code edge of a decision sits within the noise of the
+256-sample baseline (0.19 LSB rms), and a re-arm on a slow tail flips with it.
+Whether the next pulse arms then flips too, and that is a whole event of dead
+time. For a while the level compares rounded ``y`` to whole LSB. That moved the
+edge half an LSB away from whole-LSB offsets and gave 0.017% and 0.090% in the
+first column, but 1.05% and 0.16% in the second, and it let a pulse peaking at
+ARM_THR into the baseline average in ``fault_stuck_rate``, so it was taken out
+again. Before the tail hold the same settings gave 0.99% and 0.75% in the first
 column, and BL_LOG2 6 with FREEZE_TIMEOUT 256 gave 1.9% on the minimal build.
+
+With STEP_ARM the wait for the re-arm is live and a steep pulse in it arms, so
+live time hangs on arm and trigger indices only. What is left is one cycle
+here and there, where the level rule arms one index ahead of the step rule on
+a lane at a whole-LSB offset. Before the trigger of a step arm was measured from
+the sample before the arm, one event of the full build's first seed went the
+other way: the harness's CFD sum was exactly 0 one sample after the arm, so it
+found no crossing and timed out, while the channel, whose baseline stood 0.27
+LSB above the offset, triggered. That cost 1.07% on one channel.
 
 Before the re-arm condition of section Arm, the model was 0.38% off over four
 intervals of 1,000,000 cycles (``make live-time-long``, seed 23). Noise on the
@@ -1074,6 +1135,9 @@ ended, and 21,303 of 142,930 arms timed out. The re-arm condition removed
 those arms (none times out now). Arm and re-arm on the slow tails then
 depended on a restored baseline that stood a few LSB from the lane's true
 offset at 2 Mcps, until the tail hold kept the tails out of the average.
+With STEP_ARM the same long run (``make live-time-step-long``, seed 23) is
+0.0006% off at worst, with none of the 64 channel intervals over 0.1%. Of its
+124,326 arms 6,742 came by the step rule alone, and 6 timed out.
 
 Probes
 ------

@@ -106,8 +106,13 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     axi = AxiSlave(named_seed("axi", seed));
     build.coinc = TB_ENABLE_COINC;
     model = BlockModel(build);
+    seed_lanes(seed);
+}
+
+void Harness::seed_lanes(uint64_t lane_seed) {
+    lanes.clear();
     for (int c = 0; c < kNumChannels; c++)
-        lanes.emplace_back(named_seed("lane" + std::to_string(c), seed), 100 + 7 * c, 3.0);
+        lanes.emplace_back(named_seed("lane" + std::to_string(c), lane_seed), 100 + 7 * c, 3.0);
 }
 
 void Harness::drive() {

@@ -92,6 +92,8 @@ class Harness {
     void commit(bool gap = true);
     void start_ring(uint32_t size_bytes, bool enable = true, uint32_t flush_timeout = 64);
     void set_run(bool run);
+    // Fresh lanes from a seed, with no pulses or faults
+    void seed_lanes(uint64_t lane_seed);
 
     // End of a test
     void drain(uint64_t limit = 200000);

@@ -1,11 +1,9 @@
 // Top-level tests of the histograms, the rate counters and coincidence
 #include <algorithm>
-#include <cmath>
 #include <functional>
 #include <memory>
 
 #include "kp_count_host.h"
-#include "kp_true_live.h"
 
 using namespace kp;
 
@@ -623,112 +621,7 @@ void coinc_minimal(Harness& h) {
     expect_corner(h, h.received.size() == size_t(4 * kNumChannels), "every event of a paddle round recorded");
 }
 
-// Live time
-
-// A pulse triggers within five edges of its arm. An arm on noise riding the tail of a piled-up
-// pulse never triggers, and a short timeout keeps the dead time it costs small.
-constexpr int kArmTimeout = 6;
-
-// A 256-sample average, held for 128 samples past each re-arm, keeps the baseline within half an
-// LSB of the offset at 2 Mcps; a 64-sample average alone is 0.375 LSB rms from it
-constexpr int kTailGuard = 128;
-
-// Use case 3's live-time part: 2 Mcps per channel, PPS intervals of a fixed length, and every
-// channel's live cycles within 0.1% of the live time the harness finds from its own stimulus. With
-// fractional offsets, lane c sits 0.03 + 0.06c LSB above a whole LSB and the harness takes the
-// exact offset.
-void live_time_run(Harness& h, int intervals, int64_t interval, bool fractional_offsets = false) {
-    h.reset();
-    for (int c = 0; c < kNumChannels && fractional_offsets; c++)
-        h.lanes[size_t(c)].set_offset_fraction(0.03 + 0.06 * c);
-    RateHost host(h);
-    std::vector<std::vector<int16_t>> driven(kNumChannels);
-    h.after_edge.push_back([&h, &driven]() {
-        for (int c = 0; c < kNumChannels; c++)
-            driven[size_t(c)].push_back(h.lane_sample(c).x);
-    });
-    start_with(
-        h,
-        [](int, ChannelSetup& s) {
-            s.word[0] = KP_CH_CTRL_ENABLE | KP_CH_CTRL_BL_LOG2(8) | KP_CH_CTRL_TAIL_GUARD(kTailGuard);
-            s.word[1] = KP_CH_ARM_THR(40) | KP_CH_ARM_FREEZE(1024);
-            s.word[3] = KP_CH_TIMING_ARM_TMO(kArmTimeout) | KP_CH_TIMING_HOLDOFF(64);
-        },
-        65536);
-    const int64_t run_index = h.model.index();
-
-    const int64_t first = run_index + 200;
-    const int64_t last = first + intervals * interval + 400;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[c].poisson(1.0 / 250, first, last, 0.4, 300, 3000);
-    for (int i = 0; i <= intervals; i++) {
-        const int64_t edge = first + 200 + i * interval;
-        pps_pulse(h, edge);
-        run_until(h, edge);
-        host.read_after(edge);
-    }
-    run_until(h, last + 200);
-    const int64_t end = h.model.index();
-    host.check(~0ull);
-
-    // The design's live count of every interval read, against the harness's own
-    const auto& latches = host.model().latches();
-    const int lag = RateModel::kLiveLag;
-    double worst = 0, worst_noise_free = 0, worst_model = 0;
-    int worst_model_channel = 0;
-    uint64_t arms = 0, timeouts = 0;
-    int compared = 0;
-    for (int c = 0; c < kNumChannels; c++) {
-        const ChannelConfig& config = h.model.channel(c).config;
-        std::vector<double> samples;
-        for (int64_t n = run_index - TrueLiveTime::kLead; n < end; n++)
-            samples.push_back(64.0 * (double(driven[size_t(c)][size_t(n)]) - h.lanes[c].true_offset()));
-        const TrueLiveTime truth(samples, config, run_index, end);
-        const TrueLiveTime noise_free(TrueLiveTime::pulse_signal(h.lanes[c], run_index, end), config, run_index, end);
-        arms += truth.arms();
-        timeouts += truth.timeouts();
-        for (size_t i = 1; i < latches.size(); i++) {
-            const double model_live = double(latches[i].cycles.live[c]);
-            const double true_live = double(truth.live(latches[i - 1].edge - lag, latches[i].edge - lag));
-            const double model_error = std::fabs(model_live - true_live) / true_live;
-            if (model_error > worst_model) {
-                worst_model = model_error;
-                worst_model_channel = c;
-            }
-        }
-        for (const LatchedSet& set : host.sets()) {
-            const size_t i = size_t(set.latches) - 1;
-            if (set.latches < 2 || i >= latches.size()) continue;
-            const int64_t from = latches[i - 1].edge - lag, to = latches[i].edge - lag;
-            const double seen = double(set.counts.live[c]);
-            const double true_live = double(truth.live(from, to));
-            const double ideal = double(noise_free.live(from, to));
-            const double error = std::fabs(seen - true_live) / true_live;
-            worst = std::max(worst, error);
-            worst_noise_free = std::max(worst_noise_free, std::fabs(seen - ideal) / ideal);
-            compared++;
-            h.bench.check(error <= 0.001, "interval %u channel %d: LIVE %.0f, true live %.0f (%.4f%%)", set.latches, c,
-                          seen, true_live, 100 * error);
-        }
-    }
-    expect_corner(h, compared == intervals * kNumChannels, "every interval of every channel read");
-    std::printf("live time: worst error %.4f%% over %d intervals of %lld cycles, %llu arms, %llu arm timeouts\n",
-                100 * worst, intervals, (long long)interval, (unsigned long long)arms, (unsigned long long)timeouts);
-    std::printf("live time against the noise-free pulse sum: worst error %.4f%%\n", 100 * worst_noise_free);
-    std::printf("live time of the model against the harness: worst error %.4f%% on channel %d\n", 100 * worst_model,
-                worst_model_channel);
-}
-
-void live_time(Harness& h) { live_time_run(h, 2, 50000); }
-
-void live_time_long(Harness& h) { live_time_run(h, 4, 1000000); }
-
-void live_time_offset(Harness& h) { live_time_run(h, 2, 50000, true); }
-
 const TopTestEntry kTests[] = {
-    {"live_time", live_time, 400000},
-    {"live_time_long", live_time_long, 5000000},
-    {"live_time_offset", live_time_offset, 400000},
     {"hist_poisson", hist_poisson, 900000},
     {"hist_boundary_swap", hist_boundary_swap, 600000},
     {"hist_snapshot_rate", hist_snapshot_rate, 1500000},

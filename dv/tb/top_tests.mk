@@ -9,7 +9,7 @@ TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_axi_slave.cpp dv/tb/kp_harness.cpp dv/tb/kp_top_tests.cpp \
     dv/tb/kp_top_fault_tests.cpp dv/tb/kp_top_corner_tests.cpp dv/model/kp_model_coinc.cpp \
     dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_count_host.cpp \
-    dv/tb/kp_top_tests_count.cpp
+    dv/tb/kp_top_tests_count.cpp dv/tb/kp_top_tests_live.cpp
 TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
 
 # Use cases 3 and 4, capture and the corner tests
@@ -47,10 +47,10 @@ TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigu
 # Histograms, rates and coincidence
 TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear:35 \
     rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54 \
-    live_time:27 live_time_offset:27
+    live_time:27 live_time_offset:27 live_time_step:27 live_time_step_offset:27 step_arm:71
 TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_refused:36 \
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
-    rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22
+    rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22 live_time_step:22 live_time_step_offset:22 step_arm:71
 
 # Probes: combined faults, span edges, random settings, racing commands and resets
 TOP_TB += dv/tb/kp_top_tests_probe.cpp
@@ -71,14 +71,19 @@ $(foreach test,$(TOP_FULL),$(eval top_$(call top_test,$(test)).rtl := -f $(RTL_L
 $(foreach test,$(TOP_MINIMAL),$(call add_test,top_$(call top_test,$(test))_min,kp_top,$(TOP_TB),$(TOP_MIN_PARAMS),$(call top_seed,$(test))))
 $(foreach test,$(TOP_MINIMAL),$(eval top_$(call top_test,$(test))_min.rtl := -f $(RTL_LIST.minimal)))
 
-# Use case 3's live time over four intervals of 1,000,000 cycles, outside CI
-.PHONY: live-time-long
-live-time-long: build-top_live_time_min
-	@mkdir -p $(BUILD_DIR)/top_live_time_long_min
-	mk/run_test.sh 3600 $(BUILD_DIR)/top_live_time_long_min $(abspath $(call model_dir,top_live_time_min))/obj/Vdut \
-	    +test=live_time_long +seed=23
-	@cat $(BUILD_DIR)/top_live_time_long_min/status
-	@test "$$(cat $(BUILD_DIR)/top_live_time_long_min/status)" = pass
+# Use case 3's live time over four intervals of 1,000,000 cycles, outside CI,
+# with the level re-arm alone and with the step arm
+define LIVE_LONG_RULE
+.PHONY: $(1)
+$(1): build-top_live_time_min
+	@mkdir -p $(BUILD_DIR)/top_$(2)_min
+	mk/run_test.sh 3600 $(BUILD_DIR)/top_$(2)_min $(abspath $(call model_dir,top_live_time_min))/obj/Vdut \
+	    +test=$(2) +seed=23
+	@cat $(BUILD_DIR)/top_$(2)_min/status
+	@test "$$$$(cat $(BUILD_DIR)/top_$(2)_min/status)" = pass
+endef
+$(eval $(call LIVE_LONG_RULE,live-time-long,live_time_long))
+$(eval $(call LIVE_LONG_RULE,live-time-step-long,live_time_step_long))
 
 # Long runs outside CI, on the models of the CI tests: use case 1 on both builds
 # (the full build with the widest coincidence window) and the forest rate on the

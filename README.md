@@ -59,6 +59,7 @@ Longer runs stay outside CI:
 make top-long              # use case 1 on both builds and the forest rate at the top level
 make top-psd               # use case 3 against the floating-point reference in dv/uc3 (NumPy)
 make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
+make live-time-step-long   # the same with STEP_ARM set
 make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
 make margin TOP=unit       # one unit built for speed, endpoints under 200 ps listed
 make pnr-full TOP=unit     # one unit synthesized, placed and routed, judged at both corners
