@@ -1,12 +1,14 @@
 #!/usr/bin/env bash
 # Writes the eqcheck job for one top: top, wall-clock budget, threads, reset
-# ('-' for none), then the libraries
+# ('-' for none), what registers without a reset may power up as ('-' for the
+# checker's default), then the libraries
 set -euo pipefail
 top=$1
 wall=$2
 threads=$3
 reset=$4
-shift 4
+unset_registers=$5
+shift 5
 libraries=$(printf "'%s', " "$@")
 
 cat <<JOB
@@ -32,4 +34,8 @@ if [ "$reset" != - ]; then
 reset: {$reset: 0}
 reset_cycles: 2
 JOB
+fi
+
+if [ "$unset_registers" != - ]; then
+  echo "unset_registers: $unset_registers"
 fi

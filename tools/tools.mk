@@ -68,12 +68,17 @@ SYNTH_CELL_LIBS = asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$(MACRO_CELLS)))
-SYNTH_DIR = $(BUILD_DIR)/synth/$(1)$(if $(filter-out kp_top,$(TOP)),_$(TOP))
+SYNTH_DIR = $(BUILD_DIR)/synth/$(1)$(if $(filter-out kp_top,$(TOP)),_$(TOP))$(UNIT_SUFFIX)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_GOAL ?= balanced
 SYNTH_EFFORT ?= 2
 SYNTH_AIM ?= 0.9
 SYNTH_SDC ?= syn/synth.sdc
+
+# Parameters of a unit built at reduced size (TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16).
+# Synthesis, the reference of equivalence and every folder of the run take them.
+UNIT_PARAMS ?=
+UNIT_SUFFIX = $(subst $(eval) ,,$(foreach param,$(UNIT_PARAMS),_$(subst =,,$(param))))
 
 # Units kept apart in synthesis of the whole block, so that cells and area are
 # reported per unit. A unit synthesized alone (TOP=unit) keeps nothing.
@@ -96,7 +101,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
 	    $(addprefix --keep ,$(call SYNTH_KEEP,$*)) \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
-	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
+	    $(addprefix -G,$(BUILD_PARAMS.$*) $(UNIT_PARAMS)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
 	code=$$?; set -e; \
 	python3 tools/run_verdict.py synthesis $(call SYNTH_DIR,$*)/run.json \
 	    $(call SYNTH_DIR,$*)/synth.log $$code
@@ -106,7 +111,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: check-lists
 # what is laid out; the flow's settings are in syn/config.mk. Each run starts
 # from a clean folder for its top, and syn/signoff_check.py judges the figures
 # that the flow's final report hook wrote.
-PNR_DIR = $(BUILD_DIR)/pnr/$(1)
+PNR_DIR = $(BUILD_DIR)/pnr/$(1)$(UNIT_SUFFIX)
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW_DIR = $(call PNR_DIR,$(1))/$(2)/asap7/$(TOP)_$(1)/base
 
@@ -131,16 +136,18 @@ $(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
 # synthesizes again and takes that netlist. The checker refuses inputs in its
 # working folder and paths through links, so the reference and the netlist are
 # copied one folder below it. The macros are compared at their pins. Only
-# exit code 0 passes; 2 is no answer.
+# exit code 0 passes; 2 is no answer. EQUIV_RESET names the reset, and
+# EQUIV_UNSET what the registers that it leaves unset may power up as.
 NETLIST ?= routed
 NETLIST_FILE.routed = $(call PNR_FLOW_DIR,$(1),results)/6_final.v
 NETLIST_FILE.synth = $(call SYNTH_DIR,$(1))/$(TOP).v
 NETLIST_FILE = $(or $(NETLIST_FILE.$(NETLIST)),$(error NETLIST must be routed or synth))
 NETLIST_PREREQ = $(if $(filter synth,$(NETLIST)),synth-%,check-lists)
-EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)_$(TOP)_$(NETLIST)
+EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)_$(TOP)_$(NETLIST)$(UNIT_SUFFIX)
 EQUIV_WALL ?= 3600
 EQUIV_THREADS ?= 2
 EQUIV_RESET ?= -
+EQUIV_UNSET ?= -
 
 .PHONY: equiv $(addprefix equiv-,$(BUILDS))
 
@@ -153,10 +160,10 @@ $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 	@rm -rf $(call EQUIV_DIR,$*) && mkdir -p $(call EQUIV_DIR,$*)/in
 	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	    --findings $(call EQUIV_DIR,$*)/in/findings.txt -o $(call EQUIV_DIR,$*)/in/ref.v \
-	    $(addprefix -G,$(BUILD_PARAMS.$*)) -f $(RTL_LIST.$*)
+	    $(addprefix -G,$(BUILD_PARAMS.$*) $(UNIT_PARAMS)) -f $(RTL_LIST.$*)
 	cp $(call NETLIST_FILE,$*) $(call EQUIV_DIR,$*)/in/net.v
 	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
-	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(EQUIV_THREADS) $(EQUIV_RESET) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
+	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(EQUIV_THREADS) $(EQUIV_RESET) $(EQUIV_UNSET) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
 	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml
 
 # Reset from unknown state on a netlist (NETLIST as for equivalence), outside
@@ -166,7 +173,7 @@ $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 # whose qualifiers must be 0.
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
     $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-RESET_X_DIR = $(BUILD_DIR)/reset_x/$(1)_$(TOP)_$(NETLIST)
+RESET_X_DIR = $(BUILD_DIR)/reset_x/$(1)_$(TOP)_$(NETLIST)$(UNIT_SUFFIX)
 
 .PHONY: $(addprefix reset-x-,$(BUILDS))
 
