@@ -191,16 +191,24 @@ the baseline through.
 
 The tail hold keeps the slow tails of the last pulses of an event out of the
 average after the event has ended. Let ``e`` be the end of the latest event or
-aborted event that ended before index ``j``, and ``q`` the first index after
-``e`` at which the channel is re-armed (section Arm). The hold is on at ``j``
+aborted event that ended before index ``j`` and whose arm found the channel
+re-armed, and ``q`` the first index after ``e`` at which the channel is
+re-armed (section Arm). The hold is on at ``j``
 when ``TAIL_GUARD`` is not 0, ``j <= e + FREEZE_TIMEOUT``, and either the
 channel is not yet re-armed at ``j`` or ``j < q + TAIL_GUARD``. A take at
 index ``j`` ends the hold, which is then off from ``j`` until the next event
-ends. ``TAIL_GUARD`` and ``FREEZE_TIMEOUT`` are those of the set in effect at
-``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
+whose arm found the channel re-armed ends. ``TAIL_GUARD`` and
+``FREEZE_TIMEOUT`` are those of the set in effect at ``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
 lets a baseline step that keeps the channel from re-arming through, from index
 ``e + FREEZE_TIMEOUT + 1`` on. The hold only stops the restorer, and the
 channel is live or dead during it as usual.
+
+An event armed by the step rule before the re-arm (``STEP_ARM``, section Arm)
+does not move ``e``. Pulses that keep arming this way while a baseline step
+holds off the re-arm therefore cannot keep the hold on past
+``e + FREEZE_TIMEOUT``, and from then on the restorer takes the quiet samples
+between their events. With ``STEP_ARM`` clear every arm finds the channel
+re-armed, so ``e`` is simply the end of the latest event.
 
 For example, with ``TAIL_GUARD = 128`` and ``FREEZE_TIMEOUT = 1024``, an event
 that ends at ``e = 1000`` on the tail of a late pile-up, which falls below half
@@ -247,6 +255,25 @@ arming the channel when the event ends. A normal pulse has decayed below half
 the threshold long before its event ends, so the channel is usually re-armed
 at ``e + 1``.
 
+With ``STEP_ARM`` set (``CH_ARM[31]``) the channel also arms on a steep leading
+edge, whether or not it is re-armed. The channel is step-ready at ``n`` when
+every condition of available holds except the re-armed state. It step-arms at
+``n`` when it is step-ready, ``v[n-1] = v[n] = 1`` and
+``x[n] - x[n-1] >= ARM_THR`` (``ARM_THR`` of 0 taken as 1). The difference is
+taken on the raw samples and does not depend on the baseline. The channel arms
+at ``n`` when the level rule or the step rule holds there, and when both hold
+it is one arm. A step arm starts an event and clears the re-armed state just as
+a level arm does. Noise does not step-arm as long as ``ARM_THR`` stands well
+clear of the rms difference of two samples (about 4.2 LSB at 3 LSB noise). With
+``STEP_ARM`` clear the channel arms by the level rule alone.
+
+For example, with ``ARM_THR = 40`` a pulse arrives on the tail of a late
+pile-up while the tail still stands 30 LSB above the baseline. The channel is
+not re-armed, so the level rule cannot arm it. Its first sample rises 400 LSB
+over the one before, so with ``STEP_ARM`` set it arms there. A step arm on a
+tail is ordinary pile-up, and the inspector of section Pile-up inspector
+judges the event as it would any other.
+
 Constant-fraction trigger
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -261,6 +288,20 @@ The fine time is the largest ``f`` in 0..63 with
 ``t + f/64`` and ``t + (f+1)/64`` on the straight line through the two samples.
 The hardware finds it by six bisection steps without a divide, and this
 definition is what the bisection returns.
+
+When ``STEP_ARM`` is set and the step rule holds at the arm index ``a``
+(section Arm), the trigger search and the fine time use
+``s'[n] = s[n] - (64 - F)*y[a-1]`` in place of ``s[n]``. This is the CFD of
+``y[n] - y[a-1]``, the signal measured from the sample before the arm. ``B``
+cancels out of ``s'`` wherever the samples involved share one baseline, so the
+trigger of a pulse that arms on a tail does not depend on the restorer. A pulse
+on a high tail also still finds a crossing, where ``s``, which carries
+``(64 - F)`` times the tail, can stay positive. An arm by the level rule alone
+uses ``s``. For example, with ``F = 16`` and ``D = 3`` a pulse arrives on a
+flat tail at 100 LSB and reads 250, 330, 300 and 270 LSB at indices ``a`` to
+``a + 3``. In LSB, ``s`` stays positive there (2,400, 1,120,
+1,600 and 11,680), so it would find no crossing, while ``s'`` reads -2,400,
+-3,680, -3,200 and 6,880 and triggers with ``t = a + 2``.
 
 If no trigger is found with ``n <= a + ARM_TIMEOUT`` (0 taken as 1), the arm
 times out. The channel is then inside the aborted event through index
@@ -280,6 +321,12 @@ Every other index is dead: disabled, stopped, invalid lane, inside an event
 (including the arm itself and arm timeouts), not yet re-armed after an event, or
 both slots held. Live and dead
 cycles are counted per channel (section Rates and live time).
+
+With ``STEP_ARM`` set the channel is live at ``n`` when it is step-ready and
+does not arm at ``n``. The wait for the re-arm then counts as live, because a
+steep pulse in it would arm the channel. Live time then depends only on the arm
+and trigger indices, which lie on steep edges, and not on where the noise of the
+baseline puts the re-arm.
 
 Gates and features
 ~~~~~~~~~~~~~~~~~~
@@ -470,6 +517,39 @@ off.
   bit 10 never moves, but the pair 96, 507 starts 81 LSB below the baseline
   and rises by 411, more than 256, so bit 9 is stuck for the event. No lower
   bit is, because each of them changed.
+
+  A bit that sticks or comes free inside the span changes value there, so the
+  rules above miss it. For the bits that the lane noise moves at random there
+  is one more test over the event, the hold window. ``NOISE_BITS``
+  (``CH_FAULT[25:24]``) of the set latched at the trigger gives how many low
+  bits it judges, and 0 turns it off. The window ending at index ``m`` is the
+  32 indices ``m - 31`` to ``m``, and it counts only when each of them has
+  ``v = 1`` and its over-range bit clear. Bit ``i`` (0 to ``NOISE_BITS - 1``)
+  is stuck for the event when some counting window that ends at an index from
+  ``t + S`` to ``t + E + 31`` keeps bit ``i`` of ``x`` at one value while the
+  bits above it (``i + 1`` to 13) differ between two consecutive indices of
+  the window. ``S`` and ``E`` are the smallest start and the largest end
+  offset of the enabled gates, so a window may begin before the span and
+  before the trigger, and may end up to 31 indices after the span. Indices
+  before 0 do not exist, so no window ends before index 31. The windows
+  themselves depend on no setting. A bit found this way gives reason STUCK at
+  close like the rules above, sets no bit of ``CH_LANE_STATUS``, and does not
+  depend on ``STUCK_WINDOW`` or ``PU_THR``. An event with no enabled gate gets
+  no verdict from it. Every event closes more than 31 cycles after sample
+  ``t + E`` is taken at the port, so the window costs no wait: the class of an
+  event waits for the same verdicts whatever ``NOISE_BITS`` is.
+
+  A working lane keeps a bit that its noise moves at random over 32 samples
+  about once in ``2^31`` windows, and the change of a higher bit rules out a
+  quiet lane that sits inside one block of codes. The test is only sound for
+  bits whose weight is at most about twice the rms noise of the lane, so
+  ``NOISE_BITS`` is 3 for the 3 LSB noise of the use cases and smaller on a
+  quieter lane. For example, with bit 2 stuck at 0 on a lane at 100 LSB,
+  samples that truly read 100 to 103 arrive as 96 to 99, so the lane reads
+  mostly 96 to 99 and 104 to 107 and bit 3 changes every few samples. When
+  the bit sticks at ``t + E - 2``, bit 2 changes inside the span, but the
+  window from ``t + E - 2`` to ``t + E + 29`` keeps it at 0 while bit 3
+  changes, so the event is STUCK.
 * Over-range run. More than ``OVR_RUN_LIMIT`` consecutive valid over-range
   samples set ``CH_LANE_STATUS.OVR_FAULT`` (sticky). Invalid samples end a run, and runs carry on across commits. A run that passes
   the limit at sample ``n`` sets ``OVR_FAULT`` at edge ``n + 4``. A status clear
@@ -744,7 +824,12 @@ tree in a reject leaf when ``Y <= 0``, and otherwise tests ``a*X >= b*Y``
 exactly (signed 49-bit products). The chosen child is followed. A tree ends at a
 leaf or a reject leaf. A tree that would take a sixth test ends in a reject leaf
 and counts a table fault (reason TABLE and ``TREE_FAULTS``, one per tree,
-saturating; faults counted before a cancel stay counted). A LEAF word ends the
+saturating). A tree of an event that a close-time reason cancels (section Close-time flags)
+counts its fault only when it took the sixth test before the cancel. That
+depends on the evaluators' schedule, so ``TREE_FAULTS`` may or may not include
+such a tree, and a count read back lies between the faults of the trees of
+uncancelled events and that number plus the sixth tests the cancelled events'
+trees would take on their final features. A LEAF word ends the
 tree with its TRUE child (a leaf or a reject leaf) without a test; its FALSE
 field is ignored and not checked. A RATIO node that ends in a reject leaf
 because ``Y <= 0`` counts as a test. A tree visits at most five node words, a
@@ -1609,7 +1694,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_ARM
      - RW
      - 0
-     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples).
+     - ``[13:0]`` ARM_THR (LSB), ``[27:16]`` FREEZE_TIMEOUT (samples),
+       ``[31]`` STEP_ARM.
    * - ``0x08``
      - CH_CFD
      - RW
@@ -1682,7 +1768,8 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - CH_FAULT
      - RW
      - 0
-     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples).
+     - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples),
+       ``[25:24]`` NOISE_BITS.
    * - ``0x60``
      - CH_LANE_STATUS
      - W1C

@@ -51,6 +51,8 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.shift_limit = int(bits(words[14], 0, 16));
     config.ovr_run_limit = int(bits(words[15], 0, 8));
     config.stuck_window = int(bits(words[15], 8, 16));
+    config.step_arm = (words[1] >> kStepArmBit) & 1;
+    config.noise_bits = int(bits(words[15], 24, 2));
     return config;
 }
 
@@ -134,7 +136,6 @@ void ChannelModel::take_config(int64_t n) {
     updates_.clear();
     updates_.emplace_back(n, baseline);
     update_count_ = 0;
-    bl_ref_ = config.bl_ref;
     window_count_ = 0;
     take_index_ = n;
     rearmed_ = true;
@@ -146,7 +147,6 @@ void ChannelModel::take_config(int64_t n) {
 void ChannelModel::late_shadow_write(int64_t edge) {
     if (edge > take_index_ + 2) return;
     config = ChannelConfig::decode(shadow);
-    bl_ref_ = config.bl_ref;
     for (auto& pending : pending_pu_thr_)
         if (pending.first == take_index_ + 2) pending.second = config.pu_thr;
 }
@@ -226,11 +226,14 @@ bool ChannelModel::under_half(int32_t y) const { return y < config.arm_level() /
 // After an event ends, until TAIL_GUARD indices past the re-arm and at most FREEZE_TIMEOUT past the end
 bool ChannelModel::tail_hold_on(int64_t n) const {
     if (!build_.tail_hold || hold_ended_ || config.tail_guard == 0 || config.freeze_timeout == 0) return false;
-    return n > event_end_ && n <= event_end_ + config.freeze_timeout && n < rearm_index_ + config.tail_guard;
+    return n > hold_end_ && n <= hold_end_ + config.freeze_timeout && n < rearm_index_ + config.tail_guard;
 }
 
+// An event step-armed before the re-arm leaves the hold's end where it was
 void ChannelModel::end_event(int64_t end) {
     event_end_ = end;
+    if (arm_chained_) return;
+    hold_end_ = end;
     rearm_index_ = INT64_MAX / 2;
     hold_ended_ = false;
 }
@@ -266,7 +269,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     }
 
     // BL_REF capture as RUN rises
-    if (run && !run_before_ && config.bl_ref_capture) bl_ref_ = baseline;
+    if (run && !run_before_) captured_baseline_ = baseline;
     run_before_ = run;
     const bool over = lane.valid && at_or_over(64 * int32_t(lane.x) - baseline);
     lane_detectors(n, lane, over);
@@ -295,21 +298,28 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         rearmed_ = true;
         rearm_index_ = n;
     }
-    const bool open =
-        config.enable && run && lane.valid && !inside && !blocked && (rearmed_ || !build_.rearm);
+    const bool level_ready = rearmed_ || !build_.rearm;
+    const bool step_ready = config.step_arm;
+    const bool open = config.enable && run && lane.valid && !inside && !blocked && (level_ready || step_ready);
     const bool available = open && has_slot;
     if (open && !has_slot && uncertain) ambiguous++;
-    const bool arm = available && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
+    const bool level_arm = level_ready && !at_or_over(y_at(n - 1)) && at_or_over(now.y);
+    const bool step_edge = n > 0 && at(n - 1).valid && 64 * (int32_t(lane.x) - at(n - 1).x) >= config.arm_level();
+    const bool arm = available && (level_arm || (step_ready && step_edge));
     if (arm) {
         armed_ = true;
         rearmed_ = false;
         arm_index_ = n;
+        arm_step_only_ = !level_arm;
+        arm_chained_ = !level_ready;
         inside = true;
     }
     if (available && !arm)
         live++;
     else
         dead++;
+    now.arm_state = uint8_t((level_ready ? kArmRearmed : 0) | (available && !arm ? kArmLive : 0) |
+                            (step_ready && step_edge ? kArmStep : 0));
 
     // Trigger or arm timeout
     if (armed_ && cfd(n - 1) < 0 && cfd(n) >= 0) {
@@ -325,6 +335,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         Event event;
         event.channel = channel_;
         event.arm = arm_index_;
+        event.step_only = arm_step_only_;
         event.trigger_edge = n;
         event.t = n - 1;
         event.timestamp = previous_time;
@@ -333,7 +344,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.tail_sel = config.tail_sel;
         // Drift is judged on the B in effect for the trigger index t + 1
         event.baseline = baseline;
-        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - bl_ref_) > config.drift_dist;
+        const int32_t reference = config.bl_ref_capture ? captured_baseline_ : config.bl_ref;
+        event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - reference) > config.drift_dist;
         event.drift_slope = drift_slope_exceeded(n);
         for (int bit = 0; bit <= 12; bit++)
             if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
@@ -347,7 +359,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.pu_off = config.pu_thr == 0;
         for (int64_t j = arm_index_ - kGuard; j < arm_index_; j++)
             if (j >= 0) event.frozen_before_arm |= at(j).busy;
-        const int late = std::max(kShiftSamples + kShiftGuard, config.pu_post);
+        const int late = std::max({kShiftSamples + kShiftGuard, config.pu_post,
+                                   build_.stuck_hold && config.noise_bits ? kHoldWindow - 1 : 0});
         const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + late;
         open_.push_back(Open{event, config, false, event.t + std::max(config.close_offset(), late_end)});
 
@@ -391,6 +404,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         }
     for (size_t i = 0; i < open_.size();) {
         if (open_[i].closed && n >= open_[i].emit) {
+            if (stuck_hold_window(open_[i].config, open_[i].event.t)) open_[i].event.reasons |= 1u << kStuck;
             inspect_pileup(open_[i].event, open_[i].config);
             done.push_back(open_[i].event);
             open_.erase(open_.begin() + long(i));
@@ -508,6 +522,31 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) c
     return stuck;
 }
 
+// Low bits held over 32 valid samples without over-range while a higher bit moves, in a window that
+// ends from the span's first index to 31 past its last
+uint16_t ChannelModel::stuck_hold_window(const ChannelConfig& config, int64_t t) const {
+    const int last_end = config.last_gate_end();
+    if (!build_.stuck_hold || config.noise_bits == 0 || last_end == INT_MIN) return 0;
+    auto raw = [this](int64_t j) { return uint32_t(uint16_t(at(j).x)) & 0x3FFF; };
+    uint16_t stuck = 0;
+    const int64_t first = std::max<int64_t>(kHoldWindow - 1, t + config.first_gate_start());
+    for (int64_t m = first; m <= t + last_end + kHoldWindow - 1; m++) {
+        bool counts = true;
+        for (int64_t j = m - kHoldWindow + 1; j <= m && counts; j++)
+            counts = at(j).valid && !at(j).overrange;
+        if (!counts) continue;
+        for (int bit = 0; bit < config.noise_bits; bit++) {
+            bool held = true, higher_moved = false;
+            for (int64_t j = m - kHoldWindow + 2; j <= m; j++) {
+                held = held && ((raw(j) ^ raw(j - 1)) >> bit & 1) == 0;
+                higher_moved = higher_moved || (raw(j) >> (bit + 1)) != (raw(j - 1) >> (bit + 1));
+            }
+            if (held && higher_moved) stuck |= uint16_t(1u << bit);
+        }
+    }
+    return stuck;
+}
+
 // Edge detector on y of valid indices, falling after reset with level 0
 void ChannelModel::pileup_detector(int64_t n, const Past& now) {
     while (!pending_pu_thr_.empty() && pending_pu_thr_.front().first <= n) {
@@ -559,6 +598,9 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
     for (int64_t j = last + 1; j <= last + config.pu_post; j++)
         event.pu_post |= edge(j);
 
+    // PU_PRE and PU_IN are close-time reasons too, so they cancel the forest's verdicts
+    if (event.reasons & kCancelReasons) event.reasons &= uint16_t(~(1u << kForest | 1u << kTable));
+
     bool abstain = event.pu_off;
     int64_t sum = 0;
     for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
@@ -586,6 +628,7 @@ void BlockModel::reset() {
     run_ = false;
     index_ = 0;
     table_faults_ = 0;
+    table_faults_max_ = 0;
     swap_edge_ = INT64_MIN / 2;
     done_.clear();
     coinc.reset();
@@ -616,7 +659,8 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     // Late fields of the events that just finished
     for (size_t i = before; i < done_.size(); i++) {
         Event& event = done_[i];
-        if (event.reasons & (1u << kTable)) table_faults_++;
+        if (event.reasons & (1u << kTable)) table_faults_ += uint64_t(event.forest.table_fault_trees);
+        table_faults_max_ += uint64_t(event.forest.table_fault_trees);
         event.cls = (event.reasons != 0) ? kReject : event.forest.cls;
     }
     index_++;
@@ -684,6 +728,9 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset <= 0x3C) {
+            // STEP_ARM and NOISE_BITS are kept only where the design has them
+            if (offset == 0x04) data &= 0x0FFF3FFFu | (build.step_arm ? 1u << kStepArmBit : 0u);
+            if (offset == 0x3C) data &= build.stuck_hold ? 0x03FFFFFFu : 0x00FFFFFFu;
             channel_[c].shadow[offset >> 2] = data;
             channel_[c].late_shadow_write(index_ - 1);
         }

@@ -19,6 +19,8 @@ constexpr int kGuard = 16;
 constexpr int kBaselineLag = 4;
 constexpr int kPreTrigger = 64;
 constexpr int kRecordWords = 8;
+constexpr int kStepArmBit = 31;
+constexpr int kHoldWindow = 32;
 
 enum Reason {
     kStuck = 0,
@@ -76,6 +78,8 @@ struct ChannelConfig {
     int shift_limit = 0;
     int ovr_run_limit = 0;
     int stuck_window = 0;
+    bool step_arm = false;
+    int noise_bits = 0;
 
     static ChannelConfig decode(const uint32_t words[16]);
     static bool gate_word_accepted(uint32_t word);
@@ -116,6 +120,8 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    // Armed by the step rule at an index where the level rule would not have armed
+    bool step_only = false;
     uint8_t frozen_before_arm = 0;
     ForestResult forest{};
 
@@ -135,6 +141,10 @@ struct BuildOptions {
     bool tail_hold = true;
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = true;
+    // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
+    bool step_arm = true;
+    // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
+    bool stuck_hold = false;
 };
 
 // Pile-up detector marks per index
@@ -146,6 +156,11 @@ constexpr int kBusyInvalid = 1;
 constexpr int kBusyEvent = 2;
 constexpr int kBusyFreeze = 4;
 constexpr int kBusyTail = 8;
+
+// Arm state per index
+constexpr int kArmRearmed = 1;
+constexpr int kArmLive = 2;
+constexpr int kArmStep = 4;
 
 // CH_LANE_STATUS bits
 constexpr int kLaneOverrangeBit = 16;
@@ -171,6 +186,7 @@ class ChannelModel {
     bool over_threshold(int64_t index) const { return index >= 0 && at(index).valid && at_or_over(at(index).y); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
     uint8_t busy_at(int64_t index) const { return index < 0 ? 0 : at(index).busy; }
+    uint8_t arm_state_at(int64_t index) const { return index < 0 ? 0 : at(index).arm_state; }
     uint32_t lane_status(int64_t index) const;
     void clear_lane_status(int64_t edge, uint32_t bits);
     void late_shadow_write(int64_t edge);
@@ -207,6 +223,7 @@ class ChannelModel {
         bool overrange = false;
         uint8_t busy = 0;
         uint8_t pileup = 0;
+        uint8_t arm_state = 0;
     };
 
     const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }
@@ -223,6 +240,7 @@ class ChannelModel {
     bool drift_slope_exceeded(int64_t t) const;
     void pileup_detector(int64_t n, const Past& now);
     uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t) const;
+    uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
     void close_event(Event& event, const ChannelConfig& latched, const ForestBank* const banks[2]);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;
 
@@ -241,7 +259,8 @@ class ChannelModel {
     // Baseline updates since reset or the last commit, the first entry being the value before them
     std::deque<std::pair<int64_t, int32_t>> updates_;
     int update_count_ = 0;
-    int32_t bl_ref_ = 0;
+    // B at the last RUN rise, whatever CH_BL_REF[31] was then
+    int32_t captured_baseline_ = 0;
     bool run_before_ = false;
 
     // Lane detectors and CH_LANE_STATUS
@@ -269,9 +288,13 @@ class ChannelModel {
     bool armed_ = false;
     bool rearmed_ = true;
     int64_t arm_index_ = 0;
+    bool arm_step_only_ = false;
+    bool arm_chained_ = false;
     int64_t event_end_ = -1;
 
-    // Tail hold: the re-arm index after the last event end, and whether a take or reset ended the hold
+    // Tail hold: the end of the last event armed while re-armed, the re-arm index after it, and
+    // whether a take or reset ended the hold
+    int64_t hold_end_ = -1;
     int64_t rearm_index_ = INT64_MAX / 2;
     bool hold_ended_ = true;
     struct Open {
@@ -303,7 +326,10 @@ class BlockModel {
     std::vector<Event> events() const;
     uint64_t triggers() const;
     uint64_t ambiguous() const;
+    // A tree of a cancelled event may count its sixth test before the cancel or never reach it, so
+    // TREE_FAULTS lies between the faults of the events that end with TABLE and all sixth tests
     uint64_t table_faults() const { return table_faults_; }
+    uint64_t table_faults_max() const { return table_faults_max_; }
 
     BuildOptions build;
     CoincModel coinc;
@@ -332,6 +358,7 @@ class BlockModel {
     bool run_ = false;
     int64_t index_ = 0;
     uint64_t table_faults_ = 0;
+    uint64_t table_faults_max_ = 0;
 
     // Time base: C of the current edge, the load value and PPS at the last three edges
     uint64_t time_ = 0;

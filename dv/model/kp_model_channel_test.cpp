@@ -137,6 +137,99 @@ void stuck_fall(bool enabled) {
                 190, 178, 172, 170});
 }
 
+// The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
+// level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
+// triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
+// 399 through 457. With the switch off the model drops the bit and channel 0 behaves as channel 1.
+// Channel 2 is channel 0 with TAIL_GUARD 128 and FREEZE_TIMEOUT 100. Its step-armed event ends at
+// 518 and does not move the hold's end from 398, so the hold stops at 498 although the re-arm comes
+// only at 519.
+void step_arm(bool enabled) {
+    const char* name = enabled ? "step_arm" : "step_arm_off";
+    BuildOptions build;
+    build.step_arm = enabled;
+    BlockModel model(build);
+    for (int c = 0; c < 3; c++)
+        configure(model, c, c == 2 ? 100 : 1024, 0, c == 2 ? 128 : 0);
+    model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
+    model.apb_write(channel_address(2, 0x04), 40u | 100u << 16 | 1u << kStepArmBit);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+
+    while (model.index() < 1000) {
+        const int n = int(model.index());
+        const int steep = n >= 420 ? int(std::lround(400.0 * std::exp(-(n - 420) / 10.0))) : 0;
+        step(model, {late_level(n, 458) + steep, late_level(n, 458) + steep, late_level(n, 458) + steep});
+    }
+
+    std::vector<Event> events[3];
+    for (const Event& event : model.events())
+        events[event.channel].push_back(event);
+    const ChannelModel& on = model.channel(0);
+    const ChannelModel& off = model.channel(1);
+    auto live = [](const ChannelModel& channel, int64_t from, int64_t to) {
+        int count = 0;
+        for (int64_t j = from; j <= to; j++)
+            count += (channel.arm_state_at(j) & kArmLive) != 0;
+        return count;
+    };
+    expect(((on.shadow[1] >> kStepArmBit) & 1) == unsigned(enabled), name, "STEP_ARM kept only with the switch");
+    expect(events[1].size() == 1 && events[1][0].t == 303, name, "STEP_ARM clear: the pulse on the level ignored");
+    expect(live(off, 399, 457) == 0 && (off.arm_state_at(458) & kArmRearmed), name, "dead until the re-arm at 458");
+    if (enabled) {
+        expect(events[0].size() == 2 && events[0][1].arm == 420 && events[0][1].t == 423 && events[0][1].step_only,
+               name, "step arm at 420 and trigger at 423");
+        expect(live(on, 399, 419) == 21 && !(on.arm_state_at(419) & kArmRearmed), name,
+               "live from 399 to 419 before the re-arm");
+    } else {
+        expect(events[0].size() == 1 && live(on, 399, 457) == 0, name, "channel 0 as channel 1");
+    }
+    bool held_late = false;
+    for (int64_t j = 499; j < 1000; j++)
+        held_late = held_late || (model.channel(2).busy_at(j) & kBusyTail);
+    expect(events[2].size() == (enabled ? 2u : 1u), name, "channel 2 step-arms as channel 0");
+    expect((model.channel(2).busy_at(399) & kBusyTail) && (model.channel(2).busy_at(498) & kBusyTail) && !held_late,
+           name, "the hold ends at 398 + FREEZE_TIMEOUT");
+}
+
+// The example of section Input faults: a lane at 100 LSB whose noise runs over 96 to 107, and a
+// 200 LSB pulse at 300 that triggers at t = 303, so the span is 295 to 333. Bit 2 sticks at 0 from
+// t + E - 2 = 331 on channels 0 and 2, and channel 1 keeps it. NOISE_BITS is 3 on channels 0 and 1
+// and 2 on channel 2, which then judges bits 0 and 1 only. The level freeze is off and RUN rises at
+// 200, so the restorer has found the lane before the pulse.
+void stuck_hold(bool enabled) {
+    const char* name = enabled ? "stuck_hold" : "stuck_hold_off";
+    BuildOptions build;
+    build.stuck_hold = enabled;
+    BlockModel model(build);
+    for (int c = 0; c < 3; c++) {
+        configure(model, c, 0, 0, 0);
+        model.apb_write(channel_address(c, 0x3C), uint32_t(c == 2 ? 2 : 3) << 24);
+    }
+    model.apb_write(0x00C, 1);
+
+    uint32_t noise = 12345;
+    while (model.index() < 700) {
+        const int n = int(model.index());
+        if (n == 200) model.apb_write(0x008, 1);
+        noise = noise * 1103515245u + 12345u;
+        const int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
+        const int clean = 96 + int((noise >> 16) % 12) + pulse;
+        const int stuck = n >= 331 ? clean & ~4 : clean;
+        step(model, {stuck, clean, stuck});
+    }
+
+    std::vector<Event> events[3];
+    for (const Event& event : model.events())
+        events[event.channel].push_back(event);
+    auto flagged = [&events](int c) { return events[c].size() == 1 && ((events[c][0].reasons >> kStuck) & 1); };
+    expect(events[0].size() == 1 && events[0][0].t == 303, name, "one trigger at t = 303");
+    expect(((model.channel(0).shadow[15] >> 24) & 3) == (enabled ? 3u : 0u), name, "NOISE_BITS kept only with the switch");
+    expect(flagged(0) == enabled, name, "bit 2 stuck at t + E - 2 gives STUCK only with the rule");
+    expect(!flagged(1), name, "the clean lane never STUCK");
+    expect(!flagged(2), name, "NOISE_BITS 2 leaves bit 2 alone");
+}
+
 }  // namespace
 
 int main() {
@@ -147,5 +240,9 @@ int main() {
     stuck_rise(false);
     stuck_fall(true);
     stuck_fall(false);
+    step_arm(true);
+    step_arm(false);
+    stuck_hold(true);
+    stuck_hold(false);
     return hand_verdict("channel_model");
 }

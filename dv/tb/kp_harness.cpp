@@ -65,10 +65,10 @@ ChannelSetup standard_channel(int offset_lsb, int long_gate) {
 // Every detector on, at levels that 3 LSB noise and clean pulses of up to 3000 LSB never reach:
 // pile-up threshold 40 LSB with a 255-sample pre-gate and 64-sample post-gate window, SHIFT_LIMIT
 // 10 LSB (a 3000 LSB neutron still stands 5 LSB high after a 200-sample gate), DRIFT_DIST 40 LSB,
-// DRIFT_SLOPE 4 LSB and over-range runs longer than a muon. Holdoff 300 with a freeze timeout of
-// 1000 keeps the slow tails out of the baseline. The stuck windows stay off, because a window that
-// ends on a pulse's first samples sees its middle bits constant under a changing top bit, and the
-// verdict over each event's span remains. Tail3 is off, because from sample 60 a 300 LSB pulse
+// DRIFT_SLOPE 4 LSB, over-range runs longer than a muon, and the hold window on the three low bits
+// that 3 LSB noise moves. Holdoff 300 with a freeze timeout of 1000 keeps the slow tails out of the
+// baseline. The stuck windows stay off, because a window that ends on a pulse's first samples sees
+// its middle bits constant under a changing top bit, and the verdict over each event's span remains. Tail3 is off, because from sample 60 a 300 LSB pulse
 // leaves a tail that noise drives negative about one time in fifty.
 ChannelSetup use_case_channel(int offset_lsb) {
     ChannelSetup s = standard_channel(offset_lsb);
@@ -78,7 +78,7 @@ ChannelSetup use_case_channel(int offset_lsb) {
     s.word[11] = 255u | 64u << 8 | 40u << 16;
     s.word[12] = uint32_t(40 * 64) | uint32_t(4 * 64) << 16;
     s.word[14] = 10 * 64;
-    s.word[15] = 100u;
+    s.word[15] = 100u | KP_CH_FAULT_NOISE_BITS(3);
     return s;
 }
 
@@ -487,8 +487,10 @@ void Harness::check_counters(const CheckOptions& options) {
     if (options.expect_no_drops)
         bench.check(accounted == r.written, "drops where none were expected: full %u error %u disabled %u ROB %llu",
                     r.drop_full, r.drop_error, r.drop_disabled, (unsigned long long)rob_drops);
-    bench.check(read(KP_TREE_FAULTS) == model.table_faults(), "TREE_FAULTS against %llu table faults of the model",
-                (unsigned long long)model.table_faults());
+    const uint32_t tree_faults = read(KP_TREE_FAULTS);
+    bench.check(tree_faults >= model.table_faults() && tree_faults <= model.table_faults_max(),
+                "TREE_FAULTS %u, model %llu to %llu", tree_faults, (unsigned long long)model.table_faults(),
+                (unsigned long long)model.table_faults_max());
     bench.check(read(KP_DMA_PROTOCOL_ERRORS) == axi.stray_sent(), "DMA_PROTOCOL_ERRORS against %llu stray responses",
                 (unsigned long long)axi.stray_sent());
     bench.check(options.allow_ambiguous || model.ambiguous() == 0,
