@@ -1,14 +1,15 @@
 #!/usr/bin/env bash
 # Writes the eqcheck job for one top: top, wall-clock budget, threads, reset
 # ('-' for none), what registers without a reset may power up as ('-' for the
-# checker's default), then the libraries
+# checker's default), what an x of the RTL stands for, then the libraries
 set -euo pipefail
 top=$1
 wall=$2
 threads=$3
 reset=$4
 unset_registers=$5
-shift 5
+golden_x=$6
+shift 6
 libraries=$(printf "'%s', " "$@")
 
 cat <<JOB
@@ -20,7 +21,7 @@ verilog_design2_top: '$top'
 liberty_files: [${libraries%, }]
 hints: ['in/stages']
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 budget_wall_s: $wall

@@ -136,8 +136,9 @@ $(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
 # synthesizes again and takes that netlist. The checker refuses inputs in its
 # working folder and paths through links, so the reference and the netlist are
 # copied one folder below it. The macros are compared at their pins. Only
-# exit code 0 passes; 2 is no answer. EQUIV_RESET names the reset, and
-# EQUIV_UNSET what the registers that it leaves unset may power up as.
+# exit code 0 passes; 2 is no answer. EQUIV_RESET names the reset,
+# EQUIV_UNSET what the registers that it leaves unset may power up as, and
+# EQUIV_GOLDEN_X=dont_care lets an x of the RTL stand for any value.
 NETLIST ?= routed
 NETLIST_FILE.routed = $(call PNR_FLOW_DIR,$(1),results)/6_final.v
 NETLIST_FILE.synth = $(call SYNTH_DIR,$(1))/$(TOP).v
@@ -148,6 +149,7 @@ EQUIV_WALL ?= 3600
 EQUIV_THREADS ?= 2
 EQUIV_RESET ?= -
 EQUIV_UNSET ?= -
+EQUIV_GOLDEN_X ?= free
 
 .PHONY: equiv $(addprefix equiv-,$(BUILDS))
 
@@ -163,7 +165,7 @@ $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 	    $(addprefix -G,$(BUILD_PARAMS.$*) $(UNIT_PARAMS)) -f $(RTL_LIST.$*)
 	cp $(call NETLIST_FILE,$*) $(call EQUIV_DIR,$*)/in/net.v
 	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
-	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(EQUIV_THREADS) $(EQUIV_RESET) $(EQUIV_UNSET) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
+	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(EQUIV_THREADS) $(EQUIV_RESET) $(EQUIV_UNSET) $(EQUIV_GOLDEN_X) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
 	cd $(call EQUIV_DIR,$*) && $(EQUIV_TOOL) --config job.yaml
 
 # Reset from unknown state on a netlist (NETLIST as for equivalence), outside
