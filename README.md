@@ -221,14 +221,29 @@ takes, so it is laid out unit by unit, every unit from the same flow settings
 (`syn/config.mk`) and constraints (`syn/constraints.sdc`). Each unit is
 synthesized alone, placed and routed on ASAP7 at 2,000 ps, and timed on
 extracted wires at the slow (WC) and fast (BC) corners. Every port has its
-own minimum (50 ps) and maximum (400 ps) delay, and the reset is timed like
-any other input. A layout passes when every net is routed, the router leaves
-no DRC violation, no setup or hold slack is negative at either corner, and no
-port lacks either delay. `make equiv-full TOP=unit` then proves the routed
-netlist equal to the RTL, and `make reset-x-full TOP=unit` starts the netlist
-from unknown state in the simulator, holds reset for 16 cycles and checks for
-16 cycles after it that every control output is known. With `NETLIST=synth`
-both run on the synthesized netlist instead.
+own minimum (50 ps) and maximum (400 ps) delay, counted from the clock edge
+at a register of the unit, and the reset is timed like any other input. A
+layout passes when every net is routed, the router leaves no DRC violation,
+no setup or hold slack is negative at either corner, and no port lacks
+either delay. `make equiv-full TOP=unit` then proves the routed netlist equal
+to the RTL, and `make reset-x-full TOP=unit` starts the netlist from unknown
+state in the simulator, holds reset for 16 cycles and checks for 16 cycles
+after it that every control output is known. With `NETLIST=synth` both run
+on the synthesized netlist instead.
+
+In the block every unit hangs off one balanced clock tree, so the register
+in the next unit that drives an input port, or takes an output, sees the
+clock edge when the registers of this unit do. A unit laid out alone builds
+its own tree, and on a large die that tree is slow: the 128 macros of
+`kp_hist` spread its registers over a 1.2 mm die, and the clock reaches them
+856 to 900 ps after the clock port at WC. With the port delays counted from
+the clock port, the 50 ps minimum input delay had to be padded out to the
+insertion delay at BC with chains of about 30 hold buffers, and the worst of
+those input paths then missed setup at WC by 11.9 ps. The constraints therefore
+give every port delay against the clock at one register of the unit, which
+each corner times with its own tree. Before the tree is built the clock is
+ideal and the delays read as before. Every unit below was laid out again
+under these constraints.
 
 A unit grows by half or more in layout, nearly all of it hold buffers. The
 50 ps clock uncertainty counts against hold too, so at the fast corner a
@@ -239,22 +254,24 @@ with the load of the machine.
 
 | Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `kp_channel` | 29,898 / 51,315 | 6,121 | 200 / 0 | 4.7 / 0 | 0, 0 | 7 min | no answer in 3,600 s, with and without `EQUIV_RESET=rst_n` (fails) | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
-| `kp_rob` | 20,554 / 45,130 | 5,557 | 600 / 0 | 1.6 / 0 | 0, 0 | 4 min | pass, 32 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
-| `kp_dma` | 28,006 / 56,999 | 6,781 | 502 / 0 | 5.4 / 0 | 0, 0 | 8 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
-| `kp_csr` | 32,647 / 55,805 | 5,760 | 343 / 0 | 6.7 / 0 | 0, 0 | 18 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
-| `kp_rate` | 33,861 / 53,682 | 6,407 | 218 / 0 | 6.7 / 0 | 0, 0 | 6 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
-| `kp_coinc` | 6,046 / 9,179 | 1,010 | 865 / 0 | 4.2 / 0 | 0, 0 | 4 min | pass, 10 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
-| `kp_wave` | 12,885 / 27,822 | 5,496 | 490 / 0 | 5.1 / 0 | 0, 0 | 7 min | pass, 23 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
-| `kp_hist` | 39,852 / 77,995 | 442,584 | -11.9 / -32.2 (fails) | -6.4 / -76.8 (fails) | 0, 0 | 21 min | pass, 33 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_channel` | 31,332 / 49,888 | 6,006 | 277 / 0 | 5.7 / 0 | 0, 0 | 4 min | pass with an x of the RTL taken as any value (`EQUIV_GOLDEN_X=dont_care`), 47 s | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_rob` | 20,580 / 40,377 | 5,101 | 786 / 0 | 5.0 / 0 | 0, 0 | 5 min | pass, 75 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
+| `kp_dma` | 28,138 / 47,420 | 5,857 | 692 / 0 | 6.9 / 0 | 0, 0 | 8 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
+| `kp_csr` | 33,186 / 53,338 | 5,620 | 511 / 0 | 7.6 / 0 | 0, 0 | 7 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
+| `kp_rate` | 33,775 / 50,081 | 6,120 | 433 / 0 | 7.2 / 0 | 0, 0 | 8 min | pass, 2 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
+| `kp_coinc` | 6,018 / 8,708 | 975 | 854 / 0 | 5.4 / 0 | 0, 0 | 4 min | pass, 22 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
+| `kp_wave` | 12,848 / 20,922 | 4,850 | 897 / 0 | 7.0 / 0 | 0, 0 | 5 min | pass, 27 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
+| `kp_hist` | 39,852 / 70,133 | 441,666 | 282 / 0 | 1.2 / 0 | 0, 0 | 15 min | pass, 47 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_tree` (16 slots) | 56,194 / 77,368 | 9,714 | 282 / 0 | 4.6 / 0 | 0, 0 | 8 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make reset-x-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16` (also `NETLIST=synth`) |
 
 The cell counts and areas after layout include the memory macros of
-`kp_rob` (4), `kp_wave` (8) and `kp_hist` (128). Every unit of this table was laid out whole,
-at the sizes of the full build, from a netlist synthesized before synthesis
-took its present settings (see `tools/README.rst`). Each row is of the RTL
-at the time of its run. The channel units (`kp_fe`, `kp_trig`, `kp_gate`),
-the rings of `kp_dma` and `kp_rate` have changed since, and `kp_channel`,
-`kp_dma` and `kp_rate` have not been laid out again.
+`kp_rob` (4), `kp_tree` (4), `kp_wave` (8) and `kp_hist` (128). Every row
+was laid out at the sizes of the full build but `kp_tree`, which was laid out
+with 16 slots in place of 32 (`make pnr-full TOP=kp_tree
+UNIT_PARAMS=NUM_SLOTS=16`, and the same `UNIT_PARAMS` for its equivalence and
+reset runs). The rows of `kp_dma`, `kp_rate`, `kp_hist` and `kp_tree` were
+run on commit f18889d and the others on 11fc30d, and the RTL of those four
+units is the same in both.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
@@ -266,10 +283,11 @@ Not run:
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
   with the paths between units budgeted by the port delays of the
   constraints.
-- `kp_tree` (84,284 cells in synthesis) did not route at full size
-  (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
-  violations and unrouted nets. A layout at reduced size through its
-  `NUM_SLOTS` parameter has not been tried.
+- `kp_tree` at its full 32 slots (84,284 cells in synthesis). An earlier
+  run, under the constraints that timed the ports from the clock port, did
+  not route (`make pnr-full TOP=kp_tree`): the detailed router stopped with
+  1,080 violations and unrouted nets. It has not been tried again, and the
+  table gives the unit at 16 slots.
 - The top-level test on the synthesized netlist of the whole block. A
   gate-level model of 750,000 cells with the top-level testbench was not
   built in the time available.
@@ -291,9 +309,8 @@ Not run:
 | Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, but not all: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON. `make test-top_fault_stuck_loose` is a known failure for this (doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
 | STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
-| Layout of `kp_tree` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets), so it has no layout, equivalence or reset figures. |
-| Layout of `kp_hist` | Laid out whole with its 128 macros on a 1.2 mm die, `kp_hist` routes clean but misses setup at WC by 11.9 ps (5 endpoints, the sequence counters `swap_sequence_reg`, `snap_sequence_reg` and `next_sequence_reg` fed from `s_rec_data`) and hold at BC by 6.4 ps. The worst setup path runs from the input port through about 30 hold buffers that the hold repair added for the 50 ps minimum input delay against the clock tree of so large a die, so the port budget rather than the logic sets it (`make pnr-full TOP=kp_hist`). |
+| Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 47 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
+| Layout of `kp_tree` | `kp_tree` is laid out with 16 of its 32 slots (`make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`). At full size it did not route in an earlier run (1,080 router violations and unrouted nets), and that size has no layout, equivalence or reset figures. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
