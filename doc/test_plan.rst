@@ -1201,6 +1201,20 @@ and reason SHIFT of every record must equal what its windows give.
        ``k + 2`` and ``k + 3`` of IRQ_STATUS.
      - Reading the latched set, Time base
      - passing
+   * - ``probe_rob_pressure``
+     - both
+     - Poisson pulses at 1 Mcps a channel with ready low half the time in runs
+       of up to 20,000 cycles, so the reorder buffer fills and drops, a SWAP
+       between two valid banks every 900 cycles and a PPS edge every 13,000
+       with each latched set read. Every record that arrives matches the
+       model's event in close order. Per channel TRIGGERS equals the records
+       received plus ROB_DROP, SEQUENCE runs without a gap, ROB_DROP is set in
+       IRQ_STATUS, every latched set's elapsed, live and dead equal the rate
+       model's and its class, veto and reason counts equal those of the
+       records between two RATE_SEQUENCE values, and the latched ROB_DROPS add
+       up to the channels' counters.
+     - Event order and drops, Rates and live time
+     - passing (954 drops of 1,630 triggers)
    * - ``probe_random_faults``
      - both
      - Two segments of random sets and forests as in

@@ -318,6 +318,19 @@ double uniform(std::mt19937_64& random, double low, double high) {
     return low + (high - low) * double(random() >> 11) / double(uint64_t(1) << 53);
 }
 
+// Pulses of 300 to 3,000 LSB, 40 % neutron-like, on every lane at one rate per channel
+void poisson_lanes(Harness& h, double rate, int64_t first, int64_t last) {
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].poisson(rate, first, last, 0.4, 300, 3000);
+}
+
+// The standard start with the inverted forest in bank 0 as well, so that every SWAP is accepted
+void start_both_banks(Harness& h, uint32_t ring_bytes) {
+    start(h, ring_bytes);
+    h.run(60);
+    h.load_bank(0, shape_forest(8, true));
+}
+
 // Faults combined in one event
 
 enum Combo {
@@ -834,13 +847,10 @@ void probe_swap_commit_race(Harness& h) {
     std::mt19937_64 random(named_seed("race", h.seed));
     h.reset();
     PortLog log(h);
-    start(h, 16384);
-    h.run(60);
-    h.load_bank(0, shape_forest(8, true));
+    start_both_banks(h, 16384);
     h.axi.max_run = 300;
     const int64_t first = h.model.index() + 200;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+    poisson_lanes(h, 1.0 / 500, first, first + kCycles);
 
     std::vector<int64_t> swap_edges, commit_edges;
     int late_shadows = 0;
@@ -997,8 +1007,7 @@ void probe_reset_phases(Harness& h) {
         h.axi.max_run = random() % 2 ? 0 : 200;
         h.axi.b_delay_max = 24 + int(random() % 200);
         const int64_t first = h.model.index() + 100;
-        for (int c = 0; c < kNumChannels; c++)
-            h.lanes[size_t(c)].poisson(1.0 / 400, first, first + 30000, 0.4, 300, 3000);
+        poisson_lanes(h, 1.0 / 400, first, first + 30000);
         if (epoch == kResetPhases) {
             h.run(12000);
             h.set_run(false);
@@ -1079,8 +1088,7 @@ void probe_backpressure_long(Harness& h) {
     h.axi.max_run = 1000;
     h.axi.b_delay_max = 300;
     const int64_t first = h.model.index() + 300;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+    poisson_lanes(h, 1.0 / 500, first, first + kCycles);
     for (int64_t edge = first + 20000; edge < first + kCycles; edge += 37000) {
         pps_pulse(h, edge);
         host.read_after(edge);
@@ -1098,6 +1106,103 @@ void probe_backpressure_long(Harness& h) {
     expect_corner(h, host.intervals_checked() == 5 && h.model.triggers() >= 3000, "five intervals of traffic");
 }
 
+// Drops at a full reorder buffer among swaps and latches: ready low for up to 20,000 cycles at a
+// time fills the buffer, SWAPs between two valid banks and PPS edges keep coming, and the host
+// ring is large enough never to drop. Per channel TRIGGERS must equal the records received plus
+// ROB_DROP, SEQUENCE must run without a gap (a reorder-buffer drop takes no number), and the
+// latched ROB_DROPS must add up to the channels' counters.
+void probe_rob_pressure(Harness& h) {
+    constexpr int64_t kCycles = 80000;
+    h.reset();
+    RateHost host(h);
+    start_both_banks(h, 65536);
+    const int64_t first = h.model.index() + 300;
+    poisson_lanes(h, 1.0 / 500, first, first + kCycles);
+    h.axi.max_run = 20000;
+    int swaps = 0;
+    for (int64_t edge = first + 7000; edge < first + kCycles; edge += 13000) {
+        while (h.model.index() < edge - 1000) {
+            h.run(900);
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+            swaps++;
+        }
+        pps_pulse(h, edge);
+        host.read_after(edge);
+    }
+    run_until(h, first + kCycles + 500);
+    h.axi.max_run = 0;
+    CheckOptions options;
+    options.expect_no_drops = false;
+    options.rob_drops = true;
+    finish_checks(h, options);
+
+    uint64_t drops = 0;
+    for (int c = 0; c < kNumChannels; c++) {
+        const uint32_t triggers = h.read(KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS));
+        const uint32_t dropped = h.read(KP_COUNTER_ADDR(c, KP_CNT_ROB_DROP));
+        const size_t received = records_of(h, c).size();
+        h.bench.check(triggers == received + dropped, "channel %d: TRIGGERS %u, %zu records and ROB_DROP %u", c,
+                      triggers, received, dropped);
+        drops += dropped;
+    }
+    for (size_t i = 1; i < h.received.size(); i++) {
+        const uint32_t before = KP_REC_SEQUENCE(h.received[i - 1].data());
+        const uint32_t now = KP_REC_SEQUENCE(h.received[i].data());
+        h.bench.check(now == ((before + 1) & 0xFFFF), "SEQUENCE %u after %u", now, before);
+    }
+    h.bench.check(h.read(KP_IRQ_STATUS) & KP_IRQ_ROB_DROP, "ROB_DROP interrupt status clear after %llu drops",
+                  (unsigned long long)drops);
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+
+    // The retired records are the received ones, numbered from 0, so each interval's class and reason
+    // counts come from the records between two RATE_SEQUENCE values
+    std::vector<Event> retired;
+    for (const Record& record : h.received) {
+        Event event;
+        event.channel = int(KP_REC_CHANNEL(record.data()));
+        event.cls = int(KP_REC_CLASS(record.data()));
+        event.veto = KP_REC_VETO(record.data());
+        event.reasons = uint16_t(KP_REC_REASONS(record.data()));
+        retired.push_back(event);
+    }
+    const auto& latches = host.model().latches();
+    uint64_t previous = 0, latched_drops = 0;
+    uint32_t previous_latches = 0;
+    int checked = 0;
+    for (const LatchedSet& set : host.sets()) {
+        if (set.latches == 0 || set.latches > latches.size()) continue;
+        const uint64_t next = HistModel::unwrap(previous, set.sequence);
+        latched_drops += set.rob_drops;
+        const RateSet& cycles = latches[set.latches - 1].cycles;
+        bool times = set.counts.elapsed == cycles.elapsed;
+        for (int c = 0; c < kNumChannels; c++)
+            times = times && set.counts.live[c] == cycles.live[c] && set.counts.dead[c] == cycles.dead[c];
+        h.bench.check(times && set.ring_drops == 0, "latch %u: elapsed, live or dead against the model, RING_DROPS %u",
+                      set.latches, set.ring_drops);
+        if (set.latches == previous_latches + 1) {
+            RateSet want;
+            rate_count_records(want, retired, previous, next);
+            bool same = std::equal(&want.reason[0], &want.reason[kNumReasons], &set.counts.reason[0]);
+            for (int c = 0; c < kNumChannels; c++)
+                same = same && std::equal(&want.cls[c][0], &want.cls[c][4], &set.counts.cls[c][0]) &&
+                       want.vetoed[c] == set.counts.vetoed[c];
+            h.bench.check(same, "latch %u: class, veto or reason counts differ from records %llu to %llu",
+                          set.latches, (unsigned long long)previous, (unsigned long long)next);
+            checked++;
+        }
+        previous = next;
+        previous_latches = set.latches;
+    }
+    h.bench.check(latched_drops == drops, "ROB_DROPS over the intervals %llu, ROB_DROP counters %llu",
+                  (unsigned long long)latched_drops, (unsigned long long)drops);
+    std::printf("%llu reorder-buffer drops of %llu triggers, %d swaps, %d intervals checked\n",
+                (unsigned long long)drops, (unsigned long long)h.model.triggers(), swaps, checked);
+    expect_corner(h, drops >= 100 && h.records_checked >= 500, "drops and records");
+    expect_corner(h, checked >= 6, "latched sets across the drops");
+}
+
 // Latched registers read as PPS latches: a read completing at k + 5 or later returns the new set,
 // an earlier one the previous set, and IRQ_STATUS.PPS is seen from k + 3. Elapsed comes from the
 // PPS edges the test placed, live time from the rate model.
@@ -1107,8 +1212,7 @@ void probe_pps_read_edges(Harness& h) {
     RateHost host(h);
     start(h, 16384);
     const int64_t first = h.model.index() + 300;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].poisson(1.0 / 3000, first, first + 2000 * kEdges, 0.4, 300, 3000);
+    poisson_lanes(h, 1.0 / 3000, first, first + 2000 * kEdges);
 
     // Host polling off, so that nothing delays the timed reads
     h.consume = false;
@@ -1265,8 +1369,7 @@ void probe_ring_toggle(Harness& h) {
     h.axi.max_run = 100;
     start(h, 1024);
     const int64_t first = h.model.index() + 200;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].poisson(1.0 / 500, first, first + kCycles, 0.4, 300, 3000);
+    poisson_lanes(h, 1.0 / 500, first, first + kCycles);
 
     int toggles = 0, stops = 0, early_refused = 0;
     uint64_t errors_seen = 0;
@@ -1536,6 +1639,7 @@ const TopTestEntry kTests[] = {
     {"probe_ring_toggle", probe_ring_toggle, 400000},
     {"probe_bl_ref_capture", probe_bl_ref_capture, 100000},
     {"probe_pileup_edges", probe_pileup_edges, 100000},
+    {"probe_rob_pressure", probe_rob_pressure, 400000},
 };
 
 }  // namespace
