@@ -272,7 +272,8 @@ with 16 slots in place of 32 (`make pnr-full TOP=kp_tree
 UNIT_PARAMS=NUM_SLOTS=16`, and the same `UNIT_PARAMS` for its equivalence and
 reset runs). The rows of `kp_dma`, `kp_rate`, `kp_hist` and `kp_tree` were
 run on commit f18889d and the others on 11fc30d, and the RTL of those four
-units is the same in both.
+units is the same in both. The trigger (`kp_trig`) has changed since
+11fc30d, so the `kp_channel` row is of that commit.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
