@@ -48,7 +48,7 @@ make coverage    # the tests, then line, branch and cover-point coverage of the 
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make formal      # SymbiYosys proofs of four units, each with its cover task
+make formal      # SymbiYosys proofs of five units, each with its cover task
 make formal-sva  # the proofs' properties as concurrent SVA, on unit tests in the second simulator
 make ci          # lint, elab, coverage (with the tests), the mutant rows of CI tests and the proofs, as CI runs them (bash .ci/run)
 ```
@@ -212,9 +212,9 @@ requirements.
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,025 of 1,026 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
-| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in about 5 minutes | proved equivalent or killed | `make mutant-proofs` |
-| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), each with its cover task | all pass | every proof passes | `make formal` |
-| The same properties as concurrent SVA in the second simulator, on eight unit tests | all pass | every test passes | `make formal-sva` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in 5 to 11 minutes | proved equivalent or killed | `make mutant-proofs` |
+| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), the record ring's head and burst order and the drop total handed to the rate unit (unbounded, k-induction at depth 4, 8 to 20 minutes under load), each with its cover task | all pass | every proof passes | `make formal` |
+| The same properties as concurrent SVA in the second simulator, on ten unit tests | all pass | every test passes | `make formal-sva` |
 
 ## Layout
 
@@ -223,14 +223,29 @@ takes, so it is laid out unit by unit, every unit from the same flow settings
 (`syn/config.mk`) and constraints (`syn/constraints.sdc`). Each unit is
 synthesized alone, placed and routed on ASAP7 at 2,000 ps, and timed on
 extracted wires at the slow (WC) and fast (BC) corners. Every port has its
-own minimum (50 ps) and maximum (400 ps) delay, and the reset is timed like
-any other input. A layout passes when every net is routed, the router leaves
-no DRC violation, no setup or hold slack is negative at either corner, and no
-port lacks either delay. `make equiv-full TOP=unit` then proves the routed
-netlist equal to the RTL, and `make reset-x-full TOP=unit` starts the netlist
-from unknown state in the simulator, holds reset for 16 cycles and checks for
-16 cycles after it that every control output is known. With `NETLIST=synth`
-both run on the synthesized netlist instead.
+own minimum (50 ps) and maximum (400 ps) delay, counted from the clock edge
+at a register of the unit, and the reset is timed like any other input. A
+layout passes when every net is routed, the router leaves no DRC violation,
+no setup or hold slack is negative at either corner, and no port lacks
+either delay. `make equiv-full TOP=unit` then proves the routed netlist equal
+to the RTL, and `make reset-x-full TOP=unit` starts the netlist from unknown
+state in the simulator, holds reset for 16 cycles and checks for 16 cycles
+after it that every control output is known. With `NETLIST=synth` both run
+on the synthesized netlist instead.
+
+In the block every unit hangs off one balanced clock tree, so the register
+in the next unit that drives an input port, or takes an output, sees the
+clock edge when the registers of this unit do. A unit laid out alone builds
+its own tree, and on a large die that tree is slow: the 128 macros of
+`kp_hist` spread its registers over a 1.2 mm die, and the clock reaches them
+856 to 900 ps after the clock port at WC. With the port delays counted from
+the clock port, the 50 ps minimum input delay had to be padded out to the
+insertion delay at BC with chains of about 30 hold buffers, and the worst of
+those input paths then missed setup at WC by 11.9 ps. The constraints therefore
+give every port delay against the clock at one register of the unit, which
+each corner times with its own tree. Before the tree is built the clock is
+ideal and the delays read as before. Every unit below was laid out again
+under these constraints.
 
 A unit grows by half or more in layout, nearly all of it hold buffers. The
 50 ps clock uncertainty counts against hold too, so at the fast corner a
@@ -241,22 +256,25 @@ with the load of the machine.
 
 | Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `kp_channel` | 29,898 / 51,315 | 6,121 | 200 / 0 | 4.7 / 0 | 0, 0 | 7 min | no answer in 3,600 s, with and without `EQUIV_RESET=rst_n` (fails) | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
-| `kp_rob` | 20,554 / 45,130 | 5,557 | 600 / 0 | 1.6 / 0 | 0, 0 | 4 min | pass, 32 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
-| `kp_dma` | 28,006 / 56,999 | 6,781 | 502 / 0 | 5.4 / 0 | 0, 0 | 8 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
-| `kp_csr` | 32,647 / 55,805 | 5,760 | 343 / 0 | 6.7 / 0 | 0, 0 | 18 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
-| `kp_rate` | 33,861 / 53,682 | 6,407 | 218 / 0 | 6.7 / 0 | 0, 0 | 6 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
-| `kp_coinc` | 6,046 / 9,179 | 1,010 | 865 / 0 | 4.2 / 0 | 0, 0 | 4 min | pass, 10 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
-| `kp_wave` | 12,885 / 27,822 | 5,496 | 490 / 0 | 5.1 / 0 | 0, 0 | 7 min | pass, 23 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
-| `kp_hist` | 39,852 / 77,995 | 442,584 | -11.9 / -32.2 (fails) | -6.4 / -76.8 (fails) | 0, 0 | 21 min | pass, 33 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_channel` | 31,332 / 49,888 | 6,006 | 277 / 0 | 5.7 / 0 | 0, 0 | 4 min | pass with an x of the RTL taken as any value (`EQUIV_GOLDEN_X=dont_care`), 47 s | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_rob` | 20,580 / 40,377 | 5,101 | 786 / 0 | 5.0 / 0 | 0, 0 | 5 min | pass, 75 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
+| `kp_dma` | 28,138 / 47,420 | 5,857 | 692 / 0 | 6.9 / 0 | 0, 0 | 8 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
+| `kp_csr` | 33,186 / 53,338 | 5,620 | 511 / 0 | 7.6 / 0 | 0, 0 | 7 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
+| `kp_rate` | 33,775 / 50,081 | 6,120 | 433 / 0 | 7.2 / 0 | 0, 0 | 8 min | pass, 2 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
+| `kp_coinc` | 6,018 / 8,708 | 975 | 854 / 0 | 5.4 / 0 | 0, 0 | 4 min | pass, 22 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
+| `kp_wave` | 12,848 / 20,922 | 4,850 | 897 / 0 | 7.0 / 0 | 0, 0 | 5 min | pass, 27 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
+| `kp_hist` | 39,852 / 70,133 | 441,666 | 282 / 0 | 1.2 / 0 | 0, 0 | 15 min | pass, 47 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_tree` (16 slots) | 56,194 / 77,368 | 9,714 | 282 / 0 | 4.6 / 0 | 0, 0 | 8 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make reset-x-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16` (also `NETLIST=synth`) |
 
 The cell counts and areas after layout include the memory macros of
-`kp_rob` (4), `kp_wave` (8) and `kp_hist` (128). Every unit of this table was laid out whole,
-at the sizes of the full build, from a netlist synthesized before synthesis
-took its present settings (see `tools/README.rst`). Each row is of the RTL
-at the time of its run. The channel units (`kp_fe`, `kp_trig`, `kp_gate`),
-the rings of `kp_dma` and `kp_rate` have changed since, and `kp_channel`,
-`kp_dma` and `kp_rate` have not been laid out again.
+`kp_rob` (4), `kp_tree` (4), `kp_wave` (8) and `kp_hist` (128). Every row
+was laid out at the sizes of the full build but `kp_tree`, which was laid out
+with 16 slots in place of 32 (`make pnr-full TOP=kp_tree
+UNIT_PARAMS=NUM_SLOTS=16`, and the same `UNIT_PARAMS` for its equivalence and
+reset runs). The rows of `kp_dma`, `kp_rate`, `kp_hist` and `kp_tree` were
+run on commit f18889d and the others on 11fc30d, and the RTL of those four
+units is the same in both. The trigger (`kp_trig`) has changed since
+11fc30d, so the `kp_channel` row is of that commit.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
@@ -268,10 +286,11 @@ Not run:
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
   with the paths between units budgeted by the port delays of the
   constraints.
-- `kp_tree` (84,284 cells in synthesis) did not route at full size
-  (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
-  violations and unrouted nets. A layout at reduced size through its
-  `NUM_SLOTS` parameter has not been tried.
+- `kp_tree` at its full 32 slots (84,284 cells in synthesis). An earlier
+  run, under the constraints that timed the ports from the clock port, did
+  not route (`make pnr-full TOP=kp_tree`): the detailed router stopped with
+  1,080 violations and unrouted nets. It has not been tried again, and the
+  table gives the unit at 16 slots.
 - The top-level test on the synthesized netlist of the whole block. A
   gate-level model of 750,000 cells with the top-level testbench was not
   built in the time available.
@@ -287,15 +306,15 @@ Not run:
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Coverage of continuous assignments | Verilator's line and branch coverage has points in procedural code only, so logic written as continuous assignments (including their `?:`) is not measured by these figures. Toggle and expression coverage were not run. |
 | Bounded formal proofs | The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20, not beyond. On the reorder buffer the unbounded engines did not close (ABC's pdr was still working after ten minutes, and k-induction failed from an unreachable state), and the forest proof is sized so that every result falls inside its depth. Each proof runs at small sizes with narrow values (see `doc/test_plan.rst`, section Formal proofs). |
+| Scope of the DMA proof | The DMA proof runs with the ring at base 0, rings of 8 or 16 slots, register writes only, the trace ring unused and reset in the first cycle only. Its order proof closes only with helper invariants that name registers of the ring, so a change of the ring's RTL may need them updated. The record balance (once a ring is idle, the records taken equal `WRITTEN` plus the three drop counts) did not close by k-induction in the time available, because the induction also needs the write sequencer's queues tied to the staging pointers. It is checked in every test by a bound checker, not proved. Its cover task does not reach a wrap of the ring, which needs about 30 cycles from reset. The order task took 8 to 20 minutes on the loaded 8-core machine, over the few minutes aimed at for each proof, so it has a wall of 1,800 s (see `doc/test_plan.rst`, section Formal proofs). |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
 | Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, and at the seed of `make test-top_fault_stuck_loose` all of them, but not every one: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON (channel 9 of the binary of `make test-top_fault_stuck_loose_min` run with `+seed=42`; doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). |
 | STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
-| Layout of `kp_tree` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets), so it has no layout, equivalence or reset figures. |
-| Layout of `kp_hist` | Laid out whole with its 128 macros on a 1.2 mm die, `kp_hist` routes clean but misses setup at WC by 11.9 ps (5 endpoints, the sequence counters `swap_sequence_reg`, `snap_sequence_reg` and `next_sequence_reg` fed from `s_rec_data`) and hold at BC by 6.4 ps. The worst setup path runs from the input port through about 30 hold buffers that the hold repair added for the 50 ps minimum input delay against the clock tree of so large a die, so the port budget rather than the logic sets it (`make pnr-full TOP=kp_hist`). |
+| Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 47 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
+| Layout of `kp_tree` | `kp_tree` is laid out with 16 of its 32 slots (`make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`). At full size it did not route in an earlier run (1,080 router violations and unrouted nets), and that size has no layout, equivalence or reset figures. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
