@@ -1097,6 +1097,11 @@ detector of section Pile-up inspector over the logged samples, with the
 baseline the model held for each, and PU_PRE, PU_IN, PU_POST, the SHIFT value
 and reason SHIFT of every record must equal what its windows give.
 
+The probes of both builds run 1.34 million cycles, 373 CPU seconds with
+coverage on the shared machine, which adds under a minute to CI on eight
+cores. Each passed on three further seeds, and the two random ones on 31
+further seeds per build, where only corners of the random draw were missed.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 10 40 18 14
