@@ -1500,7 +1500,9 @@ The record balance (once a ring is idle, the records taken equal
 ``WRITTEN`` plus the three drop counts) was tried the same way and did not
 close: its induction also needs the write sequencer's queues and output
 beats tied to the staging pointers, and each added helper exposed another
-unreachable state. It stays a simulation check (``kp_dma_ring_count_checker``).
+unreachable state. The last attempt, with those tied in as well, was still
+undecided after 20 minutes. The balance stays a simulation check
+(``kp_dma_ring_count_checker``).
 
 Results
 ~~~~~~~
