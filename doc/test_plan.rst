@@ -335,6 +335,55 @@ machine, and the use case on the full build 5 more.
        checked, 0 ROB and ring drops, CLASS_LATENCY_MAX 20
      - 16 Mcps, 0 drops
 
+Tests on the netlist
+~~~~~~~~~~~~~~~~~~~~
+
+``make gate-test-minimal`` and ``make gate-test-full`` run top-level tests on
+the synthesized netlist of a build. The netlist is read in the second
+simulator with the kit's cell models and the project's own models of the
+memory macros, and the testbench is built against it as it is against the
+RTL, since the netlist keeps the ports of ``kp_top`` bit for bit. Seeds and
+plusargs are those of ``make test``, so every register and memory of the
+netlist starts from random state. A test passes on its own checks against
+the model and its exit code, as on the RTL. The bound checkers are left out
+because they watch signals that the netlist no longer has. ``TEST`` names
+the tests (``top_single_pulse_min`` by default) and ``TEST=all`` runs every
+top-level test of the build. The target synthesizes first.
+
+Where ``make test`` has left a log of the same test, the target compares the
+two. The testbench prints the same lines for the same behaviour, so a
+matching log shows that every record, counter and figure that the test
+reports came out as on the RTL. The figures below come from one run of each
+target on the shared machine, so the times are wall-clock times under
+load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 34 18 18
+
+   * - Build, commit
+     - Netlist
+     - Result
+     - Model build
+     - Runs
+   * - minimal, e6d9594
+     - 694,586 cells, 187,647 of them registers
+     - 67 tests. 64 pass, and the three known failures
+       (``fault_stuck_loose_min``, ``live_time_min`` and
+       ``live_time_offset_min``) fail as they do on the RTL. Every log
+       matches the RTL run's.
+     - 200 s, 3.8 GB peak
+     - 3,771 s in all, one after another, at most 66 MB each
+
+The second simulator checks its own build of a model by running part of the
+testbench while it builds. On both netlists that check gave no verdict, so
+the gate-level model rests on the tests alone. A planted fault (one gate
+driving ``m_axi_wdata[5]`` changed to another function) failed
+``single_pulse_min`` with 14 errors. The ``kp_rob`` netlist alone also
+passes ``rob_random`` in the second simulator
+(``make gate-test-full TOP=kp_rob TEST=rob_random``), and in Verilator when
+built by hand with the platform's flip-flop models written for Verilator.
+
 Tests
 -----
 

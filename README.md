@@ -65,6 +65,7 @@ make pnr-full TOP=unit     # one unit synthesized, placed and routed, judged at 
 make equiv-full TOP=unit   # the routed netlist of that unit proved equal to its RTL
 make reset-x-full TOP=unit # that netlist reset from unknown state (NETLIST=synth: the synthesized one)
 make mutant-proofs         # surviving mutant rows proved equivalent to the design
+make gate-test-minimal     # top-level tests on the synthesized netlist of a build (TEST=all: every one)
 ```
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
@@ -190,6 +191,7 @@ requirements.
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
 | Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
+| Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -257,6 +259,14 @@ control output known (`make reset-x-full NETLIST=synth` and
 `make reset-x-minimal NETLIST=synth`). The AXI write data and WLAST stay
 unknown until the first burst, which AXI allows while WVALID is low.
 
+The synthesized netlist of the minimal build also passes the top-level
+tests (`make gate-test-minimal TEST=all`). The second simulator reads the
+netlist with the kit's cell models and our macro models, and the C++
+testbench is built against it unchanged, starting from random state with the
+seeds of `make test`. All 67 tests of the build ran, and each printed the
+same log as on the RTL, so the three known failures fail there in the same
+way. See `doc/test_plan.rst`, section Tests on the netlist.
+
 Not run:
 
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
@@ -266,9 +276,6 @@ Not run:
   (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
   violations and unrouted nets. A layout at reduced size through its
   `NUM_SLOTS` parameter has not been tried.
-- The top-level test on the synthesized netlist of the whole block. A
-  gate-level model of 750,000 cells with the top-level testbench was not
-  built in the time available.
 
 ## Known issues
 
@@ -287,6 +294,7 @@ Not run:
 | Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
+| Gate-level model of the whole block | The second simulator's own check of its build gave no verdict on either whole-block netlist, so the gate-level model is checked only by the tests themselves, and a planted fault on an AXI data bit was caught. Verilator, which would give an independent model, was not run on the whole block: on `kp_rob` alone (20,600 cells) it took 32 s and 690 MB to verilate and 51 s to compile, and the builds are 34 and 37 times larger. The bound checkers do not run on a netlist, since it has none of the signals they watch. No test has run on a routed netlist of the whole block, which has no layout. |
 | Layout of `kp_tree` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets), so it has no layout, equivalence or reset figures. |
 | Layout of `kp_hist` | Laid out whole with its 128 macros on a 1.2 mm die, `kp_hist` routes clean but misses setup at WC by 11.9 ps (5 endpoints, the sequence counters `swap_sequence_reg`, `snap_sequence_reg` and `next_sequence_reg` fed from `s_rec_data`) and hold at BC by 6.4 ps. The worst setup path runs from the input port through about 30 hold buffers that the hold repair added for the 50 ps minimum input delay against the clock tree of so large a die, so the port budget rather than the logic sets it (`make pnr-full TOP=kp_hist`). |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
