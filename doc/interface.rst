@@ -191,16 +191,24 @@ the baseline through.
 
 The tail hold keeps the slow tails of the last pulses of an event out of the
 average after the event has ended. Let ``e`` be the end of the latest event or
-aborted event that ended before index ``j``, and ``q`` the first index after
-``e`` at which the channel is re-armed (section Arm). The hold is on at ``j``
+aborted event that ended before index ``j`` and whose arm found the channel
+re-armed, and ``q`` the first index after ``e`` at which the channel is
+re-armed (section Arm). The hold is on at ``j``
 when ``TAIL_GUARD`` is not 0, ``j <= e + FREEZE_TIMEOUT``, and either the
 channel is not yet re-armed at ``j`` or ``j < q + TAIL_GUARD``. A take at
 index ``j`` ends the hold, which is then off from ``j`` until the next event
-ends. ``TAIL_GUARD`` and ``FREEZE_TIMEOUT`` are those of the set in effect at
-``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
+whose arm found the channel re-armed ends. ``TAIL_GUARD`` and
+``FREEZE_TIMEOUT`` are those of the set in effect at ``j``. With ``FREEZE_TIMEOUT = 0`` there is no tail hold either. The bound
 lets a baseline step that keeps the channel from re-arming through, from index
 ``e + FREEZE_TIMEOUT + 1`` on. The hold only stops the restorer, and the
 channel is live or dead during it as usual.
+
+An event armed by the step rule before the re-arm (``STEP_ARM``, section Arm)
+does not move ``e``. Pulses that keep arming this way while a baseline step
+holds off the re-arm therefore cannot keep the hold on past
+``e + FREEZE_TIMEOUT``, and from then on the restorer takes the quiet samples
+between their events. With ``STEP_ARM`` clear every arm finds the channel
+re-armed, so ``e`` is simply the end of the latest event.
 
 For example, with ``TAIL_GUARD = 128`` and ``FREEZE_TIMEOUT = 1024``, an event
 that ends at ``e = 1000`` on the tail of a late pile-up, which falls below half
@@ -280,6 +288,20 @@ The fine time is the largest ``f`` in 0..63 with
 ``t + f/64`` and ``t + (f+1)/64`` on the straight line through the two samples.
 The hardware finds it by six bisection steps without a divide, and this
 definition is what the bisection returns.
+
+When ``STEP_ARM`` is set and the step rule holds at the arm index ``a``
+(section Arm), the trigger search and the fine time use
+``s'[n] = s[n] - (64 - F)*y[a-1]`` in place of ``s[n]``. This is the CFD of
+``y[n] - y[a-1]``, the signal measured from the sample before the arm. ``B``
+cancels out of ``s'`` wherever the samples involved share one baseline, so the
+trigger of a pulse that arms on a tail does not depend on the restorer. A pulse
+on a high tail also still finds a crossing, where ``s``, which carries
+``(64 - F)`` times the tail, can stay positive. An arm by the level rule alone
+uses ``s``. For example, with ``F = 16`` and ``D = 3`` a pulse arrives on a
+flat tail at 100 LSB and reads 250, 330, 300 and 270 LSB at indices ``a`` to
+``a + 3``. In LSB, ``s`` stays positive there (2,400, 1,120,
+1,600 and 11,680), so it would find no crossing, while ``s'`` reads -2,400,
+-3,680, -3,200 and 6,880 and triggers with ``t = a + 2``.
 
 If no trigger is found with ``n <= a + ARM_TIMEOUT`` (0 taken as 1), the arm
 times out. The channel is then inside the aborted event through index
@@ -513,7 +535,9 @@ off.
   themselves depend on no setting. A bit found this way gives reason STUCK at
   close like the rules above, sets no bit of ``CH_LANE_STATUS``, and does not
   depend on ``STUCK_WINDOW`` or ``PU_THR``. An event with no enabled gate gets
-  no verdict from it.
+  no verdict from it. Every event closes more than 31 cycles after sample
+  ``t + E`` is taken at the port, so the window costs no wait: the class of an
+  event waits for the same verdicts whatever ``NOISE_BITS`` is.
 
   A working lane keeps a bit that its noise moves at random over 32 samples
   about once in ``2^31`` windows, and the change of a higher bit rules out a

@@ -162,6 +162,7 @@
 `define KP_CFG_TAIL_GUARD_LSB 16
 `define KP_CFG_ARM_THR_LSB   32
 `define KP_CFG_FREEZE_LSB    48
+`define KP_CFG_STEP_ARM      63
 `define KP_CFG_CFD_FRAC_LSB  64
 `define KP_CFG_CFD_DELAY_LSB 72
 `define KP_CFG_ARM_TMO_LSB   96
@@ -188,6 +189,8 @@
 `define KP_SHIFT_LIMIT_W     16
 `define KP_CFG_OVR_RUN_LSB   480
 `define KP_CFG_STUCK_WIN_LSB 488
+`define KP_CFG_NOISE_BITS_LSB 504
+`define KP_NOISE_BITS_W      2
 
 // Channel status, per channel
 `define KP_CH_STATUS_W       32

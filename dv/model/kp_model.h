@@ -20,6 +20,7 @@ constexpr int kBaselineLag = 4;
 constexpr int kPreTrigger = 64;
 constexpr int kRecordWords = 8;
 constexpr int kStepArmBit = 31;
+constexpr int kHoldWindow = 32;
 
 enum Reason {
     kStuck = 0,
@@ -78,6 +79,7 @@ struct ChannelConfig {
     int ovr_run_limit = 0;
     int stuck_window = 0;
     bool step_arm = false;
+    int noise_bits = 0;
 
     static ChannelConfig decode(const uint32_t words[16]);
     static bool gate_word_accepted(uint32_t word);
@@ -140,7 +142,11 @@ struct BuildOptions {
     // Span verdict: a rise from below the baseline folded by a stuck bit
     bool stuck_fold = true;
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
-    bool step_arm = false;
+    bool step_arm = true;
+    // CFD of a step-armed event measured from the sample before the arm
+    bool step_cfd = true;
+    // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
+    bool stuck_hold = true;
 };
 
 // Pile-up detector marks per index
@@ -236,6 +242,7 @@ class ChannelModel {
     bool drift_slope_exceeded(int64_t t) const;
     void pileup_detector(int64_t n, const Past& now);
     uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t) const;
+    uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
     void close_event(Event& event, const ChannelConfig& latched, const ForestBank* const banks[2]);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;
 
@@ -284,9 +291,13 @@ class ChannelModel {
     bool rearmed_ = true;
     int64_t arm_index_ = 0;
     bool arm_step_only_ = false;
+    bool arm_chained_ = false;
+    int32_t arm_reference_ = 0;
     int64_t event_end_ = -1;
 
-    // Tail hold: the re-arm index after the last event end, and whether a take or reset ended the hold
+    // Tail hold: the end of the last event armed while re-armed, the re-arm index after it, and
+    // whether a take or reset ended the hold
+    int64_t hold_end_ = -1;
     int64_t rearm_index_ = INT64_MAX / 2;
     bool hold_ended_ = true;
     struct Open {

@@ -98,15 +98,30 @@ class ChannelModel {
     // Re-armed after reset, at a take, and at a valid index outside any event below half the threshold
     const bool rearmed = rearmed_ || out.take || (idle && fe_.quiet(n));
     if (rearmed && !rearmed_) rearm_index_ = n;
-    const bool available = cfg.enable && in.run && in.sample.valid && idle && rearmed && in.slot_free &&
-                           !in_flight && !settling;
-    out.arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    // With STEP_ARM a raw rise of the threshold arms without the re-arm, and the wait for it is live
+    const bool step_ready =
+        cfg.enable && in.run && in.sample.valid && idle && in.slot_free && !in_flight && !settling;
+    const bool available = step_ready && rearmed;
+    const bool steep = n >= 1 && fe_.sample(n - 1).valid && in.sample.x - fe_.sample(n - 1).x >= cfg.threshold();
+    const bool level_arm = available && fe_.y(n - 1) < level && level <= fe_.y(n);
+    out.arm = level_arm || (cfg.step_arm && step_ready && steep);
+    out.live = (cfg.step_arm ? step_ready : available) && !out.arm;
+
+    // What happened while the channel waited for the re-arm
+    const bool waiting = step_ready && !rearmed;
+    waiting_.push_back(waiting);
+    if (waiting) {
+      ++waits_;
+      if (steep) ++steep_in_wait_;
+      if (out.arm) ++arms_in_wait_;
+      if (out.live) ++waits_live_;
+    }
     rearmed_ = rearmed && !out.arm;
-    out.live = available && !out.arm;
     out.inside = !idle || out.arm;
 
-    // Tail hold after the end of the latest event, ended by a take
-    if (out.inside) {
+    // Tail hold after the end of the latest event armed while re-armed, ended by a take
+    if (out.arm) chained_ = !rearmed;
+    if (out.inside && !chained_) {
       last_inside_ = n;
     } else if (out.take) {
       last_inside_ = -1;
@@ -127,21 +142,25 @@ class ChannelModel {
     }
     held_ = out.hold;
 
+    // A step arm searches on s' = s - (64 - F)*y[a-1]
     if (out.arm) {
+      reference_ = cfg.step_arm && steep ? (64 - static_cast<int64_t>(cfg.cfd_fraction)) * fe_.y(n - 1) : 0;
       phase_ = Phase::kSearch;
       arm_ = n;
     }
 
     // Trigger search, from the arm through ARM_TIMEOUT
     if (phase_ == Phase::kSearch) {
-      if (n >= 1 && s_[n - 1] < 0 && s_[n] >= 0) {
+      const int64_t before = n >= 1 ? s_[n - 1] - reference_ : 0;
+      const int64_t now = s_[n] - reference_;
+      if (n >= 1 && before < 0 && now >= 0) {
         TriggerEvent trigger;
         trigger.arm = arm_;
         trigger.t = n - 1;
         const int64_t by_holdoff = trigger.t + cfg.holdoff;
         const int64_t by_gates = trigger.t + cfg.end_max() + 65;
         trigger.end = by_holdoff > by_gates ? by_holdoff : by_gates;
-        trigger.fine = fine_time(s_[n - 1], s_[n]);
+        trigger.fine = fine_time(before, now);
         trigger.delay = cfg.cfd_delay();
         trigger.fraction = cfg.cfd_fraction;
         triggers_.push_back(trigger);
@@ -165,6 +184,13 @@ class ChannelModel {
   const std::vector<TriggerEvent>& triggers() const { return triggers_; }
   const std::vector<int64_t>& takes() const { return takes_; }
   int64_t timeouts() const { return timeouts_; }
+  // Indices at which the channel could arm but for the re-arm, and of those
+  // the ones with a raw rise of the threshold, the arms and the live ones
+  bool waiting(int64_t n) const { return n >= 0 && n < static_cast<int64_t>(waiting_.size()) && waiting_[n]; }
+  int64_t waits() const { return waits_; }
+  int64_t steep_in_wait() const { return steep_in_wait_; }
+  int64_t arms_in_wait() const { return arms_in_wait_; }
+  int64_t waits_live() const { return waits_live_; }
   const HoldEnds& hold_ends() const { return hold_ends_; }
   int64_t cfd(int64_t n) const { return s_[n]; }
   const ChannelConfig& config() const { return config_; }
@@ -176,14 +202,21 @@ class ChannelModel {
   FeModel fe_;
   Phase phase_ = Phase::kIdle;
   int64_t arm_ = 0;
+  int64_t reference_ = 0;
   int64_t end_ = -1;
   int64_t last_take_ = -100;
   bool rearmed_ = true;
   int64_t rearm_index_ = -1;
   int64_t last_inside_ = -1;
+  bool chained_ = false;
   bool held_ = false;
   HoldEnds hold_ends_;
   int64_t timeouts_ = 0;
+  std::vector<bool> waiting_;
+  int64_t waits_ = 0;
+  int64_t steep_in_wait_ = 0;
+  int64_t arms_in_wait_ = 0;
+  int64_t waits_live_ = 0;
   std::vector<int64_t> s_;
   std::vector<TriggerEvent> triggers_;
   std::vector<TriggerEvent> triggers_recent_;

@@ -48,7 +48,7 @@ make coverage    # the tests, then line, branch and cover-point coverage of the 
 make lint        # Verilator -Wall and slang on the full and minimal builds, Verible
 make elab        # synthesis read of both builds: no latch, loop, undriven or multiply driven net
 make mutants     # deliberate test bugs applied to copies of the RTL, each run against its test
-make formal      # SymbiYosys proofs of four units, each with its cover task
+make formal      # SymbiYosys proofs of five units, each with its cover task
 make formal-sva  # the proofs' properties as concurrent SVA, on unit tests in the second simulator
 make ci          # lint, elab, coverage (with the tests), the mutant rows of CI tests and the proofs, as CI runs them (bash .ci/run)
 ```
@@ -85,8 +85,9 @@ the top level on both builds. Each line below has its own tests (see
   14.6 fixed point) with a 16-sample guard, event and gap freeze, a level
   freeze with timeout for pulses that cannot arm, and a tail hold after each
   event; constant-fraction trigger
-  (fraction 0 to 63/64, delay 1 to 32) with leading-edge arm, arm timeout and
-  holdoff; fine time to 1/64 sample by a six-stage bisection; exact 48-bit
+  (fraction 0 to 63/64, delay 1 to 32) with leading-edge arm, an optional
+  step arm on a raw rise of the threshold that does not wait for the re-arm,
+  arm timeout and holdoff; fine time to 1/64 sample by a six-stage bisection; exact 48-bit
   timestamps; live and dead per cycle; exact 32-bit integrals over five gates
   from 64 samples before the trigger to 1,023 after, peak, 10-90% rise time and
   time over threshold; two event slots per channel with final bits.
@@ -112,8 +113,9 @@ the top level on both builds. Each line below has its own tests (see
 - Lane fault detectors: stuck converter bits over lane windows (including a
   stuck high-order bit under small pulses) and over each event's span, where a
   bit that folds a pulse or turns the noise at its edge into steps is caught by
-  the steps it leaves, over-range runs and baseline drift
-  by distance and slope. Each sets a reject reason or sticky lane status and
+  the steps it leaves, and a bit inside the noise that sticks or comes free
+  within the span is caught by a 32-sample hold window that may reach past the
+  span, over-range runs and baseline drift by distance and slope. Each sets a reject reason or sticky lane status and
   raises the lane fault interrupt.
 - Pile-up inspector: one edge detector per channel with a minimum rise of the
   pile-up threshold, pre-gate, in-gate and post-gate windows, and the baseline
@@ -176,12 +178,15 @@ requirements.
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
 | Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
-| Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (94 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
+| Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (96 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
+| Bit 2 sticking and coming free every 500 to 3,000 samples on one channel at 1 Mcps, with NOISE_BITS 3 | all 171 harmed events STUCK (40 of them by the hold window alone); no event flagged by the window among 1,798 on clean lanes at 3 and 2 LSB noise, and at 1.5 LSB with NOISE_BITS 2 | every affected event flagged, no good event flagged | `make test-trig_stuck_loose` |
+| Use case 2, bits 2 to 12 sticking and coming free every 500 to 3,000 samples at 1 Mcps, wherever the pulses are | all 361 harmed events REJECT, none NEUTRON; 313 carry STUCK and the 48 others are rejected by another reason, SHIFT among them | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_loose` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
-| Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024) against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 10 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
+| Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024), level re-arm alone (`STEP_ARM` clear), against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 10 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
 | Use case 3 live time as above, full build | worst 0.92%, 10 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
 | Use case 3 live time as above, long run | worst 0.155% over four intervals of 1,000,000 cycles, 21 of 64 channel intervals over 0.1% (seed 23; 0.67% before the tail hold) | 0.1% on every channel and interval | `make live-time-long` |
 | Use case 3 live time as above, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.34%, 3 of 32 channel intervals over 0.1% (minimal build, seed 22); worst 0.91%, 5 of 32 (full build, seed 27) | 0.1% on every channel and interval | `make test-top_live_time_offset_min`, `make test-top_live_time_offset` |
+| Step arm: steep pulses on a tail before the re-arm, the same with `STEP_ARM` clear, slow pulses and noise in the wait, 2 Mcps from `B` = 0 on a 100 LSB lane | 47 of 47 steep pulses arm and trigger on the tail (none arms with the field clear), no arm in the wait under slow pulses or noise (12,868 waiting indices), baseline 100.02 LSB at the end | every steep pulse arms and triggers, nothing else arms in the wait, restorer reaches the lane | `make test-trig_step_arm` |
 | Restorer's tail hold at 2 Mcps, slow tails of 30 to 50 samples, `TAIL_GUARD` 256 | baseline 0.164 LSB from the lane offset on average (0.841 LSB with `TAIL_GUARD` 0) | under 0.5 LSB and half the distance without the hold | `make test-trig_tail_hold` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
 | Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
@@ -208,9 +213,9 @@ requirements.
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,025 of 1,026 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
-| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in about 5 minutes | proved equivalent or killed | `make mutant-proofs` |
-| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), each with its cover task | all pass | every proof passes | `make formal` |
-| The same properties as concurrent SVA in the second simulator, on eight unit tests | all pass | every test passes | `make formal-sva` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in 5 to 11 minutes | proved equivalent or killed | `make mutant-proofs` |
+| Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), the record ring's head and burst order and the drop total handed to the rate unit (unbounded, k-induction at depth 4, 8 to 20 minutes under load), each with its cover task | all pass | every proof passes | `make formal` |
+| The same properties as concurrent SVA in the second simulator, on ten unit tests | all pass | every test passes | `make formal-sva` |
 
 ## Layout
 
@@ -219,14 +224,29 @@ takes, so it is laid out unit by unit, every unit from the same flow settings
 (`syn/config.mk`) and constraints (`syn/constraints.sdc`). Each unit is
 synthesized alone, placed and routed on ASAP7 at 2,000 ps, and timed on
 extracted wires at the slow (WC) and fast (BC) corners. Every port has its
-own minimum (50 ps) and maximum (400 ps) delay, and the reset is timed like
-any other input. A layout passes when every net is routed, the router leaves
-no DRC violation, no setup or hold slack is negative at either corner, and no
-port lacks either delay. `make equiv-full TOP=unit` then proves the routed
-netlist equal to the RTL, and `make reset-x-full TOP=unit` starts the netlist
-from unknown state in the simulator, holds reset for 16 cycles and checks for
-16 cycles after it that every control output is known. With `NETLIST=synth`
-both run on the synthesized netlist instead.
+own minimum (50 ps) and maximum (400 ps) delay, counted from the clock edge
+at a register of the unit, and the reset is timed like any other input. A
+layout passes when every net is routed, the router leaves no DRC violation,
+no setup or hold slack is negative at either corner, and no port lacks
+either delay. `make equiv-full TOP=unit` then proves the routed netlist equal
+to the RTL, and `make reset-x-full TOP=unit` starts the netlist from unknown
+state in the simulator, holds reset for 16 cycles and checks for 16 cycles
+after it that every control output is known. With `NETLIST=synth` both run
+on the synthesized netlist instead.
+
+In the block every unit hangs off one balanced clock tree, so the register
+in the next unit that drives an input port, or takes an output, sees the
+clock edge when the registers of this unit do. A unit laid out alone builds
+its own tree, and on a large die that tree is slow: the 128 macros of
+`kp_hist` spread its registers over a 1.2 mm die, and the clock reaches them
+856 to 900 ps after the clock port at WC. With the port delays counted from
+the clock port, the 50 ps minimum input delay had to be padded out to the
+insertion delay at BC with chains of about 30 hold buffers, and the worst of
+those input paths then missed setup at WC by 11.9 ps. The constraints therefore
+give every port delay against the clock at one register of the unit, which
+each corner times with its own tree. Before the tree is built the clock is
+ideal and the delays read as before. Every unit below was laid out again
+under these constraints.
 
 A unit grows by half or more in layout, nearly all of it hold buffers. The
 50 ps clock uncertainty counts against hold too, so at the fast corner a
@@ -237,22 +257,25 @@ with the load of the machine.
 
 | Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `kp_channel` | 29,898 / 51,315 | 6,121 | 200 / 0 | 4.7 / 0 | 0, 0 | 7 min | no answer in 3,600 s, with and without `EQUIV_RESET=rst_n` (fails) | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
-| `kp_rob` | 20,554 / 45,130 | 5,557 | 600 / 0 | 1.6 / 0 | 0, 0 | 4 min | pass, 32 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
-| `kp_dma` | 28,006 / 56,999 | 6,781 | 502 / 0 | 5.4 / 0 | 0, 0 | 8 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
-| `kp_csr` | 32,647 / 55,805 | 5,760 | 343 / 0 | 6.7 / 0 | 0, 0 | 18 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
-| `kp_rate` | 33,861 / 53,682 | 6,407 | 218 / 0 | 6.7 / 0 | 0, 0 | 6 min | pass, 1 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
-| `kp_coinc` | 6,046 / 9,179 | 1,010 | 865 / 0 | 4.2 / 0 | 0, 0 | 4 min | pass, 10 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
-| `kp_wave` | 12,885 / 27,822 | 5,496 | 490 / 0 | 5.1 / 0 | 0, 0 | 7 min | pass, 23 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
-| `kp_hist` | 39,852 / 77,995 | 442,584 | -11.9 / -32.2 (fails) | -6.4 / -76.8 (fails) | 0, 0 | 21 min | pass, 33 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_channel` | 31,332 / 49,888 | 6,006 | 277 / 0 | 5.7 / 0 | 0, 0 | 4 min | pass with an x of the RTL taken as any value (`EQUIV_GOLDEN_X=dont_care`), 47 s | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_rob` | 20,580 / 40,377 | 5,101 | 786 / 0 | 5.0 / 0 | 0, 0 | 5 min | pass, 75 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
+| `kp_dma` | 28,138 / 47,420 | 5,857 | 692 / 0 | 6.9 / 0 | 0, 0 | 8 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
+| `kp_csr` | 33,186 / 53,338 | 5,620 | 511 / 0 | 7.6 / 0 | 0, 0 | 7 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
+| `kp_rate` | 33,775 / 50,081 | 6,120 | 433 / 0 | 7.2 / 0 | 0, 0 | 8 min | pass, 2 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
+| `kp_coinc` | 6,018 / 8,708 | 975 | 854 / 0 | 5.4 / 0 | 0, 0 | 4 min | pass, 22 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
+| `kp_wave` | 12,848 / 20,922 | 4,850 | 897 / 0 | 7.0 / 0 | 0, 0 | 5 min | pass, 27 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
+| `kp_hist` | 39,852 / 70,133 | 441,666 | 282 / 0 | 1.2 / 0 | 0, 0 | 15 min | pass, 47 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_tree` (16 slots) | 56,194 / 77,368 | 9,714 | 282 / 0 | 4.6 / 0 | 0, 0 | 8 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make reset-x-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16` (also `NETLIST=synth`) |
 
 The cell counts and areas after layout include the memory macros of
-`kp_rob` (4), `kp_wave` (8) and `kp_hist` (128). Every unit of this table was laid out whole,
-at the sizes of the full build, from a netlist synthesized before synthesis
-took its present settings (see `tools/README.rst`). Each row is of the RTL
-at the time of its run. The channel units (`kp_fe`, `kp_trig`, `kp_gate`),
-the rings of `kp_dma` and `kp_rate` have changed since, and `kp_channel`,
-`kp_dma` and `kp_rate` have not been laid out again.
+`kp_rob` (4), `kp_tree` (4), `kp_wave` (8) and `kp_hist` (128). Every row
+was laid out at the sizes of the full build but `kp_tree`, which was laid out
+with 16 slots in place of 32 (`make pnr-full TOP=kp_tree
+UNIT_PARAMS=NUM_SLOTS=16`, and the same `UNIT_PARAMS` for its equivalence and
+reset runs). The rows of `kp_dma`, `kp_rate`, `kp_hist` and `kp_tree` were
+run on commit f18889d and the others on 11fc30d, and the RTL of those four
+units is the same in both. The trigger (`kp_trig`) has changed since
+11fc30d, so the `kp_channel` row is of that commit.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
@@ -272,31 +295,33 @@ Not run:
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
   with the paths between units budgeted by the port delays of the
   constraints.
-- `kp_tree` (84,284 cells in synthesis) did not route at full size
-  (`make pnr-full TOP=kp_tree`): the detailed router stopped with 1,080
-  violations and unrouted nets. A layout at reduced size through its
-  `NUM_SLOTS` parameter has not been tried.
+- `kp_tree` at its full 32 slots (84,284 cells in synthesis). An earlier
+  run, under the constraints that timed the ports from the clock port, did
+  not route (`make pnr-full TOP=kp_tree`): the detailed router stopped with
+  1,080 violations and unrouted nets. It has not been tried again, and the
+  table gives the unit at 16 slots.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Live time of use case 3 | Missed at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets, against 0.1% (results above). The tail hold took the tails of late pile-ups out of the baseline, which brought the error down from 1.9%. What is left is the noise of the 256-sample average (0.19 LSB rms at 3 LSB noise). The level compares decide on whole LSB, so a decision flips whenever that noise carries the threshold across a code edge, and at 2 Mcps a flipped re-arm or arm now and then changes whether the next pulse arms, which costs up to a whole event, about 0.5% of an interval's live time. A whole-LSB offset puts the threshold exactly on an edge. A longer average narrows the band of offsets that fail but does not help at whole-LSB offsets. Rounding the compare to whole LSB passed the whole-LSB lanes but failed lanes near half an LSB and moved a fault test, so it was taken out (doc/design.rst, section Baseline and live time at high rate). |
+| Live time of use case 3 | With the level re-arm alone (`STEP_ARM` clear) live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
 | Coverage of continuous assignments | Verilator's line and branch coverage has points in procedural code only, so logic written as continuous assignments (including their `?:`) is not measured by these figures. Toggle and expression coverage were not run. |
 | Bounded formal proofs | The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20, not beyond. On the reorder buffer the unbounded engines did not close (ABC's pdr was still working after ten minutes, and k-induction failed from an unreachable state), and the forest proof is sized so that every result falls inside its depth. Each proof runs at small sizes with narrow values (see `doc/test_plan.rst`, section Formal proofs). |
+| Scope of the DMA proof | The DMA proof runs with the ring at base 0, rings of 8 or 16 slots, register writes only, the trace ring unused and reset in the first cycle only. Its order proof closes only with helper invariants that name registers of the ring, so a change of the ring's RTL may need them updated. The record balance (once a ring is idle, the records taken equal `WRITTEN` plus the three drop counts) did not close by k-induction in the time available, because the induction also needs the write sequencer's queues tied to the staging pointers. It is checked in every test by a bound checker, not proved. Its cover task does not reach a wrap of the ring, which needs about 30 cycles from reset. The order task took 8 to 20 minutes on the loaded 8-core machine, over the few minutes aimed at for each proof, so it has a wall of 1,800 s (see `doc/test_plan.rst`, section Formal proofs). |
 | Unit references share an author with the RTL | The unit testbenches of the DMA, integrators, trigger, restorer, pile-up inspector, histograms, rate unit, coincidence and waveform capture were written by their designers. The top-level model, written from the specification alone, checks the same units end to end. |
 | Stuck bit folding a large pulse | The span verdict sees a fold by a rise from below the baseline or by a fall of half the bit's weight. Under a pulse far above the bit's weight (bits 11 and 12 under 4,000 to 12,000 LSB) the folded top can stay above the baseline and the falls stay under half the weight, so such an event carries no STUCK. It still gives a peak and a second edge, and the pile-up inspector rejects it with PU_IN (`make test-top_fault_stuck_sweep`: 31 such events, none NEUTRON). A pulse that barely crosses the edge of a bit, on a lane whose level lies within about a quarter of the bit's weight above the floor of its block, can fold without either step and pass. |
 | Stuck bit outside the span | A pulse that arrives in the last samples of the gate can fold after the span ends, which changes the event's tail without leaving a step inside the span. Such a pulse is pile-up as well, so PU_IN usually rejects the event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did (`make test-top_fault_stuck_sweep`). |
-| Intermittent stuck bit | A bit that sticks or comes free inside an event's span changes value within the span, so no rule of the span verdict sees it. A low bit does little harm to a pulse, but the harm can still flip a class: in the probe with bits sticking and coming free every 500 to 3,000 samples, bit 2 left 10 of 361 harmed events unflagged, 4 of them NEUTRON (`make test-top_fault_stuck_loose`, listed as a known failure). Use case 2 names a bit that sticks and stays stuck, which `make test-top_fault_stuck_sweep` covers. |
+| Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, and at the seed of `make test-top_fault_stuck_loose` all of them, but not every one: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON (channel 9 of the binary of `make test-top_fault_stuck_loose_min` run with `+seed=42`; doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). |
+| STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Equivalence of the routed `kp_channel` | The checker found no relation between the registers of the routed netlist and the RTL within its 3,600 s budget, neither from any power-up state nor with the reset named (`EQUIV_RESET=rst_n`), so the routed channel is not proved equal to its RTL (`make equiv-full TOP=kp_channel`). Every other unit laid out was proved. A run that lets registers without a reset take any value after it, or a longer budget, has not been tried. |
+| Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 47 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
 | Gate-level model of the whole block | The second simulator's own check of its build gave no verdict on either whole-block netlist, so the gate-level model is checked only by the tests themselves, and a planted fault on an AXI data bit was caught. Verilator, which would give an independent model, was not run on the whole block: on `kp_rob` alone (20,600 cells) it took 32 s and 690 MB to verilate and 51 s to compile, and the builds are 34 and 37 times larger. The bound checkers do not run on a netlist, since it has none of the signals they watch. No test has run on a routed netlist of the whole block, which has no layout. |
-| Layout of `kp_tree` | `kp_tree` did not route at full size (1,080 router violations and unrouted nets), so it has no layout, equivalence or reset figures. |
-| Layout of `kp_hist` | Laid out whole with its 128 macros on a 1.2 mm die, `kp_hist` routes clean but misses setup at WC by 11.9 ps (5 endpoints, the sequence counters `swap_sequence_reg`, `snap_sequence_reg` and `next_sequence_reg` fed from `s_rec_data`) and hold at BC by 6.4 ps. The worst setup path runs from the input port through about 30 hold buffers that the hold repair added for the 50 ps minimum input delay against the clock tree of so large a die, so the port budget rather than the logic sets it (`make pnr-full TOP=kp_hist`). |
+| Layout of `kp_tree` | `kp_tree` is laid out with 16 of its 32 slots (`make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`). At full size it did not route in an earlier run (1,080 router violations and unrouted nets), and that size has no layout, equivalence or reset figures. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
