@@ -1148,8 +1148,10 @@ and reason SHIFT of every record must equal what its windows give.
 
 The probes of both builds run 1.34 million cycles, 373 CPU seconds with
 coverage on the shared machine, which adds under a minute to CI on eight
-cores. Each passed on three further seeds, and the two random ones on 31
-further seeds per build, where only corners of the random draw were missed.
+cores. The fault mix, swap race, reset, ring toggle, reorder-buffer and PPS read
+probes also passed on three further seeds on the minimal build. The two random
+probes ran on 37 further seeds on the minimal build and 28 on the full build,
+where the only errors were corners that a seed's random draw missed.
 
 .. list-table::
    :header-rows: 1
