@@ -146,7 +146,7 @@ struct BuildOptions {
     // Arm on a steep leading edge where CH_ARM.STEP_ARM is set, re-armed or not
     bool step_arm = true;
     // Level freeze from half the arm threshold where CH_ARM.FREEZE_HALF is set
-    bool freeze_half = false;
+    bool freeze_half = true;
     // CFD of a step-armed event measured from the sample before the arm
     bool step_cfd = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
