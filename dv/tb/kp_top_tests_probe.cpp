@@ -1203,6 +1203,85 @@ void probe_rob_pressure(Harness& h) {
     expect_corner(h, checked >= 6, "latched sets across the drops");
 }
 
+// COMMIT writes timed to the edge of an arm or of a take
+
+enum CommitCase { kAtArm, kBeforeArm, kAtTake, kBeforeTake, kCommitCases };
+
+// Noise-free pulses whose arm and trigger samples are learned from a first pulse. Each round
+// writes a new ToT threshold and CFD fraction into one channel's shadows and a COMMIT completing
+// inside its event, which the channel takes at the event's end j, then a second COMMIT completing
+// at the arm of the next pulse, the edge before it, at j or at the edge before j. The records'
+// ToT and fine time show which set each event used, and a PPS latch after the run checks the dead
+// cycles of every take against the model.
+void probe_commit_edges(Harness& h) {
+    constexpr int kRounds = 16;
+    constexpr double kSpacing = 700;
+    h.reset();
+    quiet_lanes(h);
+    RateHost host(h);
+    start(h, 16384);
+    int64_t lead[kNumChannels] = {};
+    learn_trigger_leads(h, kPhase, true, lead);
+    int64_t arm_lead[kNumChannels] = {};
+    for (const Event& event : h.model.events())
+        arm_lead[event.channel] = event.arm - event.t;
+
+    // Host polling off, so that nothing delays the timed writes
+    h.consume = false;
+    h.run(40);
+    auto latency = [&h]() {
+        const int64_t posted = h.model.index();
+        const ApbAccess a = h.write(KP_CH_ADDR(0, KP_CH_TOT), 40);
+        return a.index - posted;
+    };
+    const int64_t write_latency = latency();
+
+    int reached[kCommitCases] = {};
+    double at = std::floor(double(h.model.index()) + 300) + kPhase;
+    for (int round = 0; round < kRounds; round++) {
+        const int c = (5 * round) % kNumChannels;
+        const CommitCase kind = CommitCase(round % kCommitCases);
+        const int64_t t = int64_t(std::floor(at)) + lead[c];
+        const int64_t end = t + 264;
+        const double next = at + 300;
+        const int64_t next_arm = int64_t(std::floor(next)) + lead[c] + arm_lead[c];
+        h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, true));
+        h.lanes[size_t(c)].add_pulse(make_pulse(next, 1500, true));
+
+        // A new set, committed while the first event runs
+        run_until(h, t + 100);
+        ChannelSetup s = standard_channel(h.lanes[size_t(c)].offset());
+        s.word[2] = KP_CH_CFD_FRACTION(8 + 4 * (round % 5)) | KP_CH_CFD_DELAY(3);
+        s.word[10] = uint32_t(60 + 25 * (round % 7));
+        h.expect_write(KP_CH_ADDR(c, KP_CH_CFD), s.word[2], false, "CFD shadow");
+        h.expect_write(KP_CH_ADDR(c, KP_CH_TOT), s.word[10], false, "TOT shadow");
+        h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT inside the event");
+
+        // The second COMMIT, with one more change to its shadows
+        const int64_t targets[kCommitCases] = {next_arm, next_arm - 1, end + 1, end};
+        const int64_t target = targets[kind];
+        run_until(h, target - write_latency - 2);
+        h.expect_write(KP_CH_ADDR(c, KP_CH_TOT), s.word[10] + 15, false, "TOT shadow");
+        run_until(h, target - write_latency);
+        const ApbAccess commit = h.write(KP_COMMIT, KP_COMMIT_GO);
+        h.bench.check(!commit.slverr, "timed COMMIT refused");
+        reached[kind] += commit.index == target;
+        std::printf("channel %2d: trigger at %lld, event end %lld, COMMIT at edge %lld (case %d)\n", c, (long long)t,
+                    (long long)end, (long long)commit.index, kind);
+        at = next + kSpacing;
+        run_until(h, int64_t(next) + 400);
+    }
+    h.consume = true;
+    h.run(1000);
+    finish_checks(h);
+    const int64_t edge = h.model.index() + 10;
+    pps_pulse(h, edge);
+    host.read_after(edge);
+    host.check(rob_drop_total(h));
+    for (int kind = 0; kind < kCommitCases; kind++)
+        expect_corner(h, reached[kind] >= 3, "a COMMIT completing at an arm, a take or the edge before");
+}
+
 // Latched registers read as PPS latches: a read completing at k + 5 or later returns the new set,
 // an earlier one the previous set, and IRQ_STATUS.PPS is seen from k + 3. Elapsed comes from the
 // PPS edges the test placed, live time from the rate model.
@@ -1640,6 +1719,7 @@ const TopTestEntry kTests[] = {
     {"probe_bl_ref_capture", probe_bl_ref_capture, 100000},
     {"probe_pileup_edges", probe_pileup_edges, 100000},
     {"probe_rob_pressure", probe_rob_pressure, 400000},
+    {"probe_commit_edges", probe_commit_edges, 100000},
 };
 
 }  // namespace
