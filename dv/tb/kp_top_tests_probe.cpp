@@ -1205,16 +1205,17 @@ void probe_rob_pressure(Harness& h) {
 
 // COMMIT writes timed to the edge of an arm or of a take
 
-enum CommitCase { kAtArm, kBeforeArm, kAtTake, kBeforeTake, kCommitCases };
+enum CommitCase { kAtArm, kBeforeArm, kAtTake, kBeforeTake, kTakeDecided, kTakeCycle, kCommitCases };
 
 // Noise-free pulses whose arm and trigger samples are learned from a first pulse. Each round
 // writes a new ToT threshold and CFD fraction into one channel's shadows and a COMMIT completing
-// inside its event, which the channel takes at the event's end j, then a second COMMIT completing
-// at the arm of the next pulse, the edge before it, at j or at the edge before j. The records'
+// inside its event, which the channel takes at the index j after the event's end, then a second
+// COMMIT completing at the arm of the next pulse, the edge before it, or at j - 1, j, j + 2 or
+// j + 3. The records'
 // ToT and fine time show which set each event used, and a PPS latch after the run checks the dead
 // cycles of every take against the model.
 void probe_commit_edges(Harness& h) {
-    constexpr int kRounds = 16;
+    constexpr int kRounds = 18;
     constexpr double kSpacing = 700;
     h.reset();
     quiet_lanes(h);
@@ -1258,7 +1259,7 @@ void probe_commit_edges(Harness& h) {
         h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT inside the event");
 
         // The second COMMIT, with one more change to its shadows
-        const int64_t targets[kCommitCases] = {next_arm, next_arm - 1, end + 1, end};
+        const int64_t targets[kCommitCases] = {next_arm, next_arm - 1, end + 1, end, end + 3, end + 4};
         const int64_t target = targets[kind];
         run_until(h, target - write_latency - 2);
         h.expect_write(KP_CH_ADDR(c, KP_CH_TOT), s.word[10] + 15, false, "TOT shadow");
