@@ -380,6 +380,22 @@ load.
        matches the RTL run's.
      - 200 s, 3.8 GB peak
      - 3,771 s in all, one after another, at most 66 MB each
+   * - full, e6d9594
+     - 767,906 cells, 204,141 of them registers
+     - 67 tests. 64 pass, and the three known failures (``fault_stuck_loose``,
+       ``live_time`` and ``live_time_offset``) fail as they do on the RTL.
+       66 logs match the RTL run's, and the RTL run of
+       ``hist_boundary_swap`` reached its wall-clock limit under load, so
+       that one was not compared.
+     - 261 s, 4.3 GB peak
+     - 4,698 s in all, one after another, at most 58 MB each
+   * - minimal, f18889d
+     - 696,120 cells
+     - 57 tests with the same outcomes (``use_case_psd_short_min`` on a
+       second run, once its output folder was its own), and every log
+       matches the RTL run's.
+     - 41 to 82 s, 3.9 GB peak
+     - 1,241 s in all with the model build
 
 The second simulator checks its own build of a model by running part of the
 testbench while it builds. On both netlists that check gave no verdict, so

@@ -198,6 +198,7 @@ requirements.
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
 | Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
 | Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
+| Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -283,13 +284,14 @@ control output known (`make reset-x-full NETLIST=synth` and
 `make reset-x-minimal NETLIST=synth`). The AXI write data and WLAST stay
 unknown until the first burst, which AXI allows while WVALID is low.
 
-The synthesized netlist of the minimal build also passes the top-level
-tests (`make gate-test-minimal TEST=all`). The second simulator reads the
-netlist with the kit's cell models and our macro models, and the C++
-testbench is built against it unchanged, starting from random state with the
-seeds of `make test`. All 67 tests of the build ran, and each printed the
-same log as on the RTL, so the three known failures fail there in the same
-way. See `doc/test_plan.rst`, section Tests on the netlist.
+The synthesized netlists of both builds also pass the top-level tests
+(`make gate-test-minimal TEST=all`, `make gate-test-full TEST=all`). The
+second simulator reads the netlist with the kit's cell models and our macro
+models, and the C++ testbench is built against it unchanged, starting from
+random state with the seeds of `make test`. All 67 tests of each build ran,
+and every log compared with an RTL run of the same test was the same, so the
+three known failures of each build fail there in the same way. See
+`doc/test_plan.rst`, section Tests on the netlist.
 
 Not run:
 
