@@ -1355,16 +1355,18 @@ where the only errors were corners that a seed's random draw missed.
      - both
      - Noise-free pulse pairs with host polling paused. Each round writes a
        new CFD fraction and ToT threshold into one channel's shadows and a
-       COMMIT inside the first event, which the channel takes at the event's
-       end, then one more shadow write and a second COMMIT timed to complete
-       at the arm of the second pulse, the edge before it, the take index or
-       the edge before the take. ToT and fine time in the records show which
+       COMMIT inside the first event, which the channel takes at the index
+       ``j`` after the event's end, then one more shadow write and a second
+       COMMIT timed to complete at the arm of the second pulse, the edge
+       before it, or at ``j - 1``, ``j``, ``j + 2`` and ``j + 3``. ToT and
+       fine time in the records show which
        set each event used, and a PPS latch after the run checks every take's
        dead indices against the model. Corner: each COMMIT completes on its
        planned edge.
      - Configuration and commit, Requests that meet
-     - failing (known issue): a COMMIT completing at the take index leaves
-       the design one dead index short of the model
+     - failing (known issue): a COMMIT completing at ``j`` or ``j + 2`` is
+       served by the take at ``j`` in the design, where the model takes the
+       set again
    * - ``probe_random_faults``
      - both
      - Two segments of random sets and forests as in
