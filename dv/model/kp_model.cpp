@@ -723,9 +723,10 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
     }
     if (address == 0x05000 && build.coinc) coinc.write_window(index_ - 1, data);
     if (address == 0x00C) {
+        // A COMMIT completing by edge j + 2 is served by the take at j, as a shadow write is
         if (data & 1)
             for (ChannelModel& c : channel_)
-                c.commit_pending = true;
+                if (index_ - 1 > c.take_index() + 2) c.commit_pending = true;
         return true;
     }
     if (address >= 0x01000 && address < 0x01800) {
