@@ -721,8 +721,11 @@ completes at edge ``j + 2`` or earlier is part of the set taken at index
 while its slots are still held. Open slots keep what they
 latched at their trigger. ``COMMIT`` reads back the channels that have not yet
 taken the set. A shadow written after ``COMMIT`` and before the channel takes the
-set is taken with it. A ``COMMIT`` in the cycle a channel takes a set leaves the
-channel pending, so it takes the set again at its next idle index.
+set is taken with it. A ``COMMIT`` that completes at edge ``j + 2`` or earlier
+while the channel is pending is served by the take at ``j``, as its shadow
+writes are. One that completes at edge ``j + 3``, in the cycle of the take,
+leaves the channel pending, so it takes the set again at its next idle index
+from ``j + 4`` on.
 
 Classification
 --------------
@@ -2319,7 +2322,10 @@ Requests that meet
      - The arm uses the old set; the channel takes the new set at the end of
        the event.
    * - COMMIT in the cycle a channel takes a set
-     - The channel stays pending and takes the shadow again when next idle.
+     - A COMMIT completing at edge ``j + 3`` of the take at index ``j`` leaves
+       the channel pending, and it takes the shadow again when next idle. One
+       completing at edge ``j + 2`` or earlier while the channel is pending is
+       served by the take at ``j``.
    * - TIME_CTRL arm write in the PPS load cycle
      - The arm waits for the next PPS edge.
    * - Two channels closing in one cycle
