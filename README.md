@@ -314,6 +314,7 @@ Not run:
 |---|---|
 | Live time of use case 3 with `STEP_ARM` clear | With the level re-arm alone live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
+| Pulses under the arm threshold | The level freeze starts at `ARM_THR`, or at half of it with `FREEZE_HALF`, so a pulse that never reaches that level, and cannot arm, is averaged into the baseline with its whole area. Pulses of 30 to 45 LSB against `ARM_THR` 50, one per 300 samples, move the baseline by 6.1 LSB with the bit clear and 0.36 LSB with it set (`make test-fe_freeze_half`). Pulses under half the threshold are not caught by either. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
 | Class latency for large bursts | A burst of seven events closing together with k = 2 takes 37 cycles after close, which with the 5-cycle close lag can reach 42 cycles from the last gate, over the 40-cycle target. Sixteen simultaneous closes measured 41 cycles (`make test-top_close_all_min`). The use-case run stays at 19. |
