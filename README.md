@@ -190,6 +190,7 @@ requirements.
 | Use case 3 live time as above, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.34%, 3 of 32 channel intervals over 0.1% (minimal build, seed 22); worst 0.91%, 5 of 32 (full build, seed 27) | 0.1% on every channel and interval | `make test-top_live_time_offset_min`, `make test-top_live_time_offset` |
 | Use case 3 live time as above with `STEP_ARM` set, worse of two lane seeds | worst 0.0042% (minimal build, seed 22) and 0.0044% (full build, seed 27), 0 of 32 channel intervals over 0.1%, no arm timeout | 0.1% on every channel and interval | `make test-top_live_time_step_min`, `make test-top_live_time_step` |
 | Use case 3 live time with `STEP_ARM` set, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.0000% (minimal build, seed 22) and 0.0041% (full build, seed 27), 0 of 32 channel intervals over 0.1% | 0.1% on every channel and interval | `make test-top_live_time_step_offset_min`, `make test-top_live_time_step_offset` |
+| Use case 3 live time with `STEP_ARM` set, long run | worst 0.0006% over four intervals of 1,000,000 cycles, 0 of 64 channel intervals over 0.1% (minimal build, seed 23) | 0.1% on every channel and interval | `make live-time-step-long` |
 | Step arm: steep pulses on a tail before the re-arm, the same with `STEP_ARM` clear, slow pulses and noise in the wait, 2 Mcps from `B` = 0 on a 100 LSB lane | 47 of 47 steep pulses arm and trigger on the tail (none arms with the field clear), no arm in the wait under slow pulses or noise (12,868 waiting indices), baseline 100.02 LSB at the end | every steep pulse arms and triggers, nothing else arms in the wait, restorer reaches the lane | `make test-trig_step_arm` |
 | Restorer's tail hold at 2 Mcps, slow tails of 30 to 50 samples, `TAIL_GUARD` 256 | baseline 0.164 LSB from the lane offset on average (0.841 LSB with `TAIL_GUARD` 0) | under 0.5 LSB and half the distance without the hold | `make test-trig_tail_hold` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
