@@ -2,10 +2,13 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <memory>
+#include <random>
 #include <string>
 
 #include "kp_count_host.h"
 #include "kp_true_live.h"
+
 
 
 using namespace kp;
@@ -287,7 +290,78 @@ void step_arm(Harness& h) {
                 step_only, flagged, dead_through, slow_held, slow_level, live_mask);
 }
 
+// FREEZE_HALF
+
+// Bumps peaking at about 30 to 40 LSB, between half and all of ARM_THR 50, that fall away within
+// the 64-sample holdoff, every 150 samples on every lane, and then one ordinary pulse. Channels 0 to 7 set FREEZE_HALF and must keep
+// the bumps out of the baseline; channels 8 to 15 average them in. CH_BASELINE of every channel is
+// read every 500 cycles and must equal the model's.
+void freeze_half(Harness& h) {
+    constexpr int kHalfChannels = 8;
+    h.reset();
+    start_with(h, [](int c, ChannelSetup& s) {
+        s.word[1] = KP_CH_ARM_THR(50) | KP_CH_ARM_FREEZE(1024) | (c < kHalfChannels ? KP_CH_ARM_FREEZE_HALF : 0);
+    });
+    const int64_t first = h.model.index() + 500;
+    constexpr int64_t kLength = 30000;
+    std::mt19937_64 random(named_seed("bumps", h.seed));
+    for (int64_t at = first; at < first + kLength; at += 150)
+        for (int c = 0; c < kNumChannels; c++) {
+            Pulse bump;
+            bump.start = double(at) + 7.0 * c + double(random() % 1000) / 1000;
+            bump.amplitude = 60 + double(random() % 19);
+            bump.shape = PulseShape{2.0, 6.0, 20.0, 0.2};
+            h.lanes[size_t(c)].add_pulse(bump);
+        }
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].add_pulse(make_pulse(double(first + kLength + 100 + 11 * c), 1500, c & 1));
+
+    int reads = 0, mismatches = 0, late_reads = 0;
+    double distance[kNumChannels] = {};
+    while (h.model.index() < first + kLength) {
+        std::vector<std::shared_ptr<ApbAccess>> accesses;
+        for (int c = 0; c < kNumChannels; c++)
+            accesses.push_back(h.post(KP_CH_ADDR(c, KP_CH_BASELINE), 0, false));
+        while (!accesses.back()->done)
+            h.cycle();
+        for (int c = 0; c < kNumChannels; c++) {
+            const uint32_t want = uint32_t(h.model.channel(c).baseline_at(accesses[size_t(c)]->index - 1)) & 0xFFFFF;
+            reads++;
+
+            // Distance from the lane's true offset over the second half of the run
+            if (accesses[size_t(c)]->index > first + kLength / 2) {
+                const int32_t read = int32_t(accesses[size_t(c)]->rdata << 12) >> 12;
+                distance[c] += read / 64.0 - h.lanes[size_t(c)].true_offset();
+                late_reads += c == 0;
+            }
+            if (accesses[size_t(c)]->rdata != want && mismatches++ < 8)
+                h.bench.check(false, "channel %d: CH_BASELINE 0x%05x at edge %lld, model 0x%05x", c,
+                              accesses[size_t(c)]->rdata, (long long)accesses[size_t(c)]->index, want);
+        }
+        h.run(500);
+    }
+    h.bench.check(mismatches == 0, "%d of %d CH_BASELINE reads differ from the model", mismatches, reads);
+    h.run(1000);
+    finish_checks(h);
+
+    double worst_half = 0, least_plain = 1e9;
+    for (int c = 0; c < kNumChannels; c++) {
+        distance[c] /= std::max(late_reads, 1);
+        if (c < kHalfChannels)
+            worst_half = std::max(worst_half, std::fabs(distance[c]));
+        else
+            least_plain = std::min(least_plain, distance[c]);
+    }
+    h.bench.check(worst_half < 1.0, "FREEZE_HALF: baseline %.2f LSB from the offset", worst_half);
+    expect_corner(h, least_plain > 2.0, "the bumps pull up a baseline without FREEZE_HALF");
+    expect_corner(h, reads >= 50 * kNumChannels, "CH_BASELINE read through the run");
+    std::printf("freeze half: baseline from the offset %.2f LSB at worst with FREEZE_HALF, %.2f LSB at least "
+                "without, %d reads\n",
+                worst_half, least_plain, reads);
+}
+
 const TopTestEntry kTests[] = {
+    {"freeze_half", freeze_half, 100000},
     {"step_arm", step_arm, 200000},
     {"live_time", live_time, 400000},
     {"live_time_long", live_time_long, 5000000},

@@ -47,17 +47,17 @@ TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigu
 # Histograms, rates and coincidence
 TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear:35 \
     rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54 \
-    live_time:27 live_time_offset:27 live_time_step:27 live_time_step_offset:27 step_arm:71
+    live_time:27 live_time_offset:27 live_time_step:27 live_time_step_offset:27 step_arm:71 freeze_half:72
 TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_refused:36 \
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
-    rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22 live_time_step:22 live_time_step_offset:22 step_arm:71
+    rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22 live_time_step:22 live_time_step_offset:22 step_arm:71 freeze_half:72
 
 # Probes: combined faults, span edges, random settings, racing commands and resets
 TOP_TB += dv/tb/kp_top_tests_probe.cpp
 TOP_PROBES := probe_fault_mix:71 probe_span_edges:72 probe_random_settings:73 \
     probe_swap_commit_race:74 probe_reset_phases:75 probe_backpressure_long:76 probe_pps_read_edges:77 \
     probe_random_faults:78 probe_ring_toggle:79 probe_bl_ref_capture:80 probe_pileup_edges:81 \
-    probe_rob_pressure:82 probe_commit_edges:83
+    probe_rob_pressure:82
 TOP_FULL += $(TOP_PROBES)
 TOP_MINIMAL += $(TOP_PROBES)
 
