@@ -255,7 +255,7 @@ with the load of the machine.
 
 | Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
 |---|---|---|---|---|---|---|---|---|---|
-| `kp_channel` | 31,332 / 49,888 | 6,006 | 277 / 0 | 5.7 / 0 | 0, 0 | 4 min | pass with an x of the RTL taken as any value (`EQUIV_GOLDEN_X=dont_care`), 47 s | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_channel` | 32,061 / 50,778 | 6,133 | 288 / 0 | 5.9 / 0 | 0, 0 | 3 min | pass with an x of the RTL taken as any value (`EQUIV_GOLDEN_X=dont_care`), 15 s | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
 | `kp_rob` | 20,580 / 40,377 | 5,101 | 786 / 0 | 5.0 / 0 | 0, 0 | 5 min | pass, 75 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
 | `kp_dma` | 28,138 / 47,420 | 5,857 | 692 / 0 | 6.9 / 0 | 0, 0 | 8 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
 | `kp_csr` | 33,186 / 53,338 | 5,620 | 511 / 0 | 7.6 / 0 | 0, 0 | 7 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
@@ -264,16 +264,20 @@ with the load of the machine.
 | `kp_wave` | 12,848 / 20,922 | 4,850 | 897 / 0 | 7.0 / 0 | 0, 0 | 5 min | pass, 27 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
 | `kp_hist` | 39,852 / 70,133 | 441,666 | 282 / 0 | 1.2 / 0 | 0, 0 | 15 min | pass, 47 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
 | `kp_tree` (16 slots) | 56,194 / 77,368 | 9,714 | 282 / 0 | 4.6 / 0 | 0, 0 | 8 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make reset-x-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16` (also `NETLIST=synth`) |
+| `kp_tree` | 88,246 / 125,336 | 14,843 | 263 / 0 | 3.3 / 0 | 0, 0 | 9 min | pass, 82 s | pass / pass | `make pnr-full TOP=kp_tree OR_SEED=2`, `make equiv-full TOP=kp_tree`, `make reset-x-full TOP=kp_tree` (also `NETLIST=synth`) |
 
 The cell counts and areas after layout include the memory macros of
 `kp_rob` (4), `kp_tree` (4), `kp_wave` (8) and `kp_hist` (128). Every row
-was laid out at the sizes of the full build but `kp_tree`, which was laid out
-with 16 slots in place of 32 (`make pnr-full TOP=kp_tree
-UNIT_PARAMS=NUM_SLOTS=16`, and the same `UNIT_PARAMS` for its equivalence and
-reset runs). The rows of `kp_dma`, `kp_rate`, `kp_hist` and `kp_tree` were
-run on commit f18889d and the others on 11fc30d, and the RTL of those four
-units is the same in both. The trigger (`kp_trig`) has changed since
-11fc30d, so the `kp_channel` row is of that commit.
+is at the sizes of the full build but the first `kp_tree` row, which has 16
+slots in place of 32 (`UNIT_PARAMS=NUM_SLOTS=16`). At full size `kp_tree`
+routed every net with the router's default seed but left 12 violations along
+the pin edge of one table macro on M4 (end-of-line and metal spacing, and
+two shorts on which extraction stopped). With the detailed router's seed set
+to 2 (`OR_SEED=2`) it routed clean. The rows of `kp_dma`, `kp_rate`,
+`kp_hist` and the 16-slot `kp_tree` were run on commit f18889d,
+`kp_channel` and the full-size `kp_tree` on 2da533e and the others on
+11fc30d, and no unit's RTL has changed between the commit of its run and
+2da533e.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
@@ -285,11 +289,6 @@ Not run:
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
   with the paths between units budgeted by the port delays of the
   constraints.
-- `kp_tree` at its full 32 slots (84,284 cells in synthesis). An earlier
-  run, under the constraints that timed the ports from the clock port, did
-  not route (`make pnr-full TOP=kp_tree`): the detailed router stopped with
-  1,080 violations and unrouted nets. It has not been tried again, and the
-  table gives the unit at 16 slots.
 - The top-level test on the synthesized netlist of the whole block. A
   gate-level model of 750,000 cells with the top-level testbench was not
   built in the time available.
@@ -312,8 +311,8 @@ Not run:
 | Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, and at the seed of `make test-top_fault_stuck_loose` all of them, but not every one: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON (channel 9 of the binary of `make test-top_fault_stuck_loose_min` run with `+seed=42`; doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). |
 | STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 47 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
-| Layout of `kp_tree` | `kp_tree` is laid out with 16 of its 32 slots (`make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`). At full size it did not route in an earlier run (1,080 router violations and unrouted nets), and that size has no layout, equivalence or reset figures. |
+| Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 15 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
+| Layout of `kp_tree` | At full size `kp_tree` routes clean only with the detailed router's seed set to 2 (`make pnr-full TOP=kp_tree OR_SEED=2`). The default seed left 12 violations at the pin edge of one table macro, and under the earlier constraints, which timed the ports from the clock port, the unit did not route at all (1,080 violations and unrouted nets). No seed but these two has been tried. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
