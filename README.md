@@ -59,12 +59,14 @@ Longer runs stay outside CI:
 make top-long              # use case 1 on both builds and the forest rate at the top level
 make top-psd               # use case 3 against the floating-point reference in dv/uc3 (NumPy)
 make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
+make live-time-step-long   # the same with STEP_ARM set
 make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
 make margin TOP=unit       # one unit built for speed, endpoints under 200 ps listed
 make pnr-full TOP=unit     # one unit synthesized, placed and routed, judged at both corners
 make equiv-full TOP=unit   # the routed netlist of that unit proved equal to its RTL
 make reset-x-full TOP=unit # that netlist reset from unknown state (NETLIST=synth: the synthesized one)
 make mutant-proofs         # surviving mutant rows proved equivalent to the design
+make gate-test-minimal     # top-level tests on the synthesized netlist of a build (TEST=all: every one)
 ```
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
@@ -82,7 +84,8 @@ the top level on both builds. Each line below has its own tests (see
 - Channel front end (`kp_fe`, `kp_trig`, `kp_gate`, `kp_channel`): lane
   register with gap handling, gated baseline restorer (2^4 to 2^10 samples,
   14.6 fixed point) with a 16-sample guard, event and gap freeze, a level
-  freeze with timeout for pulses that cannot arm, and a tail hold after each
+  freeze with timeout for pulses that cannot arm (from half the threshold
+  with `FREEZE_HALF`), and a tail hold after each
   event; constant-fraction trigger
   (fraction 0 to 63/64, delay 1 to 32) with leading-edge arm, an optional
   step arm on a raw rise of the threshold that does not wait for the re-arm,
@@ -181,20 +184,25 @@ requirements.
 | Bit 2 sticking and coming free every 500 to 3,000 samples on one channel at 1 Mcps, with NOISE_BITS 3 | all 171 harmed events STUCK (40 of them by the hold window alone); no event flagged by the window among 1,798 on clean lanes at 3 and 2 LSB noise, and at 1.5 LSB with NOISE_BITS 2 | every affected event flagged, no good event flagged | `make test-trig_stuck_loose` |
 | Use case 2, bits 2 to 12 sticking and coming free every 500 to 3,000 samples at 1 Mcps, wherever the pulses are | all 361 harmed events REJECT, none NEUTRON; 313 carry STUCK and the 48 others are rejected by another reason, SHIFT among them | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_loose` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
-| Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024), level re-arm alone (`STEP_ARM` clear), against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 10 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
-| Use case 3 live time as above, full build | worst 0.92%, 10 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
+| Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024), level re-arm alone (`STEP_ARM` clear), against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 14 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
+| Use case 3 live time as above, full build | worst 0.92%, 17 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
 | Use case 3 live time as above, long run | worst 0.155% over four intervals of 1,000,000 cycles, 21 of 64 channel intervals over 0.1% (seed 23; 0.67% before the tail hold) | 0.1% on every channel and interval | `make live-time-long` |
 | Use case 3 live time as above, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.34%, 3 of 32 channel intervals over 0.1% (minimal build, seed 22); worst 0.91%, 5 of 32 (full build, seed 27) | 0.1% on every channel and interval | `make test-top_live_time_offset_min`, `make test-top_live_time_offset` |
+| Use case 3 live time as above with `STEP_ARM` set, worse of two lane seeds | worst 0.0042% (minimal build, seed 22) and 0.0044% (full build, seed 27), 0 of 32 channel intervals over 0.1%, no arm timeout | 0.1% on every channel and interval | `make test-top_live_time_step_min`, `make test-top_live_time_step` |
+| Use case 3 live time with `STEP_ARM` set, lanes 0.03 to 0.93 LSB above a whole LSB | worst 0.0000% (minimal build, seed 22) and 0.0041% (full build, seed 27), 0 of 32 channel intervals over 0.1% | 0.1% on every channel and interval | `make test-top_live_time_step_offset_min`, `make test-top_live_time_step_offset` |
 | Step arm: steep pulses on a tail before the re-arm, the same with `STEP_ARM` clear, slow pulses and noise in the wait, 2 Mcps from `B` = 0 on a 100 LSB lane | 47 of 47 steep pulses arm and trigger on the tail (none arms with the field clear), no arm in the wait under slow pulses or noise (12,868 waiting indices), baseline 100.02 LSB at the end | every steep pulse arms and triggers, nothing else arms in the wait, restorer reaches the lane | `make test-trig_step_arm` |
 | Restorer's tail hold at 2 Mcps, slow tails of 30 to 50 samples, `TAIL_GUARD` 256 | baseline 0.164 LSB from the lane offset on average (0.841 LSB with `TAIL_GUARD` 0) | under 0.5 LSB and half the distance without the hold | `make test-trig_tail_hold` |
 | Use case 2, pile-up: lone pulses of 300 to 3,000 LSB with 3 LSB noise, 49 of them saturated for 40 samples, pile-up threshold 40 LSB | no pile-up reason on any of 317 events | none | `make test-pu_noise` |
 | Use case 2, baseline ramp of 0.1 LSB per sample from 20 samples after the trigger | all 8 ramp events SHIFT and REJECT | none classed NEUTRON | `make test-top_fault_baseline_ramp_after_trigger_min` |
 | Fine time and timestamp, all 32 delays x 5 fractions | exact on 2,284 triggers | exact | `make test-trig_cfd_sweep` |
 | Baseline shift from pulses that cannot arm (both slots held) | 0.81 LSB (1,176 LSB without the level freeze) | no pulse in the average | `make test-fe_freeze` |
+| Baseline under pulses that peak between half the arm threshold and the threshold (30 to 45 LSB against `ARM_THR` 50, one per 250 to 350 samples), `FREEZE_HALF` set | 0.360 LSB from the lane on average (6.123 LSB with the bit clear) | no pulse in the average | `make test-fe_freeze_half` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
 | Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
+| Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
+| Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -276,28 +284,36 @@ two shorts on which extraction stopped). With the detailed router's seed set
 to 2 (`OR_SEED=2`) it routed clean. The rows of `kp_dma`, `kp_rate`,
 `kp_hist` and the 16-slot `kp_tree` were run on commit f18889d,
 `kp_channel` and the full-size `kp_tree` on 2da533e and the others on
-11fc30d, and no unit's RTL has changed between the commit of its run and
-2da533e.
+11fc30d, and no unit's RTL changed between the commit of its run and
+2da533e. Since then the front end (`kp_fe`, within `kp_channel`) and the
+channel registers (`kp_csr_channel`, within `kp_csr`) have changed, so those
+two rows are of the RTL of their commits.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
 `make reset-x-minimal NETLIST=synth`). The AXI write data and WLAST stay
 unknown until the first burst, which AXI allows while WVALID is low.
 
+The synthesized netlists of both builds also pass the top-level tests
+(`make gate-test-minimal TEST=all`, `make gate-test-full TEST=all`). The
+second simulator reads the netlist with the kit's cell models and our macro
+models, and the C++ testbench is built against it unchanged, starting from
+random state with the seeds of `make test`. All 67 tests of each build ran,
+and every log compared with an RTL run of the same test was the same, so the
+three known failures of each build fail there in the same way. See
+`doc/test_plan.rst`, section Tests on the netlist.
+
 Not run:
 
 - `kp_top` as one layout, for its size. The unit layouts stand in for it,
   with the paths between units budgeted by the port delays of the
   constraints.
-- The top-level test on the synthesized netlist of the whole block. A
-  gate-level model of 750,000 cells with the top-level testbench was not
-  built in the time available.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Live time of use case 3 | With the level re-arm alone (`STEP_ARM` clear) live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
+| Live time of use case 3 with `STEP_ARM` clear | With the level re-arm alone live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Small pile-up | A pulse that never stands `PU_THR` above the tail it rides on gives no edge, so it sets no pile-up reason and can still move the SHIFT mean, by up to about half the threshold for the use-case shapes. An event whose own pulse stays below `PU_THR` has no peak, so a later pulse in its gate does not set PU_IN. |
 | Capture outcomes under back-pressure | The cycle an engine becomes free is not fixed by the specification, so the top-level checker lets the design settle a candidate whose engine may or may not be free. Under AXI back-pressure that is about half the candidates (`make test-top_capture_poisson`), with the bus always ready 2 % (`make test-top_capture_poisson_ready`). |
@@ -312,6 +328,7 @@ Not run:
 | STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
 | Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 15 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
+| Gate-level model of the whole block | The second simulator's own check of its build gave no verdict on either whole-block netlist, so the gate-level model is checked only by the tests themselves, and a planted fault on an AXI data bit was caught. Verilator, which would give an independent model, was not run on the whole block: on `kp_rob` alone (20,600 cells) it took 32 s and 690 MB to verilate and 51 s to compile, and the builds are 34 and 37 times larger. The bound checkers do not run on a netlist, since it has none of the signals they watch. No test has run on a routed netlist of the whole block, which has no layout. |
 | Layout of `kp_tree` | At full size `kp_tree` routes clean only with the detailed router's seed set to 2 (`make pnr-full TOP=kp_tree OR_SEED=2`). The default seed left 12 violations at the pin edge of one table macro, and under the earlier constraints, which timed the ports from the clock port, the unit did not route at all (1,080 violations and unrouted nets). No seed but these two has been tried. |
 | Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
