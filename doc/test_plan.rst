@@ -1222,7 +1222,7 @@ detector of section Pile-up inspector over the logged samples, with the
 baseline the model held for each, and PU_PRE, PU_IN, PU_POST, the SHIFT value
 and reason SHIFT of every record must equal what its windows give.
 
-The probes of both builds run 1.34 million cycles, 373 CPU seconds with
+The probes of both builds run 1.39 million cycles, about 390 CPU seconds with
 coverage on the shared machine, which adds under a minute to CI on eight
 cores. The fault mix, swap race, reset, ring toggle, reorder-buffer and PPS read
 probes also passed on three further seeds on the minimal build. The two random
@@ -1347,6 +1347,21 @@ where the only errors were corners that a seed's random draw missed.
        up to the channels' counters.
      - Event order and drops, Rates and live time
      - passing (954 drops of 1,630 triggers)
+   * - ``probe_commit_edges``
+     - both
+     - Noise-free pulse pairs with host polling paused. Each round writes a
+       new CFD fraction and ToT threshold into one channel's shadows and a
+       COMMIT inside the first event, which the channel takes at the index
+       ``j`` after the event's end, then one more shadow write and a second
+       COMMIT timed to complete at the arm of the second pulse, the edge
+       before it, or at ``j - 1``, ``j``, ``j + 2`` and ``j + 3``. ToT and
+       fine time in the records show which set each event used, and a PPS
+       latch after the run checks every take's dead indices against the
+       model. Corner: each COMMIT completes on its planned edge.
+     - Configuration and commit, Requests that meet
+     - passing (it found the model taking the set again for a COMMIT at
+       ``j`` or ``j + 2``, which the take at ``j`` serves, since specified so
+       and fixed in the model)
    * - ``probe_random_faults``
      - both
      - Two segments of random sets and forests as in
