@@ -380,6 +380,22 @@ load.
        matches the RTL run's.
      - 200 s, 3.8 GB peak
      - 3,771 s in all, one after another, at most 66 MB each
+   * - full, e6d9594
+     - 767,906 cells, 204,141 of them registers
+     - 67 tests. 64 pass, and the three known failures (``fault_stuck_loose``,
+       ``live_time`` and ``live_time_offset``) fail as they do on the RTL.
+       66 logs match the RTL run's, and the RTL run of
+       ``hist_boundary_swap`` reached its wall-clock limit under load, so
+       that one was not compared.
+     - 261 s, 4.3 GB peak
+     - 4,698 s in all, one after another, at most 58 MB each
+   * - minimal, f18889d
+     - 696,120 cells
+     - 57 tests with the same outcomes (``use_case_psd_short_min`` on a
+       second run, once its output folder was its own), and every log
+       matches the RTL run's.
+     - 41 to 82 s, 3.9 GB peak
+     - 1,241 s in all with the model build
 
 The second simulator checks its own build of a model by running part of the
 testbench while it builds. On both netlists that check gave no verdict, so
@@ -1222,7 +1238,7 @@ detector of section Pile-up inspector over the logged samples, with the
 baseline the model held for each, and PU_PRE, PU_IN, PU_POST, the SHIFT value
 and reason SHIFT of every record must equal what its windows give.
 
-The probes of both builds run 1.34 million cycles, 373 CPU seconds with
+The probes of both builds run 1.39 million cycles, about 390 CPU seconds with
 coverage on the shared machine, which adds under a minute to CI on eight
 cores. The fault mix, swap race, reset, ring toggle, reorder-buffer and PPS read
 probes also passed on three further seeds on the minimal build. The two random
@@ -1347,6 +1363,22 @@ where the only errors were corners that a seed's random draw missed.
        up to the channels' counters.
      - Event order and drops, Rates and live time
      - passing (954 drops of 1,630 triggers)
+   * - ``probe_commit_edges``
+     - both
+     - Noise-free pulse pairs with host polling paused. Each round writes a
+       new CFD fraction and ToT threshold into one channel's shadows and a
+       COMMIT inside the first event, which the channel takes at the index
+       ``j`` after the event's end, then one more shadow write and a second
+       COMMIT timed to complete at the arm of the second pulse, the edge
+       before it, or at ``j - 1``, ``j``, ``j + 2`` and ``j + 3``. ToT and
+       fine time in the records show which
+       set each event used, and a PPS latch after the run checks every take's
+       dead indices against the model. Corner: each COMMIT completes on its
+       planned edge.
+     - Configuration and commit, Requests that meet
+     - failing (known issue): a COMMIT completing at ``j`` or ``j + 2`` is
+       served by the take at ``j`` in the design, where the model takes the
+       set again
    * - ``probe_random_faults``
      - both
      - Two segments of random sets and forests as in

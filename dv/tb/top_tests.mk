@@ -57,7 +57,7 @@ TOP_TB += dv/tb/kp_top_tests_probe.cpp
 TOP_PROBES := probe_fault_mix:71 probe_span_edges:72 probe_random_settings:73 \
     probe_swap_commit_race:74 probe_reset_phases:75 probe_backpressure_long:76 probe_pps_read_edges:77 \
     probe_random_faults:78 probe_ring_toggle:79 probe_bl_ref_capture:80 probe_pileup_edges:81 \
-    probe_rob_pressure:82
+    probe_rob_pressure:82 probe_commit_edges:83
 TOP_FULL += $(TOP_PROBES)
 TOP_MINIMAL += $(TOP_PROBES)
 
