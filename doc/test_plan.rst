@@ -372,7 +372,7 @@ load.
      - Result
      - Model build
      - Runs
-   * - minimal, e6d9594
+   * - minimal, d7cfe9c
      - 694,586 cells, 187,647 of them registers
      - 67 tests. 64 pass, and the three known failures
        (``fault_stuck_loose_min``, ``live_time_min`` and
@@ -380,7 +380,7 @@ load.
        matches the RTL run's.
      - 200 s, 3.8 GB peak
      - 3,771 s in all, one after another, at most 66 MB each
-   * - full, e6d9594
+   * - full, d7cfe9c
      - 767,906 cells, 204,141 of them registers
      - 67 tests. 64 pass, and the three known failures (``fault_stuck_loose``,
        ``live_time`` and ``live_time_offset``) fail as they do on the RTL.

@@ -202,8 +202,8 @@ requirements.
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
 | Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
-| Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
-| Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at e6d9594 | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
+| Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
+| Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -284,9 +284,9 @@ the pin edge of one table macro on M4 (end-of-line and metal spacing, and
 two shorts on which extraction stopped). With the detailed router's seed set
 to 2 (`OR_SEED=2`) it routed clean. The rows of `kp_dma`, `kp_rate`,
 `kp_hist` and the 16-slot `kp_tree` were run on commit f18889d,
-`kp_channel` and the full-size `kp_tree` on 2da533e and the others on
-11fc30d, and no unit's RTL changed between the commit of its run and
-2da533e. Since then the front end (`kp_fe`, within `kp_channel`) and the
+`kp_channel` and the full-size `kp_tree` on 182e6cc and the others on
+69e7c42, and no unit's RTL changed between the commit of its run and
+182e6cc. Since then the front end (`kp_fe`, within `kp_channel`) and the
 channel registers (`kp_csr_channel`, within `kp_csr`) have changed, so those
 two rows are of the RTL of their commits.
 
