@@ -143,7 +143,9 @@ the top level on both builds. Each line below has its own tests (see
 
 Synthesis keeps each unit apart (`make synth-full`, `make synth-minimal`, ASAP7
 slow corner, 2,000 ps), so the cells of each unit can be counted. The figures
-below are cells and registers of one instance.
+below are cells and registers of one instance. The unit rows were counted before
+the step arm and the hold window were added to the channel, and the whole-block
+row on the current RTL.
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
@@ -156,7 +158,7 @@ below are cells and registers of one instance.
 | `kp_hist` | 1 | 41,127 | 9,014 | 4,606 | 128 x fakeram7_2048x39 full, 96 minimal |
 | `kp_coinc` | 1 | 6,823 | 1,219 | left out | none |
 | `kp_wave` | 1 | 13,062 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 768,458 | 204,141 | 695,502 | 144 full, 104 minimal |
+| whole block | | 783,558 | 210,269 | 720,274 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -200,8 +202,8 @@ requirements.
 | Baseline under pulses that peak between half the arm threshold and the threshold (30 to 45 LSB against `ARM_THR` 50, one per 250 to 350 samples), `FREEZE_HALF` set | 0.360 LSB from the lane on average (6.123 LSB with the bit clear) | no pulse in the average | `make test-fe_freeze_half` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 92 ps to spare (768,458 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
-| Minimal build, the same | met with 103 ps to spare (695,502 cells) | 0 ps or better | `make synth-minimal` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 120 ps to spare (783,558 cells), each unit built for 1,800 ps, with the step arm and the hold window in the channel | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 75 ps to spare (720,274 cells) | 0 ps or better | `make synth-minimal` |
 | Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
 | Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
@@ -332,6 +334,6 @@ Not run:
 | Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 15 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
 | Gate-level model of the whole block | The second simulator's own check of its build gave no verdict on either whole-block netlist, so the gate-level model is checked only by the tests themselves, and a planted fault on an AXI data bit was caught. Verilator, which would give an independent model, was not run on the whole block: on `kp_rob` alone (20,600 cells) it took 32 s and 690 MB to verilate and 51 s to compile, and the builds are 34 and 37 times larger. The bound checkers do not run on a netlist, since it has none of the signals they watch. No test has run on a routed netlist of the whole block, which has no layout. |
 | Layout of `kp_tree` | At full size `kp_tree` routes clean only with the detailed router's seed set to 2 (`make pnr-full TOP=kp_tree OR_SEED=2`). The default seed left 12 violations at the pin edge of one table macro, and under the earlier constraints, which timed the ports from the clock port, the unit did not route at all (1,080 violations and unrouted nets). No seed but these two has been tried. |
-| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 92 ps and the minimal build by 103 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
+| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 120 ps and the minimal build by 75 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
