@@ -1483,7 +1483,7 @@ reaches 0xFFFFFFFF in about a million cycles and must stay there.
 top-level test does, and ``tree_command_zero`` writes TREE_CTRL with command
 0.
 
-With every test merged, all 2,754 lines and 1,025 of 1,026 branches are
+With every test merged, all 2,834 lines and 1,059 of 1,060 branches are
 reached. The missing branch is the saturation of TREE_FAULTS in
 ``kp_tree_table.v``, which takes 2^32 table faults and so stays out of reach
 of simulation, although the chip can reach it.

@@ -217,10 +217,10 @@ requirements.
 | Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
-| CI from a clean clone (lint, elaboration, 202 tests with coverage of which six are known failures, 38 mutant rows, four proofs and their eight simulator twins) on 8 cores | 1,217 s | about 30 minutes | `bash .ci/run` |
-| Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,754 of 2,754 lines) | 90% | `make coverage` |
-| Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,025 of 1,026 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
-| Cover points of the test plan (requirements corners, use-case outcomes, drops) | 33 of 33 reached | every point | `make coverage` |
+| CI from a clean clone (lint, elaboration, 240 tests with coverage of which four are known failures, 38 mutant rows, six proofs with their cover tasks and their simulator twins on ten tests) on 8 cores | 1,863 s | about 30 minutes | `bash .ci/run` |
+| Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,834 of 2,834 lines) | 90% | `make coverage` |
+| Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,059 of 1,060 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
+| Cover points of the test plan (requirements corners, use-case outcomes, drops) | 35 of 35 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
 | Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in 5 to 11 minutes | proved equivalent or killed | `make mutant-proofs` |
 | Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), the record ring's head and burst order and the drop total handed to the rate unit (unbounded, k-induction at depth 4, 8 to 20 minutes under load), each with its cover task | all pass | every proof passes | `make formal` |
