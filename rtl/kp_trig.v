@@ -186,19 +186,21 @@ module kp_trig (
   wire [CFD_W-1:0] term4 = fraction[4] ? {y_not[CFD_W-5:0], 4'b0} : {CFD_W{1'b0}};
   wire [CFD_W-1:0] term5 = fraction[5] ? {y_not[CFD_W-6:0], 5'b0} : {CFD_W{1'b0}};
 
+  // Carry word of a carry-save layer: the bitwise majority, one place up
+  function automatic [CFD_W-1:0] carry_of(input reg [CFD_W-1:0] a, input reg [CFD_W-1:0] b,
+                                          input reg [CFD_W-1:0] c);
+    carry_of = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   // One carry-save layer ahead of each carry chain
   wire [CFD_W-1:0] low_save = term0 ^ term1 ^ term2;
-  wire [CFD_W-2:0] low_major = (term0[CFD_W-2:0] & term1[CFD_W-2:0]) |
-      (term0[CFD_W-2:0] & term2[CFD_W-2:0]) | (term1[CFD_W-2:0] & term2[CFD_W-2:0]);
-  wire [CFD_W-1:0] low_carry = {low_major, 1'b0};
+  wire [CFD_W-1:0] low_carry = carry_of(term0, term1, term2);
   wire [CFD_W-1:0] high_save = term3 ^ term4 ^ term5;
-  wire [CFD_W-2:0] high_major = (term3[CFD_W-2:0] & term4[CFD_W-2:0]) |
-      (term3[CFD_W-2:0] & term5[CFD_W-2:0]) | (term4[CFD_W-2:0] & term5[CFD_W-2:0]);
-  wire [CFD_W-1:0] high_carry = {high_major, 1'b0};
+  wire [CFD_W-1:0] high_carry = carry_of(term3, term4, term5);
 
-  reg [CFD_W-1:0] delayed_reg;
-  reg [CFD_W-1:0] low_reg;
-  reg [CFD_W-1:0] high_reg;
+  reg  [CFD_W-1:0] delayed_reg;
+  reg  [CFD_W-1:0] low_reg;
+  reg  [CFD_W-1:0] high_reg;
 
   always @(posedge clk) begin
     delayed_reg <= {{(CFD_W - Y_W - FRAC_W) {delayed_y[Y_W-1]}}, delayed_y, fraction};
@@ -208,12 +210,10 @@ module kp_trig (
 
   // CFD stage 2: s = 64*y[n - D] - F*y[n]
   wire [CFD_W-1:0] cfd_save = delayed_reg ^ low_reg ^ high_reg;
-  wire [CFD_W-2:0] cfd_major = (delayed_reg[CFD_W-2:0] & low_reg[CFD_W-2:0]) |
-      (delayed_reg[CFD_W-2:0] & high_reg[CFD_W-2:0]) | (low_reg[CFD_W-2:0] & high_reg[CFD_W-2:0]);
-  wire [CFD_W-1:0] cfd_carry = {cfd_major, 1'b0};
+  wire [CFD_W-1:0] cfd_carry = carry_of(delayed_reg, low_reg, high_reg);
 
-  reg [CFD_W-1:0] cfd_reg;
-  reg [CFD_W-1:0] cfd_prev_reg;
+  reg  [CFD_W-1:0] cfd_reg;
+  reg  [CFD_W-1:0] cfd_prev_reg;
 
   always @(posedge clk) begin
     cfd_reg      <= cfd_save + cfd_carry;
@@ -226,9 +226,7 @@ module kp_trig (
   wire [Y_W-1:0] y_before = line_reg[Y_W-1:0];
   wire [CFD_W-1:0] before_scaled = {{(CFD_W - Y_W - FRAC_W) {y_before[Y_W-1]}}, y_before, fraction};
   wire [CFD_W-1:0] ref_save = before_scaled ^ low_reg ^ high_reg;
-  wire [CFD_W-2:0] ref_major = (before_scaled[CFD_W-2:0] & low_reg[CFD_W-2:0]) |
-      (before_scaled[CFD_W-2:0] & high_reg[CFD_W-2:0]) | (low_reg[CFD_W-2:0] & high_reg[CFD_W-2:0]);
-  wire [CFD_W-1:0] ref_carry = {ref_major, 1'b0};
+  wire [CFD_W-1:0] ref_carry = carry_of(before_scaled, low_reg, high_reg);
 
   reg [CFD_W-1:0] ref_next_reg;
   reg [CFD_W-1:0] ref_held_reg;
@@ -316,9 +314,9 @@ module kp_trig (
   wire [CFD_W-1:0] ref_used = ref_pending ? ref_held_reg : ref_next_reg;
   wire [CFD_W-1:0] ref_not = ~ref_used;
   wire [CFD_W-1:0] shifted_save = cfd_save ^ cfd_carry ^ ref_not;
-  wire [CFD_W-2:0] shifted_major = (cfd_save[CFD_W-2:0] & cfd_carry[CFD_W-2:0]) |
-      (cfd_save[CFD_W-2:0] & ref_not[CFD_W-2:0]) | (cfd_carry[CFD_W-2:0] & ref_not[CFD_W-2:0]);
-  wire [CFD_W-1:0] shifted_carry = {shifted_major, 1'b1};
+  wire [CFD_W-1:0] shifted_carry = carry_of(
+      cfd_save, cfd_carry, ref_not
+  ) | {{(CFD_W - 1) {1'b0}}, 1'b1};
 
   always @(posedge clk) begin
     shifted_reg       <= shifted_save + shifted_carry;
