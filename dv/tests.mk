@@ -156,6 +156,18 @@ pu_noise.args := +profile=noise
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 
+# Pile-up recovery engine, at the channel's lags and at the shortest ones
+RECOVER_RTL := rtl/kp_mul32x16.v rtl/kp_recover.v
+RECOVER_TB := dv/unit/recover/recover_tb.cpp
+RECOVER_TESTS := directed random back_to_back reset
+$(foreach test,$(RECOVER_TESTS),$(call add_test,recover_$(test),kp_recover,$(RECOVER_TB),,1))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_$(test).rtl := $(RECOVER_RTL)))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_$(test).args := +test=$(test)))
+$(foreach test,$(RECOVER_TESTS),$(call add_test,recover_short_$(test),kp_recover,$(RECOVER_TB),EDGE_LAG=1 OUT_LAG=40,2))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).rtl := $(RECOVER_RTL)))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).args := +test=$(test)))
+SIM_TESTS += recover_directed recover_reset
+
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
 

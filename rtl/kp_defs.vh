@@ -255,4 +255,12 @@
 `define KP_WAVE_TRIGGER_LAG  11
 `define KP_WAVE_HISTORY_LAG  131
 
+// Pile-up recovery
+`define KP_RECOVER_CUT_W     4
+`define KP_RECOVER_FIT_W     3
+`define KP_RECOVER_MIN_W     10
+`define KP_RECOVER_MARGIN_W  14
+`define KP_RECOVER_FRAC_W    16
+`define KP_RECOVER_AGE_W     6
+
 `endif

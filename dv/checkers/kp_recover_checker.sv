@@ -1,0 +1,99 @@
+// Bound checker for kp_recover
+module kp_recover_checker #(
+    parameter MUL_LAG = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic take,
+    input logic edge_valid,
+    input logic stop,
+    input logic busy,
+    input logic running,
+    input logic go,
+    input logic decision,
+    input logic out_on,
+    input logic mul_issue,
+    input logic sub_valid
+);
+
+  // A trigger since reset, a recovery since the trigger, and a substitution
+  // that has ended
+  logic taken;
+  logic recovered;
+  logic ended;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken     <= 1'b0;
+      recovered <= 1'b0;
+      ended     <= 1'b0;
+    end else if (take) begin
+      taken     <= 1'b1;
+      recovered <= 1'b0;
+      ended     <= 1'b0;
+    end else begin
+      if (go && decision) begin
+        recovered <= 1'b1;
+      end
+      if (sub_valid && stop) begin
+        ended <= 1'b1;
+      end
+    end
+  end
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // One engine serves both slots, because spans never overlap: a trigger
+  // never meets an event in progress, and an edge comes after its trigger
+  a_take_when_idle :
+  assert property (take |-> !busy);
+  a_edge_after_take :
+  assert property (edge_valid |-> taken && !take);
+  a_edge_when_idle :
+  assert property (edge_valid |-> !busy);
+
+  // At most one recovery per event
+  a_one_recovery :
+  assert property (go && decision |-> !recovered);
+
+  // Substitutes come from issues made while running, start three cycles
+  // after the verdict and run without a break until the event's end
+  a_sub_from_issue :
+  assert property (sub_valid |-> $past(mul_issue, MUL_LAG));
+  a_sub_needs_recovery :
+  assert property (sub_valid |-> out_on && (recovered || $past(go && decision)));
+  a_first_sub :
+  assert property ($rose(out_on) |-> ##MUL_LAG sub_valid);
+  a_sub_unbroken :
+  assert property ($fell(sub_valid) && !$past(take) |-> !out_on);
+  a_none_after_end :
+  assert property (!(ended && sub_valid));
+  a_stop_ends :
+  assert property (stop |=> !sub_valid && !running);
+  a_issue_only_running :
+  assert property (mul_issue |-> running);
+
+  c_recovered :
+  cover property (go && decision);
+  c_refused :
+  cover property (go && !decision);
+
+endmodule
+
+bind kp_recover kp_recover_checker u_kp_recover_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .take      (take),
+    .edge_valid(edge_valid),
+    .stop      (stop),
+    .busy      (busy),
+    .running   (running),
+    .go        (go),
+    .decision  (decision_reg),
+    .out_on    (out_on_reg),
+    .mul_issue (running && !stop),
+    .sub_valid (sub_valid)
+);
