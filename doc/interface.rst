@@ -378,7 +378,8 @@ are:
        ``y >= 64*TOT_THR``.
 
 The sums are exact. They cannot overflow, because ``|y| < 2^20`` and a gate
-holds at most 1,088 samples.
+holds at most 1,088 samples. A recovered event reads an extrapolated stream in
+place of ``y`` from its cut on (section Pile-up recovery), with the same bound.
 
 The peak window is ``PEAK_WINDOW`` ``[ps, pe]``. Only its last 32 samples are
 searched, from ``max(ps, pe - 31)`` to ``pe``. ``p`` is the first index of the
@@ -447,6 +448,9 @@ enabled. The peak window is not part of the span.
    * - 11
      - PADDLE
      - The channel is a muon paddle (``CH_CTRL.PADDLE``).
+
+A recovered event judges GAP, OVERRANGE and part of the stuck verdict over the
+indices of its span before its cut only (section Pile-up recovery).
 
 An event with any reason set is REJECT. Bits 0 to 7 and 11 are known at close
 and cancel the event's forest work, so an event rejected by them has bits 9 and
@@ -689,6 +693,120 @@ A commit taken while a slot is open does not change that slot's windows,
 ``PU_THR`` from index ``j + 2``, also inside the post-gate window of an open
 slot. A channel takes a set only outside its events, so only pre-gate and
 post-gate windows can see such a change.
+
+Pile-up recovery
+~~~~~~~~~~~~~~~~
+
+At high gamma rates the commonest pile-up is a second pulse on the tail of the
+first. With recovery enabled such an event is kept. From a cut just before the
+second pulse, its samples are replaced by an exponential extrapolation of its
+own tail, every feature is formed on that stream, and the event is classified
+like any other and marked RECOVERED in its record. The second pulse stays dead
+time, because the channel cannot arm inside an event. Recovery is off after
+reset, and with ``RECOVER`` clear every event is judged as in the sections
+above.
+
+**Settings.** Each event uses the settings it latched at its trigger
+(section Channel registers):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Setting
+     - Field
+     - Meaning
+   * - ``RECOVER``
+     - ``CH_RECOVER[0]``
+     - Recovery enabled.
+   * - ``CUT_BACK``
+     - ``CH_RECOVER[7:4]``
+     - Samples from the edge back to the cut, 0 to 15.
+   * - ``FIT_LOG2``
+     - ``CH_RECOVER[10:8]``
+     - Length of the level window ``L = 2^FIT_LOG2``, 0 to 4.
+   * - ``RECOVER_MIN``
+     - ``CH_RECOVER[25:16]``
+     - Earliest cut as an offset from ``t``, 0 to 1023.
+   * - ``RECOVER_MARGIN``
+     - ``CH_RECOVER_MARGIN[13:0]``
+     - Margin of the falling-tail test, in LSB.
+   * - ``F0``, ``F1``
+     - ``CH_RECOVER_FIT01[15:0]``, ``[31:16]``
+     - First two fractions, unsigned, in units of 2^-16.
+   * - ``F2``, ``R3``
+     - ``CH_RECOVER_FIT23[15:0]``, ``[31:16]``
+     - Third fraction and the decay over three samples, the same units.
+
+**Cut and level.** Let ``n`` be the first index of the event's span at which
+the pile-up inspector finds a PU_IN edge, that is an edge in ``t + S`` to
+``t + E`` with a peak in ``t + min(S, 0)`` to ``n - 1`` (section Pile-up
+inspector). Let ``p`` be the last peak before ``n``, which is the peak that
+qualifies it, and ``m`` the detector's reference ``r`` as it stands just
+before the edge at ``n``, which is the lowest level since ``p`` and never
+below 0. The cut is ``c = n - CUT_BACK`` and the level is
+
+``A = floor((y[c-L] + ... + y[c-1]) / L)``
+
+rounded towards minus infinity, so a negative level rounds down. The event is
+recovered when all of these hold:
+
+* ``RECOVER`` is set;
+* ``c >= t + RECOVER_MIN``;
+* ``p < c - L``, so the qualifying peak lies before the level window;
+* every index from ``c - L`` to ``c - 1`` has ``v = 1``;
+* ``A <= m + 64*RECOVER_MARGIN``, so the tail is still falling at the cut.
+
+Otherwise the event has PU_IN as without recovery, and only the first edge
+counts: a later edge in the span never starts a recovery. The falling-tail test
+keeps a baseline ramp that starts after the trigger from being extrapolated.
+Such a ramp gives an edge with no second pulse, and its level stands well above
+the lowest point of the tail before it, while a real second pulse starts from a
+level at or near that lowest point.
+
+**Substitute.** From the cut on, the event's samples are
+
+* ``z[c+j] = floor(A * Fj / 2^16)`` for ``j`` = 0, 1, 2;
+* ``z[c+j] = floor(z[c+j-3] * R3 / 2^16)`` for ``j >= 3``;
+
+again rounded towards minus infinity. Every feature of a recovered event (the
+five integrals, peak, rise and tot) reads ``z[k]`` in place of ``y[k]`` at
+every index ``k >= c``, whether or not ``v[k] = 1``. Indices before ``c`` are
+read as usual. For a tail that decays by ``r`` a sample, software writes
+
+``Fj = round(2^16 * r^(h+j))`` and ``R3 = round(2^16 * r^3)``, clamped to
+65535, with ``h = (L + 1)/2``
+
+the distance from the centre of the level window to the cut. For example, a
+40-sample decay (``r = exp(-1/40)``) with ``FIT_LOG2`` 3 gives ``h = 4.5``,
+``F0 = 58563``, ``F1 = 57117``, ``F2 = 55707`` and ``R3 = 60801``.
+
+**Flags of a recovered event.** A recovered event has PU_IN clear and
+RECOVERED set (record bit 236). Some of its close-time flags judge only the
+indices of its span before ``c``, because the later samples are not used:
+
+* GAP and OVERRANGE look at the span indices before ``c``;
+* of the span's stuck verdict (section Input faults), the range rule, the
+  higher-order rule and both step rules take only the span indices before
+  ``c``, and a step pair ``j - 1``, ``j`` counts only when ``j < c``;
+* the hold windows are unchanged. They still end anywhere from ``t + S`` to
+  ``t + E + 31`` and read the raw samples wherever they lie, so a bit that
+  sticks just before the cut is still seen.
+
+Its SHIFT test abstains (field ``0x8000``, reason SHIFT clear), because the
+samples after its last gate hold the second pulse. The lane windows, DRIFT,
+PU_PRE, PU_POST, NONPOS and NEG_TAIL (on the features of ``z``), the forest,
+the reorder buffer, the histograms, the rings and the rate counts treat it like
+any other event. A recovered event closes at the same index and is classed
+within the same latency as it would be without recovery.
+
+For example, with ``PU_THR`` 40 LSB, the total gate at [-8, 199], ``CUT_BACK``
+2, ``FIT_LOG2`` 3 and ``RECOVER_MIN`` 30, a gamma triggered at ``t = 1000``
+whose tail reads 120 LSB at index 1089, falling to a lowest level of 103 LSB
+at 1096, and a second pulse that stands 40 LSB above that level at
+``n = 1100`` give ``c = 1098``. ``A`` is the mean of ``y[1090..1097]``, and
+with a margin of 10 LSB the event is recovered when ``A`` is at most 113 LSB.
+Its integrals then read ``z`` from index 1098 to 1199.
 
 Late fields
 ~~~~~~~~~~~
@@ -1048,7 +1166,10 @@ lower address. Bytes are little endian.
      - Level after the last gate minus the frozen baseline, signed 10.6 LSB,
        clamped to -32767..32767; ``0x8000`` when the test abstained (section
        Pile-up inspector).
-   * - ``[239:236]``
+   * - ``[236]``
+     - RECOVERED
+     - The event was recovered from pile-up (section Pile-up recovery).
+   * - ``[239:237]``
      - reserved
      - 0.
    * - ``[255:240]``
@@ -1426,8 +1547,10 @@ Records are counted on their channel by class and veto. A record with
 ``GAMMA``, ``NEUTRON``, ``AMBIGUOUS`` or ``REJECT`` by its ``CLASS``. The five
 counts of a channel therefore add up to its records. Every reason bit set in
 a record's ``REASONS`` adds one to that reason's global count, vetoed or not,
-so an event with three reasons counts under each of them. A record dropped
-later at the ring has been handed over and is counted like the others.
+so an event with three reasons counts under each of them. A record with
+``RECOVERED`` set also adds one to its channel's ``RECOVERED`` count, vetoed or
+not, whatever its class. A record dropped later at the ring has been handed
+over and is counted like the others.
 
 Drops are counted globally. ``ROB_DROPS`` counts events dropped at the reorder
 buffer, and ``RING_DROPS`` counts records dropped at the record ring, as full,
@@ -1679,7 +1802,7 @@ Global registers
 Channel registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
+Offsets are from the channel's page. Registers up to ``0x4C`` are shadows
 (section Configuration and commit) and read back the shadow.
 
 .. list-table::
@@ -1777,6 +1900,27 @@ Offsets are from the channel's page. Registers up to ``0x3C`` are shadows
      - 0
      - ``[7:0]`` OVR_RUN_LIMIT, ``[23:8]`` STUCK_WINDOW (samples),
        ``[25:24]`` NOISE_BITS.
+   * - ``0x40``
+     - CH_RECOVER
+     - RW
+     - 0
+     - ``[0]`` RECOVER, ``[7:4]`` CUT_BACK, ``[10:8]`` FIT_LOG2, ``[25:16]``
+       RECOVER_MIN (section Pile-up recovery).
+   * - ``0x44``
+     - CH_RECOVER_MARGIN
+     - RW
+     - 0
+     - ``[13:0]`` RECOVER_MARGIN (LSB).
+   * - ``0x48``
+     - CH_RECOVER_FIT01
+     - RW
+     - 0
+     - ``[15:0]`` F0, ``[31:16]`` F1 (unsigned, 2^-16).
+   * - ``0x4C``
+     - CH_RECOVER_FIT23
+     - RW
+     - 0
+     - ``[15:0]`` F2, ``[31:16]`` R3 (unsigned, 2^-16).
    * - ``0x60``
      - CH_LANE_STATUS
      - W1C
@@ -1793,7 +1937,8 @@ A write to ``GATE_TOTAL`` through ``PEAK_WINDOW`` is refused with PSLVERR and
 leaves the shadow unchanged when start or end lies outside -64..1023 (the
 12-bit values ``0x400`` to ``0xFBF``), or when ENABLE is set and
 ``end < start``. A disabled window may hold any offsets in range, and after
-reset every window is disabled. Every other channel register write is
+reset every window is disabled. A write to ``CH_RECOVER`` with ``FIT_LOG2``
+above 4 is refused in the same way. Every other channel register write is
 accepted, and the refusal does not depend on whether the channel is pending.
 For example, ``0x8014_0FF8`` (ENABLE, start -8, end 20) is accepted,
 ``0x0000_0001`` (disabled, start 1, end 0) is accepted, and ``0x8000_0001``
@@ -2080,6 +2225,12 @@ value one edge before the read completes.
      - 0
      - Records with reject reason ``r`` (0 to 11, section Close-time flags)
        in the interval.
+   * - ``0x04480 + 4*c``
+     - RECOVERED_c
+     - RO
+     - 0
+     - Records of channel ``c`` (0 to 15) with ``RECOVERED`` set in the
+       interval.
 
 Coincidence registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2281,6 +2432,8 @@ Error outcomes
      - Trace skipped, ``CAPTURED`` 0, ``WAVE_SKIPPED``.
    * - Gate or peak window written with an offset outside -64..1023, or
        enabled with ``end < start``
+     - PSLVERR, shadow unchanged.
+   * - ``CH_RECOVER`` written with ``FIT_LOG2`` above 4
      - PSLVERR, shadow unchanged.
    * - Refused APB write
      - PSLVERR, no change.

@@ -71,7 +71,8 @@
 `define KP_META_FINE_LSB     48
 `define KP_META_REASON_LSB   54
 `define KP_META_TAIL_SEL_LSB 66
-`define KP_META_W            68
+`define KP_META_RECOVERED    68
+`define KP_META_W            69
 
 // Late fields, per slot
 `define KP_LATE_PU_POST      0
@@ -106,6 +107,7 @@
 `define KP_REC_MULT_LSB      203
 `define KP_REC_REASON_LSB    208
 `define KP_REC_SHIFT_LSB     220
+`define KP_REC_RECOVERED     236
 `define KP_REC_SEQ_LSB       240
 `define KP_REC_SEQ_W         16
 
@@ -192,6 +194,21 @@
 `define KP_CFG_STUCK_WIN_LSB 488
 `define KP_CFG_NOISE_BITS_LSB 504
 `define KP_NOISE_BITS_W      2
+`define KP_CFG_RECOVER       512
+`define KP_CFG_CUT_BACK_LSB  516
+`define KP_CUT_BACK_W        4
+`define KP_CFG_FIT_LOG2_LSB  520
+`define KP_FIT_LOG2_W        3
+`define KP_FIT_LOG2_MAX      4
+`define KP_CFG_RECOVER_MIN_LSB 528
+`define KP_RECOVER_MIN_W     10
+`define KP_CFG_MARGIN_LSB    544
+`define KP_MARGIN_W          14
+`define KP_CFG_F0_LSB        576
+`define KP_CFG_F1_LSB        592
+`define KP_CFG_F2_LSB        608
+`define KP_CFG_R3_LSB        624
+`define KP_FRACTION_W        16
 
 // Channel status, per channel
 `define KP_CH_STATUS_W       32

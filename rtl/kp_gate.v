@@ -860,6 +860,7 @@ module kp_gate #(
       assign slot_meta[slot*`KP_META_W+`KP_META_FINE_LSB+:`KP_FINE_W] = fine_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_REASON_LSB+:REASON_W] = reason_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_TAIL_SEL_LSB+:TAIL_SEL_W] = tail_sel_reg[slot];
+      assign slot_meta[slot*`KP_META_W+`KP_META_RECOVERED] = 1'b0;
     end
   endgenerate
 

@@ -177,6 +177,7 @@ module kp_rob_admit #(
     payload_next[`KP_REC_RISE_LSB+:`KP_REC_RISE_W] = feat_sel[`KP_FEAT_RISE*FEAT_W+:`KP_REC_RISE_W];
     payload_next[`KP_REC_TOT_LSB+:`KP_REC_TOT_W] = feat_sel[`KP_FEAT_TOT*FEAT_W+:`KP_REC_TOT_W];
     payload_next[`KP_REC_REASON_LSB+:`KP_REASON_W] = meta_sel[`KP_META_REASON_LSB+:`KP_REASON_W];
+    payload_next[`KP_REC_RECOVERED] = meta_sel[`KP_META_RECOVERED];
   end
 
   always @(posedge clk) begin

@@ -15,12 +15,13 @@ constexpr int kChannels = kSlots / 2;
 
 // Slot buses, per slot
 constexpr int kFeatW = 256;
-constexpr int kMetaW = 68;
+constexpr int kMetaW = 69;
 constexpr int kLateW = 24;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
 constexpr int kMetaReason = 54;
 constexpr int kMetaTailSel = 66;
+constexpr int kMetaRecovered = 68;
 
 // Record fields
 constexpr int kRecW = 256;
@@ -39,6 +40,7 @@ constexpr int kRecTot = 192;
 constexpr int kRecMult = 203;
 constexpr int kRecReasons = 208;
 constexpr int kRecShift = 220;
+constexpr int kRecRecovered = 236;
 constexpr int kRecSequence = 240;
 constexpr unsigned kClassReject = 3;
 constexpr int kReasonShift = 8;
@@ -133,6 +135,7 @@ kp::Bits expected_record(const Event& event) {
   copy_field(record, kRecPeak, event.feat, 5 * 32, 21);
   copy_field(record, kRecRise, event.feat, 6 * 32, 11);
   copy_field(record, kRecTot, event.feat, 7 * 32, 11);
+  copy_field(record, kRecRecovered, event.meta, kMetaRecovered, 1);
   set_field(record, kRecMult, 5, (event.late >> 3) & 0x1fu);
   set_field(record, kRecReasons, 12, reasons);
   set_field(record, kRecShift, 16, (event.late >> 8) & 0xffffu);
