@@ -209,6 +209,8 @@
 `define KP_CFG_F2_LSB        608
 `define KP_CFG_R3_LSB        624
 `define KP_FRACTION_W        16
+// Samples from a peak to the pile-up edge that follows it, saturated
+`define KP_PEAK_AGE_W        6
 
 // Channel status, per channel
 `define KP_CH_STATUS_W       32
@@ -271,13 +273,5 @@
 `define KP_WAVE_HISTORY_DEPTH 128
 `define KP_WAVE_TRIGGER_LAG  11
 `define KP_WAVE_HISTORY_LAG  131
-
-// Pile-up recovery
-`define KP_RECOVER_CUT_W     4
-`define KP_RECOVER_FIT_W     3
-`define KP_RECOVER_MIN_W     10
-`define KP_RECOVER_MARGIN_W  14
-`define KP_RECOVER_FRAC_W    16
-`define KP_RECOVER_AGE_W     6
 
 `endif

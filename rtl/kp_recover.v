@@ -21,24 +21,24 @@ module kp_recover #(
     input wire               s_valid,
 
     // Settings of the event, latched at its trigger
-    input wire                            take,
-    input wire                            cfg_enable,
-    input wire [   `KP_RECOVER_CUT_W-1:0] cfg_cut_back,
-    input wire [   `KP_RECOVER_FIT_W-1:0] cfg_fit_log2,
-    input wire [   `KP_RECOVER_MIN_W-1:0] cfg_min,
-    input wire [`KP_RECOVER_MARGIN_W-1:0] cfg_margin,
-    input wire [  `KP_RECOVER_FRAC_W-1:0] cfg_f0,
-    input wire [  `KP_RECOVER_FRAC_W-1:0] cfg_f1,
-    input wire [  `KP_RECOVER_FRAC_W-1:0] cfg_f2,
-    input wire [  `KP_RECOVER_FRAC_W-1:0] cfg_r3,
+    input wire                         take,
+    input wire                         cfg_enable,
+    input wire [   `KP_CUT_BACK_W-1:0] cfg_cut_back,
+    input wire [   `KP_FIT_LOG2_W-1:0] cfg_fit_log2,
+    input wire [`KP_RECOVER_MIN_W-1:0] cfg_min,
+    input wire [     `KP_MARGIN_W-1:0] cfg_margin,
+    input wire [   `KP_FRACTION_W-1:0] cfg_f0,
+    input wire [   `KP_FRACTION_W-1:0] cfg_f1,
+    input wire [   `KP_FRACTION_W-1:0] cfg_f2,
+    input wire [   `KP_FRACTION_W-1:0] cfg_r3,
 
     // First pile-up edge n of the event, in live cycle n + 1 + EDGE_LAG: its
     // offset n - t, the samples since its peak (saturated), and the detector's
     // lowest level since that peak
-    input wire                         edge_valid,
-    input wire [     `KP_OFFSET_W-1:0] edge_offset,
-    input wire [`KP_RECOVER_AGE_W-1:0] edge_peak_age,
-    input wire [          `KP_Y_W-2:0] edge_level,
+    input wire                      edge_valid,
+    input wire [  `KP_OFFSET_W-1:0] edge_offset,
+    input wire [`KP_PEAK_AGE_W-1:0] edge_peak_age,
+    input wire [       `KP_Y_W-2:0] edge_level,
 
     // Last index of the event, in the cycle its substitute would leave
     input wire stop,
@@ -52,12 +52,12 @@ module kp_recover #(
   localparam Y_W = `KP_Y_W;
   localparam LEVEL_W = Y_W - 1;
   localparam FRAC_W = `KP_FRAC_W;
-  localparam CUT_W = `KP_RECOVER_CUT_W;
-  localparam FIT_W = `KP_RECOVER_FIT_W;
+  localparam CUT_W = `KP_CUT_BACK_W;
+  localparam FIT_W = `KP_FIT_LOG2_W;
   localparam MIN_W = `KP_RECOVER_MIN_W;
-  localparam MARGIN_W = `KP_RECOVER_MARGIN_W;
-  localparam FRACTION_W = `KP_RECOVER_FRAC_W;
-  localparam AGE_W = `KP_RECOVER_AGE_W;
+  localparam MARGIN_W = `KP_MARGIN_W;
+  localparam FRACTION_W = `KP_FRACTION_W;
+  localparam AGE_W = `KP_PEAK_AGE_W;
   localparam OFFSET_W = `KP_OFFSET_W;
   localparam REL_W = OFFSET_W + 1;
   localparam A_W = 32;
