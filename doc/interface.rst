@@ -2395,3 +2395,93 @@ Requests that meet
      - The alarm fires. The next record starts the next window's count.
    * - ``COINC_WINDOW`` write at edge ``t + 11`` of a trigger
      - The trigger takes the new window.
+
+Use-case settings
+-----------------
+
+The use cases of the block's requirements were measured with the channel
+settings below, written by the top-level testbench and committed on every
+channel. They are a starting point for a real detector, not defaults: every
+register still resets as in section Register map. The standard set suits
+pulses of 300 to 3,000 LSB with 3 LSB rms noise.
+
+.. list-table:: Standard channel set
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Register
+     - Value
+     - Meaning
+   * - CH_CTRL
+     - ``0x0000_0061``
+     - ENABLE, ``BL_LOG2`` 6, ``TAIL_SEL`` 0 (tail1).
+   * - CH_ARM
+     - ``0x0100_0028``
+     - ``ARM_THR`` 40 LSB, ``FREEZE_TIMEOUT`` 256.
+   * - CH_CFD
+     - ``0x0000_0210``
+     - Fraction 16/64, delay 3.
+   * - CH_TIMING
+     - ``0x0040_0020``
+     - ``ARM_TIMEOUT`` 32, ``HOLDOFF`` 64.
+   * - GATE_TOTAL to GATE_TAIL3
+     - enabled
+     - Total [-8, 199], short [-8, 12], tail1 [13, 199], tail2 [30, 199],
+       tail3 [60, 199].
+   * - PEAK_WINDOW
+     - enabled
+     - [-4, 20].
+   * - CH_TOT
+     - 40
+     - ``TOT_THR`` 40 LSB.
+   * - CH_PILEUP
+     - ``0x3FFF_0000``
+     - ``PU_THR`` at its top, so that clean runs see no pile-up.
+   * - CH_BL_REF
+     - lane offset
+     - The lane's offset in 14.6.
+   * - CH_SHIFT
+     - ``0xFFFF``
+     - SHIFT only for a level far off the baseline.
+
+The use cases differ from it as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Use case
+     - Settings
+   * - 1, rate
+     - The standard set on every channel and the two-band forest of
+       ``shape_forest`` in the testbench (eight trees, a peak test, then
+       tail1 against total, so ``k`` is at most 2). Record ring of 16 KiB, AXI
+       ready low half the time in runs of up to 1,000 cycles. On the full
+       build ``COINC_WINDOW`` is 255.
+   * - 2, faults
+     - The standard set with every detector on: ``CH_ARM`` ``0x03E8_0028``
+       (``FREEZE_TIMEOUT`` 1,000), ``HOLDOFF`` 300, tail3 off, ``CH_PILEUP``
+       ``0x0028_40FF`` (``PU_THR`` 40 LSB, post-gate window 64, pre-gate
+       window 255), ``CH_DRIFT`` ``0x0100_0A00`` (``DRIFT_DIST`` 40 LSB,
+       ``DRIFT_SLOPE`` 4 LSB), ``CH_SHIFT`` 640 (10 LSB), ``CH_FAULT``
+       ``0x0300_0064`` (``OVR_RUN_LIMIT`` 100, stuck windows off,
+       ``NOISE_BITS`` 3). The span's stuck verdict stands in for the stuck
+       windows, because a window that ends on a pulse's first samples sees its
+       middle bits constant under a changing top bit.
+   * - 3, misclassification
+     - The standard set with ``BL_LOG2`` 8 and the use-case forest of the
+       testbench, whose floating-point twin is the reference classifier.
+   * - 3, live time
+     - The standard set with ``CH_CTRL`` ``0x0080_0081`` (``BL_LOG2`` 8,
+       ``TAIL_GUARD`` 128), ``CH_ARM`` ``0x8400_0028`` (``ARM_THR`` 40,
+       ``FREEZE_TIMEOUT`` 1,024, ``STEP_ARM`` set) and ``CH_TIMING``
+       ``0x0040_0006`` (``ARM_TIMEOUT`` 6). Live time holds within 0.1% at 2
+       Mcps per channel only with ``STEP_ARM`` set. With the level re-arm
+       alone it misses (section Arm and the block's known issues).
+   * - 4, reconfiguration
+     - The standard set, with tree-bank swaps, channel commits, boundary-bank
+       swaps and PPS latches while counting.
+   * - 5, capture
+     - The standard set with ``CAPTURE`` on the selected channels and the
+       prescale, length and pre-trigger samples of section Waveform capture
+       registers; both rings enabled.
