@@ -154,15 +154,18 @@ module kp_gate #(
   reg [LINE_ADDR_W-1:0] line_wr_addr_reg;
   reg line_primed_reg;
   reg line_written_reg;
+  wire line_wrap;
   wire [LINE_ADDR_W-1:0] line_rd_addr;
   wire line_rd_written;
   wire line_rd_en;
   wire [LINE_W-1:0] line_rd_data;
   reg event_open_reg;
 
-  assign line_rd_addr = (line_wr_addr_reg == LINE_LAST) ? {LINE_ADDR_W{1'b0}} :
-      line_wr_addr_reg + LINE_ONE;
-  assign line_rd_written = line_primed_reg || (line_wr_addr_reg == LINE_LAST);
+  // The wrap also catches addresses past the last entry, so that the read
+  // address stays in range from any state and not only from reset
+  assign line_wrap = line_wr_addr_reg >= LINE_LAST;
+  assign line_rd_addr = line_wrap ? {LINE_ADDR_W{1'b0}} : line_wr_addr_reg + LINE_ONE;
+  assign line_rd_written = line_primed_reg || line_wrap;
   // The pile-up inspector reads the line outside events too
   assign line_rd_en = 1'b1;
 
@@ -173,7 +176,7 @@ module kp_gate #(
       line_written_reg <= 1'b0;
     end else begin
       line_wr_addr_reg <= line_rd_addr;
-      if (line_wr_addr_reg == LINE_LAST) begin
+      if (line_wrap) begin
         line_primed_reg <= 1'b1;
       end
       if (line_rd_en) begin

@@ -5,8 +5,8 @@
 // to 128 words); any other shape stops elaboration. A read returns its word on
 // rd_data in the next cycle, and rd_data holds until the next read. When a read
 // and a write meet on one address in the same cycle, the read returns the old
-// data. Addresses from DEPTH up are not allowed, and a read there returns an
-// undefined word.
+// data. Addresses from DEPTH up are not allowed. A read there returns zero from
+// flops and an undefined word from a macro.
 module kp_ram_1r1w #(
     parameter DEPTH  = 64,
     parameter WIDTH  = 64,
@@ -30,6 +30,7 @@ module kp_ram_1r1w #(
   localparam PADDED_W = COLUMNS * MACRO_WIDTH;
 
   genvar column;
+  genvar entry;
 
   generate
     if (ADDR_W != $clog2(DEPTH)) begin : g_bad_addr_w
@@ -46,9 +47,30 @@ module kp_ram_1r1w #(
         end
       end
 
-      always @(posedge clk) begin
-        if (rd_en) begin
-          rd_data_reg <= mem_reg[rd_addr];
+      if (DEPTH == (1 << ADDR_W)) begin : g_read
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_data_reg <= mem_reg[rd_addr];
+          end
+        end
+
+      end else begin : g_read_padded
+        // Words past the end read as zero, so that every address gives a known
+        // word in simulation and the netlist alike
+        wire [WIDTH-1:0] padded_mem[0:(1<<ADDR_W)-1];
+
+        for (entry = 0; entry < (1 << ADDR_W); entry = entry + 1) begin : g_entry
+          if (entry < DEPTH) begin : g_held
+            assign padded_mem[entry] = mem_reg[entry];
+          end else begin : g_past_end
+            assign padded_mem[entry] = {WIDTH{1'b0}};
+          end
+        end
+
+        always @(posedge clk) begin
+          if (rd_en) begin
+            rd_data_reg <= padded_mem[rd_addr];
+          end
         end
       end
 
