@@ -1,0 +1,380 @@
+// Stuck-bit verdict on the span of an event
+//
+// The hold tracker watches the undelayed lane, and its marks wait in a shift
+// line until the delay line hands out their samples. Over the span we keep the
+// AND, OR, least and largest of the valid raw samples, the largest fall, the
+// largest rise out of a dip and the marked noise bits, and judge them in three
+// stages after the last sample.
+`include "kp_defs.vh"
+
+module kp_gate_stuck #(
+    parameter DELAY = `KP_TRIG_LAG + `KP_PRE_TRIGGER
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [    `KP_SAMPLE_W-1:0] lane_x,
+    input  wire                        lane_gap,
+    input  wire                        lane_ovr,
+    input  wire [`KP_NOISE_BITS_W-1:0] noise_bits,
+    input  wire [    `KP_PU_THR_W-1:0] pu_thr,
+    // Stage 0: the delayed sample. The hold windows reach every sample in the
+    // span, the range and step rules only the valid ones.
+    input  wire                        s0_valid,
+    input  wire [    `KP_SAMPLE_W-1:0] s0_x,
+    input  wire [         `KP_Y_W-1:0] s0_y,
+    input  wire                        s0_in_span,
+    input  wire                        s0_span_valid,
+    // Stage 1 of the walk, shared with the integrators
+    input  wire                        s1_valid,
+    input  wire                        s1_first,
+    input  wire                        s1_last,
+    input  wire                        s1_slot,
+    output wire                        verdict_valid,
+    output wire                        verdict_slot,
+    output wire                        verdict_stuck
+);
+
+  localparam Y_W = `KP_Y_W;
+  localparam SAMPLE_W = `KP_SAMPLE_W;
+  localparam PU_THR_W = `KP_PU_THR_W;
+  localparam FRAC_W = `KP_FRAC_W;
+  localparam NOISE_BITS_W = `KP_NOISE_BITS_W;
+
+  genvar bit_index;
+
+  // Hold tracker on the undelayed lane. A sample is marked when a window of 32
+  // clean samples around it kept a noise bit while a higher bit changed. The
+  // mark is known 31 samples later, so marks wait in a shift line until the
+  // delay line hands out their sample, which lets a window end after the span.
+  localparam HOLD_BITS = (1 << NOISE_BITS_W) - 1;
+  localparam HOLD_PAIRS = 31;
+  localparam RUN_W = 5;
+  localparam SINCE_W = RUN_W + 1;
+  localparam [RUN_W-1:0] RUN_FULL = HOLD_PAIRS;
+  localparam [RUN_W-1:0] RUN_ONE = 1;
+  localparam [SINCE_W-1:0] SINCE_FULL = {SINCE_W{1'b1}};
+  localparam [SINCE_W-1:0] SINCE_ONE = 1;
+  localparam HOLD_STAGES = 4;
+  localparam MARK_DELAY = DELAY + 1 - HOLD_STAGES - HOLD_PAIRS;
+  localparam MARK_LINE_W = MARK_DELAY * HOLD_BITS;
+
+  reg [SAMPLE_W-1:0] hold_x_reg;
+  reg [SAMPLE_W-1:0] hold_prev_x_reg;
+  reg hold_ok_reg;
+  reg hold_prev_ok_reg;
+  reg [HOLD_BITS-1:0] hold_same_reg;
+  reg [HOLD_BITS-1:0] hold_higher_reg;
+  reg [RUN_W-1:0] hold_run_reg[0:HOLD_BITS-1];
+  reg [RUN_W-1:0] hold_age_reg[0:HOLD_BITS-1];
+  reg [SINCE_W-1:0] hold_since_reg[0:HOLD_BITS-1];
+  reg [MARK_LINE_W-1:0] mark_line_reg;
+  wire [SAMPLE_W-1:0] hold_diff = hold_x_reg ^ hold_prev_x_reg;
+  wire hold_pair_ok = hold_ok_reg && hold_prev_ok_reg;
+  wire [HOLD_BITS-1:0] hold_mark;
+  wire [HOLD_BITS-1:0] mark_out = mark_line_reg[MARK_LINE_W-1-:HOLD_BITS];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_ok_reg      <= 1'b0;
+      hold_prev_ok_reg <= 1'b0;
+    end else begin
+      hold_ok_reg      <= !lane_gap && !lane_ovr;
+      hold_prev_ok_reg <= hold_ok_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    hold_x_reg      <= lane_x;
+    hold_prev_x_reg <= hold_x_reg;
+  end
+
+  generate
+    for (bit_index = 0; bit_index < HOLD_BITS; bit_index = bit_index + 1) begin : g_hold_bit
+      wire held = hold_run_reg[bit_index] == RUN_FULL;
+      wire changed_recently = hold_age_reg[bit_index] != RUN_FULL;
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          hold_same_reg[bit_index]   <= 1'b0;
+          hold_higher_reg[bit_index] <= 1'b0;
+          hold_run_reg[bit_index]    <= {RUN_W{1'b0}};
+          hold_age_reg[bit_index]    <= RUN_FULL;
+          hold_since_reg[bit_index]  <= SINCE_FULL;
+        end else begin
+          hold_same_reg[bit_index]   <= hold_pair_ok && !hold_diff[bit_index];
+          hold_higher_reg[bit_index] <= hold_pair_ok && (|hold_diff[SAMPLE_W-1:bit_index+1]);
+
+          if (!hold_same_reg[bit_index]) begin
+            hold_run_reg[bit_index] <= {RUN_W{1'b0}};
+          end else if (!held) begin
+            hold_run_reg[bit_index] <= hold_run_reg[bit_index] + RUN_ONE;
+          end
+
+          if (hold_higher_reg[bit_index]) begin
+            hold_age_reg[bit_index] <= {RUN_W{1'b0}};
+          end else if (changed_recently) begin
+            hold_age_reg[bit_index] <= hold_age_reg[bit_index] + RUN_ONE;
+          end
+
+          if (held && changed_recently) begin
+            hold_since_reg[bit_index] <= {SINCE_W{1'b0}};
+          end else if (hold_since_reg[bit_index] != SINCE_FULL) begin
+            hold_since_reg[bit_index] <= hold_since_reg[bit_index] + SINCE_ONE;
+          end
+        end
+      end
+
+      assign hold_mark[bit_index] = !hold_since_reg[bit_index][SINCE_W-1];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_line_reg <= {MARK_LINE_W{1'b0}};
+    end else begin
+      mark_line_reg <= {mark_line_reg[MARK_LINE_W-HOLD_BITS-1:0], hold_mark};
+    end
+  end
+
+  // Stage 0: dips below the baseline and the judged marks
+  wire steps_on;
+  wire [Y_W-1:0] dip_level;
+  wire s0_dip;
+  wire [HOLD_BITS-1:0] hold_judged;
+  wire [HOLD_BITS-1:0] s0_hold;
+
+  // Below half the pile-up threshold: y < -32*PU_THR is ~y >= 32*PU_THR, which
+  // needs no adder. The stuck steps are off with the pile-up threshold at 0.
+  assign steps_on = pu_thr != {PU_THR_W{1'b0}};
+  assign dip_level = {{(Y_W - PU_THR_W - FRAC_W + 1) {1'b0}}, pu_thr, {(FRAC_W - 1) {1'b0}}};
+  assign s0_dip = steps_on && ($signed(~s0_y) >= $signed(dip_level));
+
+  generate
+    for (bit_index = 0; bit_index < HOLD_BITS; bit_index = bit_index + 1) begin : g_hold_judged
+      assign hold_judged[bit_index] = noise_bits > bit_index;
+    end
+  endgenerate
+
+  assign s0_hold = {HOLD_BITS{s0_in_span}} & hold_judged & mark_out;
+
+  // Stage 1 registers
+  reg s1_span_valid_reg;
+  reg s1_dip_reg;
+  reg [HOLD_BITS-1:0] s1_hold_reg;
+  reg [SAMPLE_W-1:0] s1_x_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_span_valid_reg <= 1'b0;
+      s1_dip_reg        <= 1'b0;
+      s1_hold_reg       <= {HOLD_BITS{1'b0}};
+    end else begin
+      s1_span_valid_reg <= s0_span_valid;
+      s1_dip_reg        <= s0_span_valid && s0_dip;
+      s1_hold_reg       <= s0_hold;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s0_valid) begin
+      s1_x_reg <= s0_x;
+    end
+  end
+
+  // Stuck bits over the span: the AND, OR, least and largest of its valid raw
+  // samples, taken over by the first one
+  reg stuck_any_reg;
+  reg [SAMPLE_W-1:0] stuck_and_reg;
+  reg [SAMPLE_W-1:0] stuck_or_reg;
+  reg [SAMPLE_W-1:0] stuck_min_reg;
+  reg [SAMPLE_W-1:0] stuck_max_reg;
+  wire stuck_seen = !s1_first && stuck_any_reg;
+  wire stuck_any_next = stuck_seen || s1_span_valid_reg;
+  wire [SAMPLE_W-1:0] stuck_and_next;
+  wire [SAMPLE_W-1:0] stuck_or_next;
+  wire [SAMPLE_W-1:0] stuck_min_next;
+  wire [SAMPLE_W-1:0] stuck_max_next;
+  wire stuck_below = $signed(s1_x_reg) < $signed(stuck_min_reg);
+  wire stuck_above = $signed(s1_x_reg) > $signed(stuck_max_reg);
+
+  assign stuck_and_next = !s1_span_valid_reg ? stuck_and_reg :
+      !stuck_seen ? s1_x_reg : (stuck_and_reg & s1_x_reg);
+  assign stuck_or_next = !s1_span_valid_reg ? stuck_or_reg :
+      !stuck_seen ? s1_x_reg : (stuck_or_reg | s1_x_reg);
+  assign stuck_min_next = (s1_span_valid_reg && (!stuck_seen || stuck_below)) ? s1_x_reg :
+      stuck_min_reg;
+  assign stuck_max_next = (s1_span_valid_reg && (!stuck_seen || stuck_above)) ? s1_x_reg :
+      stuck_max_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck_any_reg <= 1'b0;
+    end else if (s1_valid) begin
+      stuck_any_reg <= stuck_any_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      stuck_and_reg <= stuck_and_next;
+      stuck_or_reg  <= stuck_or_next;
+      stuck_min_reg <= stuck_min_next;
+      stuck_max_reg <= stuck_max_next;
+    end
+  end
+
+  // Noise bits marked anywhere in the span
+  reg  [HOLD_BITS-1:0] hold_seen_reg;
+  wire [HOLD_BITS-1:0] hold_seen_base = s1_first ? {HOLD_BITS{1'b0}} : hold_seen_reg;
+  wire [HOLD_BITS-1:0] hold_seen_next = hold_seen_base | s1_hold_reg;
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      hold_seen_reg <= hold_seen_next;
+    end
+  end
+
+  // Steps between consecutive valid span samples: the largest fall, and the
+  // largest rise from a sample below half the pile-up threshold, each a cycle
+  // after its step. A stuck bit turns noise at its edge into falls, and makes a
+  // folded pulse jump back up from below the baseline.
+  localparam RANGE_W = SAMPLE_W + 1;
+
+  reg [SAMPLE_W-1:0] prev_x_reg;
+  reg prev_valid_reg;
+  reg prev_dip_reg;
+  reg step_valid_reg;
+  reg step_first_reg;
+  reg step_pair_reg;
+  reg step_dip_reg;
+  reg [RANGE_W-1:0] step_reg;
+  reg [RANGE_W-1:0] dip_rise_max_reg;
+  reg [RANGE_W-1:0] step_min_reg;
+  wire [RANGE_W-1:0] dip_rise_base;
+  wire [RANGE_W-1:0] dip_rise_max_next;
+  wire [RANGE_W-1:0] step_min_base;
+  wire [RANGE_W-1:0] step_min_next;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid_reg <= 1'b0;
+      prev_dip_reg   <= 1'b0;
+      step_valid_reg <= 1'b0;
+      step_first_reg <= 1'b0;
+      step_pair_reg  <= 1'b0;
+      step_dip_reg   <= 1'b0;
+    end else begin
+      if (s1_valid) begin
+        prev_valid_reg <= s1_span_valid_reg;
+        prev_dip_reg   <= s1_dip_reg;
+      end
+      step_valid_reg <= s1_valid;
+      step_first_reg <= s1_first;
+      step_pair_reg  <= s1_valid && !s1_first && prev_valid_reg && s1_span_valid_reg;
+      step_dip_reg   <= prev_dip_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      prev_x_reg <= s1_x_reg;
+      step_reg   <= {s1_x_reg[SAMPLE_W-1], s1_x_reg} - {prev_x_reg[SAMPLE_W-1], prev_x_reg};
+    end
+  end
+
+  wire step_over_rise = $signed(step_reg) > $signed(dip_rise_base);
+  wire step_under_min = $signed(step_reg) < $signed(step_min_base);
+
+  assign dip_rise_base = step_first_reg ? {RANGE_W{1'b0}} : dip_rise_max_reg;
+  assign dip_rise_max_next = (step_pair_reg && step_dip_reg && step_over_rise) ? step_reg :
+      dip_rise_base;
+  assign step_min_base = step_first_reg ? {RANGE_W{1'b0}} : step_min_reg;
+  assign step_min_next = (step_pair_reg && step_under_min) ? step_reg : step_min_base;
+
+  always @(posedge clk) begin
+    if (step_valid_reg) begin
+      dip_rise_max_reg <= dip_rise_max_next;
+      step_min_reg <= step_min_next;
+    end
+  end
+
+  // Stuck verdict in three stages after the last sample: the span's figures,
+  // its range and moved bits, then the rule per bit. The steps lag the other
+  // figures by a cycle and join at the second stage.
+  localparam STUCK_BITS = SAMPLE_W - 1;
+  localparam [RANGE_W-1:0] RANGE_ONE = 1;
+
+  reg stuck2_valid_reg;
+  reg stuck2_slot_reg;
+  reg stuck2_seen_reg;
+  reg [HOLD_BITS-1:0] stuck2_hold_reg;
+  reg [SAMPLE_W-1:0] stuck2_moved_reg;
+  reg [SAMPLE_W-1:0] stuck2_min_reg;
+  reg [SAMPLE_W-1:0] stuck2_max_reg;
+  reg stuck2_steps_on_reg;
+  reg stuck3_valid_reg;
+  reg stuck3_slot_reg;
+  reg stuck3_seen_reg;
+  reg [STUCK_BITS-1:0] stuck3_hold_reg;
+  reg [SAMPLE_W-1:0] stuck3_moved_reg;
+  reg [RANGE_W-1:0] stuck3_range_reg;
+  reg [RANGE_W-1:0] stuck3_dip_rise_reg;
+  reg [RANGE_W-1:0] stuck3_step_min_reg;
+  reg stuck3_steps_on_reg;
+  wire [STUCK_BITS-1:0] stuck_bits;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stuck2_valid_reg <= 1'b0;
+      stuck3_valid_reg <= 1'b0;
+    end else begin
+      stuck2_valid_reg <= s1_last && (stuck_any_next || (|hold_seen_next));
+      stuck3_valid_reg <= stuck2_valid_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_last) begin
+      stuck2_slot_reg <= s1_slot;
+      stuck2_seen_reg <= stuck_any_next;
+      stuck2_hold_reg <= hold_seen_next;
+      stuck2_moved_reg <= stuck_and_next ^ stuck_or_next;
+      stuck2_min_reg <= stuck_min_next;
+      stuck2_max_reg <= stuck_max_next;
+      stuck2_steps_on_reg <= steps_on;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (stuck2_valid_reg) begin
+      stuck3_slot_reg <= stuck2_slot_reg;
+      stuck3_seen_reg <= stuck2_seen_reg;
+      stuck3_hold_reg <= {{(STUCK_BITS - HOLD_BITS) {1'b0}}, stuck2_hold_reg};
+      stuck3_moved_reg <= stuck2_moved_reg;
+      stuck3_range_reg <= {stuck2_max_reg[SAMPLE_W-1], stuck2_max_reg} -
+          {stuck2_min_reg[SAMPLE_W-1], stuck2_min_reg};
+      stuck3_dip_rise_reg <= dip_rise_max_next;
+      stuck3_step_min_reg <= step_min_next;
+      stuck3_steps_on_reg <= stuck2_steps_on_reg;
+    end
+  end
+
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_stuck_bit
+      localparam [RANGE_W:0] FALL_LIMIT = {(RANGE_W + 1) {1'b0}} - ({1'b0, RANGE_ONE} << bit_index);
+      wire [RANGE_W:0] step_min_twice = {stuck3_step_min_reg, 1'b0};
+      wire fall_hit = stuck3_steps_on_reg && ($signed(step_min_twice) < $signed(FALL_LIMIT));
+
+      assign stuck_bits[bit_index] = stuck3_hold_reg[bit_index] ||
+          (stuck3_seen_reg && !stuck3_moved_reg[bit_index] &&
+          ((stuck3_range_reg > (RANGE_ONE << (bit_index + 1))) ||
+          (|stuck3_moved_reg[SAMPLE_W-1:bit_index+1]) ||
+          ({stuck3_dip_rise_reg, 1'b0} > {1'b0, RANGE_ONE << bit_index}) || fall_hit));
+    end
+  endgenerate
+
+  assign verdict_valid = stuck3_valid_reg;
+  assign verdict_slot  = stuck3_slot_reg;
+  assign verdict_stuck = |stuck_bits;
+
+endmodule
