@@ -22,6 +22,7 @@ $(call add_test,ram_1r1w_128x64,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=1
 $(call add_test,ram_1r1w_64x256,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=64 WIDTH=256,3)
 $(call add_test,ram_1r1w_32x160,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=32 WIDTH=160,4)
 $(call add_test,ram_1r1w_100x72,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=100 WIDTH=72,5)
+$(call add_test,ram_1r1w_74x33,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=74 WIDTH=33,6)
 $(call add_test,fifo,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=12 DEPTH=8,1)
 $(call add_test,fifo_depth2,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=70 DEPTH=2,2)
 $(call add_test,mul32x16,kp_mul32x16,$(COMMON_TB)/mul32x16_tb.cpp,TAG_W=7,1)
