@@ -70,24 +70,11 @@ module kp_ram_sp #(
       wire [SHORT_ROWS*PADDED_W-1:0] row_rdata;
       wire [PADDED_W-1:0] selected_rdata;
       wire unused_rdata;
-      reg [ROW_W-1:0] row_sel_reg;
 
       assign word_addr = addr[SHORT_ADDR_W-1:0];
       assign padded_wdata[WIDTH-1:0] = wdata;
       if (PADDED_W > WIDTH) begin : g_pad
         assign padded_wdata[PADDED_W-1:WIDTH] = {(PADDED_W - WIDTH) {1'b0}};
-      end
-      if (SHORT_ROWS > 1) begin : g_row_sel
-        assign row_sel = addr[ADDR_W-1:SHORT_ADDR_W];
-      end else begin : g_one_row
-        assign row_sel = 1'b0;
-      end
-
-      // Row of the last read, which picks the macros that hold rdata
-      always @(posedge clk) begin
-        if (en) begin
-          row_sel_reg <= row_sel;
-        end
       end
 
       for (row = 0; row < SHORT_ROWS; row = row + 1) begin : g_row
@@ -109,7 +96,40 @@ module kp_ram_sp #(
         end
       end
 
-      assign selected_rdata = row_rdata[row_sel_reg*PADDED_W+:PADDED_W];
+      if (SHORT_ROWS > 1) begin : g_row_sel
+        reg [ROW_W-1:0] row_sel_reg;
+        reg [PADDED_W-1:0] row_data;
+        integer read_row;
+
+        assign row_sel = addr[ADDR_W-1:SHORT_ADDR_W];
+
+        // Row of the last read, which picks the macros that hold rdata
+        always @(posedge clk) begin
+          if (en) begin
+            row_sel_reg <= row_sel;
+          end
+        end
+
+        // We pick the row by comparing each code rather than by an indexed
+        // part select, so that a code past the last row (left by power-up or
+        // by an address past DEPTH) reads row 0, never past row_rdata.
+        always @* begin
+          row_data = row_rdata[PADDED_W-1:0];
+          for (read_row = 1; read_row < SHORT_ROWS; read_row = read_row + 1) begin
+            if (row_sel_reg == read_row[ROW_W-1:0]) begin
+              row_data = row_rdata[read_row*PADDED_W+:PADDED_W];
+            end
+          end
+        end
+
+        assign selected_rdata = row_data;
+
+      end else begin : g_one_row
+        // One row of macros holds every word, so no row is kept
+        assign row_sel = 1'b0;
+        assign selected_rdata = row_rdata;
+      end
+
       assign rdata = selected_rdata[WIDTH-1:0];
       assign unused_rdata = ^selected_rdata;
 
