@@ -26,6 +26,7 @@ rtl/kp_csr_channel.v
 rtl/kp_csr_count.v
 rtl/kp_csr.v
 rtl/kp_dma_counter.v
+rtl/kp_dma_accounting.v
 rtl/kp_dma_ring.v
 rtl/kp_dma.v
 rtl/kp_rate_counter.v

@@ -67,7 +67,6 @@ module kp_dma_ring #(
   localparam FREE_W = 20;
   localparam TIMER_W = 16;
   localparam LEN_W = 4;
-  localparam COUNT_INC_W = 6;
   localparam STAGE_IDX_W = $clog2(STAGE_SLOTS);
   localparam PTR_W = STAGE_IDX_W + 1;
   localparam BURST_SLOTS = 8;
@@ -151,13 +150,7 @@ module kp_dma_ring #(
   reg     [      OFFSET_W-1:0] level_used_reg;
   reg                          threshold_hit_reg;
 
-  // Counter increments
-  reg                          drop_any_reg;
-  reg     [               7:0] drop_items_reg;
-  reg     [   COUNT_INC_W-1:0] written_inc;
-  reg     [   COUNT_INC_W-1:0] drop_full_inc;
-  reg     [   COUNT_INC_W-1:0] drop_error_inc;
-  reg     [   COUNT_INC_W-1:0] drop_disabled_inc;
+  // Counts
   wire    [              31:0] written_count;
   wire    [              31:0] drop_full_count;
   wire    [              31:0] drop_error_count;
@@ -193,9 +186,6 @@ module kp_dma_ring #(
   wire                         end_in_segment;
   wire    [         PTR_W-1:0] unissued_items_kept;
   wire    [         PTR_W-1:0] unissued_items_next;
-  wire    [         PTR_W-1:0] staged_drop_items;
-  wire                         item_dropped;
-  wire    [         LEN_W-1:0] burst_dropped_items;
   wire    [              31:0] next_segment_base;
   wire                         idle;
   wire                         open_start;
@@ -668,100 +658,29 @@ module kp_dma_ring #(
     end
   end
 
-  // Counters
-  always @* begin
-    written_inc = {COUNT_INC_W{1'b0}};
-    drop_full_inc = {COUNT_INC_W{1'b0}};
-    drop_error_inc = {COUNT_INC_W{1'b0}};
-    drop_disabled_inc = {COUNT_INC_W{1'b0}};
-
-    if (b_hit && !stopped_reg && !resp_error) begin
-      written_inc = {{(COUNT_INC_W - LEN_W) {1'b0}}, entry_items};
-    end
-
-    if (end_fire && (mode == MODE_FULL)) begin
-      drop_full_inc = {{(COUNT_INC_W - 1) {1'b0}}, 1'b1};
-    end
-
-    if (end_fire && (mode == MODE_DISABLED)) begin
-      drop_disabled_inc = {{(COUNT_INC_W - 1) {1'b0}}, 1'b1};
-    end
-    if (disable_now) begin
-      drop_disabled_inc = drop_disabled_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, staged_drop_items};
-    end
-
-    if (end_fire && (mode == MODE_ERROR)) begin
-      drop_error_inc = {{(COUNT_INC_W - 1) {1'b0}}, 1'b1};
-    end
-    drop_error_inc = drop_error_inc + {{(COUNT_INC_W - LEN_W) {1'b0}}, burst_dropped_items};
-    if (error_now && !disable_now) begin
-      drop_error_inc = drop_error_inc + {{(COUNT_INC_W - PTR_W) {1'b0}}, staged_drop_items};
-    end
-  end
-
-  // Staged items dropped by a disable or an error. A register write commits
-  // only while the ring is held, so a disable meets no take and no staged
-  // slot, and its count is the register itself.
-  assign staged_drop_items = disable_now ? unissued_items_reg :
-      error_now ? unissued_items_next : {PTR_W{1'b0}};
-  assign item_dropped = end_fire && (mode != MODE_ACCEPT);
-  assign burst_dropped_items = (b_hit && (stopped_reg || resp_error)) ? entry_items : {LEN_W{1'b0}};
-
-  // Records dropped this cycle, for the rate unit
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drop_items_reg <= 8'd0;
-    end else begin
-      drop_items_reg <= {{(8 - LEN_W) {1'b0}}, burst_dropped_items} +
-          {7'd0, item_dropped} + {{(8 - PTR_W) {1'b0}}, staged_drop_items};
-    end
-  end
-
-  assign drop_items = drop_items_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      drop_any_reg <= 1'b0;
-    end else begin
-      drop_any_reg <= item_dropped || (burst_dropped_items != {LEN_W{1'b0}}) ||
-          (staged_drop_items != {PTR_W{1'b0}});
-    end
-  end
-
-  kp_dma_counter #(
-      .INC_W(COUNT_INC_W)
-  ) u_written (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (written_inc),
-      .count(written_count)
-  );
-
-  kp_dma_counter #(
-      .INC_W(COUNT_INC_W)
-  ) u_drop_full (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (drop_full_inc),
-      .count(drop_full_count)
-  );
-
-  kp_dma_counter #(
-      .INC_W(COUNT_INC_W)
-  ) u_drop_error (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (drop_error_inc),
-      .count(drop_error_count)
-  );
-
-  kp_dma_counter #(
-      .INC_W(COUNT_INC_W)
-  ) u_drop_disabled (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .inc  (drop_disabled_inc),
-      .count(drop_disabled_count)
+  // Record counts and drops
+  kp_dma_accounting #(
+      .PTR_W(PTR_W)
+  ) u_accounting (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .end_full           (end_fire && (mode == MODE_FULL)),
+      .end_disabled       (end_fire && (mode == MODE_DISABLED)),
+      .end_error          (end_fire && (mode == MODE_ERROR)),
+      .b_hit              (b_hit),
+      .b_error            (resp_error),
+      .b_items            (entry_items),
+      .stopped            (stopped_reg),
+      .disable_now        (disable_now),
+      .error_now          (error_now),
+      .unissued_items     (unissued_items_reg),
+      .unissued_items_next(unissued_items_next),
+      .written_count      (written_count),
+      .drop_full_count    (drop_full_count),
+      .drop_error_count   (drop_error_count),
+      .drop_disabled_count(drop_disabled_count),
+      .drop_items         (drop_items),
+      .drop_any           (irq_drop)
   );
 
   // Register reads
@@ -800,6 +719,5 @@ module kp_dma_ring #(
   assign inflight = inflight_reg;
   assign irq_threshold = threshold_hit_reg;
   assign irq_error = irq_error_reg;
-  assign irq_drop = drop_any_reg;
 
 endmodule

@@ -49,7 +49,8 @@ SEQUENCE_STEPS = 4
 # read with the beat it came with.
 MITERS = {
     "M032": ("kp_dma", ["rtl/kp_fifo.v", "rtl/kp_ram_1r1w.v", "rtl/kp_dma_counter.v",
-                        "rtl/kp_dma_ring.v", "rtl/kp_dma.v"], "dv/formal/kp_dma_miter.sv",
+                        "rtl/kp_dma_accounting.v", "rtl/kp_dma_ring.v", "rtl/kp_dma.v"],
+             "dv/formal/kp_dma_miter.sv",
              {"seq_high_reg": "seq_active_reg", "read_high_reg": "read_pending_reg"}),
 }
 MITER_DEPTH = 3
