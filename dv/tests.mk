@@ -22,6 +22,7 @@ $(call add_test,ram_1r1w_128x64,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=1
 $(call add_test,ram_1r1w_64x256,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=64 WIDTH=256,3)
 $(call add_test,ram_1r1w_32x160,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=32 WIDTH=160,4)
 $(call add_test,ram_1r1w_100x72,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=100 WIDTH=72,5)
+$(call add_test,ram_1r1w_74x33,kp_ram_1r1w,$(COMMON_TB)/ram_1r1w_tb.cpp,DEPTH=74 WIDTH=33,6)
 $(call add_test,fifo,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=12 DEPTH=8,1)
 $(call add_test,fifo_depth2,kp_fifo,$(COMMON_TB)/fifo_tb.cpp,WIDTH=70 DEPTH=2,2)
 $(call add_test,mul32x16,kp_mul32x16,$(COMMON_TB)/mul32x16_tb.cpp,TAG_W=7,1)
@@ -105,7 +106,7 @@ csr_narrow.rtl := $(CSR_RTL)
 SIM_TESTS += csr_full csr_narrow
 
 # Integrators and event slots, at several trigger latencies
-GATE_RTL := rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v
+GATE_RTL := rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v
 GATE_TB := dv/unit/gate/gate_tb.cpp
 $(call add_test,gate_lag4,kp_gate,$(GATE_TB),TRIG_LAG=4,1)
 $(call add_test,gate_lag9,kp_gate,$(GATE_TB),TRIG_LAG=9,2)
@@ -118,7 +119,7 @@ gate_checker.rtl := $(GATE_RTL)
 SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
-CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate.v \
+CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
     rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu.v rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
@@ -160,7 +161,8 @@ SIM_TESTS += trig_events fe_freeze channel_random
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
 
 # DMA master
-DMA_RTL := rtl/kp_fifo.v rtl/kp_ram_1r1w.v rtl/kp_dma_counter.v rtl/kp_dma_ring.v rtl/kp_dma.v
+DMA_RTL := rtl/kp_fifo.v rtl/kp_ram_1r1w.v rtl/kp_dma_counter.v rtl/kp_dma_accounting.v \
+    rtl/kp_dma_ring.v rtl/kp_dma.v
 DMA_TESTS := dma_stream dma_full dma_disable dma_error dma_flush dma_reset dma_rate
 $(foreach test,$(DMA_TESTS),$(call add_test,$(test),kp_dma,dv/unit/dma/$(test)_tb.cpp,,1))
 $(foreach test,$(DMA_TESTS),$(eval $(test).rtl := $(DMA_RTL)))
