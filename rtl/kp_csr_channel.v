@@ -1,10 +1,11 @@
 // Channel register pages: configuration shadows, commit and lane status
 //
-// Each channel has sixteen shadow words that the channel reads straight from
+// Each channel has twenty shadow words that the channel reads straight from
 // ch_cfg_shadow when it takes a committed set. COMMIT marks every channel
 // pending and a channel clears its own bit with ch_cfg_take. Bits that no field
 // names are not stored and read 0. A gate or peak window word with an offset
-// outside -64..1023, or enabled with end < start, is refused and not stored.
+// outside -64..1023, or enabled with end < start, is refused and not stored,
+// and so is a CH_RECOVER word with FIT_LOG2 above 4.
 `include "kp_defs.vh"
 
 module kp_csr_channel (
@@ -40,11 +41,17 @@ module kp_csr_channel (
   localparam [4:0] WORD_BASELINE = 5'h19;
   localparam [4:0] WORD_GATE_FIRST = 5'h04;
   localparam [4:0] WORD_GATE_LAST = 5'h09;
+  localparam [4:0] WORD_RECOVER = 5'h10;
 
   // Gate offsets
   localparam OFFSET_W = `KP_OFFSET_W;
   localparam END_OFS = `KP_CFG_GATE_END_OFS;
   localparam ENABLE_BIT = `KP_CFG_GATE_ENABLE_OFS;
+
+  // Level window length within CH_RECOVER
+  localparam FIT_LOG2_W = `KP_FIT_LOG2_W;
+  localparam FIT_LOG2_OFS = `KP_CFG_FIT_LOG2_LSB - `KP_CFG_RECOVER;
+  localparam [FIT_LOG2_W-1:0] FIT_LOG2_MAX = `KP_FIT_LOG2_MAX;
 
   // Stored bits of each shadow word
   localparam [31:0] MASK_CTRL = 32'h03FF_03F7;
@@ -58,7 +65,14 @@ module kp_csr_channel (
   localparam [31:0] MASK_BL_REF = 32'h800F_FFFF;
   localparam [31:0] MASK_SHIFT = 32'h0000_FFFF;
   localparam [31:0] MASK_FAULT = 32'h03FF_FFFF;
+  localparam [31:0] MASK_RECOVER = 32'h03FF_07F1;
+  localparam [31:0] MASK_MARGIN = 32'h0000_3FFF;
+  localparam [31:0] MASK_FIT = 32'hFFFF_FFFF;
   localparam [CFG_W-1:0] CFG_MASK = {
+    MASK_FIT,
+    MASK_FIT,
+    MASK_MARGIN,
+    MASK_RECOVER,
     MASK_FAULT,
     MASK_SHIFT,
     MASK_BL_REF,
@@ -72,6 +86,11 @@ module kp_csr_channel (
     MASK_CTRL
   };
   localparam [STATUS_W-1:0] STATUS_MASK = 32'h0003_3FFF;
+
+  // Masks and shadows are padded to the 32 words of a page, so that the word
+  // index selects without reading past the end
+  localparam PAGE_W = 32 * 32;
+  localparam [PAGE_W-1:0] PAGE_MASK = {{(PAGE_W - CFG_W) {1'b0}}, CFG_MASK};
 
   // CH_CTRL leaves reset with BL_LOG2 at 4
   localparam [CFG_W-1:0] CFG_RESET = {{(CFG_W - 32) {1'b0}}, 32'h0000_0040};
@@ -92,18 +111,22 @@ module kp_csr_channel (
   wire gate_word = (reg_word >= WORD_GATE_FIRST) && (reg_word <= WORD_GATE_LAST);
   wire gate_bad = !start_in_range || !end_in_range || gate_reversed;
 
-  assign reg_refused = reg_write && gate_word && gate_bad;
+  // Recovery word check
+  wire recover_word = (reg_word == WORD_RECOVER);
+  wire fit_log2_bad = (reg_wdata[FIT_LOG2_OFS+:FIT_LOG2_W] > FIT_LOG2_MAX);
+
+  assign reg_refused = reg_write && ((gate_word && gate_bad) || (recover_word && fit_log2_bad));
 
   assign shadow_write = reg_write && (reg_word < CFG_WORDS) && !reg_refused;
   assign status_write = reg_write && (reg_word == WORD_LANE_STATUS);
-  assign word_mask = CFG_MASK[reg_word[3:0]*32+:32];
+  assign word_mask = PAGE_MASK[reg_word*32+:32];
 
   // Shadows
   always @(posedge clk) begin
     if (!rst_n) begin
       shadow_reg <= {NUM_CH{CFG_RESET}};
     end else if (shadow_write) begin
-      shadow_reg[{reg_channel, reg_word[3:0], 5'd0}+:32] <= reg_wdata & word_mask;
+      shadow_reg[reg_channel*CFG_W+reg_word*32+:32] <= reg_wdata & word_mask;
     end
   end
 
@@ -126,9 +149,13 @@ module kp_csr_channel (
   endgenerate
 
   // Read data
+  wire [PAGE_W-1:0] channel_shadow = {
+    {(PAGE_W - CFG_W) {1'b0}}, shadow_reg[reg_channel*CFG_W+:CFG_W]
+  };
+
   always @(*) begin
     if (reg_word < CFG_WORDS) begin
-      reg_rdata = shadow_reg[{reg_channel, reg_word[3:0], 5'd0}+:32];
+      reg_rdata = channel_shadow[reg_word*32+:32];
     end else if (reg_word == WORD_LANE_STATUS) begin
       reg_rdata = ch_status[reg_channel*STATUS_W+:STATUS_W] & STATUS_MASK;
     end else if (reg_word == WORD_BASELINE) begin

@@ -153,9 +153,9 @@
 `define KP_SCORE_W           8
 `define KP_SCORE_SUM_W       11
 
-// Channel configuration, sixteen 32-bit words per channel
-`define KP_CH_CFG_WORDS      16
-`define KP_CH_CFG_W          512
+// Channel configuration, twenty 32-bit words per channel
+`define KP_CH_CFG_WORDS      20
+`define KP_CH_CFG_W          640
 `define KP_CFG_ENABLE        0
 `define KP_CFG_PADDLE        1
 `define KP_CFG_CAPTURE       2

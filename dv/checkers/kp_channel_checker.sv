@@ -63,7 +63,9 @@ module kp_channel_checker #(
 
 endmodule
 
-bind kp_channel kp_channel_checker u_kp_channel_checker (
+bind kp_channel kp_channel_checker #(
+    .CFG_W($bits(cfg_reg))
+) u_kp_channel_checker (
     .clk        (clk),
     .rst_n      (rst_n),
     .cfg_take   (cfg_take),

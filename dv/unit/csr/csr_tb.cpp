@@ -27,7 +27,7 @@
 namespace {
 
 constexpr int kChannels = 16;
-constexpr int kCfgWords = 16;
+constexpr int kCfgWords = 20;
 constexpr int kIrqBits = 12;
 constexpr int kTimeLag = TB_TIME_LAG;
 constexpr uint32_t kIrqMask = (1u << kIrqBits) - 1u;
@@ -68,7 +68,12 @@ constexpr std::array<uint32_t, kCfgWords> kCfgFields = {
     0xFFFFFFFFu,
     0x800FFFFFu,
     0x0000FFFFu,
-    0x03FFFFFFu};
+    0x03FFFFFFu,
+    KP_CH_RECOVER_ENABLE | KP_CH_RECOVER_CUT_BACK(0xF) | KP_CH_RECOVER_FIT_LOG2(7) |
+        KP_CH_RECOVER_MIN(0x3FF),
+    KP_CH_MARGIN(0x3FFF),
+    0xFFFFFFFFu,
+    0xFFFFFFFFu};
 constexpr uint32_t kCtrlReset = KP_CH_CTRL_BL_LOG2(4);
 constexpr uint32_t kLaneFields = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
 constexpr uint32_t kBaselineFields = 0xFFFFFu;
@@ -205,6 +210,7 @@ class CsrBench {
     run_test("interrupts", [this] { test_interrupts(); });
     run_test("forwarding", [this] { test_forwarding(); });
     run_test("counters", [this] { test_counters(); });
+    run_test("recover_words", [this] { test_recover_words(); });
     return bench_.finish();
   }
 
@@ -517,10 +523,15 @@ class CsrBench {
     return !in_range || ((wdata & KP_GATE_ENABLE) != 0 && end < start);
   }
 
+  // A CH_RECOVER word with FIT_LOG2 above 4
+  static bool recover_word_refused(uint32_t offset, uint32_t wdata) {
+    return offset == KP_CH_RECOVER && ((wdata >> 8) & 0x7u) > KP_CH_RECOVER_FIT_LOG2_MAX;
+  }
+
   bool refused(const Transfer& t) const {
-    if (t.write && space_of(t.addr) == Space::kChannel &&
-        gate_word_refused((t.addr - KP_CHANNEL_BASE) % KP_CHANNEL_STRIDE, t.wdata)) {
-      return true;
+    if (t.write && space_of(t.addr) == Space::kChannel) {
+      const uint32_t offset = (t.addr - KP_CHANNEL_BASE) % KP_CHANNEL_STRIDE;
+      if (gate_word_refused(offset, t.wdata) || recover_word_refused(offset, t.wdata)) return true;
     }
     return (t.write && t.strb != 0xF) || space_of(t.addr) == Space::kNone;
   }
@@ -872,7 +883,7 @@ class CsrBench {
       const uint32_t ctrl = read(KP_CH_ADDR(ch, KP_CH_CTRL));
       bench_.check(ctrl == kCtrlReset && ((ctrl >> 4) & 0xFu) == 4u, "channel %d CH_CTRL %08x", ch,
                    ctrl);
-      for (uint32_t offset = KP_CH_ARM; offset <= KP_CH_FAULT; offset += 4) {
+      for (uint32_t offset = KP_CH_ARM; offset <= KP_CH_RECOVER_FIT23; offset += 4) {
         bench_.check(read(KP_CH_ADDR(ch, offset)) == 0, "channel %d register %02x not 0", ch,
                      offset);
       }
@@ -925,9 +936,13 @@ class CsrBench {
       }
     }
     for (int word = 0; word < kCfgWords; ++word) {
-      write(KP_CH_ADDR(3, 4 * word), 0xFFFFFFFFu);
-      bench_.check(read(KP_CH_ADDR(3, 4 * word)) == kCfgFields[word], "channel word %d fields",
-                   word);
+      // All ones in CH_RECOVER would be FIT_LOG2 7, which is refused
+      const uint32_t ones = 4u * word == KP_CH_RECOVER
+                                ? ~KP_CH_RECOVER_FIT_LOG2(7) | KP_CH_RECOVER_FIT_LOG2(4)
+                                : 0xFFFFFFFFu;
+      write(KP_CH_ADDR(3, 4 * word), ones);
+      bench_.check(read(KP_CH_ADDR(3, 4 * word)) == (ones & kCfgFields[word]),
+                   "channel word %d fields", word);
     }
     // Counter pages: named and unnamed words are read-only
     for (int ch = 0; ch < kChannels; ++ch) {
@@ -970,6 +985,57 @@ class CsrBench {
     }
     bench_.check(accepted > 50 && refused_words > 50, "gate words: %d accepted, %d refused", accepted,
                  refused_words);
+  }
+
+  // CH_RECOVER with every FIT_LOG2, pending or not, and the three words after it
+  void test_recover_words() {
+    start();
+    activity_.take_percent = 0;
+    int accepted = 0;
+    int refused_words = 0;
+    for (int round = 0; round < 400; ++round) {
+      const int ch = static_cast<int>(bench_.below(kChannels));
+      if (bench_.chance(30)) write(KP_COMMIT, KP_COMMIT_GO);
+      const uint32_t fit_log2 = static_cast<uint32_t>(bench_.below(8));
+      const uint32_t value = (static_cast<uint32_t>(bench_.random()) & ~KP_CH_RECOVER_FIT_LOG2(7)) |
+                             KP_CH_RECOVER_FIT_LOG2(fit_log2);
+      const uint32_t before = read(KP_CH_ADDR(ch, KP_CH_RECOVER));
+      const Result result = access(KP_CH_ADDR(ch, KP_CH_RECOVER), true, value);
+      const uint32_t after = read(KP_CH_ADDR(ch, KP_CH_RECOVER));
+      bench_.check(result.error == (fit_log2 > 4), "CH_RECOVER %08x: pslverr %d", value,
+                   result.error);
+      if (result.error) {
+        bench_.check(after == before, "refused CH_RECOVER %08x changed the shadow", value);
+        ++refused_words;
+      } else {
+        const uint32_t fields = value & 0x03FF07F1u;
+        bench_.check(after == fields, "CH_RECOVER %08x read back %08x", value, after);
+        ++accepted;
+      }
+      // The other recovery words take any value
+      const uint32_t offsets[] = {KP_CH_RECOVER_MARGIN, KP_CH_RECOVER_FIT01, KP_CH_RECOVER_FIT23};
+      const uint32_t offset = offsets[bench_.below(3)];
+      const uint32_t other = static_cast<uint32_t>(bench_.random());
+      write(KP_CH_ADDR(ch, offset), other);
+      const uint32_t stored = offset == KP_CH_RECOVER_MARGIN ? (other & 0x3FFFu) : other;
+      bench_.check(read(KP_CH_ADDR(ch, offset)) == stored, "word %02x %08x read back wrong", offset,
+                   other);
+    }
+    bench_.check(accepted > 100 && refused_words > 100, "CH_RECOVER: %d accepted, %d refused",
+                 accepted, refused_words);
+    // Field places, and the limit itself
+    const uint32_t all = KP_CH_RECOVER_ENABLE | KP_CH_RECOVER_CUT_BACK(15) |
+                         KP_CH_RECOVER_FIT_LOG2(4) | KP_CH_RECOVER_MIN(1023);
+    write(KP_CH_ADDR(9, KP_CH_RECOVER), all);
+    bench_.check(read(KP_CH_ADDR(9, KP_CH_RECOVER)) == 0x03FF04F1u, "CH_RECOVER fields");
+    bench_.check(access(KP_CH_ADDR(9, KP_CH_RECOVER), true, all + KP_CH_RECOVER_FIT_LOG2(1)).error,
+                 "FIT_LOG2 5 accepted");
+    bench_.check(read(KP_CH_ADDR(9, KP_CH_RECOVER)) == 0x03FF04F1u, "FIT_LOG2 5 stored");
+    write(KP_CH_ADDR(9, KP_CH_RECOVER_FIT01), KP_CH_FRACTIONS(58563, 57117));
+    write(KP_CH_ADDR(9, KP_CH_RECOVER_FIT23), KP_CH_FRACTIONS(55707, 60801));
+    bench_.check(read(KP_CH_ADDR(9, KP_CH_RECOVER_FIT01)) == 0xDF1DE4C3u &&
+                     read(KP_CH_ADDR(9, KP_CH_RECOVER_FIT23)) == 0xED81D99Bu,
+                 "fraction words");
   }
 
   void test_refused() {
