@@ -170,13 +170,16 @@ SIM_TESTS += $(DMA_TESTS)
 # Rates and live time
 RATE_RTL := rtl/kp_rate_counter.v rtl/kp_rate.v
 RATE_TB := dv/unit/rate/rate_tb.cpp
-RATE_TESTS := random pps_phase back_to_back reset alarm
+RATE_TESTS := random pps_phase back_to_back reset alarm recovered
 $(foreach test,$(RATE_TESTS),$(call add_test,rate_$(test),kp_rate,$(RATE_TB),,1))
 $(foreach test,$(RATE_TESTS),$(eval rate_$(test).rtl := $(RATE_RTL)))
 $(foreach test,$(RATE_TESTS),$(eval rate_$(test).args := +test=$(test)))
 $(call add_test,rate_narrow,kp_rate,$(RATE_TB),COUNT_W=6 TIME_W=10,2)
 rate_narrow.rtl := $(RATE_RTL)
 rate_narrow.args := +test=random
+$(call add_test,rate_recovered_narrow,kp_rate,$(RATE_TB),COUNT_W=6 TIME_W=10,2)
+rate_recovered_narrow.rtl := $(RATE_RTL)
+rate_recovered_narrow.args := +test=recovered
 SIM_TESTS += rate_pps_phase rate_alarm
 
 # Coincidence

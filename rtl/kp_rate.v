@@ -52,7 +52,8 @@ module kp_rate #(
   // Counts of a channel, in register order from GAMMA
   localparam NUM_CLASS_COUNTS = 5;
   localparam COUNT_VETOED = 4;
-  localparam NUM_STEP_COUNTS = NUM_CH * NUM_CLASS_COUNTS + `KP_REASON_W + 1;
+  localparam RECOVERED_FIRST = NUM_CH * NUM_CLASS_COUNTS + `KP_REASON_W + 1;
+  localparam NUM_STEP_COUNTS = RECOVERED_FIRST + NUM_CH;
   localparam NUM_CLASS_BITS = NUM_CH * NUM_CLASS_COUNTS * COUNT_W;
 
   // Global register words of the rate page
@@ -66,6 +67,7 @@ module kp_rate #(
   localparam [5:0] WORD_ALARM_THRESHOLD = 6'h09;
   localparam [5:0] WORD_ALARM_STATUS = 6'h0A;
   localparam [5:0] WORD_REASON = 6'h10;
+  localparam [5:0] WORD_RECOVERED = 6'h20;
 
   // Channel page words
   localparam [2:0] WORD_LIVE_LO = 3'd0;
@@ -80,14 +82,17 @@ module kp_rate #(
   reg                                   record_reg;
   reg                                   neutron_reg;
   reg                                   rob_drop_reg;
+  reg     [                 NUM_CH-1:0] recovered_inc_reg;
 
   wire                                  handover = rec_valid && rec_ready;
   wire    [           `KP_CH_IDX_W-1:0] rec_channel = rec_data[`KP_REC_CH_LSB+:`KP_CH_IDX_W];
   wire    [            `KP_CLASS_W-1:0] rec_class = rec_data[`KP_REC_CLASS_LSB+:`KP_CLASS_W];
   wire                                  rec_veto = rec_data[`KP_REC_VETO];
   wire    [               REASON_W-1:0] rec_reasons = rec_data[`KP_REC_REASON_LSB+:REASON_W];
+  wire                                  rec_recovered = rec_data[`KP_REC_RECOVERED];
   reg     [       NUM_CLASS_COUNTS-1:0] rec_count_sel;
   reg     [NUM_CH*NUM_CLASS_COUNTS-1:0] class_inc;
+  reg     [                 NUM_CH-1:0] recovered_inc;
   integer                               ch;
 
   always @(*) begin
@@ -98,30 +103,34 @@ module kp_rate #(
       rec_count_sel[{1'b0, rec_class}] = 1'b1;
     end
     class_inc = {(NUM_CH * NUM_CLASS_COUNTS) {1'b0}};
+    recovered_inc = {NUM_CH{1'b0}};
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
       if (handover && (rec_channel == ch[`KP_CH_IDX_W-1:0])) begin
         class_inc[ch*NUM_CLASS_COUNTS+:NUM_CLASS_COUNTS] = rec_count_sel;
+        recovered_inc[ch] = rec_recovered;
       end
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg      <= 1'b0;
-      latch_reg      <= 1'b0;
-      class_inc_reg  <= {(NUM_CH * NUM_CLASS_COUNTS) {1'b0}};
-      reason_inc_reg <= {REASON_W{1'b0}};
-      record_reg     <= 1'b0;
-      neutron_reg    <= 1'b0;
-      rob_drop_reg   <= 1'b0;
+      valid_reg         <= 1'b0;
+      latch_reg         <= 1'b0;
+      class_inc_reg     <= {(NUM_CH * NUM_CLASS_COUNTS) {1'b0}};
+      reason_inc_reg    <= {REASON_W{1'b0}};
+      record_reg        <= 1'b0;
+      neutron_reg       <= 1'b0;
+      rob_drop_reg      <= 1'b0;
+      recovered_inc_reg <= {NUM_CH{1'b0}};
     end else begin
-      valid_reg      <= 1'b1;
-      latch_reg      <= pps_pulse;
-      class_inc_reg  <= class_inc;
-      reason_inc_reg <= handover ? rec_reasons : {REASON_W{1'b0}};
-      record_reg     <= handover;
-      neutron_reg    <= handover && !rec_veto && (rec_class == `KP_CLASS_NEUTRON);
-      rob_drop_reg   <= |rob_drop;
+      valid_reg         <= 1'b1;
+      latch_reg         <= pps_pulse;
+      class_inc_reg     <= class_inc;
+      reason_inc_reg    <= handover ? rec_reasons : {REASON_W{1'b0}};
+      record_reg        <= handover;
+      neutron_reg       <= handover && !rec_veto && (rec_class == `KP_CLASS_NEUTRON);
+      rob_drop_reg      <= |rob_drop;
+      recovered_inc_reg <= recovered_inc;
     end
   end
 
@@ -136,6 +145,7 @@ module kp_rate #(
   wire [               REASON_W*COUNT_W-1:0] reason_latched;
   wire [                        COUNT_W-1:0] rob_drops_latched;
   wire [                        COUNT_W-1:0] ring_drops_latched;
+  wire [                 NUM_CH*COUNT_W-1:0] recovered_latched;
   wire [                NUM_STEP_COUNTS-1:0] step_inc;
   wire [        NUM_STEP_COUNTS*COUNT_W-1:0] step_latched;
 
@@ -179,7 +189,8 @@ module kp_rate #(
       );
     end
 
-    // Single-step counts: class and veto per channel, reasons, reorder-buffer drops
+    // Single-step counts: class and veto per channel, reasons, reorder-buffer
+    // drops, recovered events per channel
     for (index = 0; index < NUM_STEP_COUNTS; index = index + 1) begin : g_count
       wire [COUNT_W-1:0] unused_running;
 
@@ -196,10 +207,11 @@ module kp_rate #(
     end
   endgenerate
 
-  assign step_inc = {rob_drop_reg, reason_inc_reg, class_inc_reg};
+  assign step_inc = {recovered_inc_reg, rob_drop_reg, reason_inc_reg, class_inc_reg};
   assign class_latched = step_latched[0+:NUM_CLASS_BITS];
   assign reason_latched = step_latched[NUM_CLASS_BITS+:REASON_W*COUNT_W];
   assign rob_drops_latched = step_latched[NUM_CLASS_BITS+REASON_W*COUNT_W+:COUNT_W];
+  assign recovered_latched = step_latched[RECOVERED_FIRST*COUNT_W+:NUM_CH*COUNT_W];
 
   wire [COUNT_W-1:0] unused_ring_running;
 
@@ -314,6 +326,7 @@ module kp_rate #(
   // Read data, every count widened to its register
   wire [NUM_CH*NUM_CLASS_COUNTS*32-1:0] class_words;
   wire [REASON_W*32-1:0] reason_words;
+  wire [NUM_CH*32-1:0] recovered_words;
   wire [31:0] rob_drops_word;
   wire [31:0] ring_drops_word;
   wire [47:0] elapsed_word;
@@ -340,6 +353,9 @@ module kp_rate #(
     end
     for (index = 0; index < REASON_W; index = index + 1) begin : g_reason_word
       assign reason_words[index*32+:32] = widen_count(reason_latched[index*COUNT_W+:COUNT_W]);
+    end
+    for (index = 0; index < NUM_CH; index = index + 1) begin : g_recovered_word
+      assign recovered_words[index*32+:32] = widen_count(recovered_latched[index*COUNT_W+:COUNT_W]);
     end
     for (index = 0; index < NUM_CH; index = index + 1) begin : g_time_word
       assign live_words[index*48+:48] = widen_time(live_latched[index*TIME_W+:TIME_W]);
@@ -374,6 +390,8 @@ module kp_rate #(
       endcase
     end else if (rate_word[5:4] == WORD_REASON[5:4]) begin
       read_value = reason_table[rate_word[3:0]*32+:32];
+    end else if (rate_word[5:4] == WORD_RECOVERED[5:4]) begin
+      read_value = recovered_words[rate_word[3:0]*32+:32];
     end else begin
       case (rate_word)
         WORD_LATCHES: read_value = latches_reg;

@@ -11,7 +11,10 @@ constexpr int kChannels = 16;
 constexpr int kReasons = 12;
 constexpr int kClassCounts = 5;  // GAMMA, NEUTRON, AMBIGUOUS, REJECT, VETOED
 constexpr int kVetoed = 4;
+constexpr int kGamma = 0;
 constexpr int kNeutron = 1;
+constexpr int kAmbiguous = 2;
+constexpr int kReject = 3;
 
 // What the unit sees at one edge
 struct EdgeInputs {
@@ -22,6 +25,7 @@ struct EdgeInputs {
   int record_class = 0;
   bool veto = false;
   uint32_t reasons = 0;
+  bool recovered = false;
   bool rob_drop = false;
   uint32_t ring_items = 0;  // drops decided at the edge before this one
 };
@@ -33,6 +37,7 @@ struct Counts {
   std::array<uint64_t, kChannels> dead{};
   std::array<std::array<uint64_t, kClassCounts>, kChannels> classes{};
   std::array<uint64_t, kReasons> reasons{};
+  std::array<uint64_t, kChannels> recovered{};
   uint64_t rob_drops = 0;
   uint64_t ring_drops = 0;
 };
@@ -119,6 +124,8 @@ class Model {
       for (int r = 0; r < kReasons; ++r) {
         if ((in.reasons >> r) & 1u) add(running_.reasons[r], 1);
       }
+      // Vetoed or not, whatever the class
+      if (in.recovered) add(running_.recovered[in.channel], 1);
       if (!in.veto && in.record_class == kNeutron) fire = count_neutron(e);
     }
     if (in.rob_drop) add(running_.rob_drops, 1);

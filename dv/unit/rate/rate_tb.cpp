@@ -32,6 +32,7 @@ constexpr int kChannelLsb = 54;
 constexpr int kClassLsb = 58;
 constexpr int kVetoBit = 62;
 constexpr int kReasonLsb = 208;
+constexpr int kRecoveredBit = 236;
 
 // Traffic around the unit while a test runs
 struct Traffic {
@@ -40,6 +41,7 @@ struct Traffic {
   unsigned ready_percent = 70;
   unsigned veto_percent = 10;
   unsigned reason_percent = 20;
+  unsigned recovered_percent = 25;
   unsigned rob_percent = 3;
   unsigned ring_percent = 3;
   unsigned pps_percent = 0;
@@ -69,6 +71,7 @@ class RateBench {
             {"back_to_back", [this] { test_back_to_back(); }},
             {"reset", [this] { test_reset(); }},
             {"alarm", [this] { test_alarm(); }},
+            {"recovered", [this] { test_recovered(); }},
         },
         [this] { return ", " + std::to_string(reads_checked_) + " reads checked"; });
   }
@@ -113,6 +116,7 @@ class RateBench {
     put_field(kClassLsb, 2, static_cast<uint32_t>(record.record_class));
     put_field(kVetoBit, 1, record.veto ? 1u : 0u);
     put_field(kReasonLsb, kReasons, record.reasons);
+    put_field(kRecoveredBit, 1, record.recovered ? 1u : 0u);
     for (int word = 0; word < kRecordWords; ++word) dut_.rec_data[word] = data[word];
     dut_.rec_valid = valid;
     dut_.rec_ready = ready;
@@ -126,6 +130,7 @@ class RateBench {
     if (record.record_class == 3 || bench_.chance(traffic_.reason_percent)) {
       record.reasons = static_cast<uint32_t>(bench_.random()) & ((1u << kReasons) - 1u);
     }
+    record.recovered = bench_.chance(traffic_.recovered_percent);
     return record;
   }
 
@@ -196,6 +201,9 @@ class RateBench {
     }
     if (addr >= KP_RATE_REASON(0) && addr < KP_RATE_REASON(kReasons)) {
       return static_cast<uint32_t>(v.latched.reasons[(addr - KP_RATE_REASON(0)) / 4]);
+    }
+    if (addr >= KP_RATE_RECOVERED(0) && addr < KP_RATE_RECOVERED(kChannels)) {
+      return static_cast<uint32_t>(v.latched.recovered[(addr - KP_RATE_RECOVERED(0)) / 4]);
     }
     switch (addr) {
       case KP_RATE_LATCHES:
@@ -327,7 +335,7 @@ class RateBench {
     for (int ch = 0; ch < kChannels; ++ch) {
       for (uint32_t offset = 0; offset < 0x20u; offset += 4) read(KP_COUNTER_ADDR(ch, offset));
     }
-    for (uint32_t addr = KP_RATE_BASE; addr < KP_RATE_BASE + 0x80u; addr += 4) read(addr);
+    for (uint32_t addr = KP_RATE_BASE; addr <= KP_RATE_PAGE_END; addr += 4) read(addr);
   }
 
   // Live plus dead against elapsed, from the registers
@@ -569,14 +577,117 @@ class RateBench {
     bench_.check(model_.fires() > 100, "too few firings: %" PRIu64, model_.fires());
   }
 
-  void send_record(int record_class, bool veto) {
-    forced_record_ = EdgeInputs();
-    forced_record_.channel = static_cast<int>(bench_.below(kChannels));
-    forced_record_.record_class = record_class;
-    forced_record_.veto = veto;
+  // Records with RECOVERED set count on their channel whatever their class and
+  // veto, split at a latch edge like the class counts, and saturate
+  void test_recovered() {
+    traffic_ = Traffic();
+    traffic_.read_percent = 0;
+    reset(2);
+    quiet_ = true;
+    struct Case {
+      int channel;
+      int record_class;
+      bool veto;
+      uint32_t reasons;
+      bool recovered;
+    };
+    const Case cases[] = {
+        {1, rate::kGamma, false, 0, true},
+        {2, rate::kNeutron, true, 0, true},
+        {3, rate::kReject, false, KP_REASON_NONPOS | KP_REASON_NEG_TAIL, true},
+        {4, rate::kAmbiguous, true, 0, true},
+        {4, rate::kNeutron, false, 0, true},
+        {5, rate::kGamma, false, 0, false},
+        {6, rate::kReject, true, KP_REASON_PU_IN, false},
+    };
+    for (const Case& c : cases) {
+      send(make_record(c.channel, c.record_class, c.veto, c.reasons, c.recovered));
+      idle(static_cast<int>(bench_.below(4)));
+    }
+    latch();
+    const uint32_t expected[kChannels] = {0, 1, 1, 1, 2};
+    for (int ch = 0; ch < kChannels; ++ch) {
+      const uint32_t seen = read(KP_RATE_RECOVERED(ch));
+      bench_.check(seen == expected[ch], "RECOVERED_%d %u, expected %u", ch, seen, expected[ch]);
+    }
+    bench_.check(read(KP_COUNTER_ADDR(4, KP_CNT_VETOED)) == 1 &&
+                     read(KP_COUNTER_ADDR(4, KP_CNT_NEUTRON)) == 1,
+                 "channel 4 class counts");
+    latch();
+    bench_.check(read(KP_RATE_RECOVERED(4)) == 0, "RECOVERED_4 not restarted");
+
+    // Two records on consecutive edges at every offset from a latch edge
+    for (int offset = -3; offset <= 2; ++offset) {
+      reset(3);
+      quiet_ = true;
+      idle(20);
+      const int64_t latch_edge = model_.edge() + 10;
+      while (model_.edge() < latch_edge + 5) {
+        const int64_t e = model_.edge();
+        force_pps_ = e == latch_edge;
+        force_handover_ = e == latch_edge + offset || e == latch_edge + offset + 1;
+        forced_record_ = make_record(7, static_cast<int>(bench_.below(4)), bench_.chance(50), 0,
+                                     true);
+        cycle();
+      }
+      force_pps_ = force_handover_ = false;
+      idle(3);
+      const uint32_t first = (offset < 0 ? 1u : 0u) + (offset + 1 < 0 ? 1u : 0u);
+      bench_.check(read(KP_RATE_RECOVERED(7)) == first, "offset %d: first interval", offset);
+      latch();
+      bench_.check(read(KP_RATE_RECOVERED(7)) == 2 - first, "offset %d: second interval", offset);
+    }
+
+    // Saturation, where the counts are narrow enough to reach it
+    const uint64_t count_max = model_.count_max();
+    if (count_max > 4096) {
+      quiet_ = false;
+      return;
+    }
+    reset(2);
+    quiet_ = true;
+    for (uint64_t i = 0; i < count_max + 3; ++i) {
+      send(make_record(12, rate::kGamma, false, 0, true));
+      if (i + 1 < count_max) send(make_record(13, rate::kReject, true, 0, true));
+    }
+    latch();
+    bench_.check(read(KP_RATE_RECOVERED(12)) == count_max, "RECOVERED_12 did not saturate");
+    bench_.check(read(KP_RATE_RECOVERED(13)) == count_max - 1, "RECOVERED_13 one below");
+    send(make_record(12, rate::kNeutron, false, 0, true));
+    send(make_record(12, rate::kNeutron, false, 0, true));
+    latch();
+    bench_.check(read(KP_RATE_RECOVERED(12)) == 2, "RECOVERED_12 not restarted after saturation");
+    quiet_ = false;
+  }
+
+  EdgeInputs make_record(int channel, int record_class, bool veto, uint32_t reasons,
+                         bool recovered) {
+    EdgeInputs record;
+    record.channel = channel;
+    record.record_class = record_class;
+    record.veto = veto;
+    record.reasons = reasons;
+    record.recovered = recovered;
+    return record;
+  }
+
+  void send(const EdgeInputs& record) {
+    forced_record_ = record;
     force_handover_ = true;
     cycle();
     force_handover_ = false;
+  }
+
+  // A latch, and the edges until reads see its set
+  void latch() {
+    force_pps_ = true;
+    cycle();
+    force_pps_ = false;
+    idle(3);
+  }
+
+  void send_record(int record_class, bool veto) {
+    send(make_record(static_cast<int>(bench_.below(kChannels)), record_class, veto, 0, false));
   }
 };
 

@@ -288,9 +288,9 @@ to 2 (`OR_SEED=2`) it routed clean. The rows of `kp_dma`, `kp_rate`,
 `kp_hist` and the 16-slot `kp_tree` were run on commit f18889d,
 `kp_channel` and the full-size `kp_tree` on 182e6cc and the others on
 69e7c42, and no unit's RTL changed between the commit of its run and
-182e6cc. Since then the front end (`kp_fe`, within `kp_channel`) and the
-channel registers (`kp_csr_channel`, within `kp_csr`) have changed, so those
-two rows are of the RTL of their commits.
+182e6cc. Since then the front end (`kp_fe`, within `kp_channel`), the
+channel registers (`kp_csr_channel`, within `kp_csr`) and the rate unit
+(`kp_rate`) have changed, so those three rows are of the RTL of their commits.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
