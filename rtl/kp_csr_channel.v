@@ -87,15 +87,16 @@ module kp_csr_channel (
   };
   localparam [STATUS_W-1:0] STATUS_MASK = 32'h0003_3FFF;
 
-  // Masks and shadows are padded to the 32 words of a page, so that the word
-  // index selects without reading past the end
+  // The shadows of a channel span the 32 words of its page, so that channel
+  // and word select by their address bits. The words past the last shadow are
+  // never written, and synthesis removes them as constants.
   localparam PAGE_W = 32 * 32;
   localparam [PAGE_W-1:0] PAGE_MASK = {{(PAGE_W - CFG_W) {1'b0}}, CFG_MASK};
 
   // CH_CTRL leaves reset with BL_LOG2 at 4
-  localparam [CFG_W-1:0] CFG_RESET = {{(CFG_W - 32) {1'b0}}, 32'h0000_0040};
+  localparam [PAGE_W-1:0] PAGE_RESET = {{(PAGE_W - 32) {1'b0}}, 32'h0000_0040};
 
-  reg [NUM_CH*CFG_W-1:0] shadow_reg;
+  reg [NUM_CH*PAGE_W-1:0] shadow_reg;
   reg [NUM_CH-1:0] pending_reg;
   wire shadow_write;
   wire status_write;
@@ -124,9 +125,9 @@ module kp_csr_channel (
   // Shadows
   always @(posedge clk) begin
     if (!rst_n) begin
-      shadow_reg <= {NUM_CH{CFG_RESET}};
+      shadow_reg <= {NUM_CH{PAGE_RESET}};
     end else if (shadow_write) begin
-      shadow_reg[reg_channel*CFG_W+reg_word*32+:32] <= reg_wdata & word_mask;
+      shadow_reg[{reg_channel, reg_word, 5'd0}+:32] <= reg_wdata & word_mask;
     end
   end
 
@@ -139,23 +140,22 @@ module kp_csr_channel (
     end
   end
 
-  // Lane status clear pulses
+  // Lane status clear pulses and the shadow sets of the channels
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_clear
       assign ch_status_clear[ch*STATUS_W+:STATUS_W] =
           (status_write && (reg_channel == ch)) ? (reg_wdata & STATUS_MASK) : {STATUS_W{1'b0}};
     end
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_shadow
+      assign ch_cfg_shadow[ch*CFG_W+:CFG_W] = shadow_reg[ch*PAGE_W+:CFG_W];
+    end
   endgenerate
 
   // Read data
-  wire [PAGE_W-1:0] channel_shadow = {
-    {(PAGE_W - CFG_W) {1'b0}}, shadow_reg[reg_channel*CFG_W+:CFG_W]
-  };
-
   always @(*) begin
     if (reg_word < CFG_WORDS) begin
-      reg_rdata = channel_shadow[reg_word*32+:32];
+      reg_rdata = shadow_reg[{reg_channel, reg_word, 5'd0}+:32];
     end else if (reg_word == WORD_LANE_STATUS) begin
       reg_rdata = ch_status[reg_channel*STATUS_W+:STATUS_W] & STATUS_MASK;
     end else if (reg_word == WORD_BASELINE) begin
@@ -165,7 +165,6 @@ module kp_csr_channel (
     end
   end
 
-  assign ch_cfg_shadow = shadow_reg;
   assign pending = pending_reg;
 
 endmodule

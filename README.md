@@ -210,10 +210,10 @@ requirements.
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
 | Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 771 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
-| Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 577 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
+| Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 563 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
 | Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 654 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_wave` |
 | Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 427 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_hist` |
-| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 776 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
+| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 808 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
 | Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
