@@ -13,6 +13,7 @@ rtl/kp_gate_stuck.v
 rtl/kp_gate.v
 rtl/kp_pu_edge.v
 rtl/kp_pu_slot.v
+rtl/kp_pu_cut.v
 rtl/kp_pu.v
 rtl/kp_recover.v
 rtl/kp_channel.v

@@ -158,53 +158,104 @@ module kp_channel (
   wire                      line_valid;
   wire [               4:0] gate_enable;
   wire [2*`KP_REASON_W-1:0] pu_reason;
+  wire                      sub_valid;
+  wire [       `KP_Y_W-1:0] sub_y;
+  wire                      line_last;
+  wire [               1:0] slot_recovered;
 
   kp_gate #(
       .TRIG_LAG(`KP_TRIG_LAG)
   ) u_gate (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg_reg),
-      .cond_y       (cond_y),
-      .cond_x       (cond_x),
-      .cond_gap     (cond_gap),
-      .cond_ovr     (cond_ovr),
-      .trig_valid   (trig_valid),
-      .trig_time    (trig_time),
-      .trig_fine    (trig_fine),
-      .trig_flags   ({fault_drift, stuck_seen}),
-      .slot_free    (slot_free),
-      .slot_busy    (slot_busy),
-      .slot_trigger (slot_trigger),
-      .slot_gate_end(slot_gate_end),
-      .slot_close   (slot_close),
-      .slot_final   (slot_final),
-      .slot_feat    (slot_feat),
-      .slot_meta    (slot_meta),
-      .slot_release (slot_release),
-      .line_y       (line_y),
-      .line_valid   (line_valid),
-      .gate_enable  (gate_enable),
-      .pu_reason    (pu_reason)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg_reg),
+      .cond_y        (cond_y),
+      .cond_x        (cond_x),
+      .cond_gap      (cond_gap),
+      .cond_ovr      (cond_ovr),
+      .trig_valid    (trig_valid),
+      .trig_time     (trig_time),
+      .trig_fine     (trig_fine),
+      .trig_flags    ({fault_drift, stuck_seen}),
+      .slot_free     (slot_free),
+      .slot_busy     (slot_busy),
+      .slot_trigger  (slot_trigger),
+      .slot_gate_end (slot_gate_end),
+      .slot_close    (slot_close),
+      .slot_final    (slot_final),
+      .slot_feat     (slot_feat),
+      .slot_meta     (slot_meta),
+      .slot_release  (slot_release),
+      .line_y        (line_y),
+      .line_valid    (line_valid),
+      .gate_enable   (gate_enable),
+      .pu_reason     (pu_reason),
+      .sub_valid     (sub_valid),
+      .sub_y         (sub_y),
+      .line_last     (line_last),
+      .slot_recovered(slot_recovered)
   );
 
+  wire                      cut_valid;
+  wire [  `KP_OFFSET_W-1:0] cut_offset;
+  wire [`KP_PEAK_AGE_W-1:0] cut_peak_age;
+  wire [       `KP_Y_W-2:0] cut_level;
+
   kp_pu u_pu (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg_reg),
-      .gate_enable (gate_enable),
-      .cond_y      (cond_y),
-      .cond_valid  (cond_valid),
-      .line_y      (line_y),
-      .line_valid  (line_valid),
-      .slot_trigger(slot_trigger),
-      .slot_release(slot_release),
-      .slot_reason (pu_reason),
-      .shift_valid (shift_valid),
-      .shift_reject(shift_reject),
-      .late_valid  (pu_valid),
-      .pu_post     (pu_post),
-      .shift_value (pu_shift)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg_reg),
+      .gate_enable   (gate_enable),
+      .cond_y        (cond_y),
+      .cond_valid    (cond_valid),
+      .line_y        (line_y),
+      .line_valid    (line_valid),
+      .slot_trigger  (slot_trigger),
+      .slot_release  (slot_release),
+      .slot_reason   (pu_reason),
+      .shift_valid   (shift_valid),
+      .shift_reject  (shift_reject),
+      .late_valid    (pu_valid),
+      .pu_post       (pu_post),
+      .shift_value   (pu_shift),
+      .slot_recovered(slot_recovered),
+      .cut_valid     (cut_valid),
+      .cut_offset    (cut_offset),
+      .cut_peak_age  (cut_peak_age),
+      .cut_level     (cut_level)
+  );
+
+  // Pile-up recovery. The first PU_IN edge n of an event leaves the inspector
+  // in cycle n + TRIG_LAG + 3, and the integrators read index k in cycle
+  // k + TRIG_LAG + 66.
+  localparam RECOVER_EDGE_LAG = `KP_TRIG_LAG + 2;
+  localparam RECOVER_OUT_LAG = `KP_TRIG_LAG + `KP_PRE_TRIGGER + 1;
+
+  kp_recover #(
+      .EDGE_LAG(RECOVER_EDGE_LAG),
+      .OUT_LAG (RECOVER_OUT_LAG)
+  ) u_recover (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_y          (cond_y),
+      .s_valid      (cond_valid),
+      .take         (|slot_trigger),
+      .cfg_enable   (cfg_reg[`KP_CFG_RECOVER]),
+      .cfg_cut_back (cfg_reg[`KP_CFG_CUT_BACK_LSB+:`KP_CUT_BACK_W]),
+      .cfg_fit_log2 (cfg_reg[`KP_CFG_FIT_LOG2_LSB+:`KP_FIT_LOG2_W]),
+      .cfg_min      (cfg_reg[`KP_CFG_RECOVER_MIN_LSB+:`KP_RECOVER_MIN_W]),
+      .cfg_margin   (cfg_reg[`KP_CFG_MARGIN_LSB+:`KP_MARGIN_W]),
+      .cfg_f0       (cfg_reg[`KP_CFG_F0_LSB+:`KP_FRACTION_W]),
+      .cfg_f1       (cfg_reg[`KP_CFG_F1_LSB+:`KP_FRACTION_W]),
+      .cfg_f2       (cfg_reg[`KP_CFG_F2_LSB+:`KP_FRACTION_W]),
+      .cfg_r3       (cfg_reg[`KP_CFG_R3_LSB+:`KP_FRACTION_W]),
+      .edge_valid   (cut_valid),
+      .edge_offset  (cut_offset),
+      .edge_peak_age(cut_peak_age),
+      .edge_level   (cut_level),
+      .stop         (line_last),
+      .sub_valid    (sub_valid),
+      .sub_y        (sub_y)
   );
 
   // Lane status. GAP_SEEN counts samples as the port takes them, so that a

@@ -41,7 +41,13 @@ module kp_gate #(
     output wire [          `KP_Y_W-1:0] line_y,
     output wire                         line_valid,
     output wire [                  4:0] gate_enable,
-    input  wire [   2*`KP_REASON_W-1:0] pu_reason
+    input  wire [   2*`KP_REASON_W-1:0] pu_reason,
+    // Pile-up recovery: the substitute of the delay-line sample, the event's
+    // last sample, and the slots that read the substitute
+    input  wire                         sub_valid,
+    input  wire [          `KP_Y_W-1:0] sub_y,
+    output wire                         line_last,
+    output wire [                  1:0] slot_recovered
 );
 
   // Sizes
@@ -237,6 +243,8 @@ module kp_gate #(
   wire signed [Y_W:0] y_wide;
   wire signed [Y_W:0] tot_level;
   wire [Y_W-1:0] s0_y;
+  wire [Y_W-1:0] s0_feature_y;
+  wire s0_judged;
   wire [SAMPLE_W-1:0] s0_x;
   wire s0_gap;
   wire s0_ovr;
@@ -257,7 +265,8 @@ module kp_gate #(
   assign rel = $signed(rel_reg);
   assign search_start = $signed(event_search_start_reg);
   assign s0_y = line_written_reg ? line_rd_data[Y_W-1:0] : {Y_W{1'b0}};
-  assign y_wide = $signed({s0_y[Y_W-1], s0_y});
+  assign s0_feature_y = sub_valid ? sub_y : s0_y;
+  assign y_wide = $signed({s0_feature_y[Y_W-1], s0_feature_y});
   assign tot_level = $signed({2'b00, event_tot_thr_reg, {FRAC_W{1'b0}}});
   assign s0_gap = line_rd_data[Y_W] || !line_written_reg;
   assign s0_ovr = line_rd_data[Y_W+1] && line_written_reg;
@@ -283,7 +292,10 @@ module kp_gate #(
   assign s0_first = event_open_reg && (rel_reg == REL_FIRST);
   assign s0_in_span = event_open_reg && (|s0_after_start[NUM_GATES-1:0]) &&
       (|s0_before_end[NUM_GATES-1:0]);
-  assign s0_span_valid = s0_in_span && !s0_gap;
+  // From the cut of a recovered event on, GAP, OVERRANGE and the range and
+  // step rules judge nothing, while the hold windows still see the span
+  assign s0_judged = s0_in_span && !sub_valid;
+  assign s0_span_valid = s0_judged && !s0_gap;
   assign s0_search = s0_in_window[PEAK_WINDOW] && (rel >= search_start);
   assign s0_search_first = s0_in_window[PEAK_WINDOW] && (rel == search_start);
   assign s0_tot_hit = s0_in_window[0] && (y_wide >= tot_level);
@@ -341,15 +353,15 @@ module kp_gate #(
       s1_search_reg       <= s0_search;
       s1_search_first_reg <= s0_search_first;
       s1_tot_hit_reg      <= s0_tot_hit;
-      s1_gap_reg          <= s0_in_span && s0_gap;
-      s1_ovr_reg          <= s0_in_span && s0_ovr;
+      s1_gap_reg          <= s0_judged && s0_gap;
+      s1_ovr_reg          <= s0_judged && s0_ovr;
     end
   end
 
   always @(posedge clk) begin
     if (event_open_reg) begin
       s1_slot_reg <= event_slot_reg;
-      s1_y_reg    <= s0_y;
+      s1_y_reg    <= s0_feature_y;
     end
   end
 
@@ -517,6 +529,21 @@ module kp_gate #(
     end
   end
 
+  // Slots whose event reads the substitute
+  reg [NUM_SLOTS-1:0] recovered_reg;
+
+  generate
+    for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin : g_recovered
+      always @(posedge clk) begin
+        if (!rst_n || take[slot] || slot_release[slot]) begin
+          recovered_reg[slot] <= 1'b0;
+        end else if (event_open_reg && sub_valid && (event_slot_reg == slot)) begin
+          recovered_reg[slot] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
   // Slot metadata and reasons
   reg [`KP_TIME_W-1:0] time_reg[0:NUM_SLOTS-1];
   reg [`KP_FINE_W-1:0] fine_reg[0:NUM_SLOTS-1];
@@ -575,7 +602,7 @@ module kp_gate #(
       assign slot_meta[slot*`KP_META_W+`KP_META_FINE_LSB+:`KP_FINE_W] = fine_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_REASON_LSB+:REASON_W] = reason_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_TAIL_SEL_LSB+:TAIL_SEL_W] = tail_sel_reg[slot];
-      assign slot_meta[slot*`KP_META_W+`KP_META_RECOVERED] = 1'b0;
+      assign slot_meta[slot*`KP_META_W+`KP_META_RECOVERED] = recovered_reg[slot];
     end
   endgenerate
 
@@ -596,6 +623,8 @@ module kp_gate #(
   end
 
   assign line_y = s0_y;
+  assign line_last = s0_last;
+  assign slot_recovered = recovered_reg;
   assign line_valid = !s0_gap;
   assign gate_enable = cfg_enable[NUM_GATES-1:0];
 

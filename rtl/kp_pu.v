@@ -34,7 +34,15 @@ module kp_pu (
     output wire [                   1:0] shift_reject,
     output wire [                   1:0] late_valid,
     output wire [                   1:0] pu_post,
-    output wire [2*`KP_LATE_SHIFT_W-1:0] shift_value
+    output wire [2*`KP_LATE_SHIFT_W-1:0] shift_value,
+
+    // Recovery: which slots are recovered, and the first PU_IN edge n of each
+    // event on the live side, in cycle n + CUT_DELAY + 3
+    input  wire [               1:0] slot_recovered,
+    output wire                      cut_valid,
+    output wire [  `KP_OFFSET_W-1:0] cut_offset,
+    output wire [`KP_PEAK_AGE_W-1:0] cut_peak_age,
+    output wire [       `KP_Y_W-2:0] cut_level
 );
 
   localparam Y_W = `KP_Y_W;
@@ -53,6 +61,11 @@ module kp_pu (
   // guard of the shift test looks GUARD_AHEAD samples further
   localparam RISE_DELAY = 74;
   localparam GUARD_AHEAD = 2;
+
+  // The cut search lags the detector by as many cycles as the trigger lags
+  // its sample, so that index t arrives just after its trigger
+  localparam CUT_DELAY = `KP_TRIG_LAG;
+  localparam LEVEL_W = Y_W - 1;
 
   localparam [REL_W-1:0] REL_ONE = 1;
   localparam [REL_W-1:0] SHIFT_SAMPLES = 16;
@@ -181,17 +194,19 @@ module kp_pu (
   end
 
   // Edge detector on the live stream
-  wire rise_live;
-  wire peak_live;
+  wire               rise_live;
+  wire               peak_live;
+  wire [LEVEL_W-1:0] rise_level_live;
 
   kp_pu_edge u_edge (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .y        (cond_y),
-      .valid    (cond_valid),
-      .threshold(threshold),
-      .rise     (rise_live),
-      .peak     (peak_live)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .y         (cond_y),
+      .valid     (cond_valid),
+      .threshold (threshold),
+      .rise      (rise_live),
+      .peak      (peak_live),
+      .rise_level(rise_level_live)
   );
 
   // Rises and peaks delayed to the delay-line stream. The line is cleared at
@@ -223,6 +238,32 @@ module kp_pu (
     end
   end
 
+  // First PU_IN edge of each event for recovery
+  reg [CUT_DELAY*LEVEL_W-1:0] level_line_reg;
+
+  always @(posedge clk) begin
+    level_line_reg <= {level_line_reg[(CUT_DELAY-1)*LEVEL_W-1:0], rise_level_live};
+  end
+
+  kp_pu_cut #(
+      .REL_W(REL_W)
+  ) u_cut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take          (|slot_trigger),
+      .cfg_any_gate  (bound_any_gate_reg),
+      .cfg_peak_from (peak_from_reg),
+      .cfg_span_first(span_first_reg),
+      .cfg_span_last (span_last_reg),
+      .rise          (rise_line_reg[CUT_DELAY-1]),
+      .peak          (peak_line_reg[CUT_DELAY-1]),
+      .rise_level    (level_line_reg[(CUT_DELAY-1)*LEVEL_W+:LEVEL_W]),
+      .cut_valid     (cut_valid),
+      .cut_offset    (cut_offset),
+      .cut_peak_age  (cut_peak_age),
+      .cut_level     (cut_level)
+  );
+
   wire rise_now = rise_line_reg[RISE_DELAY-1];
   wire peak_now = peak_line_reg[RISE_DELAY-1];
   wire rise_ahead = rise_line_reg[RISE_DELAY-1-GUARD_AHEAD];
@@ -253,6 +294,7 @@ module kp_pu (
           .clk            (clk),
           .rst_n          (rst_n),
           .take           (slot_trigger[slot]),
+          .recovered      (slot_recovered[slot]),
           .free           (slot_release[slot]),
           .cfg_any_gate   (bound_any_gate_reg),
           .cfg_pre_at     (pre_at_reg),

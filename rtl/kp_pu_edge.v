@@ -13,7 +13,9 @@ module kp_pu_edge (
     input  wire                    valid,
     input  wire [`KP_PU_THR_W-1:0] threshold,
     output wire                    rise,
-    output wire                    peak
+    output wire                    peak,
+    // The level held just before the last edge
+    output wire [     `KP_Y_W-2:0] rise_level
 );
 
   localparam Y_W = `KP_Y_W;
@@ -28,6 +30,7 @@ module kp_pu_edge (
   reg         [LEVEL_W-1:0] level_reg;
   reg                       rise_reg;
   reg                       peak_reg;
+  reg         [LEVEL_W-1:0] rise_level_reg;
 
   wire        [LEVEL_W-1:0] step = {threshold, {FRAC_W{1'b0}}};
   wire                      off = threshold == {THR_W{1'b0}};
@@ -68,7 +71,14 @@ module kp_pu_edge (
     end
   end
 
+  always @(posedge clk) begin
+    if (rise_now) begin
+      rise_level_reg <= level_reg;
+    end
+  end
+
   assign rise = rise_reg;
   assign peak = peak_reg;
+  assign rise_level = rise_level_reg;
 
 endmodule

@@ -16,6 +16,8 @@ module kp_pu_slot #(
     // Trigger and the settings it latches, and the slot's release
     input wire                       take,
     input wire                       free,
+    // Recovered from pile-up: PU_IN stays clear and the shift test abstains
+    input wire                       recovered,
     input wire                       cfg_any_gate,
     input wire [          REL_W-1:0] cfg_pre_at,
     input wire [          REL_W-1:0] cfg_peak_from,
@@ -167,7 +169,7 @@ module kp_pu_slot #(
       if (in_peak_range && peak) begin
         peak_seen_reg <= 1'b1;
       end
-      if (in_span && rise && peak_seen_reg) begin
+      if (in_span && rise && peak_seen_reg && !recovered) begin
         in_reg <= 1'b1;
       end
       if (in_post && rise) begin
@@ -206,7 +208,7 @@ module kp_pu_slot #(
     end
   end
 
-  wire abstain = !any_gate_reg || !detector_on_reg || gap_reg || guard_hit_reg;
+  wire abstain = !any_gate_reg || !detector_on_reg || gap_reg || guard_hit_reg || recovered;
   wire beyond = !above_reg[SUM_W-1] || below_reg[SUM_W-1];
 
   // Mean clamped to the field, whose lowest code marks an abstained test

@@ -45,8 +45,7 @@ module kp_recover #(
 
     // Substitute of index k in cycle k + 1 + OUT_LAG, from the cut on
     output wire               sub_valid,
-    output wire [`KP_Y_W-1:0] sub_y,
-    output wire               busy
+    output wire [`KP_Y_W-1:0] sub_y
 );
 
   localparam Y_W = `KP_Y_W;
@@ -91,6 +90,9 @@ module kp_recover #(
   localparam [STATE_W-1:0] STATE_RUN = 2'd2;
 
   localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PHASE_F0 = 2'd0;
+  localparam [PHASE_W-1:0] PHASE_F1 = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_F2 = 2'd2;
   localparam [PHASE_W-1:0] PHASE_FEEDBACK = 2'd3;
   localparam [PHASE_W-1:0] PHASE_ONE = 1;
 
@@ -249,31 +251,31 @@ module kp_recover #(
   end
 
   // Recursion: A*F0, A*F1, A*F2, then each product times R3
-  reg  [   PHASE_W-1:0] phase_reg;
-  reg                   out_on_reg;
-  wire                  product_valid;
+  reg         [   PHASE_W-1:0] phase_reg;
+  reg                          out_on_reg;
+  wire                         product_valid;
   // Every product is a level times a fraction, so it fits Y_W bits above the
   // fraction
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ PRODUCT_W-1:0] product;
+  wire signed [ PRODUCT_W-1:0] product;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [       Y_W-1:0] product_z = product[FRACTION_W+:Y_W];
-  wire                  feedback = phase_reg == PHASE_FEEDBACK;
-  wire [       Y_W-1:0] factor_a = feedback ? product_z : level_reg;
-  reg  [FRACTION_W-1:0] factor_b;
+  wire        [       Y_W-1:0] product_z = product[FRACTION_W+:Y_W];
+  wire                         feedback = phase_reg == PHASE_FEEDBACK;
+  wire        [       Y_W-1:0] factor_a = feedback ? product_z : level_reg;
+  reg         [FRACTION_W-1:0] factor_b;
 
   always @(*) begin
     case (phase_reg)
-      2'd0: factor_b = f0_reg;
-      2'd1: factor_b = f1_reg;
-      2'd2: factor_b = f2_reg;
-      default: factor_b = r3_reg;
+      PHASE_F0: factor_b = f0_reg;
+      PHASE_F1: factor_b = f1_reg;
+      PHASE_F2: factor_b = f2_reg;
+      default:  factor_b = r3_reg;
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n || !running) begin
-      phase_reg <= {PHASE_W{1'b0}};
+      phase_reg <= PHASE_F0;
     end else if (!feedback) begin
       phase_reg <= phase_reg + PHASE_ONE;
     end
@@ -294,7 +296,7 @@ module kp_recover #(
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (running && !stop),
-      .in_a       ({{(A_W - Y_W) {factor_a[Y_W-1]}}, factor_a}),
+      .in_a       ($signed({{(A_W - Y_W) {factor_a[Y_W-1]}}, factor_a})),
       .in_b       (factor_b),
       .in_tag     (1'b0),
       .out_valid  (product_valid),
@@ -305,6 +307,5 @@ module kp_recover #(
 
   assign sub_valid = product_valid && out_on_reg;
   assign sub_y     = product_z;
-  assign busy      = state_reg != STATE_IDLE;
 
 endmodule

@@ -1,4 +1,5 @@
 // Bound checker for kp_gate
+`include "kp_defs.vh"
 module kp_gate_checker #(
     parameter NUM_FEAT  = 8,
     parameter CLOSE_LAG = 5
@@ -14,7 +15,11 @@ module kp_gate_checker #(
     input logic [           1:0] slot_release,
     input logic [2*NUM_FEAT-1:0] slot_final,
     input logic                  event_open,
-    input logic                  event_last
+    input logic                  event_last,
+    input logic                  event_slot,
+    input logic                  sub_valid,
+    input logic [           1:0] slot_recovered,
+    input logic [           1:0] pu_in
 );
 
   // Slots that have closed since their trigger
@@ -66,7 +71,26 @@ module kp_gate_checker #(
   a_release_after_close :
   assert property ((slot_release & ~closed) == '0);
 
+  // Pile-up recovery: the substitute runs from the cut to the event's last
+  // sample without a break, and a recovered event never reports PU_IN
+  a_sub_in_event :
+  assert property (sub_valid |-> event_open);
+  a_sub_to_the_end :
+  assert property (sub_valid && !event_last |=> sub_valid);
+  a_recovered_busy :
+  assert property ((slot_recovered & ~slot_busy) == '0);
+
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_recovered_by_sub :
+    assert property (!slot_recovered[slot] && !slot_trigger[slot] && !slot_release[slot] |=>
+                     slot_recovered[slot] == $past(
+        sub_valid && event_open && event_slot == slot
+    ));
+    a_recovered_held :
+    assert property (slot_recovered[slot] && !slot_release[slot] |=> slot_recovered[slot]);
+    a_recovered_no_pu_in :
+    assert property (slot_recovered[slot] |-> !pu_in[slot]);
+
     a_trigger_makes_busy :
     assert property (slot_trigger[slot] |=> slot_busy[slot]);
     a_busy_until_release :
@@ -90,16 +114,20 @@ module kp_gate_checker #(
 endmodule
 
 bind kp_gate kp_gate_checker u_kp_gate_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .trig_valid   (trig_valid),
-    .slot_free    (slot_free),
-    .slot_busy    (slot_busy),
-    .slot_trigger (slot_trigger),
-    .slot_gate_end(slot_gate_end),
-    .slot_close   (slot_close),
-    .slot_release (slot_release),
-    .slot_final   (slot_final),
-    .event_open   (event_open_reg),
-    .event_last   (s0_last)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .trig_valid    (trig_valid),
+    .slot_free     (slot_free),
+    .slot_busy     (slot_busy),
+    .slot_trigger  (slot_trigger),
+    .slot_gate_end (slot_gate_end),
+    .slot_close    (slot_close),
+    .slot_release  (slot_release),
+    .slot_final    (slot_final),
+    .event_open    (event_open_reg),
+    .event_last    (s0_last),
+    .event_slot    (event_slot_reg),
+    .sub_valid     (sub_valid),
+    .slot_recovered(slot_recovered),
+    .pu_in         ({pu_reason[REASON_W+`KP_REASON_PU_IN], pu_reason[`KP_REASON_PU_IN]})
 );

@@ -89,7 +89,7 @@ bind kp_recover kp_recover_checker u_kp_recover_checker (
     .take      (take),
     .edge_valid(edge_valid),
     .stop      (stop),
-    .busy      (busy),
+    .busy      (state_reg != STATE_IDLE),
     .running   (running),
     .go        (go),
     .decision  (decision_reg),

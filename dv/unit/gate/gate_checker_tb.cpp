@@ -59,6 +59,8 @@ class Run {
     dut_->trig_valid = 0;
     dut_->slot_release = 0;
     dut_->pu_reason = 0;
+    dut_->sub_valid = 0;
+    dut_->sub_y = 0;
   }
 
   void idle(int cycles) {

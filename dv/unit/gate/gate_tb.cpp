@@ -871,6 +871,8 @@ int main(int argc, char** argv) {
     }
     dut.slot_release = release;
     dut.pu_reason = 0;
+    dut.sub_valid = 0;
+    dut.sub_y = 0;
     bench.settle();
 
     // Slot handshakes
