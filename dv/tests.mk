@@ -154,6 +154,9 @@ pu_windows.args := +profile=windows
 pu_random.args := +profile=random
 pu_random_seed2.args := +profile=random
 pu_noise.args := +profile=noise
+$(call add_test,pu_recover,kp_channel,$(PU_TB),,1)
+pu_recover.rtl := $(CHANNEL_RTL)
+pu_recover.args := +profile=recover
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 

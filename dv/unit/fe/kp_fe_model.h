@@ -1,6 +1,7 @@
 // Reference of the conditioned signal and the baseline restorer, per sample index
 #pragma once
 
+#include <algorithm>
 #include <cstdint>
 #include <deque>
 #include <vector>
@@ -49,7 +50,7 @@ struct ChannelConfig {
   // Register words in the order of the channel page, fields at their places
   Bits pack() const {
     Bits words = other;
-    words.resize(16, 0);
+    words.resize(std::max<size_t>(16, other.size()), 0);
     auto field = [&](int word, int lsb, int width, uint32_t value) {
       const uint32_t mask = ((width == 32) ? 0xffffffffu : ((1u << width) - 1u)) << lsb;
       words[word] = (words[word] & ~mask) | ((value << lsb) & mask);

@@ -40,6 +40,7 @@ class EdgeDetector {
     bool edge = false;
     bool peak = false;
     const int64_t step = int64_t{64} * threshold;
+    levels_.push_back(level_);
     if (threshold == 0) {
       rising_ = false;
       level_ = 0;
@@ -68,6 +69,8 @@ class EdgeDetector {
 
   bool edge(int64_t n) const { return n >= 0 && n < size() && edges_[static_cast<size_t>(n)]; }
   bool peak(int64_t n) const { return n >= 0 && n < size() && peaks_[static_cast<size_t>(n)]; }
+  // The reference r as it stood just before index n
+  int64_t level_before(int64_t n) const { return levels_[static_cast<size_t>(n)]; }
   int64_t size() const { return static_cast<int64_t>(edges_.size()); }
 
   bool any_edge(int64_t first, int64_t last) const {
@@ -82,6 +85,7 @@ class EdgeDetector {
   int64_t level_ = 0;
   std::vector<bool> edges_;
   std::vector<bool> peaks_;
+  std::vector<int64_t> levels_;
 };
 
 // Verdicts of one event with trigger sample t. y and valid give the

@@ -1,15 +1,20 @@
 // kp_channel's pile-up inspector against the reference of its section. The
 // trigger and conditioning models give y and the trigger samples; the slots
 // are released as the reorder buffer would, once every result is in.
-// +profile=windows|random|noise picks the stimulus.
+// +profile=windows|random|noise|recover picks the stimulus. The recover
+// profile turns pile-up recovery on and also checks RECOVERED, GAP, OVERRANGE
+// and every feature against the reference of section Pile-up recovery.
+#include <array>
 #include <functional>
 #include <string>
 
 #include "../fe/kp_lane_stimulus.h"
 #include "../trig/kp_slot_meta.h"
+#include "../trig/kp_stuck_model.h"
 #include "../trig/kp_trig_model.h"
 #include "Vdut.h"
 #include "kp_pu_model.h"
+#include "kp_recover_ref.h"
 #include "kp_tb.h"
 
 namespace {
@@ -21,6 +26,18 @@ constexpr int kPileupWord = 11;
 constexpr int kShiftWord = 14;
 constexpr int kReasonPre = 6;
 constexpr int kReasonIn = 7;
+constexpr int kReasonGap = 1;
+constexpr int kReasonOverrange = 2;
+constexpr int kTotWord = 10;
+constexpr int kFaultWord = 15;
+constexpr uint32_t kNoiseBits = 3;
+constexpr int kReasonStuck = 0;
+constexpr int kRecoverWord = 16;
+constexpr int kMarginWord = 17;
+constexpr int kFit01Word = 18;
+constexpr int kFit23Word = 19;
+constexpr int kConfigWords = 20;
+constexpr int kMetaRecovered = 68;
 constexpr int kGateEndToShift = 17;
 constexpr int kGateEndToField = 18;
 
@@ -65,6 +82,33 @@ kp::PileupSettings settings_of(const ChannelConfig& config) {
   s.threshold = (pileup >> 16) & 0x3fffu;
   s.shift_limit = config.other[kShiftWord] & 0xffffu;
   return s;
+}
+
+// Recovery settings in their register words
+void set_recovery(ChannelConfig& config, const recover::Settings& r) {
+  config.other.resize(kConfigWords, 0);
+  config.other[kRecoverWord] = (r.enable ? 1u : 0u) | static_cast<uint32_t>(r.cut_back & 0xf) << 4 |
+                               static_cast<uint32_t>(r.fit_log2 & 0x7) << 8 |
+                               static_cast<uint32_t>(r.min & 0x3ff) << 16;
+  config.other[kMarginWord] = static_cast<uint32_t>(r.margin) & 0x3fffu;
+  config.other[kFit01Word] = r.f[0] | r.f[1] << 16;
+  config.other[kFit23Word] = r.f[2] | r.r3 << 16;
+}
+
+recover::Settings recovery_of_config(const ChannelConfig& config) {
+  recover::Settings r;
+  if (config.other.size() < static_cast<size_t>(kConfigWords)) return r;
+  const uint32_t word = config.other[kRecoverWord];
+  r.enable = (word & 1u) != 0;
+  r.cut_back = static_cast<int>((word >> 4) & 0xfu);
+  r.fit_log2 = static_cast<int>((word >> 8) & 0x7u);
+  r.min = static_cast<int>((word >> 16) & 0x3ffu);
+  r.margin = static_cast<int>(config.other[kMarginWord] & 0x3fffu);
+  r.f[0] = config.other[kFit01Word] & 0xffffu;
+  r.f[1] = config.other[kFit01Word] >> 16;
+  r.f[2] = config.other[kFit23Word] & 0xffffu;
+  r.r3 = config.other[kFit23Word] >> 16;
+  return r;
 }
 
 // Directed stimulus
@@ -393,6 +437,192 @@ Plan noise_plan(std::mt19937_64& rng, int64_t length, int& muons) {
   return plan;
 }
 
+// Use-case pulses with a second pulse, a baseline ramp, a gap or an
+// over-range run in the tail, and recovery settings that change at commits
+Plan recover_plan(std::mt19937_64& rng, int64_t length) {
+  Plan plan;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+  auto pick = [&](uint64_t limit) { return static_cast<int>(rng() % limit); };
+  // The arm threshold stands above the pile-up threshold, so that small bumps
+  // before a pulse give edges and peaks without arming
+  ChannelConfig base = fixed_config(150, 64, {-8, -8, 13, 30, 60, -4}, {199, 12, 199, 199, 199, 20});
+  base.bl_log2 = 6;
+  base.freeze_timeout = 256;
+  base.arm_timeout = 32;
+  base.other[kTotWord] = 40;
+  base.other[kPileupWord] = pileup_word(32, 64, 40);
+  base.other[kShiftWord] = 64 * 40;
+  base.other[kFaultWord] = kNoiseBits << 24;
+
+  // The example of the specification first, then settings drawn per segment
+  auto settings_for = [&](bool example) {
+    recover::Settings r;
+    r.enable = example || pick(8) != 0;
+    r.cut_back = example ? 2 : pick(16);
+    r.fit_log2 = example ? 3 : pick(5);
+    r.min = example ? 30 : (pick(4) == 0 ? pick(200) : pick(40));
+    r.margin = example ? 10 : (pick(4) == 0 ? pick(64) : 4 + pick(20));
+    const double decay = example ? 40.0 : 20.0 + 40.0 * unit(rng);
+    const double rate = std::exp(-1.0 / decay);
+    const double h = ((1 << r.fit_log2) + 1) / 2.0;
+    for (int j = 0; j < 3; ++j) {
+      r.f[j] = static_cast<uint32_t>(std::min(65535.0, std::round(65536.0 * std::pow(rate, h + j))));
+    }
+    r.r3 = static_cast<uint32_t>(std::min(65535.0, std::round(65536.0 * std::pow(rate, 3))));
+    return r;
+  };
+  ChannelConfig first = base;
+  set_recovery(first, settings_for(true));
+  plan.commits.push_back({2, first});
+  for (int64_t at = 30000; at < length - 2000; at += 15000 + pick(10000)) {
+    ChannelConfig next = base;
+    recover::Settings recovery = settings_for(false);
+    const int span_kind = pick(4);
+    if (span_kind == 0) {
+      // The span opens well before the trigger
+      next.gate_start[0] = -64 + pick(50);
+      next.gate_start[1] = next.gate_start[0];
+    } else if (span_kind == 1) {
+      // The span opens near the pulse's own peak
+      next.gate_start[0] = -1 - pick(8);
+      next.gate_start[1] = next.gate_start[0];
+    } else if (span_kind == 2) {
+      // The span opens after the trigger, so that early edges lie outside it
+      next.gate_start[0] = 1 + pick(30);
+      next.gate_start[1] = next.gate_start[0];
+      next.gate_end[1] = next.gate_start[1] + 12;
+      for (int w = 2; w < 5; ++w) next.gate_start[w] = std::max(next.gate_start[w], next.gate_start[0]);
+      // A one-sample CFD delay puts the trigger before the pulse's own peak
+      next.cfd_delay_field = 0;
+      recovery.enable = true;
+      recovery.min = pick(10);
+    }
+    set_recovery(next, recovery);
+    if (pick(4) == 0) {
+      // Longer gates and a late peak window
+      next.gate_end[0] = 400 + pick(600);
+      next.gate_end[2] = next.gate_end[0];
+      next.gate_end[5] = 20 + pick(200);
+    }
+    plan.commits.push_back({at, next});
+  }
+
+  std::normal_distribution<double> noise(0.0, 3.0);
+  struct Shot {
+    double start;
+    double amplitude;
+    double slow_fraction;
+    double second_at;  // after start, or negative
+    double second_amplitude;
+    double third_at;  // after start, or negative
+  };
+  std::vector<Shot> shots;
+  std::vector<std::pair<int64_t, double>> ramps;  // start and slope in LSB a sample
+  std::vector<std::pair<int64_t, int>> gaps;
+  std::vector<std::pair<int64_t, int>> clips;
+  std::vector<std::pair<int64_t, int>> bumps;
+  std::vector<int> bump_levels;
+  struct Stick {
+    int64_t first;
+    int64_t last;
+    int bit;
+    bool value;
+  };
+  std::vector<Stick> sticks;
+  for (double at = 1500; at < static_cast<double>(length) - 2500; at += 700 + 500 * unit(rng)) {
+    Shot shot{at, 300 + 2700 * unit(rng), unit(rng) < 0.4 ? 0.25 : 0.05, -1.0, 0.0, -1.0};
+    size_t segment = 0;
+    while (segment + 1 < plan.commits.size() && plan.commits[segment + 1].first < at - 100) ++segment;
+    const int span_start = std::min(plan.commits[segment].second.gate_start[0],
+                                    plan.commits[segment].second.gate_start[1]);
+    if (unit(rng) < 0.4) {
+      // A bump below the arm threshold just before the pulse. Most end near
+      // the start of the span, where the trigger falls four to six samples
+      // after the pulse starts.
+      const int length_bump = 2 + pick(5);
+      const int64_t near_start = static_cast<int64_t>(at) + span_start + 3 + pick(4) - length_bump;
+      const int64_t anywhere = static_cast<int64_t>(at) - 4 - pick(40);
+      bumps.push_back({unit(rng) < 0.6 ? near_start : anywhere, length_bump});
+      bump_levels.push_back(50 + pick(90));
+    }
+    const double kind = unit(rng);
+    if (kind < 0.6) {
+      shot.second_at = unit(rng) < 0.2 ? 3 + 30 * unit(rng) : 13 + 187 * unit(rng);
+      shot.second_amplitude = 300 + 2700 * unit(rng);
+      if (span_start > 6 && unit(rng) < 0.5) {
+        // A pulse between the trigger and a span that opens after it
+        shot.second_at = 5 + (span_start - 5) * unit(rng);
+      }
+      if (unit(rng) < 0.3 || span_start > 6) shot.third_at = shot.second_at + 20 + 150 * unit(rng);
+    } else if (kind < 0.7) {
+      // A ramp of 0.5 LSB a sample from 10 samples after the pulse, and back
+      ramps.push_back({static_cast<int64_t>(at) + 10, 0.5});
+      ramps.push_back({static_cast<int64_t>(at) + 410, -0.5});
+    }
+    const int64_t second = static_cast<int64_t>(at + (shot.second_at < 0 ? 100 : shot.second_at));
+    if (unit(rng) < 0.1) gaps.push_back({second - 12 + pick(20), 1 + pick(3)});
+    if (shot.second_at >= 0 && unit(rng) < 0.1) {
+      shot.second_amplitude = 9000;
+      clips.push_back({second, 5 + pick(10)});
+    }
+    if (shot.second_at >= 0 && unit(rng) < 0.15) {
+      // A converter bit that sticks around the cut
+      const int64_t from = second - 40 + pick(45);
+      sticks.push_back({from, from + 30 + pick(300), pick(9), (rng() & 1u) != 0});
+    }
+    shots.push_back(shot);
+  }
+
+  const double offset = 100;
+  size_t first_shot = 0;
+  size_t next_ramp = 0;
+  double ramp = 0.0;
+  double slope = 0.0;
+  for (int64_t n = 0; n < length; ++n) {
+    while (next_ramp < ramps.size() && ramps[next_ramp].first <= n) {
+      slope += ramps[next_ramp].second;
+      ++next_ramp;
+    }
+    ramp = std::max(0.0, ramp + slope);
+    double value = offset + ramp + noise(rng);
+    while (first_shot < shots.size() && shots[first_shot].start + 1500 < static_cast<double>(n)) ++first_shot;
+    for (size_t i = first_shot; i < shots.size() && shots[i].start <= static_cast<double>(n); ++i) {
+      const Shot& s = shots[i];
+      auto pulse = [](double tau, double amplitude, double slow) {
+        return amplitude * (1 - std::exp(-tau)) * ((1 - slow) * std::exp(-tau / 3) + slow * std::exp(-tau / 40));
+      };
+      value += pulse(static_cast<double>(n) - s.start, s.amplitude, s.slow_fraction);
+      if (s.second_at >= 0 && static_cast<double>(n) >= s.start + s.second_at) {
+        value += pulse(static_cast<double>(n) - s.start - s.second_at, s.second_amplitude, 0.05);
+      }
+      if (s.third_at >= 0 && static_cast<double>(n) >= s.start + s.third_at) {
+        value += pulse(static_cast<double>(n) - s.start - s.third_at, 400, 0.05);
+      }
+    }
+    for (size_t b = 0; b < bumps.size(); ++b) {
+      if (n >= bumps[b].first && n < bumps[b].first + bumps[b].second) value += bump_levels[b];
+    }
+    Sample sample;
+    long code = std::lround(value);
+    sample.overrange = code >= 8191;
+    for (const auto& clip : clips) {
+      if (n >= clip.first && n < clip.first + clip.second) sample.overrange = true;
+    }
+    if (code > 8191) code = 8191;
+    for (const Stick& stick : sticks) {
+      if (n < stick.first || n > stick.last) continue;
+      code = stick.value ? (code | (1L << stick.bit)) : (code & ~(1L << stick.bit));
+    }
+    sample.x = static_cast<int>(code);
+    sample.valid = true;
+    for (const auto& gap : gaps) {
+      if (n >= gap.first && n < gap.first + gap.second) sample.valid = false;
+    }
+    plan.samples.push_back(sample);
+  }
+  return plan;
+}
+
 // One event as the channel reported it
 struct Seen {
   int slot = 0;
@@ -402,6 +632,8 @@ struct Seen {
   int64_t shift_at = -1;
   int64_t late_at = -1;
   unsigned reasons = 0;
+  bool recovered = false;
+  std::array<int64_t, 8> features{};
   bool shift_reject = false;
   bool pu_post = false;
   int field = 0;
@@ -415,17 +647,21 @@ int main(int argc, char** argv) {
     const std::string arg = argv[i];
     if (arg.rfind("+profile=", 0) == 0) profile = arg.substr(9);
   }
-  const int64_t length = profile == "windows" ? 0 : profile == "random" ? 200000 : 240000;
+  const bool recovering = profile == "recover";
+  const int64_t length = profile == "windows" ? 0 : profile == "random" ? 200000 : recovering ? 360000 : 240000;
   const std::string name = "pu_" + profile;
-  kp::Bench<Vdut> bench(argc, argv, name.c_str(), 400000);
+  kp::Bench<Vdut> bench(argc, argv, name.c_str(), 500000);
   std::mt19937_64 rng(bench.random());
   Vdut& dut = *bench.dut;
 
   int muons = 0;
   Plan plan = profile == "windows" ? windows_plan()
               : profile == "random" ? random_plan(rng, length)
+              : recovering          ? recover_plan(rng, length)
                                     : noise_plan(rng, length, muons);
-  if (profile != "windows" && profile != "random" && profile != "noise") bench.fatal("no profile %s", profile.c_str());
+  if (profile != "windows" && profile != "random" && profile != "noise" && !recovering) {
+    bench.fatal("no profile %s", profile.c_str());
+  }
   const int64_t cycles = static_cast<int64_t>(plan.samples.size());
 
   dut.rst_n = 0;
@@ -498,6 +734,12 @@ int main(int argc, char** argv) {
       if (dut.slot_close & bit) {
         event.close = k;
         event.reasons = static_cast<unsigned>(kp::meta_field(meta, slot, kp::kMetaReason, 12));
+        event.recovered = kp::meta_field(meta, slot, kMetaRecovered, 1) != 0;
+        const kp::Bits feat = kp::get(dut.slot_feat, 2 * 256);
+        for (int f = 0; f < 8; ++f) {
+          uint32_t word = feat[static_cast<size_t>(slot * 8 + f)];
+          event.features[static_cast<size_t>(f)] = static_cast<int32_t>(word);
+        }
       }
       const uint32_t valids = ((dut.shift_valid >> slot) & 1u) | ((dut.pu_valid >> slot) & 1u) << 1;
       const bool reject = (dut.shift_reject >> slot) & 1u;
@@ -578,6 +820,17 @@ int main(int argc, char** argv) {
   // Compare every event whose windows lie inside the run
   int compared = 0;
   int counts[5] = {0, 0, 0, 0, 0};
+  int recovered_count = 0;
+  int refused_count = 0;
+  int gap_count = 0;
+  int overrange_count = 0;
+  int edge_before_count = 0;
+  int peak_before_count = 0;
+  int edge_boundary_count = 0;
+  int early_edge_count = 0;
+  int stuck_count = 0;
+  int stuck_recovered_count = 0;
+  int peak_boundary_count = 0;
   std::vector<Reference> references;
   for (size_t i = 0; i < model.triggers().size() && i < seen.size(); ++i) {
     const kp::TriggerEvent& trigger = model.triggers()[i];
@@ -594,7 +847,106 @@ int main(int argc, char** argv) {
 
     bench.check(event.trigger == trigger.t + kp::kTimeLag + 1, "event %zu: trigger of sample %" PRId64
                 " at %" PRId64, i, trigger.t, event.trigger);
-    const kp::PileupResult& want = ref.result;
+    kp::PileupResult want = ref.result;
+    if (recovering) {
+      const ChannelConfig& set = trigger_sets[i];
+      auto sample = [&](int64_t k, int64_t& y, bool& valid) {
+        y = y_of(k);
+        valid = valid_of(k);
+      };
+      const kp::RecoveryRef rec = kp::recovery_of(trigger.t, ref.result, recovery_of_config(set), detector,
+                                                  trigger.t + ref.eclose, sample);
+      const bool recovered = rec.outcome.recovered;
+      const int64_t cut = rec.outcome.cut;
+      if (rec.has_edge && rec.n < trigger.t) ++edge_before_count;
+      // The span's start against the peak of the last edge before t, and
+      // against the last peak before t
+      if (want.has_span && want.span_first < 0) {
+        const int64_t start = trigger.t + want.span_first;
+        int64_t edge = trigger.t - 1;
+        while (edge > start - 200 && !detector.edge(edge)) --edge;
+        int64_t peak = edge - 1;
+        while (peak > start - 200 && !detector.peak(peak)) --peak;
+        if (detector.edge(edge) && detector.peak(peak) && (peak == start || peak == start - 1)) {
+          ++edge_boundary_count;
+        }
+        int64_t last_peak = trigger.t - 1;
+        while (last_peak > start - 200 && !detector.peak(last_peak)) --last_peak;
+        if (detector.peak(last_peak) && (last_peak == start || last_peak == start - 1)) ++peak_boundary_count;
+      }
+      // An edge after t but before the span, after a peak since t
+      if (want.has_span && want.span_first > 0) {
+        bool peak_seen = false;
+        for (int64_t k = trigger.t; k < trigger.t + want.span_first; ++k) {
+          if (peak_seen && detector.edge(k)) {
+            ++early_edge_count;
+            break;
+          }
+          peak_seen = peak_seen || detector.peak(k);
+        }
+      }
+      if (recovered && rec.p < trigger.t) ++peak_before_count;
+      if (recovered) {
+        want.pu_in = false;
+        want.abstain = true;
+        want.shift = false;
+        want.field = -32768;
+        ++recovered_count;
+      } else if (rec.has_edge) {
+        ++refused_count;
+      }
+      bench.check(event.recovered == recovered, "event %zu (t %" PRId64 "): RECOVERED %d, expected %d (edge %d at %"
+                  PRId64 ", level %" PRId64 ", m %" PRId64 ")", i, trigger.t, event.recovered, recovered,
+                  rec.has_edge, rec.n, rec.outcome.level, rec.m);
+
+      // GAP and OVERRANGE over the span, before the cut when recovered
+      bool gap = false;
+      bool overrange = false;
+      if (want.has_span) {
+        const int64_t last = recovered ? cut - 1 : trigger.t + want.span_last;
+        for (int64_t k = trigger.t + want.span_first; k <= last; ++k) {
+          const bool valid = valid_of(k);
+          gap = gap || !valid;
+          overrange = overrange || (valid && k >= 0 && plan.samples[static_cast<size_t>(k)].overrange);
+        }
+      }
+      const bool seen_gap = (event.reasons >> kReasonGap) & 1u;
+      const bool seen_overrange = (event.reasons >> kReasonOverrange) & 1u;
+      bench.check(seen_gap == gap, "event %zu (t %" PRId64 "): GAP %d, expected %d", i, trigger.t, seen_gap, gap);
+
+      // STUCK from the span alone, since the lane windows are off
+      bool stuck = false;
+      if (want.has_span) {
+        const int64_t first = trigger.t + want.span_first;
+        const int64_t last = trigger.t + want.span_last;
+        const int pu_thr = static_cast<int>((set.other[kPileupWord] >> 16) & 0x3fffu);
+        const int noise_bits = static_cast<int>((set.other[kFaultWord] >> 24) & 3u);
+        stuck = kp::span_stuck(plan.samples, y_of, first, last, pu_thr, recovered ? cut : last + 1).stuck ||
+                kp::hold_stuck(plan.samples, first, last, noise_bits);
+      }
+      const bool seen_stuck = (event.reasons >> kReasonStuck) & 1u;
+      bench.check(seen_stuck == stuck, "event %zu (t %" PRId64 ", recovered %d): STUCK %d, expected %d", i,
+                  trigger.t, recovered, seen_stuck, stuck);
+      stuck_count += stuck;
+      stuck_recovered_count += stuck && recovered;
+      bench.check(seen_overrange == overrange, "event %zu (t %" PRId64 "): OVERRANGE %d, expected %d", i, trigger.t,
+                  seen_overrange, overrange);
+      gap_count += gap;
+      overrange_count += overrange;
+
+      // Features over y, or z from the cut on
+      auto stream = [&](int64_t k) {
+        if (recovered && k >= cut) return rec.outcome.z[static_cast<size_t>(k - cut)];
+        return y_of(k);
+      };
+      const std::array<int64_t, 8> features = kp::features_of(trigger.t, set, stream);
+      for (int f = 0; f < 8; ++f) {
+        bench.check(event.features[static_cast<size_t>(f)] == features[static_cast<size_t>(f)],
+                    "event %zu (t %" PRId64 ", recovered %d): feature %d is %" PRId64 ", expected %" PRId64, i,
+                    trigger.t, recovered, f, event.features[static_cast<size_t>(f)],
+                    features[static_cast<size_t>(f)]);
+      }
+    }
     const bool pre = (event.reasons >> kReasonPre) & 1u;
     const bool in = (event.reasons >> kReasonIn) & 1u;
     bench.check(pre == want.pu_pre, "event %zu (t %" PRId64 "): PU_PRE %d, expected %d", i, trigger.t, pre,
@@ -649,6 +1001,19 @@ int main(int argc, char** argv) {
   } else if (profile == "random") {
     for (int c = 0; c < 5; ++c) bench.check(counts[c] >= 5, "random run reached verdict kind %d only %d times", c,
                                             counts[c]);
+    bench.check(compared > 200, "only %d events compared", compared);
+  } else if (recovering) {
+    std::printf("recovered %d, refused %d, GAP %d, OVERRANGE %d, first edge before t %d, peak before t %d, "
+                "peaks at the span's start %d and %d, edges between t and the span %d\n",
+                recovered_count, refused_count, gap_count, overrange_count, edge_before_count,
+                peak_before_count, edge_boundary_count, peak_boundary_count, early_edge_count);
+    bench.check(recovered_count > 50 && refused_count > 20 && gap_count > 5 && overrange_count > 5,
+                "too few recovered, refused, GAP or OVERRANGE events");
+    std::printf("STUCK %d, of them recovered %d\n", stuck_count, stuck_recovered_count);
+    bench.check(stuck_count > 10 && stuck_recovered_count > 3, "too few STUCK events");
+    bench.check(edge_before_count > 10 && peak_before_count > 10 && edge_boundary_count > 10 &&
+                    peak_boundary_count > 10 && early_edge_count > 5,
+                "too few edges and peaks around the trigger and the span's start");
     bench.check(compared > 200, "only %d events compared", compared);
   } else {
     // A lone pulse, noisy or saturated, never reads as pile-up

@@ -9,6 +9,7 @@
 #include "../fe/kp_fe_check.h"
 #include "Vdut.h"
 #include "kp_slot_meta.h"
+#include "kp_stuck_model.h"
 #include "kp_tb.h"
 #include "kp_trig_model.h"
 #include "kp_trig_tb.h"
@@ -18,12 +19,10 @@ namespace {
 constexpr int kReasonStuck = 0;
 constexpr int kSpanFirst = -8;
 constexpr int kSpanLast = 199;
-constexpr int kStuckBits = 13;
 constexpr int kPuThrLsb = 16;
 constexpr int kPuThrMask = 0x3fff;
 constexpr int kFaultWord = 15;
 constexpr int kNoiseBitsLsb = 24;
-constexpr int kHoldWindow = 32;
 
 // The settings of the use-case tests: 200-sample total gate from -8, short
 // gate to 12, tails from 13, 30 and 60, peak window [-4, 20]
@@ -51,76 +50,6 @@ kp::ChannelConfig use_case_config(int level_lsb) {
   return config;
 }
 
-// The per-event rule over the valid samples of a span: the range, a higher
-// bit, and with a nonzero pile-up threshold the two steps. y is taken with the
-// baseline of the sample.
-struct SpanVerdict {
-  bool stuck = false;
-  bool by_step_only = false;
-  bool by_span = false;
-  bool by_hold = false;
-};
-
-SpanVerdict span_stuck(const std::vector<kp::Sample>& samples, const std::vector<int>& baselines, int64_t first,
-                       int64_t last, int pu_thr) {
-  bool any = false;
-  unsigned all_and = 0, all_or = 0;
-  int low = 0, high = 0;
-  int fall = 0;
-  int dip_rise = 0;
-  for (int64_t j = std::max<int64_t>(first, 0); j <= last; ++j) {
-    const kp::Sample& sample = samples[static_cast<size_t>(j)];
-    if (!sample.valid) continue;
-    const kp::Sample& before = samples[static_cast<size_t>(std::max<int64_t>(j - 1, 0))];
-    if (pu_thr != 0 && j > first && j > 0 && before.valid) {
-      fall = std::max(fall, before.x - sample.x);
-      const int64_t y = 64 * static_cast<int64_t>(before.x) - baselines[static_cast<size_t>(j - 1)];
-      if (y < -32 * static_cast<int64_t>(pu_thr)) dip_rise = std::max(dip_rise, sample.x - before.x);
-    }
-    const unsigned bits = static_cast<unsigned>(sample.x) & 0x3fffu;
-    all_and = any ? (all_and & bits) : bits;
-    all_or = any ? (all_or | bits) : bits;
-    low = any ? std::min(low, sample.x) : sample.x;
-    high = any ? std::max(high, sample.x) : sample.x;
-    any = true;
-  }
-  const unsigned moved = all_and ^ all_or;
-  bool by_range = false;
-  bool by_step = false;
-  for (int i = 0; any && i < kStuckBits; ++i) {
-    if (moved & (1u << i)) continue;
-    by_range = by_range || high - low > (2 << i) || (moved >> (i + 1)) != 0;
-    by_step = by_step || 2 * fall > (1 << i) || 2 * dip_rise > (1 << i);
-  }
-  return SpanVerdict{by_range || by_step, by_step && !by_range};
-}
-
-// The hold window: some 32 consecutive valid samples clear of over-range keep
-// a low bit while a higher bit changes between two of them, and end from the
-// first sample of the span to 31 after its last
-bool hold_stuck(const std::vector<kp::Sample>& samples, int64_t first, int64_t last, int noise_bits) {
-  const int64_t end_max = std::min<int64_t>(last + kHoldWindow - 1, static_cast<int64_t>(samples.size()) - 1);
-  for (int64_t end = std::max<int64_t>(first, kHoldWindow - 1); end <= end_max; ++end) {
-    bool clean = true;
-    for (int64_t j = end - kHoldWindow + 1; j <= end && clean; ++j) {
-      const kp::Sample& sample = samples[static_cast<size_t>(j)];
-      clean = sample.valid && !sample.overrange;
-    }
-    for (int i = 0; clean && i < noise_bits; ++i) {
-      bool held = true;
-      bool higher = false;
-      for (int64_t j = end - kHoldWindow + 2; j <= end; ++j) {
-        const unsigned now = static_cast<unsigned>(samples[static_cast<size_t>(j)].x) & 0x3fffu;
-        const unsigned before = static_cast<unsigned>(samples[static_cast<size_t>(j - 1)].x) & 0x3fffu;
-        held = held && ((now ^ before) >> i & 1u) == 0;
-        higher = higher || (now >> (i + 1)) != (before >> (i + 1));
-      }
-      if (held && higher) return true;
-    }
-  }
-  return false;
-}
-
 // Stretches of samples over which one bit is forced
 struct StuckFault {
   int bit = 0;
@@ -138,7 +67,7 @@ struct StuckFault {
 struct EventSeen {
   int64_t t = 0;
   bool stuck = false;
-  SpanVerdict want;
+  kp::SpanVerdict want;
   int altered = 0;
   int valid = 0;
   bool hold_three = false;
@@ -208,10 +137,13 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
     event.t = want.t;
     event.stuck = (kp::meta_field(metas[static_cast<size_t>(cycle + 1)], slot, kp::kMetaReason, 12) >>
                    kReasonStuck) & 1u;
-    event.want = span_stuck(samples, baselines, first, last, pu_thr);
+    auto y = [&](int64_t j) {
+      return 64 * static_cast<int64_t>(samples[static_cast<size_t>(j)].x) - baselines[static_cast<size_t>(j)];
+    };
+    event.want = kp::span_stuck(samples, y, first, last, pu_thr, last + 1);
     event.want.by_span = event.want.stuck;
-    event.want.by_hold = hold_stuck(samples, first, last, noise_bits);
-    event.hold_three = hold_stuck(samples, first, last, 3);
+    event.want.by_hold = kp::hold_stuck(samples, first, last, noise_bits);
+    event.hold_three = kp::hold_stuck(samples, first, last, 3);
     event.want.stuck = event.want.stuck || event.want.by_hold;
     bench.check(event.stuck == event.want.stuck, "STUCK %d at close of the trigger at sample %" PRId64,
                 event.stuck, want.t);
