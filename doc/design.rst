@@ -63,9 +63,12 @@ Units
    * - ``kp_pu``
      - Pile-up inspector: edge detector, pre-gate, in-gate and post-gate
        windows, baseline shift after the last gate.
+   * - ``kp_recover``
+     - Pile-up recovery: the level before the cut and the tail recursion
+       that stands in for the samples after it.
    * - ``kp_channel``
      - One channel: active configuration, ``kp_fe``, ``kp_trig``,
-       ``kp_gate``, ``kp_pu``.
+       ``kp_gate``, ``kp_pu``, ``kp_recover``.
    * - ``kp_tree``
      - Decision forest with two table banks and four barrel evaluators.
    * - ``kp_rob``
@@ -487,6 +490,61 @@ an event alone with two tests after close, so only forests with fewer tests
 after close get slower (``top_close_two_min`` went from 13 to 17 cycles), and
 bursts stay dominated by the forest. The two guard samples of the shift test come from
 a tap two samples further up the delay.
+
+Pile-up recovery
+----------------
+
+A recovered event reads an extrapolation of its own tail from the cut on, so
+the channel has to know the cut, the level before it and the first products
+before the integrators get there. They reach index ``k`` in cycle ``k + 75``,
+while the live stream shows it in cycle ``k + 1``, so there are 74 cycles to
+play with. We find the cut on the live side and let the engine run ahead of
+the delay line.
+
+``kp_pu_cut`` looks for the event's first PU_IN edge. The rule depends on the
+trigger sample ``t`` and on the span, but the trigger reaches the channel only
+in cycle ``t + 10``, after edges of the span that lie before it. We therefore
+run the search on the detector's marks delayed by 9 more cycles (tapped from
+the 74-cycle line that the slots use), so that index ``t`` arrives just after
+its trigger. Everything before ``t`` is summed up by two ages: samples since
+the last peak, and samples since the peak that led to the last edge. At ``t``
+the first tells whether a peak already qualifies the next edge, and the second
+whether the span held a PU_IN edge before ``t``, in which case that edge was the
+first and the event cannot be recovered. From ``t`` on the search walks the
+span and hands the first PU_IN edge ``n`` to the engine in cycle ``n + 12``,
+with ``n - t``, the age of its peak (saturated at 63) and the detector's
+reference just before the edge.
+
+``kp_recover`` keeps the last 43 live samples and their valid bits in a shift
+register. When the edge arrives, the level window of any cut still lies inside
+it, so we sum the ``L`` samples as they leave the far end, one add a cycle, and
+form ``A`` with an arithmetic shift. The conditions are judged one a stage:
+the cut against ``RECOVER_MIN`` and the peak's age against ``CUT_BACK + L`` in
+the cycle after the edge, the margin bound ``m + 64*RECOVER_MARGIN`` likewise,
+the window's valid bits with the sum, and the margin compare once ``A`` is
+known. All of it is settled by cycle ``c + 47``. In cycle ``c + 72`` the engine
+starts the multiplier with ``A*F0``, ``A*F1`` and ``A*F2``, and from then on
+feeds each product back with ``R3``. The product register holds ``z[c]`` in
+cycle ``c + 75``, just as the delay line hands index ``c`` to stage 0, and the
+three-cycle latency of the multiplier means the product that comes out in a
+cycle is the one the recursion needs three samples later. The taps of the
+product are plain wires, so the loop holds no add outside the multiplier's own
+stages. The engine stops when stage 0 holds the event's last sample, and the
+products still in flight are dropped.
+
+In ``kp_gate`` the substitute replaces the delay-line sample in stage 0, so
+the integrators, the peak search and the time over threshold all read it, and
+from the same cycle on the span no longer feeds GAP, OVERRANGE, or the range
+and step rules of ``kp_gate_stuck``. The hold windows keep reading the raw
+samples. A slot whose event took a substitute is marked recovered, which sets
+its metadata bit, keeps PU_IN clear in ``kp_pu_slot`` and makes its shift test
+abstain. The mark stands from cycle ``c + 76``, and the slot would set PU_IN
+for the edge at ``n`` at the end of cycle ``n + 76``, so the mask is always in
+time.
+
+One engine serves both slots. The next trigger reaches the channel at least
+one cycle after the previous event's last sample stood in stage 0, which is
+when the engine stops, and a bound checker holds that.
 
 Tables and bank swaps
 ---------------------
