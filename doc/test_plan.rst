@@ -1431,6 +1431,133 @@ where the only errors were corners that a seed's random draw missed.
      - Pile-up inspector
      - passing
 
+Pile-up recovery
+----------------
+
+These tests are in ``dv/tb/kp_top_tests_recover.cpp``. Most of them run on
+noise-free lanes, where each event is planned. A second pulse is placed so
+that its first sample over the pile-up threshold falls on a chosen index, and
+before the run the test rehearses the event on a noise-free lane of its own,
+so that a stimulus that would not give the cut and the outcome it was built
+for fails at once. During the run the test keeps every sample it drove with
+the baseline the model held for it, and after it runs the pile-up edge
+detector and the recovery rules of section Pile-up recovery over those
+samples. Every planned event must then show the outcome it was built for, and
+its record must agree: RECOVERED as planned, PU_IN and SHIFT clear and the
+SHIFT field ``0x8000`` when recovered, PU_IN when a PU_IN edge did not lead to
+a recovery, the reasons its stimulus must set or leave clear, REJECT exactly
+when a reason is set, and TOTAL, SHORT, TAIL, PEAK, RISE and TOT equal to the
+sums over the samples with the extrapolated stream from the cut on. The
+harness does not compare bit 236, so these tests compare RECOVERED and the
+reserved bits of every record with the model's record of its event.
+
+Unless a row says otherwise, PU_THR is 40 LSB with a pre-gate window of 32 and
+a post-gate window of 64, the gates are the standard ones (span ``t - 8`` to
+``t + 199``), and recovery runs with CUT_BACK 2, FIT_LOG2 3, RECOVER_MIN 30,
+the fractions of a 40-sample decay and a RECOVER_MARGIN of 2,000 LSB, which
+keeps the falling-tail test out of the way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``recover_cut``
+     - both
+     - Every channel has its own CUT_BACK (0, 1, 2, 3, 7 or 15), FIT_LOG2 (0
+       to 4) and RECOVER_MIN (0 to 183), one has recovery off and one a
+       RECOVER_MIN of 1,023. Eight rounds: the cut one sample before the
+       earliest cut that meets RECOVER_MIN and lies ``L + 1`` past the
+       qualifying peak (PU_IN), on that cut and with the edge on the last
+       span sample (recovered), on a neutron-like pulse, a third pulse 40
+       samples after the second behind a cut that fails (PU_IN, although the
+       third pulse alone would be recovered) and behind one that holds
+       (ignored), a saturated second pulse (recovered, no OVERRANGE), and a
+       300 LSB pulse three samples after a 3,000 LSB one (no PU_IN edge, not
+       recovered). On the channel with RECOVER_MIN 0 and FIT_LOG2 4 the
+       qualifying peak sets the earliest cut, so the first round puts that
+       peak on the first sample of the level window. RECOVERED_c of every
+       channel after a PPS latch against the model and the plan, and
+       CLASS_LATENCY_MAX within 40.
+     - Pile-up recovery, Rate registers; RC4
+     - failing until the design has recovery
+   * - ``recover_faults``
+     - both
+     - Cut at ``t + 60``, each case under a gamma and a neutron. An invalid
+       sample on the last or the first sample of the level window (GAP and
+       PU_IN), one just before the window (recovered, GAP), on the cut, on
+       the last span sample, a run after the cut, and one on the edge
+       itself, which moves the edge and the cut one sample on (recovered, no
+       GAP). An over-range sample on the last or the first sample of the
+       level window (recovered, OVERRANGE, so REJECT), on the cut, on the
+       last span sample and a run from the cut to the end of the span
+       (recovered, no OVERRANGE). Undershoot of 40 to 250 LSB from
+       ``t + 20`` takes the level below the baseline on at least six
+       recovered events, so the level and the stream round towards minus
+       infinity.
+     - Pile-up recovery, Close-time flags, Error outcomes
+     - failing until the design has recovery
+   * - ``recover_stuck``
+     - both
+     - 3 LSB noise, NOISE_BITS 3, RECOVER_MARGIN 30 LSB and a 600 LSB second
+       pulse with the cut at ``t + 78``. Bit 2 sticks at 0 or at 1 from each
+       of the 32 indices before the cut until 60 samples past the span:
+       every event recovered and STUCK. A third round without the fault is
+       recovered without STUCK.
+     - Pile-up recovery, Input faults; RC2
+     - failing until the design has recovery
+   * - ``recover_margin``
+     - both
+     - Eight channel pairs, each with its own CUT_BACK, FIT_LOG2, cut and
+       first pulse. The rehearsal gives the level above the lowest point of
+       each, one channel of a pair gets the smallest RECOVER_MARGIN that
+       passes it and the other one LSB less, and a commit swaps them for the
+       second round: recovered on the first, PU_IN on the second. With
+       FIT_LOG2 0 the level lies exactly on the margin.
+     - Pile-up recovery; RC1
+     - failing until the design has recovery
+   * - ``recover_ramp``
+     - both
+     - The case of RC1 on 3 LSB noise: a 300 LSB gamma, RECOVER_MARGIN and
+       SHIFT_LIMIT of 10 LSB, and a +200 LSB ramp of 0.5 LSB a sample from
+       ``t + 10``, alone on eight channels and with a second pulse of 300 to
+       1,000 LSB from ``t + 60`` to ``t + 130`` on the other eight, in two
+       rounds. Every ramp event is PU_IN and REJECT and none is recovered.
+       In a third round without the ramp, RECOVERED follows the samples and
+       at least eight events are recovered.
+     - Pile-up recovery; RC1
+     - failing until the design has recovery
+   * - ``recover_meets``
+     - both
+     - Sixteen events two samples apart. A COMMIT after every trigger and
+       before every cut, whose set turns recovery off on the even channels
+       and sets CUT_BACK 15 on the odd ones: the open events recover with
+       their own set, COMMIT reads ``0xFFFF`` until they end, and the next
+       events use the new set. A COMMIT after every cut brings the old set
+       back for the events after it. A SWAP inside open recovered events
+       leaves them on bank 1, and the next events take bank 0 with the
+       inverted forest. Then a reset after every cut and before the first
+       close, a CH_RECOVER read in the first cycle after it (0, no PSLVERR),
+       the recovery registers, RECOVERED_c and TRIGGERS at 0, and a checked
+       epoch after it.
+     - Configuration and commit, Bank use, Reset
+     - failing until the design has recovery
+   * - ``recover_registers``
+     - both
+     - Reset value 0 of the four recovery registers of every channel and of
+       RECOVERED_c. Random words with FIT_LOG2 0 to 4 read back with the
+       unnamed bits clear, FIT_LOG2 5 to 7 refused with PSLVERR and the
+       shadow unchanged, also after a COMMIT. Then one to five events with a
+       second pulse per channel, recovery off on every fourth channel, and
+       RECOVERED_c after a PPS latch against the model and the plan, then 0
+       for an interval without records.
+     - Channel registers, Rate registers, Error outcomes
+     - failing until the design has recovery
+
 Coverage
 --------
 
@@ -1552,6 +1679,10 @@ top level only, and the others count in the unit tests too.
    * - ``pps_at_retire``
      - ``kp_top_cover``
      - A PPS latch in the cycle a record retires (test ``rate_pps_retire``).
+   * - ``recovered``, ``recovered_classified``, ``recovered_reject``
+     - ``kp_top_cover``
+     - A record retires with RECOVERED, with RECOVERED and a class other
+       than REJECT, and with RECOVERED and REJECT (tests ``recover_*``).
    * - ``snapshot_at_retire``, ``boundary_swap_at_retire``
      - ``kp_hist_cover``
      - A histogram snapshot, and a PSD boundary swap, in the cycle a record

@@ -17,6 +17,7 @@ module kp_top_cover #(
     input logic                    rec_pu_post,
     input logic                    rec_veto,
     input logic                    rec_captured,
+    input logic                    rec_recovered,
     input logic                    rob_drop,
     input logic                    drop_full,
     input logic                    drop_error,
@@ -96,6 +97,14 @@ module kp_top_cover #(
   captured :
   cover property (retire && rec_captured);
 
+  // Pile-up recovery
+  recovered :
+  cover property (retire && rec_recovered);
+  recovered_classified :
+  cover property (retire && rec_recovered && rec_class != `KP_CLASS_REJECT);
+  recovered_reject :
+  cover property (retire && rec_recovered && rec_class == `KP_CLASS_REJECT);
+
   // Drops, bus limits and latches among traffic
   rob_full_drop :
   cover property (rob_drop);
@@ -126,6 +135,7 @@ bind kp_top kp_top_cover u_kp_top_cover (
     .rec_pu_post  (rec_data[`KP_REC_PU_POST]),
     .rec_veto     (rec_data[`KP_REC_VETO]),
     .rec_captured (rec_data[`KP_REC_CAPTURED]),
+    .rec_recovered(rec_data[`KP_REC_RECOVERED]),
     .rob_drop     (|rob_drop),
     .drop_full    (|u_dma.g_ring[0].u_ring.drop_full_inc),
     .drop_error   (|u_dma.g_ring[0].u_ring.drop_error_inc),

@@ -61,6 +61,13 @@ TOP_PROBES := probe_fault_mix:71 probe_span_edges:72 probe_random_settings:73 \
 TOP_FULL += $(TOP_PROBES)
 TOP_MINIMAL += $(TOP_PROBES)
 
+# Pile-up recovery
+TOP_TB += dv/tb/kp_top_tests_recover.cpp
+TOP_RECOVER := recover_cut:91 recover_faults:92 recover_stuck:93 recover_margin:94 recover_ramp:95 \
+    recover_meets:96 recover_registers:97
+TOP_FULL += $(TOP_RECOVER)
+TOP_MINIMAL += $(TOP_RECOVER)
+
 # Cover points
 TOP_FULL += rob_full:61 tree_command_zero:62
 TOP_MINIMAL += rob_full:61 tree_command_zero:62
