@@ -74,6 +74,10 @@
 #define KP_CH_BL_REF            0x34u
 #define KP_CH_SHIFT             0x38u
 #define KP_CH_FAULT             0x3Cu
+#define KP_CH_RECOVER           0x40u
+#define KP_CH_RECOVER_MARGIN    0x44u
+#define KP_CH_RECOVER_FIT01     0x48u
+#define KP_CH_RECOVER_FIT23     0x4Cu
 #define KP_CH_LANE_STATUS       0x60u
 #define KP_CH_BASELINE          0x64u
 
@@ -96,6 +100,11 @@
 #define KP_GATE(start, end)     (KP_GATE_OFFSETS(start, end) | KP_GATE_ENABLE)
 #define KP_GATE_OFF             KP_GATE_OFFSETS(1, 0)
 #define KP_CH_FAULT_NOISE_BITS(n) (((n) & 0x3u) << 24)
+#define KP_CH_RECOVER_ON        (1u << 0)
+#define KP_CH_RECOVER_CUT_BACK(n) (((n) & 0xFu) << 4)
+#define KP_CH_RECOVER_FIT_LOG2(n) (((n) & 0x7u) << 8)
+#define KP_CH_RECOVER_MIN(n)    (((n) & 0x3FFu) << 16)
+#define KP_CH_RECOVER_FIT(lo, hi) (((lo) & 0xFFFFu) | (((hi) & 0xFFFFu) << 16))
 #define KP_LANE_STUCK_MASK      0x3FFFu
 #define KP_LANE_OVR_FAULT       (1u << 16)
 #define KP_LANE_GAP_SEEN        (1u << 17)
@@ -175,6 +184,7 @@
 #define KP_RATE_ALARM_THRESHOLD 0x04424u
 #define KP_RATE_ALARM_STATUS    0x04428u
 #define KP_RATE_REASON(r)       (0x04440u + 4u * (r))
+#define KP_RATE_RECOVERED(c)    (0x04480u + 4u * (c))
 #define KP_RATE_PAGE_END        0x044FFu
 #define KP_RATE_ALARM           (1u << 0)
 
@@ -288,6 +298,7 @@
 #define KP_REC_MULT(w)          (((w)[6] >> 11) & 0x1Fu)
 #define KP_REC_REASONS(w)       (((w)[6] >> 16) & 0xFFFu)
 #define KP_REC_SHIFT(w)         ((int)(short)((((w)[6] >> 28) & 0xFu) | (((w)[7] & 0xFFFu) << 4)))
+#define KP_REC_RECOVERED(w)     (((w)[7] >> 12) & 0x1u)
 #define KP_REC_SEQUENCE(w)      (((w)[7] >> 16) & 0xFFFFu)
 
 #endif

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <climits>
+#include <cmath>
 #include <cstdlib>
 
 namespace kp {
@@ -19,11 +20,13 @@ Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend
 
 uint32_t bits(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
+int64_t floor_shift(int64_t value, int shift) { return value >= 0 ? value >> shift : -((-value + (int64_t{1} << shift) - 1) >> shift); }
+
 }  // namespace
 
 // Configuration
 
-ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
+ChannelConfig ChannelConfig::decode(const uint32_t words[kConfigWords]) {
     ChannelConfig config;
     config.enable = words[0] & 1;
     config.paddle = (words[0] >> 1) & 1;
@@ -54,6 +57,15 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[16]) {
     config.step_arm = (words[1] >> kStepArmBit) & 1;
     config.freeze_half = (words[1] >> kFreezeHalfBit) & 1;
     config.noise_bits = int(bits(words[15], 24, 2));
+    config.recover = words[16] & 1;
+    config.cut_back = int(bits(words[16], 4, 4));
+    config.fit_log2 = int(bits(words[16], 8, 3));
+    config.recover_min = int(bits(words[16], 16, 10));
+    config.recover_margin = int(bits(words[17], 0, 14));
+    config.fraction[0] = bits(words[18], 0, 16);
+    config.fraction[1] = bits(words[18], 16, 16);
+    config.fraction[2] = bits(words[19], 0, 16);
+    config.decay3 = bits(words[19], 16, 16);
     return config;
 }
 
@@ -97,6 +109,26 @@ int slot_release_bound(const ChannelConfig& config, const BuildOptions& build) {
     return std::max(late, 48) + 48;
 }
 
+// Recovery fractions and substitute stream
+
+RecoveryFit recovery_fit(double decay, int fit_log2) {
+    const double rate = std::exp(-1.0 / decay);
+    const double centre = ((1 << fit_log2) + 1) / 2.0;
+    auto fraction = [](double value) { return uint32_t(std::min(65535.0, std::round(65536.0 * value))); };
+    RecoveryFit fit{};
+    for (int j = 0; j < 3; j++)
+        fit.fraction[j] = fraction(std::pow(rate, centre + j));
+    fit.decay3 = fraction(std::pow(rate, 3));
+    return fit;
+}
+
+std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3], uint32_t decay3, int64_t count) {
+    std::vector<int32_t> z(size_t(std::max<int64_t>(count, 0)));
+    for (size_t j = 0; j < z.size(); j++)
+        z[j] = int32_t(j < 3 ? floor_shift(int64_t(level) * fraction[j], 16) : floor_shift(int64_t(z[j - 3]) * decay3, 16));
+    return z;
+}
+
 // Record
 
 void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
@@ -112,7 +144,7 @@ void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
     record[5] = (uint32_t(feature[5]) & 0x1FFFFF) | (uint32_t(feature[6]) & 0x7FF) << 21;
     record[6] = (uint32_t(feature[7]) & 0x7FF) | uint32_t(mult & 0x1F) << 11 | uint32_t(reasons & 0xFFF) << 16 |
                 (uint32_t(shift) & 0xF) << 28;
-    record[7] = (uint32_t(shift) >> 4 & 0xFFF) | (sequence & 0xFFFF) << 16;
+    record[7] = (uint32_t(shift) >> 4 & 0xFFF) | uint32_t(recovered()) << 12 | (sequence & 0xFFFF) << 16;
 }
 
 // Channel
@@ -423,19 +455,28 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     const int64_t t = event.t;
     uint16_t reasons = 0;
 
+    // A recovered event reads z from its cut on
+    event.recovery = recover_event(config, t);
+    const bool recovered = event.recovered();
+    const int64_t cut = recovered ? event.recovery.cut : INT64_MAX;
+    const std::vector<int32_t> z =
+        recovered ? substitute_stream(event.recovery.level, config.fraction, config.decay3, t + config.close_offset() - cut + 1)
+                  : std::vector<int32_t>();
+    auto sample = [&](int64_t j) { return j >= cut ? z[size_t(j - cut)] : y_at(j); };
+
     // Integrals and time over threshold
     for (int g = 0; g < 5; g++) {
         const Gate& gate = config.gate[g];
         int64_t sum = 0;
         if (gate.enabled())
             for (int64_t j = t + gate.start; j <= t + gate.end; j++)
-                sum += y_at(j);
+                sum += sample(j);
         event.feature[g] = int32_t(sum);
     }
     int tot = 0;
     if (config.gate[0].enabled())
         for (int64_t j = t + config.gate[0].start; j <= t + config.gate[0].end; j++)
-            if (y_at(j) >= 64 * config.tot_thr) tot++;
+            if (sample(j) >= 64 * config.tot_thr) tot++;
     event.feature[7] = tot;
 
     // Peak and rise over the last 32 samples of the window
@@ -445,8 +486,8 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
         int32_t peak = INT32_MIN;
         int64_t peak_at = first;
         for (int64_t j = first; j <= last; j++)
-            if (y_at(j) > peak) {
-                peak = y_at(j);
+            if (sample(j) > peak) {
+                peak = sample(j);
                 peak_at = j;
             }
         if (peak > 0) {
@@ -454,25 +495,26 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
             const int32_t hi = int32_t((int64_t(peak) * 230) >> 8);
             int64_t t10 = -1, t90 = -1;
             for (int64_t j = first; j <= peak_at; j++) {
-                if (t10 < 0 && y_at(j) >= lo) t10 = j;
-                if (t90 < 0 && y_at(j) >= hi) t90 = j;
+                if (t10 < 0 && sample(j) >= lo) t10 = j;
+                if (t90 < 0 && sample(j) >= hi) t90 = j;
             }
             event.feature[5] = peak;
             event.feature[6] = int32_t(t90 - t10);
         }
     }
 
-    // Input faults over the span; indices before 0 count as not valid
+    // Input faults over the span, or its indices before the cut; indices before 0 count as not valid
     const int first_start = config.first_gate_start();
     const int last_end = config.last_gate_end();
+    const int64_t judged = last_end == INT_MIN ? INT64_MIN : std::min(t + last_end, cut - 1);
     if (last_end != INT_MIN)
-        for (int64_t j = t + first_start; j <= t + last_end; j++) {
+        for (int64_t j = t + first_start; j <= judged; j++) {
             if (j < 0 || !at(j).valid)
                 reasons |= 1u << kGap;
             else if (at(j).overrange)
                 reasons |= 1u << kOverrange;
         }
-    if ((event.reasons & (1u << kStuck)) || stuck_over_span(config, t)) reasons |= 1u << kStuck;
+    if ((event.reasons & (1u << kStuck)) || stuck_over_span(config, t, judged)) reasons |= 1u << kStuck;
     if (event.drift_distance || event.drift_slope) reasons |= 1u << kDrift;
     if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
     for (int g = 2; g < 5; g++)
@@ -488,16 +530,16 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     }
 }
 
-// Bits with one value over the valid raw samples of the span while the range or a higher bit says they should move
-uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t) const {
-    const int last_end = config.last_gate_end();
-    if (last_end == INT_MIN) return 0;
+// Bits with one value over the valid raw samples of the span up to last while the range or a higher bit says
+// they should move
+uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, int64_t last) const {
+    if (config.last_gate_end() == INT_MIN) return 0;
     uint32_t ones = 0, zeros = 0;
     int low = INT_MAX, high = INT_MIN;
     int fold_rise = INT_MIN;
     int fall = INT_MIN;
     const int64_t first = std::max<int64_t>(0, t + config.first_gate_start());
-    for (int64_t j = first; j <= t + last_end; j++) {
+    for (int64_t j = first; j <= last; j++) {
         const Past& p = at(j);
         if (!p.valid) continue;
         const uint32_t raw = uint32_t(uint16_t(p.x)) & 0x3FFF;
@@ -560,6 +602,7 @@ void ChannelModel::pileup_detector(int64_t n, const Past& now) {
     }
     Past& mark = history_[size_t(n & (kHistory - 1))];
     mark.pileup = 0;
+    mark.reference = level_;
     if (pu_thr_ == 0) {
         rising_ = false;
         level_ = 0;
@@ -595,18 +638,15 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
 
     for (int64_t j = first - config.pu_pre; j < first; j++)
         if (edge(j)) event.reasons |= 1u << kPileupPre;
-    int64_t first_peak = INT64_MAX;
-    for (int64_t j = event.t + std::min(config.first_gate_start(), 0); j <= last; j++) {
-        if (j >= first && edge(j) && first_peak < j) event.reasons |= 1u << kPileupIn;
-        if ((pileup_at(j) & kPileupPeak) && first_peak == INT64_MAX) first_peak = j;
-    }
+    if (event.recovery.verdict != kNoPileupEdge && !event.recovered()) event.reasons |= 1u << kPileupIn;
     for (int64_t j = last + 1; j <= last + config.pu_post; j++)
         event.pu_post |= edge(j);
 
     // PU_PRE and PU_IN are close-time reasons too, so they cancel the forest's verdicts
     if (event.reasons & kCancelReasons) event.reasons &= uint16_t(~(1u << kForest | 1u << kTable));
 
-    bool abstain = event.pu_off;
+    // A recovered event's post-gate samples hold the second pulse
+    bool abstain = event.pu_off || event.recovered();
     int64_t sum = 0;
     for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
         abstain |= edge(j);
@@ -618,6 +658,53 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
     const int64_t mean = sum >= 0 ? sum / kShiftSamples : -((-sum + kShiftSamples - 1) / kShiftSamples);
     event.shift = int(std::clamp<int64_t>(mean, -32767, 32767));
     if (config.shift_limit != 0 && std::llabs(mean) > config.shift_limit) event.reasons |= 1u << kShift;
+}
+
+// The first PU_IN edge n of the span, an edge after a peak from t + min(S, 0) on, gives the cut
+// c = n - CUT_BACK and the level A over the L samples before it
+RecoveryResult ChannelModel::recover_event(const ChannelConfig& config, int64_t t) const {
+    RecoveryResult result;
+    const int last_end = config.last_gate_end();
+    if (last_end == INT_MIN) return result;
+    const int64_t first = t + config.first_gate_start();
+    for (int64_t j = t + std::min(config.first_gate_start(), 0); j <= t + last_end; j++) {
+        if (j >= first && (pileup_at(j) & kPileupEdge) && result.peak >= 0) {
+            result.edge = j;
+            break;
+        }
+        if (pileup_at(j) & kPileupPeak) result.peak = j;
+    }
+    if (result.edge < 0) {
+        result.peak = -1;
+        return result;
+    }
+
+    result.reference = pileup_reference_at(result.edge);
+    result.cut = result.edge - config.cut_back;
+    const int64_t length = int64_t{1} << config.fit_log2;
+    const int64_t window = result.cut - length;
+    bool valid = true;
+    int64_t sum = 0;
+    for (int64_t j = window; j < result.cut; j++) {
+        valid = valid && j >= 0 && at(j).valid;
+        sum += y_at(j);
+    }
+    result.level = int32_t(floor_shift(sum, config.fit_log2));
+
+    // Conditions in the order of the specification; the first that fails names the verdict
+    if (!config.recover)
+        result.verdict = kRecoverOff;
+    else if (result.cut < t + config.recover_min)
+        result.verdict = kCutTooEarly;
+    else if (result.peak >= window)
+        result.verdict = kPeakInLevelWindow;
+    else if (!valid)
+        result.verdict = kInvalidInLevelWindow;
+    else if (int64_t(result.level) > int64_t(result.reference) + 64 * int64_t(config.recover_margin))
+        result.verdict = kTailNotFalling;
+    else
+        result.verdict = kRecovered;
+    return result;
 }
 
 // Block
@@ -733,7 +820,8 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const int c = int((address - 0x01000) >> 7);
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
-        if (offset <= 0x3C) {
+        if (offset == 0x40 && !ChannelConfig::recover_word_accepted(data)) return false;
+        if (offset <= 0x4C) {
             // STEP_ARM, FREEZE_HALF and NOISE_BITS are kept only where the design has them
             if (offset == 0x04)
                 data &= 0x0FFF3FFFu | (build.step_arm ? 1u << kStepArmBit : 0u) |

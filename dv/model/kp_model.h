@@ -22,6 +22,8 @@ constexpr int kRecordWords = 8;
 constexpr int kStepArmBit = 31;
 constexpr int kFreezeHalfBit = 30;
 constexpr int kHoldWindow = 32;
+constexpr int kConfigWords = 20;
+constexpr int kFitLog2Max = 4;
 
 enum Reason {
     kStuck = 0,
@@ -83,8 +85,18 @@ struct ChannelConfig {
     bool freeze_half = false;
     int noise_bits = 0;
 
-    static ChannelConfig decode(const uint32_t words[16]);
+    // Pile-up recovery
+    bool recover = false;
+    int cut_back = 0;
+    int fit_log2 = 0;
+    int recover_min = 0;
+    int recover_margin = 0;
+    uint32_t fraction[3] = {};
+    uint32_t decay3 = 0;
+
+    static ChannelConfig decode(const uint32_t words[kConfigWords]);
     static bool gate_word_accepted(uint32_t word);
+    static bool recover_word_accepted(uint32_t word) { return ((word >> 8) & 7) <= kFitLog2Max; }
     int arm_threshold() const { return arm_thr == 0 ? 1 : arm_thr; }
     int arm_level() const { return 64 * arm_threshold(); }
     int window_log2() const { return bl_log2 < 4 ? 4 : (bl_log2 > 10 ? 10 : bl_log2); }
@@ -93,6 +105,47 @@ struct ChannelConfig {
     int last_gate_end() const;
     int first_gate_start() const;
 };
+
+// Pile-up recovery in the model. A test sets it through the channel registers, as the harness
+// already forwards every APB write to apb_write(): CH_RECOVER, CH_RECOVER_MARGIN, CH_RECOVER_FIT01
+// and CH_RECOVER_FIT23 at 0x40 to 0x4C of the channel page (KP_CH_RECOVER* in kp_regs.h, or words
+// 16 to 19 of a ChannelSetup), then a COMMIT. recovery_fit() gives the fractions for a decay. A
+// CH_RECOVER word with FIT_LOG2 above 4 is refused, so apb_write() returns false for it. Every
+// event of events() carries its RecoveryResult: recovered() says whether the event was recovered,
+// recovery.cut is its cut c and recovery.edge the PU_IN edge n, and an event that was not
+// recovered names in recovery.verdict the first condition that failed.
+//
+// What the recovery made of an event's first PU_IN edge, the conditions in the specification's order
+enum RecoveryVerdict {
+    kNoPileupEdge = 0,
+    kRecovered,
+    kRecoverOff,
+    kCutTooEarly,
+    kPeakInLevelWindow,
+    kInvalidInLevelWindow,
+    kTailNotFalling
+};
+
+// Edge n, its qualifying peak p and the detector's reference m before it, the cut c and the level A
+// (14.6); every field but the verdict is meaningful only when an edge was found
+struct RecoveryResult {
+    RecoveryVerdict verdict = kNoPileupEdge;
+    int64_t edge = -1;
+    int64_t peak = -1;
+    int32_t reference = 0;
+    int64_t cut = -1;
+    int32_t level = 0;
+};
+
+// F0, F1, F2 and R3 for a tail that decays by exp(-1/decay) a sample, as software writes them
+struct RecoveryFit {
+    uint32_t fraction[3];
+    uint32_t decay3;
+};
+RecoveryFit recovery_fit(double decay, int fit_log2);
+
+// z[c] to z[c + count - 1] from the level A and the latched fractions
+std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3], uint32_t decay3, int64_t count);
 
 struct LaneSample {
     int16_t x = 0;
@@ -122,6 +175,8 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    RecoveryResult recovery{};
+    bool recovered() const { return recovery.verdict == kRecovered; }
     // Armed by the step rule at an index where the level rule would not have armed
     bool step_only = false;
     uint8_t frozen_before_arm = 0;
@@ -191,6 +246,7 @@ class ChannelModel {
     // Sample over the arm threshold, as the stuck windows see it
     bool over_threshold(int64_t index) const { return index >= 0 && at(index).valid && at_or_over(at(index).y); }
     int pileup_at(int64_t index) const { return index < 0 ? 0 : at(index).pileup; }
+    int32_t pileup_reference_at(int64_t index) const { return index < 0 ? 0 : at(index).reference; }
     uint8_t busy_at(int64_t index) const { return index < 0 ? 0 : at(index).busy; }
     uint8_t arm_state_at(int64_t index) const { return index < 0 ? 0 : at(index).arm_state; }
     uint32_t lane_status(int64_t index) const;
@@ -201,7 +257,7 @@ class ChannelModel {
     int64_t take_index() const { return take_index_; }
 
     ChannelConfig config;
-    uint32_t shadow[16] = {};
+    uint32_t shadow[kConfigWords] = {};
     bool commit_pending = false;
     int32_t baseline = 0;
     uint64_t triggers = 0;
@@ -230,6 +286,8 @@ class ChannelModel {
         uint8_t busy = 0;
         uint8_t pileup = 0;
         uint8_t arm_state = 0;
+        // Edge detector's reference as it stood before this index
+        int32_t reference = 0;
     };
 
     const Past& at(int64_t index) const { return history_[std::size_t(index & (kHistory - 1))]; }
@@ -245,10 +303,11 @@ class ChannelModel {
     void set_lane_status(int bit, int64_t n);
     bool drift_slope_exceeded(int64_t t) const;
     void pileup_detector(int64_t n, const Past& now);
-    uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t) const;
+    uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t, int64_t last) const;
     uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
     void close_event(Event& event, const ChannelConfig& latched, const ForestBank* const banks[2]);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;
+    RecoveryResult recover_event(const ChannelConfig& latched, int64_t t) const;
 
     int channel_ = 0;
     BuildOptions build_;

@@ -1,7 +1,8 @@
-// Hand-worked cases of the channel model: the examples of sections Baseline restorer and Input faults
+// Hand-worked cases of the channel model: the examples of sections Baseline restorer, Input faults and Pile-up recovery
 #include <climits>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 #include "kp_hand_check.h"
@@ -292,6 +293,308 @@ void freeze_half(bool enabled) {
     expect(!any, name, "no freeze without FREEZE_HALF");
 }
 
+
+// Channel set for the recovery cases: total gate [-8, 199] and the given tail gates, PU_THR 40 and the
+// CFD of configure(), so that a pulse arming at 997 triggers at t = 1000 and the event ends at 1264
+struct Recovery {
+    bool on = true;
+    int cut_back = 2;
+    int fit_log2 = 3;
+    int minimum = 30;
+    int margin = 10;
+    uint32_t fit01 = 58563u | 57117u << 16;
+    uint32_t fit23 = 55707u | 60801u << 16;
+};
+
+void configure_recovery(BlockModel& model, int channel, const Recovery& r, const int tail[3], uint32_t peak,
+                        int shift_limit) {
+    configure(model, channel, 0, 40, 0);
+    model.apb_write(channel_address(channel, 0x10), gate(-8, 199));
+    model.apb_write(channel_address(channel, 0x14), gate(-8, 12));
+    for (int g = 0; g < 3; g++)
+        model.apb_write(channel_address(channel, 0x18 + 4u * uint32_t(g)), tail[g] < 0 ? 0u : gate(tail[g], tail[g]));
+    model.apb_write(channel_address(channel, 0x24), peak);
+    model.apb_write(channel_address(channel, 0x28), 100);
+    model.apb_write(channel_address(channel, 0x38), uint32_t(shift_limit));
+    const uint32_t word = uint32_t(r.on) | uint32_t(r.cut_back) << 4 | uint32_t(r.fit_log2) << 8 |
+                          uint32_t(r.minimum) << 16;
+    expect(model.apb_write(channel_address(channel, 0x40), word), "recovery", "CH_RECOVER accepted");
+    model.apb_write(channel_address(channel, 0x44), uint32_t(r.margin));
+    model.apb_write(channel_address(channel, 0x48), r.fit01);
+    model.apb_write(channel_address(channel, 0x4C), r.fit23);
+}
+
+// Lanes from index 0 to end, with a sample each for up to 16 channels
+void run_lanes(BlockModel& model, int64_t end, const std::function<LaneSample(int, int64_t)>& lane) {
+    while (model.index() < end) {
+        LaneSample lanes[kNumChannels];
+        for (int c = 0; c < kNumChannels; c++)
+            lanes[c] = lane(c, model.index());
+        model.step(lanes);
+    }
+}
+
+std::vector<Event> by_channel(const BlockModel& model, int channels) {
+    std::vector<Event> first(static_cast<size_t>(channels));
+    std::vector<bool> seen(static_cast<size_t>(channels), false);
+    for (const Event& event : model.events())
+        if (event.channel < channels && !seen[size_t(event.channel)]) {
+            first[size_t(event.channel)] = event;
+            seen[size_t(event.channel)] = true;
+        }
+    return first;
+}
+
+// Fractions and refusals of the recovery registers
+void recovery_registers() {
+    const char* name = "recovery_registers";
+    const RecoveryFit fit = recovery_fit(40.0, 3);
+    expect(fit.fraction[0] == 58563 && fit.fraction[1] == 57117 && fit.fraction[2] == 55707 && fit.decay3 == 60801,
+           name, "a 40-sample decay with FIT_LOG2 3 gives 58563, 57117, 55707 and 60801");
+
+    BlockModel model;
+    for (int word = 16; word < kConfigWords; word++)
+        expect(model.channel(3).shadow[word] == 0, name, "recovery words 0 after reset");
+    expect(model.apb_write(channel_address(3, 0x40), 0x0000'0401u), name, "FIT_LOG2 4 accepted");
+    expect(!model.apb_write(channel_address(3, 0x40), 0x0000'0501u), name, "FIT_LOG2 5 refused");
+    expect(!model.apb_write(channel_address(3, 0x40), 0xFFFF'FFFFu), name, "FIT_LOG2 7 refused");
+    expect(model.channel(3).shadow[16] == 0x0000'0401u, name, "a refused word leaves the shadow");
+    expect(model.apb_write(channel_address(3, 0x44), 0xFFFF'FFFFu) && model.apb_write(channel_address(3, 0x4C), 1u),
+           name, "margin and fractions accepted");
+    expect(!model.channel(3).config.recover, name, "the shadow waits for a commit");
+    model.apb_write(0x00C, 1);
+    LaneSample lanes[kNumChannels] = {};
+    model.step(lanes);
+    const ChannelConfig& config = model.channel(3).config;
+    expect(config.recover && config.fit_log2 == 4 && config.recover_margin == 0x3FFF && config.decay3 == 0 &&
+               config.fraction[2] == 1,
+           name, "the commit takes the recovery words");
+}
+
+// The recursion with a negative level: A = -1000 and F = 40000, 30000, 20000 with R3 = 50000 give
+// z = floor(-610.35), floor(-457.76), floor(-305.18), then floor(-611 * 50000 / 65536) = floor(-466.16)
+// and so on
+void recovery_recursion() {
+    const uint32_t fraction[3] = {40000, 30000, 20000};
+    const std::vector<int32_t> z = substitute_stream(-1000, fraction, 50000, 7);
+    const std::vector<int32_t> want = {-611, -458, -306, -467, -350, -234, -357};
+    expect(z == want, "recovery_recursion", "z of A = -1000 rounds towards minus infinity");
+    const std::vector<int32_t> up = substitute_stream(1000, fraction, 50000, 4);
+    expect(up == std::vector<int32_t>({610, 457, 305, 465}), "recovery_recursion", "z of A = 1000 rounds down");
+}
+
+// The example of section Pile-up recovery. A 1420 LSB pulse arms at 997 (t = 1000, peak at 999) and
+// decays by 39/40 a sample to 124 LSB at 1088; its tail reads 120, 117, 114, 112, 109, 107, 105 and
+// 103 LSB at 1089 to 1096, then 104, 110 and 125, and a second pulse stands at 143 LSB, 40 above the
+// lowest level, at n = 1100. It continues from 900 LSB at 1101, and a third pulse adds 300 LSB at
+// 1150. With CUT_BACK 2 the cut is c = 1098, the level A = 8 * 871 = 6968 over 1090 to 1097, the
+// reference m = 64 * 103 = 6592, and A <= m + 64 * 6 but not m + 64 * 5. z from the fractions of a
+// 40-sample decay reads 6226, 6072, 5922, 5776 from 1098. PEAK_WINDOW [90, 120] then finds 117 LSB at
+// 1090, and 101 samples of the total gate reach TOT_THR 100. SHIFT_LIMIT is 1 LSB, which the second
+// pulse's tail exceeds by far.
+int example_lane(int64_t n) {
+    static const int tail[] = {120, 117, 114, 112, 109, 107, 105, 103, 104, 110, 125, 143};
+    int first = 1420;
+    for (int64_t k = 997; k < std::min<int64_t>(n, 1089); k++)
+        first = first * 39 / 40;
+    if (n < 997) return 0;
+    if (n < 1089) return first;
+    if (n <= 1100) return tail[n - 1089];
+    int second = 900, third = 300;
+    for (int64_t k = 1101; k < n; k++)
+        second = second * 39 / 40;
+    for (int64_t k = 1150; k < n; k++)
+        third = third * 39 / 40;
+    return second + (n >= 1150 ? third : 0);
+}
+
+void recovery_example() {
+    const char* name = "recovery_example";
+    BlockModel model;
+    const int tails[3] = {-1, -1, -1};
+    const uint32_t peak = gate(90, 120);
+    Recovery settings[10];
+    settings[1].on = false;
+    settings[2].minimum = 99;
+    settings[3].minimum = 98;
+    settings[4].margin = 5;
+    settings[5].margin = 6;
+    settings[8].on = false;
+    for (int c = 0; c < 10; c++)
+        configure_recovery(model, c, settings[c], tails, peak, 64);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+
+    // 6: invalid sample in the level window; 7 and 8: invalid at the cut and over-range after it; 9:
+    // over-range in the level window
+    run_lanes(model, 1600, [](int c, int64_t n) {
+        LaneSample lane{int16_t(example_lane(n)), true, false};
+        if ((c == 6 && n == 1097) || ((c == 7 || c == 8) && n == 1098)) lane.valid = false;
+        if (((c == 7 || c == 8) && n == 1099) || (c == 9 && n == 1097)) lane.overrange = true;
+        return lane;
+    });
+
+    int expected_count = 0;
+    for (const Event& event : model.events())
+        expected_count += event.channel < 10;
+    expect(expected_count == 10, name, "one event a channel");
+    const std::vector<Event> events = by_channel(model, 10);
+    for (const Event& event : events)
+        expect(event.t == 1000, name, "trigger at t = 1000");
+
+    // The recovered event, field by field
+    const Event& e = events[0];
+    const RecoveryResult& r = e.recovery;
+    expect(e.recovered() && r.edge == 1100 && r.peak == 999 && r.cut == 1098, name, "n = 1100, p = 999, c = 1098");
+    expect(r.level == 6968 && r.reference == 6592, name, "A = 6968 and m = 6592");
+    const int fractions[3] = {58563, 57117, 55707};
+    std::vector<int64_t> z;
+    for (int j = 0; j <= 101; j++) {
+        const int64_t product = j < 3 ? int64_t(6968) * fractions[j] : z[size_t(j - 3)] * 60801;
+        z.push_back(product >= 0 ? product / 65536 : -((-product + 65535) / 65536));
+    }
+    expect(z[0] == 6226 && z[1] == 6072 && z[2] == 5922 && z[3] == 5776, name, "z reads 6226, 6072, 5922, 5776");
+    int64_t total = 0, tot = 0;
+    for (int64_t j = 992; j < 1098; j++) {
+        total += 64 * example_lane(j);
+        tot += example_lane(j) >= 100;
+    }
+    for (int64_t value : z) {
+        total += value;
+        tot += value >= 6400;
+    }
+    expect(e.feature[0] == total && total == 3506234, name, "total of y to 1097 and z from 1098");
+    expect(e.feature[7] == tot && tot == 101, name, "tot 101");
+    expect(e.feature[5] == 64 * 117 && e.feature[6] == 0, name, "peak 117 LSB at 1090, rise 0");
+    expect(e.reasons == 0 && e.shift == kShiftAbstain, name, "no reason, SHIFT abstains, the edge at 1150 ignored");
+    uint32_t words[kRecordWords];
+    e.encode(words, 0);
+    expect(((words[7] >> 12) & 0xF) == 1, name, "record bit 236 set and 237 to 239 clear");
+
+    // Each condition failing alone, and its boundary
+    const Event& off = events[1];
+    expect(!off.recovered() && off.recovery.verdict == kRecoverOff, name, "RECOVER clear");
+    expect(off.reasons == (1u << kPileupIn | 1u << kShift) && off.shift > 64 && off.feature[5] == 64 * 900, name,
+           "RECOVER clear: PU_IN, SHIFT and the features of y");
+    off.encode(words, 0);
+    expect(((words[7] >> 12) & 0xF) == 0, name, "record bit 236 clear");
+    expect(events[2].recovery.verdict == kCutTooEarly && events[2].recovery.cut == 1098 &&
+               events[2].reasons == (1u << kPileupIn | 1u << kShift),
+           name, "cut one before RECOVER_MIN, and the later edge at 1150 starts no recovery");
+    expect(events[3].recovered() && events[3].feature[0] == total, name, "cut at RECOVER_MIN");
+    expect(events[4].recovery.verdict == kTailNotFalling && (events[4].reasons >> kPileupIn & 1), name,
+           "margin one LSB too small");
+    expect(events[5].recovered() && events[5].feature[0] == total, name, "margin just enough");
+    expect(events[6].recovery.verdict == kInvalidInLevelWindow &&
+               events[6].reasons == (1u << kGap | 1u << kPileupIn | 1u << kShift),
+           name, "invalid sample in the level window");
+
+    // GAP and OVERRANGE judged before the cut only
+    expect(events[7].recovered() && events[7].reasons == 0 && events[7].feature[0] == total, name,
+           "invalid at the cut and over-range after it ignored");
+    expect(events[8].reasons == (1u << kGap | 1u << kOverrange | 1u << kPileupIn | 1u << kShift), name,
+           "RECOVER clear: GAP and OVERRANGE");
+    expect(events[9].recovered() && events[9].reasons == 1u << kOverrange, name, "over-range before the cut");
+}
+
+// A 300 LSB pulse takes 2000 LSB pile-up at n = 1006, seven samples after its peak at 999 (1300,
+// 1267, 1235, 1204, 1173, 1143, 1114, 1086, 1058 LSB from 997). With FIT_LOG2 2 and CUT_BACK 3 the
+// level window 999 to 1002 holds the peak; with CUT_BACK 2 it starts at 1000 and the event is
+// recovered, with A = 16 * 4634 = 74144 against m = 64 * 1058.
+void recovery_peak_window() {
+    const char* name = "recovery_peak_window";
+    BlockModel model;
+    const int tails[3] = {-1, -1, -1};
+    Recovery settings[2];
+    for (int c = 0; c < 2; c++) {
+        settings[c].fit_log2 = 2;
+        settings[c].cut_back = 3 - c;
+        settings[c].minimum = 0;
+        settings[c].margin = 200;
+        configure_recovery(model, c, settings[c], tails, 0, 0);
+    }
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 1600, [](int, int64_t n) {
+        int x = n >= 997 ? 1300 : 0;
+        for (int64_t k = 997; k < std::min<int64_t>(n, 1006); k++)
+            x = x * 39 / 40;
+        if (n >= 1006) {
+            x = 2000;
+            for (int64_t k = 1006; k < n; k++)
+                x = x * 39 / 40;
+        }
+        return LaneSample{int16_t(x), true, false};
+    });
+    const std::vector<Event> events = by_channel(model, 2);
+    expect(events[0].recovery.verdict == kPeakInLevelWindow && events[0].recovery.peak == 999 &&
+               events[0].recovery.cut == 1003 && (events[0].reasons >> kPileupIn & 1),
+           name, "peak at c - L");
+    expect(events[1].recovered() && events[1].recovery.cut == 1004 && events[1].recovery.level == 74144 &&
+               events[1].recovery.reference == 64 * 1058,
+           name, "peak one before c - L");
+}
+
+// A lane at 200 LSB, a 290 LSB pulse arming at 997 (peak at 1003) that undershoots to 170 LSB from
+// 1040 and to 171 LSB at 1099, and a 300 LSB pulse from n = 1100. With CUT_BACK 0 the cut is 1100,
+// m = 0, and the level is -1916 with FIT_LOG2 4 (15 samples of -1920 and one of -1856) and -1856 with
+// FIT_LOG2 0. With F = 60000, 50000, 40000 and R3 = 30000, FIT_LOG2 4 gives z = floor(-1754.2) =
+// -1755, floor(-1461.8) = -1462, then z[c + 3] = floor(-1755 * 30000 / 65536) = -804 and z[c + 6] =
+// floor(-804 * 30000 / 65536) = -369; FIT_LOG2 0 gives -1700, -1417 and -357. The tail gates read
+// single samples at c, c + 1 and c + 6, so the event is NEG_TAIL. Bit 9 is 0 on every sample, the
+// range stays under 1,024, and only the rise 171 to 500 across the cut, from 30 LSB below the
+// baseline, makes it stuck: the event without recovery is STUCK, the recovered ones are not.
+void recovery_negative_level() {
+    const char* name = "recovery_negative_level";
+    BlockModel model;
+    const int tails[3] = {100, 101, 106};
+    Recovery settings[3];
+    for (int c = 0; c < 3; c++) {
+        settings[c].cut_back = 0;
+        settings[c].minimum = 0;
+        settings[c].margin = 0;
+        settings[c].fit_log2 = c == 1 ? 0 : 4;
+        settings[c].fit01 = 60000u | 50000u << 16;
+        settings[c].fit23 = 40000u | 30000u << 16;
+    }
+    settings[2].on = false;
+    for (int c = 0; c < 3; c++)
+        configure_recovery(model, c, settings[c], tails, 0, 0);
+    model.apb_write(0x00C, 1);
+    const auto lane = [](int, int64_t n) {
+        int excess = 0;
+        if (n >= 997 && n < 1040) {
+            excess = 290;
+            for (int64_t k = 997; k < n; k++)
+                excess = excess * 39 / 40;
+        } else if (n >= 1040 && n < 1100) {
+            excess = n == 1099 ? -29 : -30;
+        } else if (n >= 1100) {
+            excess = 300;
+            for (int64_t k = 1100; k < n; k++)
+                excess = excess * 39 / 40;
+        }
+        return LaneSample{int16_t(200 + excess), true, false};
+    };
+    run_lanes(model, 200, lane);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 1600, lane);
+    const std::vector<Event> events = by_channel(model, 3);
+    const Event& wide = events[0];
+    const Event& single = events[1];
+    expect(wide.t == 1000 && wide.recovered() && wide.recovery.cut == 1100 && wide.recovery.peak == 1003 &&
+               wide.recovery.reference == 0 && wide.recovery.level == -1916,
+           name, "FIT_LOG2 4: c = 1100, m = 0, A = -1916");
+    expect(wide.feature[2] == -1755 && wide.feature[3] == -1462 && wide.feature[4] == -369, name,
+           "FIT_LOG2 4: z reads -1755, -1462 and -369");
+    expect(single.recovered() && single.recovery.level == -1856, name, "FIT_LOG2 0: A = y[c - 1] = -1856");
+    expect(single.feature[2] == -1700 && single.feature[3] == -1417 && single.feature[4] == -357, name,
+           "FIT_LOG2 0: z reads -1700, -1417 and -357");
+    expect(wide.reasons == 1u << kNegativeTail && single.reasons == 1u << kNegativeTail, name,
+           "recovered: NEG_TAIL only, the step pair across the cut not judged");
+    expect(events[2].reasons == (1u << kStuck | 1u << kPileupIn), name, "RECOVER clear: STUCK by the rise and PU_IN");
+}
+
 }  // namespace
 
 int main() {
@@ -310,5 +613,10 @@ int main() {
     step_cfd(false);
     freeze_half(true);
     freeze_half(false);
+    recovery_registers();
+    recovery_recursion();
+    recovery_example();
+    recovery_peak_window();
+    recovery_negative_level();
     return hand_verdict("channel_model");
 }

@@ -161,6 +161,32 @@ void latches() {
     expect(set.reason[kGap] == 2 && set.reason[kOverrange] == 1, "latches", "vetoed records count by reason");
 }
 
+// RECOVERED counts on the record's channel whatever its class and veto
+void recovered_counts() {
+    std::vector<Event> records = {record(3, kGamma, 100, 0), record(3, kNeutron, 100, 0, true),
+                                  record(3, kReject, 100, -5), record(3, kGamma, 100, 0), record(7, kReject, 100, 0)};
+    for (size_t i : {0, 1, 2})
+        records[i].recovery.verdict = kRecovered;
+    records[2].reasons = 1u << kNegativeTail;
+    records[3].recovery.verdict = kTailNotFalling;
+    records[4].recovery.verdict = kRecoverOff;
+    records[4].reasons = 1u << kPileupIn;
+
+    RateSet set;
+    rate_count_records(set, records, 0, 5);
+    expect(set.recovered[3] == 3, "recovered_counts", "a plain, a vetoed and a REJECT recovered record");
+    expect(set.vetoed[3] == 1 && set.cls[3][kReject] == 1 && set.cls[3][kGamma] == 2, "recovered_counts",
+           "class and veto counts as before");
+    bool others = true;
+    for (int c = 0; c < kNumChannels; c++)
+        others = others && (c == 3 || set.recovered[c] == 0);
+    expect(others, "recovered_counts", "records not recovered add nothing");
+
+    RateSet split;
+    rate_count_records(split, records, 1, 3);
+    expect(split.recovered[3] == 2, "recovered_counts", "records 1 and 2 of the interval only");
+}
+
 }  // namespace
 
 int main() {
@@ -169,5 +195,6 @@ int main() {
     banks();
     coincidence();
     latches();
+    recovered_counts();
     return hand_verdict("count_model");
 }

@@ -13,6 +13,7 @@ void rate_count_records(RateSet& set, const std::vector<Event>& records, uint64_
             set.cls[event.channel][event.cls]++;
         for (int r = 0; r < kNumReasons; r++)
             set.reason[r] += (event.reasons >> r) & 1;
+        set.recovered[event.channel] += event.recovered();
     }
 }
 

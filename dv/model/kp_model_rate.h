@@ -17,10 +17,11 @@ struct RateSet {
     uint32_t cls[kNumChannels][4] = {};
     uint32_t vetoed[kNumChannels] = {};
     uint32_t reason[kNumReasons] = {};
+    uint32_t recovered[kNumChannels] = {};
     uint32_t records = 0;
 };
 
-// Records first to last - 1 of the retired records in order, counted by class, veto and reason
+// Records first to last - 1 of the retired records in order, counted by class, veto, reason and recovery
 void rate_count_records(RateSet& set, const std::vector<Event>& records, uint64_t first, uint64_t last);
 
 class RateModel {

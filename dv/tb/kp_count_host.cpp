@@ -87,6 +87,10 @@ LatchedSet read_latched(Harness& h) {
         set.ring_drops = read(KP_RATE_RING_DROPS);
         for (int r = 0; r < kNumReasons; r++)
             set.counts.reason[r] = read(KP_RATE_REASON(r));
+        size_t recovered_refused = 0;
+        const std::vector<uint32_t> recovered = read_words(h, KP_RATE_RECOVERED(0), kNumChannels, &recovered_refused);
+        refused += recovered_refused;
+        std::copy(recovered.begin(), recovered.end(), set.counts.recovered);
         for (int c = 0; c < kNumChannels; c++) {
             size_t words_refused = 0;
             const std::vector<uint32_t> words = read_words(h, KP_COUNTER_ADDR(c, 0), 8, &words_refused);

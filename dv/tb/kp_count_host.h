@@ -325,7 +325,8 @@ class RateHost {
     void expect_zero(const LatchedSet& seen) {
         bool zero = seen.sequence == 0 && seen.counts.elapsed == 0 && seen.rob_drops == 0 && seen.ring_drops == 0;
         for (int c = 0; c < kNumChannels; c++)
-            zero = zero && seen.counts.live[c] == 0 && seen.counts.dead[c] == 0 && seen.counts.vetoed[c] == 0;
+            zero = zero && seen.counts.live[c] == 0 && seen.counts.dead[c] == 0 && seen.counts.vetoed[c] == 0 &&
+                   seen.counts.recovered[c] == 0;
         h_.bench.check(zero, "latched set not 0 before the first PPS edge");
     }
 
@@ -339,6 +340,8 @@ class RateHost {
                                seen.latches, c, k, seen.counts.cls[c][k], want.cls[c][k]);
             h_.bench.check(seen.counts.vetoed[c] == want.vetoed[c], "latch %u channel %d VETOED %u, model %u",
                            seen.latches, c, seen.counts.vetoed[c], want.vetoed[c]);
+            h_.bench.check(seen.counts.recovered[c] == want.recovered[c], "latch %u channel %d RECOVERED %u, model %u",
+                           seen.latches, c, seen.counts.recovered[c], want.recovered[c]);
         }
         for (int r = 0; r < kNumReasons; r++)
             h_.bench.check(seen.counts.reason[r] == want.reason[r], "latch %u REASON_%d %u, model %u", seen.latches,

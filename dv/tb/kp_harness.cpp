@@ -7,10 +7,10 @@ namespace kp {
 
 namespace {
 
-constexpr int kFields = 18;
-const char* const kFieldNames[kFields] = {"TIMESTAMP", "FINE",    "CHANNEL",  "CLASS", "BANK", "CAPTURED",
-                                          "VETO",      "PU_POST", "TOTAL",    "SHORT", "TAIL", "PEAK",
-                                          "RISE",      "TOT",     "MULT",     "REASONS", "SEQUENCE", "SHIFT"};
+constexpr int kFields = 20;
+const char* const kFieldNames[kFields] = {"TIMESTAMP", "FINE",     "CHANNEL", "CLASS",   "BANK",     "CAPTURED", "VETO",
+                                          "PU_POST",   "TOTAL",    "SHORT",   "TAIL",    "PEAK",     "RISE",     "TOT",
+                                          "MULT",      "REASONS",  "SEQUENCE", "SHIFT",  "RECOVERED", "reserved"};
 
 void record_fields(const uint32_t* w, long long field[kFields]) {
     field[0] = (long long)KP_REC_TIMESTAMP(w);
@@ -31,6 +31,8 @@ void record_fields(const uint32_t* w, long long field[kFields]) {
     field[15] = KP_REC_REASONS(w);
     field[16] = KP_REC_SEQUENCE(w);
     field[17] = (w[6] >> 28) | (w[7] & 0xFFF) << 4;
+    field[18] = KP_REC_RECOVERED(w);
+    field[19] = (w[7] >> 13) & 7;
 }
 
 }  // namespace
@@ -303,9 +305,12 @@ bool Harness::model_write(uint32_t address, uint32_t data, const char* what) {
 
 // Set-up
 
+// The recovery words are written only where the setup or the shadow holds a set bit, so that a
+// set-up without recovery takes the cycles it always did
 void Harness::configure_channel(int channel, const ChannelSetup& setup) {
-    for (int i = 0; i < 16; i++)
-        expect_write(KP_CH_ADDR(channel, 4u * i), setup.word[i], false, "channel shadow");
+    for (int i = 0; i < kConfigWords; i++)
+        if (i < 16 || setup.word[i] != 0 || model.channel(channel).shadow[i] != 0)
+            expect_write(KP_CH_ADDR(channel, 4u * i), setup.word[i], false, "channel shadow");
 }
 
 void Harness::load_bank(int bank, const ForestBank& forest) {

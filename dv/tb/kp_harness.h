@@ -49,7 +49,7 @@ struct ApbAccess {
 
 // Channel settings of the tests, in register form
 struct ChannelSetup {
-    uint32_t word[16] = {};
+    uint32_t word[kConfigWords] = {};
 };
 
 ChannelSetup standard_channel(int offset_lsb, int long_gate = 200);

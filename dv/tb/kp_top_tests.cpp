@@ -650,7 +650,7 @@ void register_reset(Harness& h) {
             table.push_back({KP_RING_ADDR(ring, reg),
                              reg == KP_RING_STATUS ? 1u : (reg == KP_RING_FLUSH_TIMEOUT ? 256u : 0u)});
     for (int c = 0; c < kNumChannels; c++) {
-        for (uint32_t reg = 0; reg <= 0x3C; reg += 4)
+        for (uint32_t reg = 0; reg <= KP_CH_RECOVER_FIT23; reg += 4)
             table.push_back({KP_CH_ADDR(c, reg), reg == KP_CH_CTRL ? 0x40u : 0u});
         table.push_back({KP_CH_ADDR(c, KP_CH_LANE_STATUS), 0});
         table.push_back({KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS), 0});
@@ -658,7 +658,7 @@ void register_reset(Harness& h) {
         for (uint32_t reg = KP_CNT_LIVE_LO; reg <= KP_CNT_VETOED; reg += 4)
             table.push_back({KP_COUNTER_ADDR(c, reg), 0});
     }
-    for (uint32_t address = KP_RATE_LATCHES; address <= KP_RATE_REASON(11); address += 4)
+    for (uint32_t address = KP_RATE_LATCHES; address <= KP_RATE_RECOVERED(kNumChannels - 1); address += 4)
         table.push_back({address, 0});
     if (TB_ENABLE_COINC)
         table.push_back({KP_COINC_WINDOW, 0});

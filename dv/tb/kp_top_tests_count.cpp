@@ -676,6 +676,8 @@ std::array<uint32_t, 12> check_reason_counts(Harness& h) {
                           set.counts.cls[c][k], want.cls[c][k]);
         h.bench.check(set.counts.vetoed[c] == want.vetoed[c], "channel %d VETOED %u, model %u", c,
                       set.counts.vetoed[c], want.vetoed[c]);
+        h.bench.check(set.counts.recovered[c] == want.recovered[c], "channel %d RECOVERED %u, model %u", c,
+                      set.counts.recovered[c], want.recovered[c]);
     }
     return seen;
 }

@@ -1165,6 +1165,7 @@ void probe_rob_pressure(Harness& h) {
         event.cls = int(KP_REC_CLASS(record.data()));
         event.veto = KP_REC_VETO(record.data());
         event.reasons = uint16_t(KP_REC_REASONS(record.data()));
+        if (KP_REC_RECOVERED(record.data())) event.recovery.verdict = kRecovered;
         retired.push_back(event);
     }
     const auto& latches = host.model().latches();
@@ -1187,8 +1188,8 @@ void probe_rob_pressure(Harness& h) {
             bool same = std::equal(&want.reason[0], &want.reason[kNumReasons], &set.counts.reason[0]);
             for (int c = 0; c < kNumChannels; c++)
                 same = same && std::equal(&want.cls[c][0], &want.cls[c][4], &set.counts.cls[c][0]) &&
-                       want.vetoed[c] == set.counts.vetoed[c];
-            h.bench.check(same, "latch %u: class, veto or reason counts differ from records %llu to %llu",
+                       want.vetoed[c] == set.counts.vetoed[c] && want.recovered[c] == set.counts.recovered[c];
+            h.bench.check(same, "latch %u: class, veto, reason or recovered counts differ from records %llu to %llu",
                           set.latches, (unsigned long long)previous, (unsigned long long)next);
             checked++;
         }
