@@ -51,7 +51,14 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        the 16 candidates before its arm, for the corner tests. The re-arm
        condition of section Arm and stuck windows that end only on a sample
        under the arm threshold are in the model behind switches in
-       ``BuildOptions``, which go on with the design's change.
+       ``BuildOptions``, which go on with the design's change. Pile-up
+       recovery is modelled in full: the first PU_IN edge, the cut, the level
+       and the five conditions, the substitute stream read by every feature,
+       GAP, OVERRANGE and the span's range and step rules judged before the
+       cut, SHIFT abstaining and record bit RECOVERED. Each event keeps the
+       edge, peak, reference, cut, level and the first condition that failed,
+       for the directed tests. A ``CH_RECOVER`` word with ``FIT_LOG2`` above
+       4 is refused.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
@@ -83,8 +90,8 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        seven-step search as written, so decreasing boundaries are covered.
    * - ``dv/model/kp_model_rate``
      - Latch edges, elapsed, live and dead per interval from the model's
-       per-index live count, and the class, veto and reason counts of a range
-       of records.
+       per-index live count, and the class, veto, reason and RECOVERED counts
+       of a range of records.
    * - ``dv/tb/kp_true_live``
      - The harness's own live time of a lane: the arm, re-arm, step-arm,
        trigger and event-end rules applied to the samples it drove, above the
@@ -104,8 +111,8 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
      - The floating-point reference classifier of use case 3 (NumPy).
 
 The record checker walks the host's records in ring order against the model's
-events in close order. Every field is compared, SEQUENCE, SHIFT and PU_POST
-included, and FOREST and TABLE are compared too when a close-time reason has
+events in close order. Every field is compared, SEQUENCE, SHIFT, PU_POST,
+RECOVERED and the reserved bits 237 to 239 included, and FOREST and TABLE are compared too when a close-time reason has
 cancelled the forest (they must then be clear). At the
 end of a test every channel's TRIGGERS must equal the model's triggers, and
 WRITTEN plus DROP_FULL, DROP_ERROR, DROP_DISABLED and every channel's ROB_DROP
@@ -439,8 +446,18 @@ The build column gives the shipped builds a test runs on.
        stuck verdict: bit 9 at 0 on a lane at 177 LSB gives STUCK by the rise
        from 96 to 507 alone, bit 12 at 0 under a 5,000 LSB pulse on a lane at
        170 LSB by the fall from 3,000 to 904 alone, and neither pulse
-       unfolded is STUCK.
-     - Baseline restorer, Input faults
+       unfolded is STUCK. Pile-up recovery: the example of its section
+       (``c = 1098``, ``A = 6968``, ``m = 6592``, ``z`` from 6226, the total,
+       peak and ToT on ``z``, no reason and SHIFT abstaining, the later edge
+       at 1150 ignored); RECOVER clear, the cut one before ``RECOVER_MIN``,
+       the peak at ``c - L``, an invalid sample in the level window and a
+       margin one LSB too small, each next to the setting that just recovers;
+       an invalid sample at the cut and over-range after it ignored; a
+       negative level with ``FIT_LOG2`` 0 and 4 and ``z`` worked to
+       ``z[c + 6]``; a rise across the cut that makes the event STUCK only
+       without recovery; the fractions of a 40-sample decay and the refusal of
+       ``FIT_LOG2`` above 4.
+     - Baseline restorer, Input faults, Pile-up recovery
      - passing
    * - ``single_pulse``
      - both
@@ -922,8 +939,8 @@ decreasing boundaries.
 A rate test reads every latched set after its PPS edge, between two reads of
 RATE_LATCHES that must agree. Elapsed, live and dead are compared with the
 model for every set, and live plus dead must equal elapsed on every channel.
-The class, veto and reason counts are compared for every interval whose
-previous latch was read too. The records of an interval are those between two
+The class, veto, reason and RECOVERED counts are compared for every interval
+whose previous latch was read too. The records of an interval are those between two
 RATE_SEQUENCE values. ROB_DROPS summed over the intervals must equal the
 channels' ROB_DROP counters, and RING_DROPS must equal the sequence numbers in
 the interval that never reached the host.
@@ -946,7 +963,9 @@ the interval that never reached the host.
        left out; MULT 16 in one cycle, a channel counted once, ``W`` and
        ``W + 1``, a paddle vetoing itself, the ``t + 11`` rule of a window
        write; latch edges and elapsed for PPS edges at 10, 30 and 33, live
-       plus dead, and veto before class in the counts.
+       plus dead, and veto before class in the counts; RECOVERED counting a
+       plain, a vetoed and a REJECT recovered record of one channel and
+       nothing for the others.
      - Histograms, Coincidence, Rates and live time
      - passing
    * - ``hist_poisson``
