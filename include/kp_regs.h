@@ -100,7 +100,7 @@
 #define KP_GATE(start, end)     (KP_GATE_OFFSETS(start, end) | KP_GATE_ENABLE)
 #define KP_GATE_OFF             KP_GATE_OFFSETS(1, 0)
 #define KP_CH_FAULT_NOISE_BITS(n) (((n) & 0x3u) << 24)
-#define KP_CH_RECOVER_ON        (1u << 0)
+#define KP_CH_RECOVER_ENABLE    (1u << 0)
 #define KP_CH_RECOVER_CUT_BACK(n) (((n) & 0xFu) << 4)
 #define KP_CH_RECOVER_FIT_LOG2(n) (((n) & 0x7u) << 8)
 #define KP_CH_RECOVER_MIN(n)    (((n) & 0x3FFu) << 16)
