@@ -454,9 +454,11 @@ The build column gives the shipped builds a test runs on.
        margin one LSB too small, each next to the setting that just recovers;
        an invalid sample at the cut and over-range after it ignored; a
        negative level with ``FIT_LOG2`` 0 and 4 and ``z`` worked to
-       ``z[c + 6]``; a rise across the cut that makes the event STUCK only
-       without recovery; the fractions of a 40-sample decay and the refusal of
-       ``FIT_LOG2`` above 4.
+       ``z[c + 6]``; a rise across the cut and a higher bit set only from
+       the cut on, each making the event STUCK only without recovery; bit 2
+       stuck four samples before the cut, which the hold windows still find;
+       the fractions of a 40-sample decay and the refusal of ``FIT_LOG2``
+       above 4.
      - Baseline restorer, Input faults, Pile-up recovery
      - passing
    * - ``single_pulse``

@@ -294,6 +294,16 @@ void freeze_half(bool enabled) {
 }
 
 
+// Decay by 39/40 a sample from a first value at index from
+int decayed(int first, int64_t from, int64_t n) {
+    int value = first;
+    for (int64_t k = from; k < n; k++)
+        value = value * 39 / 40;
+    return value;
+}
+
+constexpr int kNoTails[3] = {-1, -1, -1};
+
 // Channel set for the recovery cases: total gate [-8, 199] and the given tail gates, PU_THR 40 and the
 // CFD of configure(), so that a pulse arming at 997 triggers at t = 1000 and the event ends at 1264
 struct Recovery {
@@ -394,24 +404,15 @@ void recovery_recursion() {
 // pulse's tail exceeds by far.
 int example_lane(int64_t n) {
     static const int tail[] = {120, 117, 114, 112, 109, 107, 105, 103, 104, 110, 125, 143};
-    int first = 1420;
-    for (int64_t k = 997; k < std::min<int64_t>(n, 1089); k++)
-        first = first * 39 / 40;
     if (n < 997) return 0;
-    if (n < 1089) return first;
+    if (n < 1089) return decayed(1420, 997, n);
     if (n <= 1100) return tail[n - 1089];
-    int second = 900, third = 300;
-    for (int64_t k = 1101; k < n; k++)
-        second = second * 39 / 40;
-    for (int64_t k = 1150; k < n; k++)
-        third = third * 39 / 40;
-    return second + (n >= 1150 ? third : 0);
+    return decayed(900, 1101, n) + (n >= 1150 ? decayed(300, 1150, n) : 0);
 }
 
 void recovery_example() {
     const char* name = "recovery_example";
     BlockModel model;
-    const int tails[3] = {-1, -1, -1};
     const uint32_t peak = gate(90, 120);
     Recovery settings[10];
     settings[1].on = false;
@@ -421,7 +422,7 @@ void recovery_example() {
     settings[5].margin = 6;
     settings[8].on = false;
     for (int c = 0; c < 10; c++)
-        configure_recovery(model, c, settings[c], tails, peak, 64);
+        configure_recovery(model, c, settings[c], kNoTails, peak, 64);
     model.apb_write(0x00C, 1);
     model.apb_write(0x008, 1);
 
@@ -497,33 +498,25 @@ void recovery_example() {
     expect(events[9].recovered() && events[9].reasons == 1u << kOverrange, name, "over-range before the cut");
 }
 
-// A 300 LSB pulse takes 2000 LSB pile-up at n = 1006, seven samples after its peak at 999 (1300,
+// A 1300 LSB pulse takes 2000 LSB pile-up at n = 1006, seven samples after its peak at 999 (1300,
 // 1267, 1235, 1204, 1173, 1143, 1114, 1086, 1058 LSB from 997). With FIT_LOG2 2 and CUT_BACK 3 the
 // level window 999 to 1002 holds the peak; with CUT_BACK 2 it starts at 1000 and the event is
 // recovered, with A = 16 * 4634 = 74144 against m = 64 * 1058.
 void recovery_peak_window() {
     const char* name = "recovery_peak_window";
     BlockModel model;
-    const int tails[3] = {-1, -1, -1};
     Recovery settings[2];
     for (int c = 0; c < 2; c++) {
         settings[c].fit_log2 = 2;
         settings[c].cut_back = 3 - c;
         settings[c].minimum = 0;
         settings[c].margin = 200;
-        configure_recovery(model, c, settings[c], tails, 0, 0);
+        configure_recovery(model, c, settings[c], kNoTails, 0, 0);
     }
     model.apb_write(0x00C, 1);
     model.apb_write(0x008, 1);
     run_lanes(model, 1600, [](int, int64_t n) {
-        int x = n >= 997 ? 1300 : 0;
-        for (int64_t k = 997; k < std::min<int64_t>(n, 1006); k++)
-            x = x * 39 / 40;
-        if (n >= 1006) {
-            x = 2000;
-            for (int64_t k = 1006; k < n; k++)
-                x = x * 39 / 40;
-        }
+        const int x = n < 997 ? 0 : (n < 1006 ? decayed(1300, 997, n) : decayed(2000, 1006, n));
         return LaneSample{int16_t(x), true, false};
     });
     const std::vector<Event> events = by_channel(model, 2);
@@ -533,6 +526,19 @@ void recovery_peak_window() {
     expect(events[1].recovered() && events[1].recovery.cut == 1004 && events[1].recovery.level == 74144 &&
                events[1].recovery.reference == 64 * 1058,
            name, "peak one before c - L");
+}
+
+// A lane at 200 LSB with a 290 LSB pulse from 997 to 1039, and a level after it given by later, run
+// to 1600 with RUN set at 200, once the restorer has found the lane
+void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
+    model.apb_write(0x00C, 1);
+    const auto lane = [&later](int, int64_t n) {
+        const int excess = n < 997 ? 0 : (n < 1040 ? decayed(290, 997, n) : later(n));
+        return LaneSample{int16_t(200 + excess), true, false};
+    };
+    run_lanes(model, 200, lane);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 1600, lane);
 }
 
 // A lane at 200 LSB, a 290 LSB pulse arming at 997 (peak at 1003) that undershoots to 170 LSB from
@@ -560,25 +566,7 @@ void recovery_negative_level() {
     settings[2].on = false;
     for (int c = 0; c < 3; c++)
         configure_recovery(model, c, settings[c], tails, 0, 0);
-    model.apb_write(0x00C, 1);
-    const auto lane = [](int, int64_t n) {
-        int excess = 0;
-        if (n >= 997 && n < 1040) {
-            excess = 290;
-            for (int64_t k = 997; k < n; k++)
-                excess = excess * 39 / 40;
-        } else if (n >= 1040 && n < 1100) {
-            excess = n == 1099 ? -29 : -30;
-        } else if (n >= 1100) {
-            excess = 300;
-            for (int64_t k = 1100; k < n; k++)
-                excess = excess * 39 / 40;
-        }
-        return LaneSample{int16_t(200 + excess), true, false};
-    };
-    run_lanes(model, 200, lane);
-    model.apb_write(0x008, 1);
-    run_lanes(model, 1600, lane);
+    run_low_lane(model, [](int64_t n) { return n < 1100 ? (n == 1099 ? -29 : -30) : decayed(300, 1100, n); });
     const std::vector<Event> events = by_channel(model, 3);
     const Event& wide = events[0];
     const Event& single = events[1];
@@ -593,6 +581,67 @@ void recovery_negative_level() {
     expect(wide.reasons == 1u << kNegativeTail && single.reasons == 1u << kNegativeTail, name,
            "recovered: NEG_TAIL only, the step pair across the cut not judged");
     expect(events[2].reasons == (1u << kStuck | 1u << kPileupIn), name, "RECOVER clear: STUCK by the rise and PU_IN");
+}
+
+// The lane and first pulse of recovery_negative_level, a level of 10 LSB under the baseline from
+// 1040, and a flat 1100 LSB second pulse from n = 1195 to the end of the span. Bit 9 is 0 on every
+// sample and bit 10 is set only from 1195, so only the higher-order rule makes bit 9 stuck, and only
+// when the samples from the cut on are judged. The rise starts 10 LSB under the baseline, above half
+// PU_THR, so the rise rule stays out of it.
+void recovery_higher_bit() {
+    const char* name = "recovery_higher_bit";
+    BlockModel model;
+    Recovery settings[2];
+    for (int c = 0; c < 2; c++) {
+        settings[c].cut_back = 0;
+        settings[c].minimum = 0;
+        settings[c].fit_log2 = 2;
+    }
+    settings[1].on = false;
+    for (int c = 0; c < 2; c++)
+        configure_recovery(model, c, settings[c], kNoTails, 0, 0);
+    run_low_lane(model, [](int64_t n) { return n < 1195 ? -10 : (n < 1260 ? 900 : 0); });
+    const std::vector<Event> events = by_channel(model, 2);
+    expect(events[0].recovered() && events[0].recovery.cut == 1195 && events[0].recovery.level == -640, name,
+           "c = 1195, A = -640");
+    expect(events[0].reasons == 0, name, "recovered: bit 10 from the cut on not judged");
+    expect(events[1].reasons == (1u << kStuck | 1u << kPileupIn), name, "RECOVER clear: STUCK by bit 10 and PU_IN");
+}
+
+// The lane of stuck_hold (100 LSB, noise over 96 to 107) with the total gate at [-8, 199] and
+// NOISE_BITS 3. A 200 LSB pulse at 300 triggers at t = 303, and a 300 LSB pulse at 400 gives the
+// PU_IN edge, so with CUT_BACK 0 the cut is c = 400. Bit 2 sticks at 0 on channel 0 from c - 4 = 396.
+// The span's own rules judge 295 to 399 only, where bit 2 still moves, but the hold windows that end
+// after the cut keep it held while bit 3 moves, so the recovered event is STUCK. Channel 1 keeps bit
+// 2 and is recovered without a reason.
+void recovery_hold_window() {
+    const char* name = "recovery_hold_window";
+    BlockModel model;
+    Recovery settings;
+    settings.cut_back = 0;
+    settings.minimum = 0;
+    for (int c = 0; c < 2; c++) {
+        configure_recovery(model, c, settings, kNoTails, 0, 0);
+        model.apb_write(channel_address(c, 0x3C), 3u << 24);
+    }
+    model.apb_write(0x00C, 1);
+
+    uint32_t noise = 12345;
+    while (model.index() < 900) {
+        const int n = int(model.index());
+        if (n == 200) model.apb_write(0x008, 1);
+        noise = noise * 1103515245u + 12345u;
+        int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
+        if (n >= 400) pulse += int(std::lround(300.0 * std::exp(-(n - 400) / 10.0)));
+        const int clean = 96 + int((noise >> 16) % 12) + pulse;
+        step(model, {n >= 396 ? clean & ~4 : clean, clean});
+    }
+    const std::vector<Event> events = by_channel(model, 2);
+    for (int c = 0; c < 2; c++)
+        expect(events[size_t(c)].t == 303 && events[size_t(c)].recovered() && events[size_t(c)].recovery.cut == 400,
+               name, "t = 303, recovered with c = 400");
+    expect(events[0].reasons == 1u << kStuck, name, "bit 2 stuck at c - 4 seen by the hold windows");
+    expect(events[1].reasons == 0, name, "the clean lane recovered without a reason");
 }
 
 }  // namespace
@@ -618,5 +667,7 @@ int main() {
     recovery_example();
     recovery_peak_window();
     recovery_negative_level();
+    recovery_higher_bit();
+    recovery_hold_window();
     return hand_verdict("channel_model");
 }
