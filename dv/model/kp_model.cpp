@@ -20,7 +20,9 @@ Gate decode_gate(uint32_t word) { return Gate{sign_extend(word, 12), sign_extend
 
 uint32_t bits(uint32_t word, int lsb, int width) { return (word >> lsb) & ((1u << width) - 1); }
 
-int64_t floor_shift(int64_t value, int shift) { return value >= 0 ? value >> shift : -((-value + (int64_t{1} << shift) - 1) >> shift); }
+int64_t floor_shift(int64_t value, int shift) {
+    return value >= 0 ? value >> shift : -((-value + (int64_t{1} << shift) - 1) >> shift);
+}
 
 }  // namespace
 
@@ -125,7 +127,8 @@ RecoveryFit recovery_fit(double decay, int fit_log2) {
 std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3], uint32_t decay3, int64_t count) {
     std::vector<int32_t> z(size_t(std::max<int64_t>(count, 0)));
     for (size_t j = 0; j < z.size(); j++)
-        z[j] = int32_t(j < 3 ? floor_shift(int64_t(level) * fraction[j], 16) : floor_shift(int64_t(z[j - 3]) * decay3, 16));
+        z[j] = int32_t(j < 3 ? floor_shift(int64_t(level) * fraction[j], 16)
+                             : floor_shift(int64_t(z[j - 3]) * decay3, 16));
     return z;
 }
 
@@ -459,9 +462,9 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     event.recovery = recover_event(config, t);
     const bool recovered = event.recovered();
     const int64_t cut = recovered ? event.recovery.cut : INT64_MAX;
+    const int64_t substituted = recovered ? t + config.close_offset() - cut + 1 : 0;
     const std::vector<int32_t> z =
-        recovered ? substitute_stream(event.recovery.level, config.fraction, config.decay3, t + config.close_offset() - cut + 1)
-                  : std::vector<int32_t>();
+        substitute_stream(event.recovery.level, config.fraction, config.decay3, substituted);
     auto sample = [&](int64_t j) { return j >= cut ? z[size_t(j - cut)] : y_at(j); };
 
     // Integrals and time over threshold

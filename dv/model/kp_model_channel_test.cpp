@@ -193,6 +193,16 @@ void step_arm(bool enabled) {
            name, "the hold ends at 398 + FREEZE_TIMEOUT");
 }
 
+// The lane of the hold-window cases: 96 to 107 LSB of noise and a 200 LSB pulse at 300, with RUN set
+// at 200
+int noisy_lane(BlockModel& model, uint32_t& noise) {
+    const int n = int(model.index());
+    if (n == 200) model.apb_write(0x008, 1);
+    noise = noise * 1103515245u + 12345u;
+    const int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
+    return 96 + int((noise >> 16) % 12) + pulse;
+}
+
 // The example of section Input faults: a lane at 100 LSB whose noise runs over 96 to 107, and a
 // 200 LSB pulse at 300 that triggers at t = 303, so the span is 295 to 333. Bit 2 sticks at 0 from
 // t + E - 2 = 331 on channels 0 and 2, and channel 1 keeps it. NOISE_BITS is 3 on channels 0 and 1
@@ -211,12 +221,8 @@ void stuck_hold(bool enabled) {
 
     uint32_t noise = 12345;
     while (model.index() < 700) {
-        const int n = int(model.index());
-        if (n == 200) model.apb_write(0x008, 1);
-        noise = noise * 1103515245u + 12345u;
-        const int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
-        const int clean = 96 + int((noise >> 16) % 12) + pulse;
-        const int stuck = n >= 331 ? clean & ~4 : clean;
+        const int clean = noisy_lane(model, noise);
+        const int stuck = model.index() >= 331 ? clean & ~4 : clean;
         step(model, {stuck, clean, stuck});
     }
 
@@ -628,12 +634,9 @@ void recovery_hold_window() {
 
     uint32_t noise = 12345;
     while (model.index() < 900) {
-        const int n = int(model.index());
-        if (n == 200) model.apb_write(0x008, 1);
-        noise = noise * 1103515245u + 12345u;
-        int pulse = n >= 300 ? int(std::lround(200.0 * std::exp(-(n - 300) / 10.0))) : 0;
-        if (n >= 400) pulse += int(std::lround(300.0 * std::exp(-(n - 400) / 10.0)));
-        const int clean = 96 + int((noise >> 16) % 12) + pulse;
+        const int64_t n = model.index();
+        const int second = n >= 400 ? int(std::lround(300.0 * std::exp(-double(n - 400) / 10.0))) : 0;
+        const int clean = noisy_lane(model, noise) + second;
         step(model, {n >= 396 ? clean & ~4 : clean, clean});
     }
     const std::vector<Event> events = by_channel(model, 2);
