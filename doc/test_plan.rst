@@ -1469,8 +1469,9 @@ SHIFT field ``0x8000`` when recovered, PU_IN when a PU_IN edge did not lead to
 a recovery, the reasons its stimulus must set or leave clear, REJECT exactly
 when a reason is set, and TOTAL, SHORT, TAIL, PEAK, RISE and TOT equal to the
 sums over the samples with the extrapolated stream from the cut on. The
-harness does not compare bit 236, so these tests compare RECOVERED and the
-reserved bits of every record with the model's record of its event.
+model's edge, peak, reference, cut, level, verdict and features of each
+planned event must equal those found on the samples too, so a fault shared by
+the model and the design still fails the test.
 
 Unless a row says otherwise, PU_THR is 40 LSB with a pre-gate window of 32 and
 a post-gate window of 64, the gates are the standard ones (span ``t - 8`` to

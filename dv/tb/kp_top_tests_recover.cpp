@@ -13,17 +13,11 @@ using namespace kp;
 
 namespace {
 
-// Recovery registers of a channel page, the rate count and the record bit
-constexpr uint32_t kRecoverControl = 0x40;
-constexpr uint32_t kRecoverMargin = 0x44;
-constexpr uint32_t kRecoverFit01 = 0x48;
-constexpr uint32_t kRecoverFit23 = 0x4C;
-constexpr uint32_t kRecoverRegisters[4] = {kRecoverControl, kRecoverMargin, kRecoverFit01, kRecoverFit23};
+// Recovery registers of a channel page and the bits their fields name
+constexpr uint32_t kRecoverRegisters[4] = {KP_CH_RECOVER, KP_CH_RECOVER_MARGIN, KP_CH_RECOVER_FIT01,
+                                           KP_CH_RECOVER_FIT23};
 constexpr uint32_t kRecoverFieldBits[4] = {0x03FF07F1u, 0x3FFFu, 0xFFFFFFFFu, 0xFFFFFFFFu};
-constexpr uint32_t kFitLog2Bits = 0x700u;
-
-uint32_t rate_recovered(int c) { return 0x04480u + 4u * uint32_t(c); }
-bool recovered_bit(const uint32_t* w) { return (w[7] >> 12) & 1; }
+constexpr uint32_t kFitLog2Bits = KP_CH_RECOVER_FIT_LOG2(7);
 
 // Span of the standard gates (kp_harness.cpp), the end of the short gate, the start of tail1 and
 // the peak window, all from t
@@ -81,15 +75,14 @@ void write_recover(Harness& h, int c, const Recover& r) {
 // Standard channel with PU_THR 40 LSB, a pre-gate window of 32 and a post-gate window of 64
 void pileup_channel(int, ChannelSetup& s) { s.word[11] = 32u | 64u << 8 | uint32_t(kPileupLsb) << 16; }
 
-// Recovery shadows first, then the standard start with its commit, which takes them too; the
-// result is the first index of the run
+// The standard start with the recovery words in the set; the result is the first index of the run
 int64_t start_recovery(Harness& h, const std::function<Recover(int)>& recover,
                        const std::function<void(int, ChannelSetup&)>& change = pileup_channel) {
-    for (int c = 0; c < kNumChannels; c++)
-        write_recover(h, c, recover(c));
     start_with(h, [&](int c, ChannelSetup& s) {
         pileup_channel(c, s);
         change(c, s);
+        for (int i = 0; i < 4; i++)
+            s.word[KP_CH_RECOVER / 4 + i] = recover(c).words(i);
     });
     return h.model.index();
 }
@@ -366,7 +359,7 @@ Planned plan_event(Harness& h, int c, int64_t whole, const Stimulus& s, const Re
     const Outcome& o = rehearsal.outcome;
     const bool edge_ok = edge == INT_MIN || (edge < 0 ? !o.cut.found : o.cut.found && o.cut.edge == rehearsal.t + edge);
     h.bench.check(edge_ok && o.recovered == (intent == kRecovered),
-                  "channel %d kind %d: the noise-free rehearsal gives edge %+lld and recovered %d, planned %+lld and %d",
+                  "channel %d kind %d: the rehearsal gives edge %+lld and recovered %d, planned %+lld and %d",
                   c, kind, o.cut.found ? (long long)(o.cut.edge - rehearsal.t) : -1LL, o.recovered, (long long)edge,
                   intent == kRecovered);
     return plan;
@@ -430,12 +423,24 @@ Tally check_planned(Harness& h, const Recorder& log, const std::vector<Planned>&
                  "stimulus missed its corner: the samples give recovered %lld, planned %lld", o.recovered,
                  plan.intent == kRecovered);
         if (plan.third >= 0)
-            fail(marks[plan.channel].kind[size_t(plan.third)] & kPileupEdge, plan, "no edge of the third pulse at %+lld",
-                 plan.third - t, 0);
+            fail(marks[plan.channel].kind[size_t(plan.third)] & kPileupEdge, plan,
+                 "no edge of the third pulse at %+lld", plan.third - t, 0);
+
+        // The model's recovery of the event against the rules applied here to the same samples
+        const RecoveryResult& model = event->recovery;
+        fail((model.verdict != kNoPileupEdge) == o.cut.found && event->recovered() == o.recovered, plan,
+             "the model finds a PU_IN edge %lld and recovers %lld, unlike the samples", model.verdict != kNoPileupEdge,
+             event->recovered());
+        if (o.cut.found && model.verdict != kNoPileupEdge) {
+            fail(model.edge == o.cut.edge && model.peak == o.cut.peak, plan,
+                 "the model's edge or peak at %+lld, the samples' edge at %+lld", model.edge - t, o.cut.edge - t);
+            fail(model.reference == o.cut.lowest && model.level == o.level, plan,
+                 "the model's level %lld over a reference differs from the samples' level %lld", model.level, o.level);
+        }
 
         // RECOVERED and the pile-up results
         const bool recovered = plan.intent == kEither ? o.recovered : plan.intent == kRecovered;
-        fail(recovered_bit(w) == recovered, plan, "RECOVERED %lld, expected %lld", recovered_bit(w), recovered);
+        fail(KP_REC_RECOVERED(w) == recovered, plan, "RECOVERED %lld, expected %lld", KP_REC_RECOVERED(w), recovered);
         if (recovered) {
             fail(!(reasons & (KP_REASON_PU_IN | KP_REASON_SHIFT)), plan, "recovered with reasons 0x%03llx", reasons, 0);
             fail(KP_REC_SHIFT(w) == kShiftAbstain, plan, "recovered with SHIFT field %lld, expected %lld",
@@ -454,14 +459,20 @@ Tally check_planned(Harness& h, const Recorder& log, const std::vector<Planned>&
         if (plan.bank >= 0) fail(KP_REC_BANK(w) == uint32_t(plan.bank), plan, "BANK %lld, expected %lld",
                                  KP_REC_BANK(w), plan.bank);
 
-        // Features, z included
+        // Features, z included, in the record and in the model
         const Features want = features_of(log.trace(plan.channel), o, t);
         const Features seen = record_features(w);
-        for (int i = 0; i < 6; i++)
+        const int32_t* feature = event->feature;
+        const int64_t modelled[6] = {feature[0], feature[1], feature[2 + std::min(event->tail_sel, 2)],
+                                     feature[5], feature[6], feature[7]};
+        for (int i = 0; i < 6; i++) {
+            fail(want.value[i] == modelled[i], plan, "the model's feature %lld differs from the samples' (%lld)", i,
+                 modelled[i]);
             if (want.value[i] != seen.value[i]) {
                 fail(false, plan, kFeatureMismatch[i], seen.value[i], want.value[i]);
                 break;
             }
+        }
     }
     std::printf("%d planned events checked, %d recovered, %d with a negative level, %d on the margin exactly\n",
                 tally.checked, tally.recovered, tally.negative_level, tally.exact_margin);
@@ -470,53 +481,27 @@ Tally check_planned(Harness& h, const Recorder& log, const std::vector<Planned>&
     return tally;
 }
 
-// RECOVERED and the reserved bits of every record against the model's record of its event
-void check_recovered_field(Harness& h) {
-    const std::vector<Event> events = h.model.events();
-    std::map<std::pair<int, uint64_t>, size_t> index;
-    for (size_t i = 0; i < events.size(); i++)
-        index[{events[i].channel, events[i].timestamp}] = i;
-    int differ = 0, set = 0;
-    for (const Record& record : h.received) {
-        const auto found = index.find({int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())});
-        if (found == index.end()) continue;
-        uint32_t words[kRecordWords];
-        events[found->second].encode(words, 0);
-        const uint32_t seen = record[7] >> 12 & 0xF, want = words[7] >> 12 & 0xF;
-        set += seen & 1;
-        if (seen != want && differ++ < 10)
-            std::printf("  channel %d t %lld: record bits [239:236] 0x%x, model 0x%x\n", events[found->second].channel,
-                        (long long)events[found->second].t, seen, want);
-    }
-    h.bench.check(differ == 0, "RECOVERED or a reserved bit differs from the model in %d records", differ);
-    std::printf("%d records with RECOVERED set\n", set);
-}
-
 // One PPS latch after the drained run, then RECOVERED_c of every channel against the records of
 // the model and the events the test planned as recovered
 void check_recovered_counts(Harness& h, const int planned[kNumChannels]) {
     int model[kNumChannels] = {};
-    for (const Event& event : h.model.events()) {
-        uint32_t words[kRecordWords];
-        event.encode(words, 0);
-        model[event.channel] += recovered_bit(words);
-    }
+    for (const Event& event : h.model.events())
+        model[event.channel] += event.recovered();
     const int64_t edge = h.model.index() + 10;
     pps_pulse(h, edge);
     run_until(h, edge + 8);
     for (int c = 0; c < kNumChannels; c++) {
         bool slverr = false;
-        const uint32_t seen = h.read(rate_recovered(c), &slverr);
+        const uint32_t seen = h.read(KP_RATE_RECOVERED(c), &slverr);
         h.bench.check(!slverr && seen == uint32_t(model[c]) && seen == uint32_t(planned[c]),
                       "channel %d RECOVERED_c %u%s, model %d, planned %d", c, seen, slverr ? " with PSLVERR" : "",
                       model[c], planned[c]);
     }
 }
 
-// The harness's checks at the end of a run, then RECOVERED of every record and the planned events
+// The harness's checks at the end of a run, then the planned events
 Tally finish_recovery(Harness& h, const Recorder& log, const std::vector<Planned>& plans, int64_t from) {
     finish_checks(h);
-    check_recovered_field(h);
     return check_planned(h, log, plans, from);
 }
 
@@ -588,7 +573,8 @@ void recover_cut(Harness& h) {
                 } else {
                     s.later.push_back(pulse_at(int(edge)));
                 }
-                if (k == kThirdBefore || k == kThirdAfter) s.later.push_back(pulse_at(int(std::min<int64_t>(edge + 40, kLast))));
+                if (k == kThirdBefore || k == kThirdAfter)
+                    s.later.push_back(pulse_at(int(std::min<int64_t>(edge + 40, kLast))));
                 plan = plan_event(h, c, whole, s, r, qualifies ? kRecovered : kNotRecovered, edge, k);
                 if (k == kThirdBefore || k == kThirdAfter) plan.third = plan.t + std::min<int64_t>(edge + 40, kLast);
                 plan.set = qualifies ? 0 : KP_REASON_PU_IN | (k == kSaturated ? KP_REASON_OVERRANGE : 0);
@@ -768,7 +754,7 @@ void recover_margin(Harness& h) {
     for (int k = 0; k < 2; k++) {
         if (k == 1) {
             for (int c = 0; c < kNumChannels; c++)
-                h.expect_write(KP_CH_ADDR(c, kRecoverMargin), uint32_t(passing[c] - (~c & 1)), false, "margin");
+                h.expect_write(KP_CH_ADDR(c, KP_CH_RECOVER_MARGIN), uint32_t(passing[c] - (~c & 1)), false, "margin");
             h.commit();
         }
         const int64_t base = h.model.index() + 400;
@@ -777,7 +763,8 @@ void recover_margin(Harness& h) {
             Recover r = settings[c];
             r.margin = passing[c] - (inside ? 0 : 1);
             const int edge = pairs[c / 2].cut + pairs[c / 2].cut_back;
-            Planned plan = plan_event(h, c, base + 40 * c, stimulus[c], r, inside ? kRecovered : kNotRecovered, edge, c);
+            Planned plan =
+                plan_event(h, c, base + 40 * c, stimulus[c], r, inside ? kRecovered : kNotRecovered, edge, c);
             plan.set = inside ? 0 : KP_REASON_PU_IN;
             plans.push_back(plan);
         }
@@ -905,7 +892,6 @@ void recover_meets(Harness& h) {
     h.run(1000);
     h.drain();
     h.check_records(CheckOptions{});
-    check_recovered_field(h);
     check_planned(h, log, plans, from);
 
     // Reset after every cut and before the first close, with an access in the first cycle after it
@@ -915,7 +901,7 @@ void recover_meets(Harness& h) {
     h.check_records(CheckOptions{false, false});
     h.reset(4);
     h.received.clear();
-    auto first = h.post(KP_CH_ADDR(5, kRecoverControl), 0, false);
+    auto first = h.post(KP_CH_ADDR(5, KP_CH_RECOVER), 0, false);
     h.cycle();
     h.bench.check(h.bench.dut->s_apb_psel, "no APB setup in the first cycle after reset");
     while (!first->done)
@@ -927,7 +913,7 @@ void recover_meets(Harness& h) {
             const uint32_t value = h.read(KP_CH_ADDR(c, reg));
             h.bench.check(value == 0, "channel %d register 0x%02x reads 0x%08x after reset", c, reg, value);
         }
-        h.bench.check(h.read(rate_recovered(c)) == 0, "channel %d RECOVERED_c not 0 after reset", c);
+        h.bench.check(h.read(KP_RATE_RECOVERED(c)) == 0, "channel %d RECOVERED_c not 0 after reset", c);
         h.bench.check(h.read(KP_COUNTER_ADDR(c, KP_CNT_TRIGGERS)) == 0, "channel %d TRIGGERS not 0 after reset", c);
     }
 
@@ -955,7 +941,7 @@ void recover_registers(Harness& h) {
                           value, slverr ? " with PSLVERR" : "");
         }
         bool slverr = false;
-        const uint32_t count = h.read(rate_recovered(c), &slverr);
+        const uint32_t count = h.read(KP_RATE_RECOVERED(c), &slverr);
         h.bench.check(count == 0 && !slverr, "RECOVERED_%d reads 0x%08x%s after reset", c, count,
                       slverr ? " with PSLVERR" : "");
     }
@@ -986,9 +972,9 @@ void recover_registers(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         for (uint32_t fit_log2 = 5; fit_log2 <= 7; fit_log2++) {
             const uint32_t word = (uint32_t(random()) & ~kFitLog2Bits) | fit_log2 << 8;
-            const ApbAccess a = h.write(KP_CH_ADDR(c, kRecoverControl), word);
-            h.bench.check(a.slverr && !a.model_accepts, "channel %d CH_RECOVER <- 0x%08x: PSLVERR %d, model %s", c, word,
-                          a.slverr, a.model_accepts ? "accepts" : "refuses");
+            const ApbAccess a = h.write(KP_CH_ADDR(c, KP_CH_RECOVER), word);
+            h.bench.check(a.slverr && !a.model_accepts, "channel %d CH_RECOVER <- 0x%08x: PSLVERR %d, model %s", c,
+                          word, a.slverr, a.model_accepts ? "accepts" : "refuses");
         }
     read_back("after the refused writes");
     h.commit();
@@ -1028,7 +1014,7 @@ void recover_registers(Harness& h) {
     pps_pulse(h, edge);
     run_until(h, edge + 8);
     for (int c = 0; c < kNumChannels; c++) {
-        const uint32_t count = h.read(rate_recovered(c));
+        const uint32_t count = h.read(KP_RATE_RECOVERED(c));
         h.bench.check(count == 0, "RECOVERED_%d reads %u for an interval without records", c, count);
     }
 }
