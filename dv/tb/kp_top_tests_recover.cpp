@@ -45,7 +45,8 @@ struct Recover {
 
     int length() const { return 1 << fit_log2; }
     uint32_t control() const {
-        return (on ? 1u : 0u) | uint32_t(cut_back) << 4 | uint32_t(fit_log2) << 8 | uint32_t(min_offset) << 16;
+        return (on ? KP_CH_RECOVER_ENABLE : 0u) | KP_CH_RECOVER_CUT_BACK(uint32_t(cut_back)) |
+               KP_CH_RECOVER_FIT_LOG2(uint32_t(fit_log2)) | KP_CH_RECOVER_MIN(uint32_t(min_offset));
     }
 
     // F0, F1 and F2 for j of 0 to 2, R3 for j of 3
@@ -58,11 +59,11 @@ struct Recover {
         case 0:
             return control();
         case 1:
-            return uint32_t(margin);
+            return KP_CH_MARGIN(uint32_t(margin));
         case 2:
-            return uint32_t(fraction(0)) | uint32_t(fraction(1)) << 16;
+            return KP_CH_FRACTIONS(fraction(0), fraction(1));
         default:
-            return uint32_t(fraction(2)) | uint32_t(fraction(3)) << 16;
+            return KP_CH_FRACTIONS(fraction(2), fraction(3));
         }
     }
 };
