@@ -1557,7 +1557,8 @@ keeps the falling-tail test out of the way.
      - both
      - Sixteen events two samples apart. A COMMIT after every trigger and
        before every cut, whose set turns recovery off on the even channels
-       and sets CUT_BACK 15 on the odd ones: the open events recover with
+       and sets CUT_BACK 15 and FIT_LOG2 1, with their fractions, on the odd
+       ones: the open events recover with
        their own set, COMMIT reads ``0xFFFF`` until they end, and the next
        events use the new set. A COMMIT after every cut brings the old set
        back for the events after it. A SWAP inside open recovered events

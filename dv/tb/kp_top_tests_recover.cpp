@@ -837,6 +837,7 @@ void recover_meets(Harness& h) {
     off.on = false;
     Recover deep = standard;
     deep.cut_back = 15;
+    deep.fit_log2 = 1;
     auto changed = [&](int c) { return c & 1 ? deep : off; };
     int64_t from = start_recovery(h, [&](int) { return standard; });
     h.run(400);
