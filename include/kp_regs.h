@@ -102,9 +102,11 @@
 #define KP_CH_FAULT_NOISE_BITS(n) (((n) & 0x3u) << 24)
 #define KP_CH_RECOVER_ENABLE    (1u << 0)
 #define KP_CH_RECOVER_CUT_BACK(n) (((n) & 0xFu) << 4)
-#define KP_CH_RECOVER_FIT_LOG2(n) (((n) & 0x7u) << 8)
+#define KP_CH_RECOVER_FIT_LOG2(k) (((k) & 0x7u) << 8)
 #define KP_CH_RECOVER_MIN(n)    (((n) & 0x3FFu) << 16)
-#define KP_CH_RECOVER_FIT(lo, hi) (((lo) & 0xFFFFu) | (((hi) & 0xFFFFu) << 16))
+#define KP_CH_RECOVER_FIT_LOG2_MAX 4u
+#define KP_CH_MARGIN(m)         ((m) & 0x3FFFu)
+#define KP_CH_FRACTIONS(low, high) ((((unsigned)(low)) & 0xFFFFu) | ((((unsigned)(high)) & 0xFFFFu) << 16))
 #define KP_LANE_STUCK_MASK      0x3FFFu
 #define KP_LANE_OVR_FAULT       (1u << 16)
 #define KP_LANE_GAP_SEEN        (1u << 17)
