@@ -9,6 +9,7 @@ rtl/kp_mul32x16.v
 rtl/kp_fe.v
 rtl/kp_trig.v
 rtl/kp_gate_peak.v
+rtl/kp_gate_stuck.v
 rtl/kp_gate.v
 rtl/kp_pu_edge.v
 rtl/kp_pu_slot.v
@@ -26,6 +27,7 @@ rtl/kp_csr_channel.v
 rtl/kp_csr_count.v
 rtl/kp_csr.v
 rtl/kp_dma_counter.v
+rtl/kp_dma_accounting.v
 rtl/kp_dma_ring.v
 rtl/kp_dma.v
 rtl/kp_rate_counter.v
