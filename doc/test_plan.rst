@@ -1471,7 +1471,9 @@ when a reason is set, and TOTAL, SHORT, TAIL, PEAK, RISE and TOT equal to the
 sums over the samples with the extrapolated stream from the cut on. The
 model's edge, peak, reference, cut, level, verdict and features of each
 planned event must equal those found on the samples too, so a fault shared by
-the model and the design still fails the test.
+the model and the design still fails the test. On the RTL before the channel
+had its recovery engine, all fourteen runs failed on every event planned as
+recovered, and the model already agreed with the samples on every event.
 
 Unless a row says otherwise, PU_THR is 40 LSB with a pre-gate window of 32 and
 a post-gate window of 64, the gates are the standard ones (span ``t - 8`` to
@@ -1506,7 +1508,8 @@ keeps the falling-tail test out of the way.
        channel after a PPS latch against the model and the plan, and
        CLASS_LATENCY_MAX within 40.
      - Pile-up recovery, Rate registers; RC4
-     - failing until the design has recovery
+     - passing on both builds: 70 of 128 events recovered,
+       CLASS_LATENCY_MAX 17
    * - ``recover_faults``
      - both
      - Cut at ``t + 60``, each case under a gamma and a neutron. An invalid
@@ -1522,7 +1525,8 @@ keeps the falling-tail test out of the way.
        recovered events, so the level and the stream round towards minus
        infinity.
      - Pile-up recovery, Close-time flags, Error outcomes
-     - failing until the design has recovery
+     - passing on both builds: 28 of 32 events recovered, 8 of them
+       with a negative level
    * - ``recover_stuck``
      - both
      - 3 LSB noise, NOISE_BITS 3, RECOVER_MARGIN 30 LSB and a 600 LSB second
@@ -1531,7 +1535,8 @@ keeps the falling-tail test out of the way.
        every event recovered and STUCK. A third round without the fault is
        recovered without STUCK.
      - Pile-up recovery, Input faults; RC2
-     - failing until the design has recovery
+     - passing on both builds: all 48 events recovered, the 32 with a
+       stuck bit STUCK
    * - ``recover_margin``
      - both
      - Eight channel pairs, each with its own CUT_BACK, FIT_LOG2, cut and
@@ -1541,7 +1546,8 @@ keeps the falling-tail test out of the way.
        second round: recovered on the first, PU_IN on the second. With
        FIT_LOG2 0 the level lies exactly on the margin.
      - Pile-up recovery; RC1
-     - failing until the design has recovery
+     - passing on both builds: 16 events recovered and 16 PU_IN, 6
+       levels exactly on the margin
    * - ``recover_ramp``
      - both
      - The case of RC1 on 3 LSB noise: a 300 LSB gamma, RECOVER_MARGIN and
@@ -1552,7 +1558,8 @@ keeps the falling-tail test out of the way.
        In a third round without the ramp, RECOVERED follows the samples and
        at least eight events are recovered.
      - Pile-up recovery; RC1
-     - failing until the design has recovery
+     - passing on both builds: all 32 ramp events REJECT, all 16 second
+       pulses without a ramp recovered
    * - ``recover_meets``
      - both
      - Sixteen events two samples apart. A COMMIT after every trigger and
@@ -1568,7 +1575,7 @@ keeps the falling-tail test out of the way.
        the recovery registers, RECOVERED_c and TRIGGERS at 0, and a checked
        epoch after it.
      - Configuration and commit, Bank use, Reset
-     - failing until the design has recovery
+     - passing on both builds: 72 of 80 events recovered
    * - ``recover_registers``
      - both
      - Reset value 0 of the four recovery registers of every channel and of
@@ -1579,7 +1586,7 @@ keeps the falling-tail test out of the way.
        RECOVERED_c after a PPS latch against the model and the plan, then 0
        for an interval without records.
      - Channel registers, Rate registers, Error outcomes
-     - failing until the design has recovery
+     - passing on both builds: 33 recovered records counted
 
 Coverage
 --------
