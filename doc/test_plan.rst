@@ -51,7 +51,14 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        the 16 candidates before its arm, for the corner tests. The re-arm
        condition of section Arm and stuck windows that end only on a sample
        under the arm threshold are in the model behind switches in
-       ``BuildOptions``, which go on with the design's change.
+       ``BuildOptions``, which go on with the design's change. Pile-up
+       recovery is modelled in full: the first PU_IN edge, the cut, the level
+       and the five conditions, the substitute stream read by every feature,
+       GAP, OVERRANGE and the span's range and step rules judged before the
+       cut, SHIFT abstaining and record bit RECOVERED. Each event keeps the
+       edge, peak, reference, cut, level and the first condition that failed,
+       for the directed tests. A ``CH_RECOVER`` word with ``FIT_LOG2`` above
+       4 is refused.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
@@ -83,8 +90,8 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        seven-step search as written, so decreasing boundaries are covered.
    * - ``dv/model/kp_model_rate``
      - Latch edges, elapsed, live and dead per interval from the model's
-       per-index live count, and the class, veto and reason counts of a range
-       of records.
+       per-index live count, and the class, veto, reason and RECOVERED counts
+       of a range of records.
    * - ``dv/tb/kp_true_live``
      - The harness's own live time of a lane: the arm, re-arm, step-arm,
        trigger and event-end rules applied to the samples it drove, above the
@@ -104,8 +111,8 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
      - The floating-point reference classifier of use case 3 (NumPy).
 
 The record checker walks the host's records in ring order against the model's
-events in close order. Every field is compared, SEQUENCE, SHIFT and PU_POST
-included, and FOREST and TABLE are compared too when a close-time reason has
+events in close order. Every field is compared, SEQUENCE, SHIFT, PU_POST,
+RECOVERED and the reserved bits 237 to 239 included, and FOREST and TABLE are compared too when a close-time reason has
 cancelled the forest (they must then be clear). At the
 end of a test every channel's TRIGGERS must equal the model's triggers, and
 WRITTEN plus DROP_FULL, DROP_ERROR, DROP_DISABLED and every channel's ROB_DROP
@@ -439,8 +446,20 @@ The build column gives the shipped builds a test runs on.
        stuck verdict: bit 9 at 0 on a lane at 177 LSB gives STUCK by the rise
        from 96 to 507 alone, bit 12 at 0 under a 5,000 LSB pulse on a lane at
        170 LSB by the fall from 3,000 to 904 alone, and neither pulse
-       unfolded is STUCK.
-     - Baseline restorer, Input faults
+       unfolded is STUCK. Pile-up recovery: the example of its section
+       (``c = 1098``, ``A = 6968``, ``m = 6592``, ``z`` from 6226, the total,
+       peak and ToT on ``z``, no reason and SHIFT abstaining, the later edge
+       at 1150 ignored); RECOVER clear, the cut one before ``RECOVER_MIN``,
+       the peak at ``c - L``, an invalid sample in the level window and a
+       margin one LSB too small, each next to the setting that just recovers;
+       an invalid sample at the cut and over-range after it ignored; a
+       negative level with ``FIT_LOG2`` 0 and 4 and ``z`` worked to
+       ``z[c + 6]``; a rise across the cut and a higher bit set only from
+       the cut on, each making the event STUCK only without recovery; bit 2
+       stuck four samples before the cut, which the hold windows still find;
+       the fractions of a 40-sample decay and the refusal of ``FIT_LOG2``
+       above 4.
+     - Baseline restorer, Input faults, Pile-up recovery
      - passing
    * - ``single_pulse``
      - both
@@ -922,8 +941,8 @@ decreasing boundaries.
 A rate test reads every latched set after its PPS edge, between two reads of
 RATE_LATCHES that must agree. Elapsed, live and dead are compared with the
 model for every set, and live plus dead must equal elapsed on every channel.
-The class, veto and reason counts are compared for every interval whose
-previous latch was read too. The records of an interval are those between two
+The class, veto, reason and RECOVERED counts are compared for every interval
+whose previous latch was read too. The records of an interval are those between two
 RATE_SEQUENCE values. ROB_DROPS summed over the intervals must equal the
 channels' ROB_DROP counters, and RING_DROPS must equal the sequence numbers in
 the interval that never reached the host.
@@ -946,7 +965,9 @@ the interval that never reached the host.
        left out; MULT 16 in one cycle, a channel counted once, ``W`` and
        ``W + 1``, a paddle vetoing itself, the ``t + 11`` rule of a window
        write; latch edges and elapsed for PPS edges at 10, 30 and 33, live
-       plus dead, and veto before class in the counts.
+       plus dead, and veto before class in the counts; RECOVERED counting a
+       plain, a vetoed and a REJECT recovered record of one channel and
+       nothing for the others.
      - Histograms, Coincidence, Rates and live time
      - passing
    * - ``hist_poisson``
@@ -1431,6 +1452,142 @@ where the only errors were corners that a seed's random draw missed.
      - Pile-up inspector
      - passing
 
+Pile-up recovery
+----------------
+
+These tests are in ``dv/tb/kp_top_tests_recover.cpp``. Most of them run on
+noise-free lanes, where each event is planned. A second pulse is placed so
+that its first sample over the pile-up threshold falls on a chosen index, and
+before the run the test rehearses the event on a noise-free lane of its own,
+so that a stimulus that would not give the cut and the outcome it was built
+for fails at once. During the run the test keeps every sample it drove with
+the baseline the model held for it, and after it runs the pile-up edge
+detector and the recovery rules of section Pile-up recovery over those
+samples. Every planned event must then show the outcome it was built for, and
+its record must agree: RECOVERED as planned, PU_IN and SHIFT clear and the
+SHIFT field ``0x8000`` when recovered, PU_IN when a PU_IN edge did not lead to
+a recovery, the reasons its stimulus must set or leave clear, REJECT exactly
+when a reason is set, and TOTAL, SHORT, TAIL, PEAK, RISE and TOT equal to the
+sums over the samples with the extrapolated stream from the cut on. The
+model's edge, peak, reference, cut, level, verdict and features of each
+planned event must equal those found on the samples too, so a fault shared by
+the model and the design still fails the test. On the RTL before the channel
+had its recovery engine, all fourteen runs failed on every event planned as
+recovered, and the model already agreed with the samples on every event.
+
+Unless a row says otherwise, PU_THR is 40 LSB with a pre-gate window of 32 and
+a post-gate window of 64, the gates are the standard ones (span ``t - 8`` to
+``t + 199``), and recovery runs with CUT_BACK 2, FIT_LOG2 3, RECOVER_MIN 30,
+the fractions of a 40-sample decay and a RECOVER_MARGIN of 2,000 LSB, which
+keeps the falling-tail test out of the way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``recover_cut``
+     - both
+     - Every channel has its own CUT_BACK (0, 1, 2, 3, 7 or 15), FIT_LOG2 (0
+       to 4) and RECOVER_MIN (0 to 183), one has recovery off and one a
+       RECOVER_MIN of 1,023. Eight rounds: the cut one sample before the
+       earliest cut that meets RECOVER_MIN and lies ``L + 1`` past the
+       qualifying peak (PU_IN), on that cut and with the edge on the last
+       span sample (recovered), on a neutron-like pulse, a third pulse 40
+       samples after the second behind a cut that fails (PU_IN, although the
+       third pulse alone would be recovered) and behind one that holds
+       (ignored), a saturated second pulse (recovered, no OVERRANGE), and a
+       300 LSB pulse three samples after a 3,000 LSB one (no PU_IN edge, not
+       recovered). On the channel with RECOVER_MIN 0 and FIT_LOG2 4 the
+       qualifying peak sets the earliest cut, so the first round puts that
+       peak on the first sample of the level window. RECOVERED_c of every
+       channel after a PPS latch against the model and the plan, and
+       CLASS_LATENCY_MAX within 40.
+     - Pile-up recovery, Rate registers; RC4
+     - passing on both builds: 70 of 128 events recovered,
+       CLASS_LATENCY_MAX 17
+   * - ``recover_faults``
+     - both
+     - Cut at ``t + 60``, each case under a gamma and a neutron. An invalid
+       sample on the last or the first sample of the level window (GAP and
+       PU_IN), one just before the window (recovered, GAP), on the cut, on
+       the last span sample, a run after the cut, and one on the edge
+       itself, which moves the edge and the cut one sample on (recovered, no
+       GAP). An over-range sample on the last or the first sample of the
+       level window (recovered, OVERRANGE, so REJECT), on the cut, on the
+       last span sample and a run from the cut to the end of the span
+       (recovered, no OVERRANGE). Undershoot of 40 to 250 LSB from
+       ``t + 20`` takes the level below the baseline on at least six
+       recovered events, so the level and the stream round towards minus
+       infinity.
+     - Pile-up recovery, Close-time flags, Error outcomes
+     - passing on both builds: 28 of 32 events recovered, 8 of them
+       with a negative level
+   * - ``recover_stuck``
+     - both
+     - 3 LSB noise, NOISE_BITS 3, RECOVER_MARGIN 30 LSB and a 600 LSB second
+       pulse with the cut at ``t + 78``. Bit 2 sticks at 0 or at 1 from each
+       of the 32 indices before the cut until 60 samples past the span:
+       every event recovered and STUCK. A third round without the fault is
+       recovered without STUCK.
+     - Pile-up recovery, Input faults; RC2
+     - passing on both builds: all 48 events recovered, the 32 with a
+       stuck bit STUCK
+   * - ``recover_margin``
+     - both
+     - Eight channel pairs, each with its own CUT_BACK, FIT_LOG2, cut and
+       first pulse. The rehearsal gives the level above the lowest point of
+       each, one channel of a pair gets the smallest RECOVER_MARGIN that
+       passes it and the other one LSB less, and a commit swaps them for the
+       second round: recovered on the first, PU_IN on the second. With
+       FIT_LOG2 0 the level lies exactly on the margin.
+     - Pile-up recovery; RC1
+     - passing on both builds: 16 events recovered and 16 PU_IN, 6
+       levels exactly on the margin
+   * - ``recover_ramp``
+     - both
+     - The case of RC1 on 3 LSB noise: a 300 LSB gamma, RECOVER_MARGIN and
+       SHIFT_LIMIT of 10 LSB, and a +200 LSB ramp of 0.5 LSB a sample from
+       ``t + 10``, alone on eight channels and with a second pulse of 300 to
+       1,000 LSB from ``t + 60`` to ``t + 130`` on the other eight, in two
+       rounds. Every ramp event is PU_IN and REJECT and none is recovered.
+       In a third round without the ramp, RECOVERED follows the samples and
+       at least eight events are recovered.
+     - Pile-up recovery; RC1
+     - passing on both builds: all 32 ramp events REJECT, all 16 second
+       pulses without a ramp recovered
+   * - ``recover_meets``
+     - both
+     - Sixteen events two samples apart. A COMMIT after every trigger and
+       before every cut, whose set turns recovery off on the even channels
+       and sets CUT_BACK 15 and FIT_LOG2 1, with their fractions, on the odd
+       ones: the open events recover with
+       their own set, COMMIT reads ``0xFFFF`` until they end, and the next
+       events use the new set. A COMMIT after every cut brings the old set
+       back for the events after it. A SWAP inside open recovered events
+       leaves them on bank 1, and the next events take bank 0 with the
+       inverted forest. Then a reset after every cut and before the first
+       close, a CH_RECOVER read in the first cycle after it (0, no PSLVERR),
+       the recovery registers, RECOVERED_c and TRIGGERS at 0, and a checked
+       epoch after it.
+     - Configuration and commit, Bank use, Reset
+     - passing on both builds: 72 of 80 events recovered
+   * - ``recover_registers``
+     - both
+     - Reset value 0 of the four recovery registers of every channel and of
+       RECOVERED_c. Random words with FIT_LOG2 0 to 4 read back with the
+       unnamed bits clear, FIT_LOG2 5 to 7 refused with PSLVERR and the
+       shadow unchanged, also after a COMMIT. Then one to five events with a
+       second pulse per channel, recovery off on every fourth channel, and
+       RECOVERED_c after a PPS latch against the model and the plan, then 0
+       for an interval without records.
+     - Channel registers, Rate registers, Error outcomes
+     - passing on both builds: 33 recovered records counted
+
 Coverage
 --------
 
@@ -1552,6 +1709,10 @@ top level only, and the others count in the unit tests too.
    * - ``pps_at_retire``
      - ``kp_top_cover``
      - A PPS latch in the cycle a record retires (test ``rate_pps_retire``).
+   * - ``recovered``, ``recovered_classified``, ``recovered_reject``
+     - ``kp_top_cover``
+     - A record retires with RECOVERED, with RECOVERED and a class other
+       than REJECT, and with RECOVERED and REJECT (tests ``recover_*``).
    * - ``snapshot_at_retire``, ``boundary_swap_at_retire``
      - ``kp_hist_cover``
      - A histogram snapshot, and a PSD boundary swap, in the cycle a record
