@@ -489,3 +489,70 @@ of the plan added findings R1 to R6.
        and the rate unit adds them with one saturating add.
      - ``rate_random`` and ``rate_narrow`` (up to 39 drops in a cycle,
        saturation at 63), ``top_rate_pps_ring_full_min``.
+
+Pile-up recovery
+----------------
+
+Pile-up recovery (section Pile-up recovery of the specification) was reviewed
+the same way before it was built, by a reviewer who had no part in its plan.
+The timing held: the cut is known at least 57 cycles before the integrators
+reach it, the recursion closes in three cycles on one product register, and
+nothing overflows. Four faults were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - PR1
+     - high
+     - A +200 LSB ramp of 0.5 LSB a sample starting 10 samples after the
+       trigger of a 300 LSB gamma, with no second pulse. The ramp gives an
+       edge after the peak near ``t + 90``, the cut meets every other
+       condition, the level is all ramp, the extrapolation adds about 1,400
+       LSB-samples to every late gate, SHIFT abstains for a recovered event,
+       and the gamma is classed NEUTRON.
+     - Recovery only while the tail is still falling at the cut: the level
+       may stand at most ``RECOVER_MARGIN`` above the detector's lowest level
+       since the qualifying peak.
+     - ``top_recover_ramp`` (32 ramp events after the trigger, with and
+       without a second pulse, all REJECT), ``top_recover_margin`` (levels
+       one LSB inside and outside the margin, six exactly on it),
+       ``pu_recover`` (channel test with ramps), and use case 2 with
+       recovery on (``top_use_case_faults_recover``).
+   * - PR2
+     - medium
+     - Bit 2 sticks at 1 four samples before the cut. With the whole stuck
+       verdict cut at ``c``, every hold window that must end by ``c - 1``
+       holds 28 samples from before the fault and gives no verdict. The level
+       reads about 2 LSB high and the extrapolation spreads that over the
+       later tail gates, with no STUCK.
+     - Only the range, higher-order and step rules stop at the cut. The hold
+       windows keep their reach past it.
+     - ``top_recover_stuck`` (a bit that sticks at each of the 32 indices
+       before the cut of a recovered event, every one STUCK), ``pu_recover``.
+   * - PR3
+     - medium
+     - At 2 Mcps per channel about half the classified events are recovered,
+       so a bound of 0.5 point on recovered gammas alone would let the whole
+       run sit about 0.25 point above the floating-point classifier, against
+       the 0.1 point of use case 3.
+     - Use case 3 keeps its 0.1-point bound over all classified gammas with
+       recovery on. The 0.5-point figure bounds recovered events alone.
+     - ``make top-psd-recover`` (use case 3 with recovery on), ``make
+       recover-pairs``.
+   * - PR4
+     - medium
+     - A 300 LSB pulse three samples after a 3,000 LSB one gives no edge
+       after a peak, so no PU_IN and no cut, and the event is neither REJECT
+       nor RECOVERED. A target over pile-up anywhere in the span cannot be
+       met.
+     - The targets speak of a second pulse that starts inside the tail gate,
+       and of every event with a PU_IN edge.
+     - ``make recover-pairs`` places second pulses only in the tail gate,
+       from ``RECOVER_MIN`` on. ``top_recover_cut`` puts cuts at
+       ``RECOVER_MIN - 1``, ``RECOVER_MIN`` and the last span sample.
