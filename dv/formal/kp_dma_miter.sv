@@ -22,14 +22,7 @@ module kp_dma_miter (
     input wire                      m_axi_bvalid
 );
 
-  reg started = 1'b0;
-
-  always @(posedge clk) started <= 1'b1;
-
-  // Reset in the first cycle. Later resets are left free.
-  always @(*) begin
-    if (!started) assume (!rst_n);
-  end
+  `include "miter_reset.svh"
 
   // Outputs of each copy
   wire gold_s_rec_ready;

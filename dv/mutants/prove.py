@@ -46,12 +46,17 @@ SEQUENCE_STEPS = 4
 # harness, and for each register that may differ the condition under which it
 # must agree. M032 changes the reset value of the write sequencer's half flag,
 # which is only read while a burst is active, and its delayed copy is only
-# read with the beat it came with.
+# read with the beat it came with. M045 changes the reset value of the
+# recovery engine's first-sample flag, which is only read while the level
+# window sums.
 MITERS = {
     "M032": ("kp_dma", ["rtl/kp_fifo.v", "rtl/kp_ram_1r1w.v", "rtl/kp_dma_counter.v",
                         "rtl/kp_dma_accounting.v", "rtl/kp_dma_ring.v", "rtl/kp_dma.v"],
              "dv/formal/kp_dma_miter.sv",
              {"seq_high_reg": "seq_active_reg", "read_high_reg": "read_pending_reg"}),
+    "M045": ("kp_recover", ["rtl/kp_mul32x16.v", "rtl/kp_recover.v"],
+             "dv/formal/kp_recover_miter.sv",
+             {"sum_first_reg": "sum_on_reg"}),
 }
 MITER_DEPTH = 3
 MITER_COVER_DEPTH = 30
@@ -186,7 +191,8 @@ def prove_miter(row, wall):
               f"[engines]\nprove: smtbmc bitwuzla\ncover: smtbmc bitwuzla\n\n"
               f"[script]\nread_slang --top {name} {name}.sv {' '.join(sources)} {top}_gate.v\n"
               f"prep -top {name}\n\n"
-              f"[files]\n{ROOT / harness}\n{folder / 'miter_state.svh'}\n{folder / (top + '_gate.v')}\n" +
+              f"[files]\n{ROOT / harness}\n{ROOT / 'dv/formal/miter_reset.svh'}\n"
+              f"{folder / 'miter_state.svh'}\n{folder / (top + '_gate.v')}\n" +
               "".join(f"{ROOT / path}\n" for path in files + ["rtl/kp_defs.vh"]))
     (folder / "miter.sby").write_text(config)
     try:
