@@ -1808,8 +1808,8 @@ because the counters lag their decisions by two edges.
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
 
-``make mutant-proofs`` proves the surviving rows M027, M032 and M036 of the
-mutant table equivalent to the design. It applies each fault to a copy of
+``make mutant-proofs`` proves the surviving rows M027, M032, M036 and M045 of
+the mutant table equivalent to the design. It applies each fault to a copy of
 ``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and proves
 the unit from ``rtl/`` against the unit from the copy in one of two ways.
 
@@ -1841,6 +1841,15 @@ copies after reset, so the fault is live and the proof is not vacuous. A
 fault in the same register that does change behaviour (the flag set to 1 when
 a burst starts) fails the induction in about a minute.
 
+M045 changes the reset value of ``sum_first_reg`` in ``kp_recover``, the flag
+that starts the level window's sum from zero. It is read only while the window
+sums (``sum_on_reg``), which reset clears, and from the first cycle after reset
+both copies load it from the same logic. The row goes through the same script
+on its own miter (``dv/formal/kp_recover_miter.sv``, with the engine's default
+lags), with the flag asserted equal only while ``sum_on_reg`` is set. The
+flag does differ after reset in the cover task. Setting the flag to 1 in
+every cycle after reset instead fails the induction within seconds.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 14 46 30
@@ -1864,6 +1873,11 @@ a burst starts) fails the induction in about a minute.
      - ``do_clear_reg``
      - equivalent, 60,238 signals matched and proved, about 20 minutes
        (full build)
+   * - M045
+     - ``kp_recover``
+     - ``sum_first_reg``, matched only while ``sum_on_reg`` is set
+     - equivalent, 41 registers matched, k-induction from reset, about
+       1 minute
 
 ``eqy`` was tried first. Its partition step had not finished on ``kp_hist``
 after eight minutes, so Yosys's equivalence passes are run directly from a

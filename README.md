@@ -222,7 +222,7 @@ requirements.
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,059 of 1,060 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 35 of 35 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
-| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in 5 to 11 minutes | proved equivalent or killed | `make mutant-proofs` |
+| Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 and M045 on a miter with reset in the first cycle, k-induction at depth 3 | all four equivalent, M032 in 5 to 11 minutes, M045 in about 1 minute | proved equivalent or killed | `make mutant-proofs` |
 | Formal proofs at small sizes: forest traversal of two trees of depth 3 (bounded, 16 cycles), reorder-buffer order and exactly-once retire (bounded, 20 cycles), live plus dead equals elapsed (unbounded), histogram bin counts (unbounded), the record ring's head and burst order and the drop total handed to the rate unit (unbounded, k-induction at depth 4, 8 to 20 minutes under load), each with its cover task | all pass | every proof passes | `make formal` |
 | The same properties as concurrent SVA in the second simulator, on ten unit tests | all pass | every test passes | `make formal-sva` |
 
