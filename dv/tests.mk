@@ -120,7 +120,7 @@ SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
-    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu.v rtl/kp_channel.v
+    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
@@ -154,8 +154,23 @@ pu_windows.args := +profile=windows
 pu_random.args := +profile=random
 pu_random_seed2.args := +profile=random
 pu_noise.args := +profile=noise
+$(call add_test,pu_recover,kp_channel,$(PU_TB),,1)
+pu_recover.rtl := $(CHANNEL_RTL)
+pu_recover.args := +profile=recover
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
+
+# Pile-up recovery engine, at the channel's lags and at the shortest ones
+RECOVER_RTL := rtl/kp_mul32x16.v rtl/kp_recover.v
+RECOVER_TB := dv/unit/recover/recover_tb.cpp
+RECOVER_TESTS := directed random back_to_back reset
+$(foreach test,$(RECOVER_TESTS),$(call add_test,recover_$(test),kp_recover,$(RECOVER_TB),,1))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_$(test).rtl := $(RECOVER_RTL)))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_$(test).args := +test=$(test)))
+$(foreach test,$(RECOVER_TESTS),$(call add_test,recover_short_$(test),kp_recover,$(RECOVER_TB),EDGE_LAG=1 OUT_LAG=40,2))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).rtl := $(RECOVER_RTL)))
+$(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).args := +test=$(test)))
+SIM_TESTS += recover_directed recover_reset
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
