@@ -1400,6 +1400,33 @@ where the only errors were corners that a seed's random draw missed.
      - passing (it found the model taking the set again for a COMMIT at
        ``j`` or ``j + 2``, which the take at ``j`` serves, since specified so
        and fixed in the model)
+   * - ``recover_smoke``
+     - both
+     - Pile-up recovery on the use-case settings with four settings in turn
+       over the channels: the example of section Pile-up recovery, FIT_LOG2 0
+       with CUT_BACK 0, FIT_LOG2 4 with a margin of 0, and RECOVER clear. Each
+       channel takes four pairs of a 1500 LSB gamma and a 300 to 1560 LSB
+       pulse 13 to 199 samples after it. Every record against the model,
+       RECOVERED and the reserved bits included, and the latched RECOVERED
+       counts. A ``CH_RECOVER`` word with FIT_LOG2 5 is refused, and the four
+       recovery registers of every channel read back their shadows. Corners:
+       recovered pairs, pairs refused by a condition, and every pair of the
+       channels with RECOVER clear.
+     - Pile-up recovery, Channel registers, Rate registers
+     - passing (27 recovered and 21 refused of 64 events on both builds)
+   * - ``recover_random``
+     - both
+     - Poisson pulses at 400 kcps a channel on the use-case settings with
+       random gates, peak windows up to 410 samples and random recovery
+       words (RECOVER clear one time in six, any CUT_BACK and FIT_LOG2,
+       RECOVER_MIN up to 59, margins up to 39 LSB, and fractions of a random
+       decay with their low bits disturbed). Every 10,000 cycles four channels
+       take new recovery words with a COMMIT, and short valid gaps and
+       over-range runs land on random lanes. Every record against the model
+       and the reason and RECOVERED counts of the run. Corners: 200 recovered
+       events and 10 refused by the falling-tail test.
+     - Pile-up recovery, Configuration and commit
+     - passing (422 recovered of 1,558 events on both builds)
    * - ``probe_random_faults``
      - both
      - Two segments of random sets and forests as in

@@ -529,14 +529,7 @@ void fault_stuck_rate(Harness& h) {
 void fault_pileup_tail(Harness& h) {
     h.reset();
     start_use_case(h);
-    const double base = double(h.model.index()) + 400;
-    for (int c = 0; c < kNumChannels; c++)
-        for (int k = 0; k < 4; k++) {
-            const int step = 4 * c + k;
-            const double at = base + 1000.0 * k + 61.0 * c;
-            h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, false));
-            h.lanes[size_t(c)].add_pulse(make_pulse(at + 13 + 186.0 * step / 63.0, 300 + 20 * step, false));
-        }
+    add_tail_pairs(h, double(h.model.index()) + 400, false);
     h.run(4000 + 61 * kNumChannels + 800);
     finish_checks(h);
     const HarmCount count = check_harm(h, true);

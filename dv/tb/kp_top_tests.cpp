@@ -14,6 +14,17 @@ Pulse make_pulse(double start, double amplitude, bool neutron) {
     return p;
 }
 
+void add_tail_pairs(Harness& h, double base, bool alternate_neutron) {
+    for (int c = 0; c < kNumChannels; c++)
+        for (int k = 0; k < 4; k++) {
+            const int step = 4 * c + k;
+            const double at = base + 1000.0 * k + 61.0 * c;
+            h.lanes[size_t(c)].add_pulse(make_pulse(at, 1500, false));
+            h.lanes[size_t(c)].add_pulse(
+                make_pulse(at + 13 + 186.0 * step / 63.0, 300 + 20 * step, alternate_neutron && step % 2));
+        }
+}
+
 void quiet_lanes(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[c] = Lane(named_seed("quiet" + std::to_string(c), h.seed), h.lanes[c].offset(), 0.0);

@@ -24,6 +24,11 @@ struct TopTestEntry {
 using Record = std::array<uint32_t, kRecordWords>;
 
 Pulse make_pulse(double start, double amplitude, bool neutron);
+
+// Four pairs a channel from base, 1,000 samples apart and 61 samples later on each channel: a 1500 LSB
+// gamma and a 300 to 1560 LSB pulse in its tail gates, gamma-like or, with alternate_neutron, every
+// other one neutron-like
+void add_tail_pairs(Harness& h, double base, bool alternate_neutron);
 void quiet_lanes(Harness& h);
 void start(Harness& h, uint32_t ring_bytes = 8192);
 void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes = 16384);

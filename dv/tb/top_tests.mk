@@ -65,6 +65,11 @@ TOP_MINIMAL += $(TOP_PROBES)
 TOP_FULL += rob_full:61 tree_command_zero:62
 TOP_MINIMAL += rob_full:61 tree_command_zero:62
 
+# Pile-up recovery against the model: pulse pairs and random settings
+TOP_TB += dv/tb/kp_top_tests_recover_smoke.cpp
+TOP_FULL += recover_smoke:99 recover_random:98
+TOP_MINIMAL += recover_smoke:99 recover_random:98
+
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
 $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$(TOP_TB),,$(call top_seed,$(test))))
