@@ -33,12 +33,13 @@ bool pile_up(const Pulse& pulse, const Pulse* own) {
     return own == nullptr || std::fabs(pulse.start - own->start) > kMerged;
 }
 
+// A recovered event uses the samples before its cut only, and the substitute after it
 int harm(const Harness& h, const Event& event) {
     const ChannelConfig& config = h.model.channel(event.channel).config;
     const int last_end = config.last_gate_end();
     if (last_end == INT_MIN) return 0;
     const int64_t first = event.t + config.first_gate_start();
-    const int64_t last = event.t + last_end;
+    const int64_t last = event.recovered() ? std::min(event.t + last_end, event.recovery.cut - 1) : event.t + last_end;
     const Lane& lane = h.lanes[size_t(event.channel)];
 
     int result = 0;
@@ -132,15 +133,21 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
                   model_missed);
     if (good_unflagged)
         h.bench.check(count.good_flagged == 0, "%d of %d good events flagged", count.good_flagged, count.good);
-    std::printf("harmed events %d, good events %d of which %d flagged\n", count.harmed, count.good,
-                count.good_flagged);
+    std::printf("harmed events %d (%d not REJECT, %d of them without a reason in the model), good events %d of which "
+                "%d flagged\n",
+                count.harmed, missed, model_missed, count.good, count.good_flagged);
     return count;
 }
 
 // Use-case settings on every channel, then the run
-void start_use_case(Harness& h, uint32_t ring_bytes = 16384) {
+void start_use_case(Harness& h, uint32_t ring_bytes = 16384, bool recover = false) {
     start_with(
-        h, [&h](int c, ChannelSetup& s) { s = use_case_channel(h.lanes[size_t(c)].offset()); }, ring_bytes);
+        h,
+        [&h, recover](int c, ChannelSetup& s) {
+            s = use_case_channel(h.lanes[size_t(c)].offset());
+            if (recover) set_recovery(s);
+        },
+        ring_bytes);
 }
 
 // Undershoot after the pulse drives the late tail gates negative: NEG_TAIL, never NEUTRON
@@ -563,10 +570,146 @@ void clean_use_case(Harness& h) {
     expect_corner(h, count.harmed >= 100, "piled-up events");
 }
 
-// Use case 2 acceptance: the six faults mixed into Poisson pulses at 1 Mcps on every channel
-void use_case_faults(Harness& h, int64_t cycles) {
+// A baseline ramp that starts inside the tail of a chosen pulse, with or without a second pulse there
+struct RampCase {
+    int channel;
+    double pulse;
+    double slope;
+    bool second;
+};
+
+// Ramps of +/-200 and +/-40 LSB over 400 samples, 10 to 60 samples after a pulse on channels 12 to 15, each
+// undone 1,500 samples later; on channels 12 and 13 a second pulse starts in the tail gate from RECOVER_MIN on
+std::vector<RampCase> ramps_after_trigger(Harness& h, int64_t first, int64_t last, const RecoverySettings& settings) {
+    constexpr int64_t kLength = 400;
+    constexpr double kSlopes[4] = {0.5, 0.1, -0.5, -0.1};
+    std::mt19937_64 random(named_seed("ramps", h.seed));
+    auto uniform = [&random](double low, double high) {
+        return low + (high - low) * double(random() >> 11) / double(uint64_t(1) << 53);
+    };
+    std::vector<RampCase> cases;
+    for (int c = 12; c < kNumChannels; c++) {
+        Lane& lane = h.lanes[size_t(c)];
+        const std::vector<Pulse> poisson = lane.pulses();
+        int k = 0;
+        for (int64_t at = first + 1000 + 250 * (c - 12); at < last - 4000; at += 5000 + int64_t(uniform(0, 2000))) {
+            const auto pulse = std::lower_bound(poisson.begin(), poisson.end(), double(at),
+                                                [](const Pulse& p, double start) { return p.start < start; });
+            if (pulse == poisson.end()) break;
+            const double slope = kSlopes[k++ % 4];
+            const int64_t ramp = int64_t(pulse->start) + int64_t(uniform(10, 60));
+            lane.add_fault(Fault{Fault::kRamp, ramp, ramp + kLength, 0, 0, slope, 0});
+            lane.add_fault(Fault{Fault::kRamp, ramp + kLength + 1500, ramp + 2 * kLength + 1500, 0, 0, -slope, 0});
+            const bool second = c < 14;
+            if (second)
+                lane.add_pulse(make_pulse(pulse->start + uniform(settings.recover_min, 199), uniform(300, 3000),
+                                          uniform(0, 1) < 0.4));
+            cases.push_back(RampCase{c, pulse->start, slope, second});
+        }
+    }
+    return cases;
+}
+
+// Recovery in use case 2: every event with a PU_IN edge is REJECT or RECOVERED, and none whose cut falls
+// before RECOVER_MIN is classified, by the model's edge and by where the stimulus put the pulses; a ramp
+// after the trigger is counted by outcome
+void check_recovery(Harness& h, const RecoverySettings& settings, const std::vector<RampCase>& ramps) {
+    std::map<std::pair<int, uint64_t>, Record> by_event;
+    for (const Record& record : h.received)
+        by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
+
+    int edges = 0, recovered = 0, too_early = 0, placed = 0, placed_early = 0, errors = 0;
+    std::map<std::pair<double, bool>, std::array<int, 5>> ramp_count;
+    for (const Event& event : h.model.events()) {
+        const auto found = by_event.find({event.channel, event.timestamp});
+        if (found == by_event.end()) continue;
+        const uint32_t* w = found->second.data();
+        const bool reject = KP_REC_CLASS(w) == KP_CLASS_REJECT;
+        const bool rescued = KP_REC_RECOVERED(w);
+        const ChannelConfig& config = h.model.channel(event.channel).config;
+        const int last_end = config.last_gate_end();
+        if (last_end == INT_MIN) continue;
+
+        // By the model's edge
+        if (event.recovery.verdict != kNoPileupEdge) {
+            edges++;
+            recovered += rescued;
+            if (!reject && !rescued && errors++ < 10)
+                std::printf("  channel %d t %lld: PU_IN edge at %lld, class %u without RECOVERED\n", event.channel,
+                            (long long)event.t, (long long)event.recovery.edge, KP_REC_CLASS(w));
+        }
+        if (event.recovery.verdict == kCutTooEarly) {
+            too_early++;
+            h.bench.check(reject, "channel %d t %lld: cut %lld before RECOVER_MIN, class %u", event.channel,
+                          (long long)event.t, (long long)event.recovery.cut, KP_REC_CLASS(w));
+        }
+
+        // By the stimulus: the first other pulse of the span, on a lane with no other fault there, that starts
+        // in the tail gate and stands clear of the pile-up threshold gives an edge by its second sample
+        const Lane& lane = h.lanes[size_t(event.channel)];
+        const int64_t span_first = event.t + config.first_gate_start();
+        const int64_t span_last = event.t + last_end;
+        bool faulted = lane.altered(span_first, span_last);
+        for (const Fault& f : lane.faults())
+            faulted |= f.kind != Fault::kRamp && f.kind != Fault::kUndershoot && f.last >= span_first &&
+                       f.first <= span_last;
+        const std::vector<Pulse>& pulses = lane.pulses();
+        const Pulse* own = own_pulse(pulses, event.t);
+        const Pulse* other = nullptr;
+        for (auto p = std::lower_bound(pulses.begin(), pulses.end(), double(event.t) - 8,
+                                       [](const Pulse& q, double start) { return q.start < start; });
+             p != pulses.end() && p->start <= double(span_last); ++p)
+            if (pile_up(*p, own) && p->amplitude >= kVisibleAmplitude) {
+                other = &*p;
+                break;
+            }
+        if (!faulted && own != nullptr && other != nullptr && other->amplitude >= 300 &&
+            other->start >= double(event.t + 13) && other->start <= double(span_last - 2)) {
+            placed++;
+            h.bench.check(reject || rescued, "channel %d t %lld: pulse at %.2f in the tail gate, class %u", event.channel,
+                          (long long)event.t, other->start, KP_REC_CLASS(w));
+            if (int64_t(std::ceil(other->start)) + 1 - settings.cut_back < event.t + settings.recover_min) {
+                placed_early++;
+                h.bench.check(reject, "channel %d t %lld: pulse at %.2f cuts before RECOVER_MIN, class %u",
+                              event.channel, (long long)event.t, other->start, KP_REC_CLASS(w));
+            }
+        }
+
+        // Ramps after the trigger
+        for (const RampCase& ramp : ramps)
+            if (ramp.channel == event.channel && own != nullptr && own->start == ramp.pulse) {
+                std::array<int, 5>& count = ramp_count[{ramp.slope, ramp.second}];
+                const bool harmed = harm(h, event) != 0;
+                count[0]++;
+                count[1] += harmed;
+                count[2] += rescued;
+                count[3] += harmed && !reject;
+                count[4] += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
+            }
+    }
+    h.bench.check(errors == 0, "%d events with a PU_IN edge neither REJECT nor RECOVERED", errors);
+    std::printf("PU_IN edges %d, recovered %d, cut before RECOVER_MIN %d; pulses placed in the tail gate %d, %d of them "
+                "cutting before RECOVER_MIN\n",
+                edges, recovered, too_early, placed, placed_early);
+    int ramp_harmed[2] = {};
+    for (const auto& [key, count] : ramp_count) {
+        std::printf("ramp of %+.1f LSB a sample after the trigger, %s second pulse: %d events, %d harmed, %d "
+                    "recovered, %d harmed and not REJECT, %d NEUTRON\n",
+                    key.first, key.second ? "with a" : "no", count[0], count[1], count[2], count[3], count[4]);
+        ramp_harmed[key.second] += count[1];
+    }
+    expect_corner(h, recovered >= 100 && too_early >= 10 && placed_early >= 10,
+                  "recovered events, and cuts before RECOVER_MIN");
+    expect_corner(h, ramp_harmed[0] >= 10 && ramp_harmed[1] >= 10,
+                  "ramps after the trigger harming events with and without a second pulse");
+}
+
+// Use case 2 acceptance: the six faults mixed into Poisson pulses at 1 Mcps on every channel. With recovery,
+// ramps after the trigger are added on the channels that have no fault of their own.
+void use_case_faults(Harness& h, int64_t cycles, bool recover = false) {
+    const RecoverySettings settings;
     h.reset();
-    start_use_case(h);
+    start_use_case(h, 16384, recover);
     const int64_t first = h.model.index() + 300;
     const int64_t last = first + cycles;
     std::mt19937_64 random(named_seed("faults", h.seed));
@@ -604,11 +747,13 @@ void use_case_faults(Harness& h, int64_t cycles) {
     h.lanes[3].add_fault(Fault{Fault::kStuckBit, first + cycles / 3 + 777, last + 1000, 6, 1, 0, 0});
     h.lanes[6].add_fault(Fault{Fault::kRamp, first + cycles / 2, first + cycles / 2 + 2000, 0, 0, 0.1, 0});
     h.lanes[7].add_fault(Fault{Fault::kRamp, first + cycles / 2, first + cycles / 2 + 20000, 0, 0, -0.01, 0});
+    const std::vector<RampCase> ramps = recover ? ramps_after_trigger(h, first, last, settings) : std::vector<RampCase>();
 
     h.run(uint64_t(cycles) + 500);
     finish_checks(h);
     const HarmCount count = check_harm(h, false);
     check_reason_counts(h);
+    if (recover) check_recovery(h, settings, ramps);
 
     uint64_t reasons[12] = {};
     for (const Event& event : h.model.events())
@@ -834,6 +979,7 @@ const TopTestEntry kTests[] = {
     {"fault_pileup_tail", fault_pileup_tail, 200000},
     {"clean_use_case", clean_use_case, 300000},
     {"use_case_faults", [](Harness& h) { use_case_faults(h, 200000); }, 800000},
+    {"use_case_faults_recover", [](Harness& h) { use_case_faults(h, 200000, true); }, 800000},
     {"fault_undershoot", fault_undershoot, 300000},
     {"fault_stuck_bit", fault_stuck_bit, 200000},
     {"fault_overrange_run", fault_overrange_run, 200000},

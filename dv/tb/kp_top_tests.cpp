@@ -14,6 +14,15 @@ Pulse make_pulse(double start, double amplitude, bool neutron) {
     return p;
 }
 
+void set_recovery(ChannelSetup& setup, const RecoverySettings& settings) {
+    const RecoveryFit fit = recovery_fit(settings.decay, settings.fit_log2);
+    setup.word[16] = KP_CH_RECOVER_ON | KP_CH_RECOVER_CUT_BACK(settings.cut_back) |
+                     KP_CH_RECOVER_FIT_LOG2(settings.fit_log2) | KP_CH_RECOVER_MIN(settings.recover_min);
+    setup.word[17] = uint32_t(settings.margin_lsb);
+    setup.word[18] = KP_CH_RECOVER_FIT(fit.fraction[0], fit.fraction[1]);
+    setup.word[19] = KP_CH_RECOVER_FIT(fit.fraction[2], fit.decay3);
+}
+
 void quiet_lanes(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[c] = Lane(named_seed("quiet" + std::to_string(c), h.seed), h.lanes[c].offset(), 0.0);
@@ -91,8 +100,16 @@ void single_pulse(Harness& h) {
         expect_corner(h, h.model.channel(c).triggers == 1, "one trigger on every channel");
 }
 
-void poisson_run(Harness& h, uint64_t cycles, int max_run, uint32_t coinc_window = 0) {
-    start(h, 16384);
+void poisson_run(Harness& h, uint64_t cycles, int max_run, uint32_t coinc_window = 0, bool recover = false) {
+    if (recover) {
+        h.reset();
+        start_with(h, [](int, ChannelSetup& s) {
+            s.word[11] = 40u << 16;
+            set_recovery(s);
+        });
+    } else {
+        start(h, 16384);
+    }
     h.axi.max_run = max_run;
     if (coinc_window != 0)
         h.expect_write(KP_COINC_WINDOW, coinc_window, false, "coincidence window");
@@ -104,6 +121,14 @@ void poisson_run(Harness& h, uint64_t cycles, int max_run, uint32_t coinc_window
     const uint32_t latency = h.read(KP_CLASS_LATENCY_MAX) & 0xFF;
     std::printf("class latency max %u cycles, %llu triggers\n", latency, (unsigned long long)h.model.triggers());
     h.bench.check(latency <= 40, "CLASS_LATENCY_MAX %u above 40", latency);
+    if (!recover) return;
+
+    size_t recovered = 0;
+    for (const Record& record : h.received)
+        recovered += KP_REC_RECOVERED(record.data());
+    std::printf("recovered %zu of %zu records (%.2f %%)\n", recovered, h.received.size(),
+                100.0 * double(recovered) / double(std::max<size_t>(h.received.size(), 1)));
+    expect_corner(h, recovered > 0, "recovered events");
 }
 
 void poisson(Harness& h) { poisson_run(h, 60000, 0); }
@@ -111,6 +136,12 @@ void poisson(Harness& h) { poisson_run(h, 60000, 0); }
 // On the full build the coincidence window is at its widest, which holds every
 // record longest in the reorder buffer
 void use_case_rate(Harness& h) { poisson_run(h, 2000000, 1000, kFullBuild ? KP_COINC_WINDOW_MAX : 0); }
+
+// The same with a pile-up threshold of 40 LSB and recovery on every channel, for pulses whose slow decay is
+// 40 samples
+void use_case_rate_recover(Harness& h) {
+    poisson_run(h, 2000000, 1000, kFullBuild ? KP_COINC_WINDOW_MAX : 0, true);
+}
 
 // Forest rate: Poisson pulses offered at 2 Mcps on each channel with a 100-sample long gate, so that
 // the sixteen channels together trigger at 16 Mcps or more, for at least 100,000 events
@@ -720,6 +751,7 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"single_pulse", {single_pulse, 200000}},
         {"poisson", {poisson, 600000}},
         {"use_case_rate", {use_case_rate, 6000000}},
+        {"use_case_rate_recover", {use_case_rate_recover, 6000000}},
         {"forest_rate", {forest_rate, 4000000}},
         {"close_two", {close_two, 300000}},
         {"close_six", {close_six, 300000}},

@@ -23,6 +23,19 @@ struct TopTestEntry {
 
 using Record = std::array<uint32_t, kRecordWords>;
 
+// Pile-up recovery as software sets it, with the fractions of a tail that decays over `decay` samples
+struct RecoverySettings {
+    int cut_back = 2;
+    int fit_log2 = 4;
+    int recover_min = 40;
+    int margin_lsb = 12;
+    double decay = 40.0;
+};
+
+// The use cases' pile-up threshold of 40 LSB with its pre-gate and post-gate windows, and recovery
+constexpr uint32_t kUseCasePileup = 255u | 64u << 8 | 40u << 16;
+void set_recovery(ChannelSetup& setup, const RecoverySettings& settings = {});
+
 Pulse make_pulse(double start, double amplitude, bool neutron);
 void quiet_lanes(Harness& h);
 void start(Harness& h, uint32_t ring_bytes = 8192);

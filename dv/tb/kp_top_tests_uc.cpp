@@ -1,4 +1,5 @@
 // Top-level tests of use cases 3 and 4, and the bank swap and close corners
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -50,7 +51,19 @@ ChannelSetup psd_channel(int offset_lsb) {
     return setup;
 }
 
-// Raw port samples of every channel, for the files the reference classifier reads
+// Recovery for the two slow decays of 30 and 40 samples: the extrapolation uses the decay between them, so
+// that it errs by about as much for either population
+ChannelSetup psd_recovery_channel(int offset_lsb) {
+    ChannelSetup setup = psd_channel(offset_lsb);
+    setup.word[11] = kUseCasePileup;
+    RecoverySettings settings;
+    settings.decay = 35.0;
+    set_recovery(setup, settings);
+    return setup;
+}
+
+// Raw port samples of every channel, for the files the reference classifier reads. With second pulses the
+// windows come from a copy of each lane that holds the first pulses alone and draws the same noise.
 class SampleTap {
   public:
     static constexpr int kBefore = 320;
@@ -60,22 +73,35 @@ class SampleTap {
     struct Window {
         uint8_t channel;
         uint8_t neutron;
-        uint16_t reserved0;
-        uint32_t reserved1;
+        uint16_t second_amplitude;
+        uint32_t second_offset;
         double start;
         double amplitude;
         int64_t first;
         uint16_t samples[kLength];
     };
 
-    SampleTap(Harness& h, const std::string& folder) : h_(h), out_(folder + "/pulses.bin", std::ios::binary) {
+    SampleTap(Harness& h, const std::string& folder, bool separate = false)
+        : h_(h), out_(folder + "/pulses.bin", std::ios::binary), separate_(separate) {
         h.bench.check(bool(out_), "cannot write %s/pulses.bin", folder.c_str());
+        if (separate)
+            for (int c = 0; c < kNumChannels; c++) {
+                alone_.push_back(h.lanes[size_t(c)]);
+                alone_.back().restart();
+            }
         h.after_edge.push_back([this]() { edge(); });
     }
 
-    // Pulses of one channel in time order
-    void expect(int channel, const std::vector<Pulse>& pulses) { pulses_[channel] = pulses; }
+    // Pulses of one channel in time order, each with its second pulse (amplitude 0 for none)
+    void expect(int channel, const std::vector<Pulse>& pulses, const std::vector<Pulse>& seconds = {}) {
+        pulses_[channel] = pulses;
+        seconds_[channel] = seconds;
+        if (separate_)
+            for (const Pulse& p : pulses)
+                alone_[size_t(channel)].add_pulse(p);
+    }
     uint64_t written() const { return written_; }
+    uint64_t compared() const { return compared_; }
 
     static uint16_t raw(const LaneSample& lane) {
         return uint16_t((lane.valid ? 0x8000 : 0) | (lane.overrange ? 0x4000 : 0) | (uint16_t(lane.x) & 0x3FFF));
@@ -85,7 +111,18 @@ class SampleTap {
     void edge() {
         const int64_t n = h_.model.index() - 1;
         for (int c = 0; c < kNumChannels; c++) {
-            history_[c][size_t(n & (kHistory - 1))] = raw(h_.lane_sample(c));
+            uint16_t sample = raw(h_.lane_sample(c));
+            if (separate_) {
+                // Where no second pulse reaches, the copy must give the port's own sample
+                const uint16_t alone = raw(alone_[size_t(c)].sample(n));
+                if (!second_reaches(c, n)) {
+                    h_.bench.check(alone == sample, "channel %d index %lld: lane copy 0x%04x, port 0x%04x", c,
+                                   (long long)n, alone, sample);
+                    compared_++;
+                }
+                sample = alone;
+            }
+            history_[c][size_t(n & (kHistory - 1))] = sample;
             auto& list = pulses_[c];
             while (next_[c] < list.size() && int64_t(std::floor(list[next_[c]].start)) + kAfter - 1 <= n) {
                 write(c, list[next_[c]], n);
@@ -94,10 +131,27 @@ class SampleTap {
         }
     }
 
+    // The lane drops a pulse 20 slow decays after its start, and not before the pulses ahead of it, so a
+    // second pulse is taken to reach 1,000 samples past its start
+    bool second_reaches(int channel, int64_t n) {
+        const auto& list = seconds_[channel];
+        size_t& first = live_second_[channel];
+        while (first < list.size() && (list[first].amplitude == 0 || list[first].start + kReach < double(n)))
+            first++;
+        for (size_t i = first; i < list.size() && list[i].start < double(n); i++)
+            if (list[i].amplitude > 0) return true;
+        return false;
+    }
+
     void write(int channel, const Pulse& pulse, int64_t n) {
         Window w{};
         w.channel = uint8_t(channel);
         w.neutron = pulse.neutron;
+        if (next_[channel] < seconds_[channel].size()) {
+            const Pulse& second = seconds_[channel][next_[channel]];
+            w.second_amplitude = uint16_t(std::lround(second.amplitude));
+            w.second_offset = second.amplitude > 0 ? uint32_t(std::lround(64 * (second.start - pulse.start))) : 0;
+        }
         w.start = pulse.start;
         w.amplitude = pulse.amplitude;
         w.first = int64_t(std::floor(pulse.start)) - kBefore;
@@ -109,12 +163,18 @@ class SampleTap {
     }
 
     static constexpr int kHistory = 1024;
+    static constexpr double kReach = 1000;
     Harness& h_;
     std::ofstream out_;
+    bool separate_;
+    std::vector<Lane> alone_;
     std::vector<Pulse> pulses_[kNumChannels];
+    std::vector<Pulse> seconds_[kNumChannels];
     size_t next_[kNumChannels] = {};
+    size_t live_second_[kNumChannels] = {};
     uint16_t history_[kNumChannels][kHistory] = {};
     uint64_t written_ = 0;
+    uint64_t compared_ = 0;
 };
 static_assert(sizeof(SampleTap::Window) == 32 + 2 * SampleTap::kLength, "window record layout");
 
@@ -137,6 +197,10 @@ void write_settings(const std::string& folder, const ChannelConfig& config, cons
     for (int g = 0; g < 5; g++)
         out << "  \"gate_" << names[g] << "\": [" << config.gate[g].start << ", " << config.gate[g].end << "],\n";
     out << "  \"gate_peak\": [" << config.peak.start << ", " << config.peak.end << "],\n";
+    out << "  \"recover\": " << (config.recover ? "true" : "false") << ",\n  \"cut_back\": " << config.cut_back
+        << ",\n  \"fit_log2\": " << config.fit_log2 << ",\n  \"recover_min\": " << config.recover_min
+        << ",\n  \"recover_margin\": " << config.recover_margin << ",\n  \"fractions\": [" << config.fraction[0] << ", "
+        << config.fraction[1] << ", " << config.fraction[2] << ", " << config.decay3 << "],\n";
     out << "  \"neutron_thr\": " << forest.neutron_thr << ",\n  \"gamma_thr\": " << forest.gamma_thr << ",\n";
     out << "  \"trees\": [\n";
     for (int t = 0; t < forest.trees; t++) {
@@ -151,12 +215,20 @@ void write_settings(const std::string& folder, const ChannelConfig& config, cons
     out << "  ]\n}\n";
 }
 
+// Second pulses in the tail gate of some first pulses, with recovery on
+struct PairOptions {
+    double share = 0;
+    double neutron_share = 0.4;
+};
+
 // Use case 3: the samples and records for the floating-point reference, and every record against the model
-void use_case_psd_run(Harness& h, int pulses_per_channel) {
+void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pairs = {}) {
     const std::string folder = test_folder(h);
+    const bool recover = pairs.share > 0;
+    auto channel_setup = [recover](int offset) { return recover ? psd_recovery_channel(offset) : psd_channel(offset); };
     h.reset();
     for (int c = 0; c < kNumChannels; c++)
-        h.configure_channel(c, psd_channel(h.lanes[c].offset()));
+        h.configure_channel(c, channel_setup(h.lanes[c].offset()));
     h.commit();
     const ForestBank forest = psd_forest();
     h.load_bank(1, forest);
@@ -166,30 +238,47 @@ void use_case_psd_run(Harness& h, int pulses_per_channel) {
 
     // Arrivals at least 600 samples apart plus an exponential gap of mean 200 (625 kcps a channel), so that
     // no pulse piles up in another's gates or baseline; 40 % neutrons, amplitudes from 100 LSB on a falling
-    // spectrum
-    SampleTap tap(h, folder);
+    // spectrum. A second pulse of 300 to 3,000 LSB, drawn from a stream of its own, starts at a uniform
+    // point of the tail gate from RECOVER_MIN on.
+    const ChannelConfig config = ChannelConfig::decode(channel_setup(0).word);
+    SampleTap tap(h, folder, recover);
     const int64_t first = h.model.index() + 400;
     int64_t last = first;
     const double scale = 1.0 / 18446744073709551616.0;
     for (int c = 0; c < kNumChannels; c++) {
         std::mt19937_64 random(named_seed("psd" + std::to_string(c), h.seed));
-        std::vector<Pulse> list;
+        std::mt19937_64 second_random(named_seed("psd_pair" + std::to_string(c), h.seed));
+        auto uniform = [&second_random, scale](double low, double high) {
+            return low + (high - low) * double(second_random()) * scale;
+        };
+        std::vector<Pulse> list, seconds;
         double time = double(first);
         for (int i = 0; i < pulses_per_channel; i++) {
             time += 600.0 - std::log((double(random()) + 1.0) * scale) * 200.0;
             Pulse p;
             p.start = time;
-            p.neutron = double(random()) * scale < 0.4;
+            p.neutron = double(random()) * scale < pairs.neutron_share;
             p.shape = p.neutron ? psd_neutron() : psd_gamma();
             p.amplitude = std::min(3000.0, 100.0 - 400.0 * std::log((double(random()) + 1.0) * scale));
             list.push_back(p);
             h.lanes[c].add_pulse(p);
+
+            Pulse second;
+            second.start = time;
+            second.amplitude = 0;
+            if (recover && uniform(0, 1) < pairs.share) {
+                second.start = time + uniform(config.recover_min, config.gate[2].end);
+                second.neutron = uniform(0, 1) < 0.4;
+                second.shape = second.neutron ? psd_neutron() : psd_gamma();
+                second.amplitude = uniform(300, 3000);
+                h.lanes[c].add_pulse(second);
+            }
+            seconds.push_back(second);
         }
-        tap.expect(c, list);
+        tap.expect(c, list, seconds);
         last = std::max(last, int64_t(time));
     }
-    write_settings(folder, ChannelConfig::decode(psd_channel(0).word), forest, h.seed,
-                   pulses_per_channel * kNumChannels);
+    write_settings(folder, config, forest, h.seed, pulses_per_channel * kNumChannels);
 
     while (h.model.index() < last + SampleTap::kAfter + 100)
         h.run(10000);
@@ -204,10 +293,31 @@ void use_case_psd_run(Harness& h, int pulses_per_channel) {
     std::printf("use case 3: %llu pulse windows, %zu records, files in %s\n", (unsigned long long)tap.written(),
                 h.received.size(), folder.c_str());
     h.bench.check(tap.written() == uint64_t(pulses_per_channel) * kNumChannels, "pulse windows missing");
+    if (!recover) return;
+
+    // Recovered events come only from pairs, and the lane copies kept step with the port
+    size_t recovered = 0, without_second = 0;
+    for (const Event& event : h.model.events()) {
+        if (!event.recovered()) continue;
+        recovered++;
+        const std::vector<Pulse>& pulses = h.lanes[size_t(event.channel)].pulses();
+        const auto after = std::upper_bound(pulses.begin(), pulses.end(), double(event.t),
+                                            [](double start, const Pulse& p) { return start < p.start; });
+        without_second += after == pulses.end() || after->start > double(event.recovery.edge);
+    }
+    std::printf("recovered events %zu, %llu samples compared with the lane copies\n", recovered,
+                (unsigned long long)tap.compared());
+    h.bench.check(without_second == 0, "%zu recovered events with no pulse between trigger and edge", without_second);
+    expect_corner(h, recovered > 0 && tap.compared() > 0, "recovered events, and samples compared with the copies");
 }
 
 void use_case_psd(Harness& h) { use_case_psd_run(h, 6500); }
 void use_case_psd_short(Harness& h) { use_case_psd_run(h, 120); }
+
+// Use case 3 with recovery: a second pulse on half the first pulses, and on every one of a run with equal
+// populations for the recovered-pair figures
+void use_case_psd_recover(Harness& h) { use_case_psd_run(h, 6500, PairOptions{0.5, 0.4}); }
+void recover_pairs(Harness& h) { use_case_psd_run(h, 3400, PairOptions{1.0, 0.5}); }
 
 // Corner tests
 
@@ -439,6 +549,8 @@ void reconfigure(Harness& h) { reconfigure_run(h, kFullBuild, kFullBuild ? 15000
 const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},
     {"use_case_psd_short", use_case_psd_short, 400000},
+    {"use_case_psd_recover", use_case_psd_recover, 8000000},
+    {"recover_pairs", recover_pairs, 4500000},
     {"bank_swap_edges", bank_swap_edges, 300000},
     {"close_order", close_order, 200000},
     {"reconfigure", reconfigure, 1500000},

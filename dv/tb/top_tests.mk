@@ -34,7 +34,7 @@ TOP_TESTS := single_pulse:1 register_reset:1 baseline_commit:1 poisson:2 close_t
     bank_swap:7 tree_load_rules:1 time_load:15 close_reasons:27 zero_total:28 \
     trigger_in_freeze:29 fault_undershoot:14 fault_stuck_bit:16 fault_overrange_run:17 \
     fault_drift:18 fault_baseline_ramp_after_trigger:19 fault_gap:20 fault_muon:22 \
-    fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26 \
+    fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26 use_case_faults_recover:26 \
     stuck_window_edges:33 fault_stuck_sweep:37 fault_stuck_loose:38
 TOP_FULL := $(TOP_TESTS)
 TOP_MINIMAL := $(TOP_TESTS) minimal_refused:1
@@ -110,17 +110,34 @@ top-long: $(foreach test,$(TOP_LONG),$(BUILD_DIR)/$(test)/status)
 # Top-level tests that also run under the second simulator (make sim)
 SIM_TESTS += top_single_pulse_min top_close_two_min
 
-# Use case 3 on the minimal model: the run, then the floating-point reference on its files
+# Use case 3 on the minimal model: the run, then the floating-point reference on its files. Outside CI,
+# with recovery on: use case 3 with a second pulse on half the pulses, and the recovered-pair figures.
 top_use_case_psd_short_min.args := +out=$(BUILD_DIR)/top_use_case_psd_short_min
 PSD_MODEL = $(call model_dir,top_use_case_psd_short_min)
-PSD_DIR := $(BUILD_DIR)/top_use_case_psd_min
 
-.PHONY: top-psd
-top-psd: build-top_use_case_psd_short_min
-	@mkdir -p $(PSD_DIR)
-	@ln -sfn $(abspath $(PSD_MODEL))/obj $(PSD_DIR)/obj
-	mk/run_test.sh 7200 $(PSD_DIR) $(PSD_DIR)/obj/Vdut +test=use_case_psd +seed=23 +out=$(PSD_DIR)
-	@tail -n 3 $(PSD_DIR)/run.log
-	@test "$$(cat $(PSD_DIR)/status)" = pass
-	@python3 dv/uc3/psd_reference.py --min-pulses 100000 $(PSD_DIR) > $(PSD_DIR)/reference.log; \
-	  code=$$?; cat $(PSD_DIR)/reference.log; exit $$code
+define PSD_RULE
+.PHONY: $(1)
+$(1): build-top_use_case_psd_short_min
+	@mkdir -p $(BUILD_DIR)/$(2)
+	@ln -sfn $$(abspath $$(PSD_MODEL))/obj $(BUILD_DIR)/$(2)/obj
+	mk/run_test.sh 7200 $(BUILD_DIR)/$(2) $(BUILD_DIR)/$(2)/obj/Vdut +test=$(3) +seed=23 +out=$(BUILD_DIR)/$(2)
+	@tail -n 3 $(BUILD_DIR)/$(2)/run.log
+	@test "$$$$(cat $(BUILD_DIR)/$(2)/status)" = pass
+	@python3 dv/uc3/$(4) $(5) $(BUILD_DIR)/$(2) > $(BUILD_DIR)/$(2)/reference.log; \
+	  code=$$$$?; cat $(BUILD_DIR)/$(2)/reference.log; exit $$$$code
+endef
+$(eval $(call PSD_RULE,top-psd,top_use_case_psd_min,use_case_psd,psd_reference.py,--min-pulses 100000))
+$(eval $(call PSD_RULE,top-psd-recover,top_use_case_psd_recover_min,use_case_psd_recover,recovery_reference.py,\
+    --mode mixed --gamma-limit 0.1 --min-pulses 100000))
+$(eval $(call PSD_RULE,recover-pairs,top_recover_pairs_min,recover_pairs,recovery_reference.py,\
+    --mode pairs --gamma-limit 0.5 --neutron-limit 5 --min-recovered 20000))
+
+# Use case 1 with recovery on both builds, outside CI
+$(eval $(call TOP_LONG_ENTRY,top_use_case_rate_recover_min,$(TOP_MIN_PARAMS),21,$(RTL_LIST.minimal)))
+$(eval $(call TOP_LONG_ENTRY,top_use_case_rate_recover,,21,$(RTL_LIST.full)))
+TOP_LONG_RECOVER := top_use_case_rate_recover_min top_use_case_rate_recover
+$(foreach test,$(TOP_LONG_RECOVER),$(eval $(call TEST_RULES,$(test),$(call model_dir,$(test)))))
+
+.PHONY: top-long-recover
+top-long-recover: $(foreach test,$(TOP_LONG_RECOVER),$(BUILD_DIR)/$(test)/status)
+	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TOP_LONG_RECOVER)

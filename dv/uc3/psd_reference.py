@@ -18,8 +18,8 @@ def window_dtype(length):
         [
             ("channel", "u1"),
             ("neutron", "u1"),
-            ("reserved0", "<u2"),
-            ("reserved1", "<u4"),
+            ("second_amplitude", "<u2"),
+            ("second_offset", "<u4"),
             ("start", "<f8"),
             ("amplitude", "<f8"),
             ("first", "<i8"),
@@ -36,6 +36,7 @@ def load(folder):
         "timestamp": words[:, 0].astype(np.int64) | (words[:, 1].astype(np.int64) & 0xFFFF) << 32,
         "channel": (words[:, 1] >> 22) & 0xF,
         "cls": (words[:, 1] >> 26) & 0x3,
+        "recovered": (words[:, 7] >> 12) & 0x1,
     }
     return settings, windows, records
 
