@@ -140,12 +140,12 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
 }
 
 // Use-case settings on every channel, then the run
-void start_use_case(Harness& h, uint32_t ring_bytes = 16384, bool recover = false) {
+void start_use_case(Harness& h, uint32_t ring_bytes = 16384, const RecoverySettings* recovery = nullptr) {
     start_with(
         h,
-        [&h, recover](int c, ChannelSetup& s) {
+        [&h, recovery](int c, ChannelSetup& s) {
             s = use_case_channel(h.lanes[size_t(c)].offset());
-            if (recover) set_recovery(s);
+            if (recovery != nullptr) set_recovery(s, *recovery);
         },
         ring_bytes);
 }
@@ -709,7 +709,7 @@ void check_recovery(Harness& h, const RecoverySettings& settings, const std::vec
 void use_case_faults(Harness& h, int64_t cycles, bool recover = false) {
     const RecoverySettings settings;
     h.reset();
-    start_use_case(h, 16384, recover);
+    start_use_case(h, 16384, recover ? &settings : nullptr);
     const int64_t first = h.model.index() + 300;
     const int64_t last = first + cycles;
     std::mt19937_64 random(named_seed("faults", h.seed));

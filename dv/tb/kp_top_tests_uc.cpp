@@ -51,13 +51,14 @@ ChannelSetup psd_channel(int offset_lsb) {
     return setup;
 }
 
-// Recovery for the two slow decays of 30 and 40 samples: the extrapolation uses the decay between them, so
-// that it errs by about as much for either population
+// Recovery extrapolates with the neutrons' slow decay of 40 samples. The forest tells the classes apart by
+// the slow component, and a neutron's is twice a gamma's share, so a neutron tail extrapolated with the
+// gammas' 30 samples loses more than a gamma tail gains with 40.
 ChannelSetup psd_recovery_channel(int offset_lsb) {
     ChannelSetup setup = psd_channel(offset_lsb);
     setup.word[11] = kUseCasePileup;
     RecoverySettings settings;
-    settings.decay = 35.0;
+    settings.decay = 40.0;
     set_recovery(setup, settings);
     return setup;
 }
@@ -239,7 +240,9 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
     // Arrivals at least 600 samples apart plus an exponential gap of mean 200 (625 kcps a channel), so that
     // no pulse piles up in another's gates or baseline; 40 % neutrons, amplitudes from 100 LSB on a falling
     // spectrum. A second pulse of 300 to 3,000 LSB, drawn from a stream of its own, starts at a uniform
-    // point of the tail gate from RECOVER_MIN on.
+    // point of the tail gate from RECOVER_MIN on. The pulse after a pair comes at least 1,000 samples after
+    // the first, because the restorer takes in the part of a large second pulse's tail that falls after the
+    // event, and 600 samples on the tail still moves the next baseline by a few LSB.
     const ChannelConfig config = ChannelConfig::decode(channel_setup(0).word);
     SampleTap tap(h, folder, recover);
     const int64_t first = h.model.index() + 400;
@@ -253,8 +256,9 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
         };
         std::vector<Pulse> list, seconds;
         double time = double(first);
+        double spacing = 600.0;
         for (int i = 0; i < pulses_per_channel; i++) {
-            time += 600.0 - std::log((double(random()) + 1.0) * scale) * 200.0;
+            time += spacing - std::log((double(random()) + 1.0) * scale) * 200.0;
             Pulse p;
             p.start = time;
             p.neutron = double(random()) * scale < pairs.neutron_share;
@@ -274,6 +278,7 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
                 h.lanes[c].add_pulse(second);
             }
             seconds.push_back(second);
+            spacing = second.amplitude > 0 ? 1000.0 : 600.0;
         }
         tap.expect(c, list, seconds);
         last = std::max(last, int64_t(time));
@@ -550,7 +555,7 @@ const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},
     {"use_case_psd_short", use_case_psd_short, 400000},
     {"use_case_psd_recover", use_case_psd_recover, 8000000},
-    {"recover_pairs", recover_pairs, 4500000},
+    {"recover_pairs", recover_pairs, 5000000},
     {"bank_swap_edges", bank_swap_edges, 300000},
     {"close_order", close_order, 200000},
     {"reconfigure", reconfigure, 1500000},
