@@ -16,11 +16,11 @@ Pulse make_pulse(double start, double amplitude, bool neutron) {
 
 void set_recovery(ChannelSetup& setup, const RecoverySettings& settings) {
     const RecoveryFit fit = recovery_fit(settings.decay, settings.fit_log2);
-    setup.word[16] = KP_CH_RECOVER_ON | KP_CH_RECOVER_CUT_BACK(settings.cut_back) |
+    setup.word[16] = KP_CH_RECOVER_ENABLE | KP_CH_RECOVER_CUT_BACK(settings.cut_back) |
                      KP_CH_RECOVER_FIT_LOG2(settings.fit_log2) | KP_CH_RECOVER_MIN(settings.recover_min);
     setup.word[17] = uint32_t(settings.margin_lsb);
-    setup.word[18] = KP_CH_RECOVER_FIT(fit.fraction[0], fit.fraction[1]);
-    setup.word[19] = KP_CH_RECOVER_FIT(fit.fraction[2], fit.decay3);
+    setup.word[18] = fit.fraction[0] | fit.fraction[1] << 16;
+    setup.word[19] = fit.fraction[2] | fit.decay3 << 16;
 }
 
 void quiet_lanes(Harness& h) {
