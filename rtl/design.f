@@ -13,7 +13,9 @@ rtl/kp_gate_stuck.v
 rtl/kp_gate.v
 rtl/kp_pu_edge.v
 rtl/kp_pu_slot.v
+rtl/kp_pu_cut.v
 rtl/kp_pu.v
+rtl/kp_recover.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
 rtl/kp_tree_eval.v

@@ -209,6 +209,8 @@
 `define KP_CFG_F2_LSB        608
 `define KP_CFG_R3_LSB        624
 `define KP_FRACTION_W        16
+// Samples from a peak to the pile-up edge that follows it, saturated
+`define KP_PEAK_AGE_W        6
 
 // Channel status, per channel
 `define KP_CH_STATUS_W       32
