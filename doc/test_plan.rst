@@ -209,8 +209,9 @@ integral negative, or the noise-free level (lane offset, ramps and the other
 pulses) stands more than 8 LSB from the event's frozen baseline. A pulse that
 starts within 3 samples of the event's own pulse merges with it and is no
 pile-up, and a pulse under 150 LSB is left out of the level, because its
-peak stays under the 40 LSB pile-up threshold. Every harmed event must be
-REJECT in its record and none may be NEUTRON. An event that is not harmed and
+peak stays under the 40 LSB pile-up threshold. A recovered event is judged on
+the indices of its span before its cut, because it reads none after. Every
+harmed event must be REJECT in its record and none may be NEUTRON. An event that is not harmed and
 has no other pulse from 8 samples before its pre-gate window to 8 samples
 after its shift samples is good, and where a test asks for it, no good event
 may carry a reason. The check prints how many harmed events the model itself
@@ -297,6 +298,168 @@ CI, where ``use_case_psd_short`` runs the same path on 1,920 pulses.
      - 0 %
      -
 
+Pile-up recovery runs
+~~~~~~~~~~~~~~~~~~~~~
+
+Four runs measure the targets of pile-up recovery on the use cases. Each turns
+recovery on for every channel, with the settings below, and checks every
+record against the model like the other top-level runs. We chose the settings
+as software would, from the pulse shapes and the noise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Setting
+     - Value
+     - Why
+   * - PU_THR
+     - 40 LSB
+     - The use cases' threshold. Use cases 2 and 3 keep the pre-gate and
+       post-gate windows of 255 and 64 samples, and use case 1 has neither.
+   * - CUT_BACK
+     - 2
+     - A second pulse of 300 LSB or more stands 40 LSB above the tail by its
+       first or second sample, so the cut falls before it starts and the
+       level window holds none of it.
+   * - FIT_LOG2
+     - 4
+     - Sixteen samples bring the 3 LSB noise of the level down to 0.75 LSB.
+   * - RECOVER_MIN
+     - 40
+     - The level window then starts at least 24 samples after the trigger,
+       where the fast component (3 samples) has fallen below 1 % of the slow
+       one, so the tail is one exponential.
+   * - RECOVER_MARGIN
+     - 12 LSB
+     - The lowest level since the peak lies up to three noise sigmas below
+       the tail, and a falling tail adds a few LSB between the level window
+       and the edge.
+   * - Decay
+     - 40 samples
+     - The slow decay of every pulse of use cases 1 and 2, and of the
+       neutrons of use case 3. Its gammas decay over 30 samples, but the
+       forest tells the classes apart by the slow component, and a neutron's
+       slow share is twice a gamma's. A neutron tail extrapolated with 30
+       samples therefore loses more than a gamma tail gains with 40.
+
+``recover_pairs`` (``make recover-pairs``) takes the arrival times and
+amplitudes of ``use_case_psd`` on 16 channels, 3,400 pulses each, with half of
+them neutron-like, and gives every first pulse a second pulse of 300 to 3,000
+LSB (40 % neutron-like) that starts at a uniform point from ``RECOVER_MIN`` to
+199 samples after the first, inside the tail gate. The pulse after a pair
+comes at least 1,000 samples after the first pulse. The restorer takes in the
+part of a large second pulse's tail that follows the event, and 600 samples
+after a 3,000 LSB neutron that still moves the next baseline by a few LSB,
+which costs the next event's neutrons several points whether or not it is
+recovered. The windows of ``pulses.bin`` come from a copy of each lane that
+holds the first pulses alone and draws the same noise, so the reference sees
+each first pulse as it would have arrived without its second. Where no second
+pulse reaches, the copy must give the port's own sample, and the run checks
+this at every index. A recovered event with no pulse between its trigger and
+its edge is an error. ``dv/uc3/recovery_reference.py`` takes the records with
+RECOVERED set and compares the share classed NEUTRON among the recovered
+gammas and among the recovered neutrons with the reference on the same
+pulses. It fails when the gammas exceed the reference by more than 0.5 point,
+when the neutrons fall more than 5 points below it, or when fewer than 20,000
+recovered events of a class were seen.
+
+``use_case_psd_recover`` (``make top-psd-recover``) is ``use_case_psd`` with
+recovery on and a second pulse, drawn the same way, on half the pulses, which
+is about the share of recovered events at 2 Mcps a channel. The script compares
+the gammas classed NEUTRON over every event the block classified, so
+REJECT left out and recovered events included, with the reference on the same
+pulses. It fails above 0.1 point, below 100,000 recorded pulses or without a
+recovered event.
+
+``use_case_faults_recover`` is ``use_case_faults`` with the same seed and
+recovery on. The stimulus also puts ramps of 0.5 and 0.1 LSB a sample, rising
+and falling, 10 to 60 samples after a pulse on channels 12 to 15, each taken
+back 1,500 samples later. Channels 12 and 13 get a second pulse in the tail
+gate from ``RECOVER_MIN`` on, while channels 14 and 15 only have the Poisson
+pulses. The harm check judges a recovered event on the samples before its cut
+only, because it reads none after. Every event whose model has a PU_IN edge
+must be REJECT or RECOVERED in its record, and every event whose model cut
+falls before ``RECOVER_MIN`` must be REJECT. From the stimulus alone, when the
+first other pulse of an event's span is 300 LSB or more and starts from
+``t + 13`` to two samples before the span's end, on a lane with no gap,
+saturation or stuck bit there, the event must be REJECT or RECOVERED. It must
+be REJECT when even an edge at the pulse's second sample puts the cut before
+``RECOVER_MIN``. The run prints the ramp events by slope, with how many were
+harmed, recovered, harmed and not REJECT, and NEUTRON.
+
+``use_case_rate_recover`` (both builds, ``make top-long-recover``) is use
+case 1 with the pile-up threshold at 40 LSB and recovery on. It needs zero
+reorder-buffer and ring drops and ``CLASS_LATENCY_MAX`` of at most 40, and
+prints the share of records with RECOVERED set.
+
+The figures below were measured on the RTL with the engine. Of the 54,400
+pairs of ``make recover-pairs``, 52,238 were recovered. The other 2,162 are
+REJECT with PU_IN: 1,269 whose second pulse starts within four samples of
+``RECOVER_MIN``, so that the cut falls before it, and 893 that fail the
+falling-tail test, 804 of them neutrons (median 1,165 LSB) whose tail still
+falls more than 12 LSB from the level window to the edge.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run, events
+     - Block
+     - Reference
+     - Limit
+   * - ``make recover-pairs``, recovered gammas classed NEUTRON (26,463)
+     - 0.212 %
+     - 0.257 %
+     - reference + 0.5
+   * - ``make recover-pairs``, recovered neutrons classed NEUTRON (25,775)
+     - 97.094 %
+     - 96.815 %
+     - reference - 5
+   * - ``make top-psd-recover``, classified gammas classed NEUTRON (59,006,
+       of which 30,250 recovered)
+     - 0.263 %
+     - 0.330 %
+     - reference + 0.1
+   * - ``make top-psd-recover``, recovered gammas alone (30,250)
+     - 0.212 %
+     - 0.311 %
+     -
+   * - ``make top-psd-recover``, recovered neutrons classed NEUTRON (19,727)
+     - 96.958 %
+     - 96.654 %
+     -
+
+``make top-psd-recover`` recorded 104,000 pulses, 51,954 of them with a second
+pulse, and recovered 49,977. ``make recover-pairs`` ran 4.1 million cycles in
+19 minutes and ``make top-psd-recover`` 6.5 million in 30 minutes, each on
+one core of the loaded machine.
+
+``use_case_faults_recover`` fails on both builds with the same records as
+the model. All of its PU_IN and ``RECOVER_MIN`` checks hold: 1,799 events
+have a PU_IN edge, 1,037 are recovered and 546 cut before ``RECOVER_MIN``,
+and the 1,219 events with a pulse placed in the tail gate (207 of them
+cutting too early) are REJECT or RECOVERED as required. But 32 of the 1,481
+harmed events are not REJECT and 15 of those are NEUTRON, and the model gives
+none of the 32 a reason. Every one is recovered, and a recovered event has no
+SHIFT test, which is what rejects these events without recovery:
+
+* 28 are ramps after the trigger on channels 12 to 15, with and without a
+  second pulse. A ramp that falls, or rises more slowly than the tail
+  falls, passes the falling-tail test, because the tail is still falling at
+  the cut.
+* One is the 0.1 LSB a sample ramp of channel 6, in progress 141 samples
+  before the trigger, which stays under ``DRIFT_SLOPE``.
+* Three have a second pulse 3.4 to 6.5 samples after their own, which gives
+  no edge before the first's peak, and a later pulse that is recovered. Only
+  the later pulse's edge counts, so the early one stays in the samples
+  before the cut.
+
+With a margin of 6 LSB instead of 12, 18 harmed events are not REJECT and 7
+are NEUTRON, all of them ramps but one of the early pile-ups, and only 711
+events are recovered. No setting removes the falling ramps and the early
+pile-up, so the test stays in the known issues.
+
 Running the tests
 -----------------
 
@@ -327,6 +490,8 @@ Long runs
 ``make top-long`` runs three tests on the models of the CI tests. The two on
 the minimal build and the forest rate took 12 minutes of wall time on a loaded
 machine, and the use case on the full build 5 more.
+``make top-long-recover`` runs use case 1 with recovery on both builds, in 9
+minutes on the minimal build and 10 on the full build, one core each.
 
 .. list-table::
    :header-rows: 1
@@ -347,6 +512,15 @@ machine, and the use case on the full build 5 more.
      - 105,183 triggers in 2,800,000 cycles (18.8 Mcps), every record
        checked, 0 ROB and ring drops, CLASS_LATENCY_MAX 20
      - 16 Mcps, 0 drops
+   * - ``use_case_rate_recover_min`` (recovery on)
+     - 41,395 records checked field by field, 8,763 of them recovered
+       (21.2 %), 0 ROB and ring drops, CLASS_LATENCY_MAX 19
+     - 0 drops, 40 cycles
+   * - ``use_case_rate_recover`` (full build, coincidence window 255,
+       recovery on)
+     - 41,394 records checked field by field, 8,771 of them recovered
+       (21.2 %), 0 ROB and ring drops, CLASS_LATENCY_MAX 19
+     - 0 drops, 40 cycles
 
 Tests on the netlist
 ~~~~~~~~~~~~~~~~~~~~
@@ -481,6 +655,14 @@ The build column gives the shipped builds a test runs on.
        cycles, zero ROB and ring drops, CLASS_LATENCY_MAX at most 40. Not in
        CI (``make top-long``).
      - Use case 1; DR1, DR11
+     - passing (section Long runs)
+   * - ``use_case_rate_recover``
+     - both
+     - ``use_case_rate`` with the pile-up threshold at 40 LSB and recovery on
+       every channel: zero ROB and ring drops, CLASS_LATENCY_MAX at most 40,
+       and the share of records recovered printed. Not in CI
+       (``make top-long-recover``).
+     - Pile-up recovery; use case 1
      - passing (section Long runs)
    * - ``close_two``
      - both
@@ -806,6 +988,15 @@ The build column gives the shipped builds a test runs on.
      - Use case 2
      - passing: every one of the 2,134 harmed events is REJECT in its record,
        none NEUTRON, and the reason counts equal the model's
+   * - ``use_case_faults_recover``
+     - both
+     - ``use_case_faults`` with recovery on every channel and ramps after the
+       trigger on channels 12 to 15 (section Pile-up recovery runs): every
+       harmed event REJECT and none NEUTRON, a recovered one judged before
+       its cut, every event with a PU_IN edge REJECT or RECOVERED, and none
+       whose cut falls before ``RECOVER_MIN`` classified.
+     - Pile-up recovery; use case 2
+     - failing (known issue): 32 harmed events not REJECT, 15 NEUTRON
    * - ``forest_rate``
      - full
      - Poisson pulses offered at 2 Mcps on each channel with a 100-sample
@@ -822,6 +1013,20 @@ The build column gives the shipped builds a test runs on.
        run of section Use case 3 reference (``make top-psd``, not in CI).
      - Use case 3
      - passing; full run 0.306 % against 0.298 %
+   * - ``use_case_psd_recover``
+     - minimal
+     - Use case 3 with recovery on and a second pulse on half the pulses,
+       against the reference on the first pulses alone. Not in CI
+       (``make top-psd-recover``).
+     - Pile-up recovery; use case 3
+     - passing, 0.263 % against 0.330 %
+   * - ``recover_pairs``
+     - minimal
+     - Recovered pairs of use case 3 against the reference on the first
+       pulses alone. Not in CI (``make recover-pairs``).
+     - Pile-up recovery
+     - passing, gammas 0.212 % against 0.257 %, neutrons 97.09 % against
+       96.82 %
    * - ``bank_swap_edges``
      - both
      - Six SWAPs, each among noise-free pulses on all sixteen channels one

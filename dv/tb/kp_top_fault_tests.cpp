@@ -102,7 +102,7 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
         by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
 
     HarmCount count;
-    int missed = 0, model_missed = 0;
+    int missed = 0, model_missed = 0, neutron = 0;
     for (const Event& event : h.model.events()) {
         const auto found = by_event.find({event.channel, event.timestamp});
         if (found == by_event.end()) continue;
@@ -110,6 +110,7 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
         const int damage = harm(h, event);
         if (damage != 0) {
             count.harmed++;
+            neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
             if (event.reasons == 0 && model_missed++ < 10)
                 std::printf("  channel %d t %lld harm 0x%x: no reason in the model either\n", event.channel,
                             (long long)event.t, damage);
@@ -133,9 +134,9 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
                   model_missed);
     if (good_unflagged)
         h.bench.check(count.good_flagged == 0, "%d of %d good events flagged", count.good_flagged, count.good);
-    std::printf("harmed events %d (%d not REJECT, %d of them without a reason in the model), good events %d of which "
-                "%d flagged\n",
-                count.harmed, missed, model_missed, count.good, count.good_flagged);
+    std::printf("harmed events %d (%d not REJECT, %d NEUTRON, %d without a reason in the model), good events %d of "
+                "which %d flagged\n",
+                count.harmed, missed, neutron, model_missed, count.good, count.good_flagged);
     return count;
 }
 

@@ -58,6 +58,9 @@ Longer runs stay outside CI:
 ```
 make top-long              # use case 1 on both builds and the forest rate at the top level
 make top-psd               # use case 3 against the floating-point reference in dv/uc3 (NumPy)
+make top-psd-recover       # the same with pile-up recovery and a second pulse on half the pulses
+make recover-pairs         # recovered pile-up pairs of use case 3 against the same reference
+make top-long-recover      # use case 1 with pile-up recovery on both builds
 make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
 make live-time-step-long   # the same with STEP_ARM set
 make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
@@ -175,17 +178,21 @@ requirements.
 | Use case 1 on the minimal build: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,625 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
 | Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
 | Use case 1 on the full build with every unit in and the coincidence window at its widest (W = 255), same stimulus | 41,401 records checked field by field (multiplicity and veto included), 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long` |
+| Use case 1 with pile-up recovery on (pile-up threshold 40 LSB), both builds, same stimulus | 41,395 (minimal) and 41,394 (full) records checked field by field, 21.2 % of them recovered, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long-recover` |
 | Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
 | Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
+| Use case 2 with pile-up recovery on, plus ramps of 0.1 and 0.5 LSB a sample, rising and falling, after the trigger on four channels | every event with a PU_IN edge REJECT or RECOVERED, none cutting before `RECOVER_MIN` classified; but 32 of 1,481 harmed events are classified and 15 of them NEUTRON (ramps after the trigger, a slow ramp under `DRIFT_SLOPE`, early pile-up without an edge before a recovered pulse), as in the model | every affected event flagged, none NEUTRON | `make test-top_use_case_faults_recover` (failing, known issue) |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
 | Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
 | Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (96 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Bit 2 sticking and coming free every 500 to 3,000 samples on one channel at 1 Mcps, with NOISE_BITS 3 | all 171 harmed events STUCK (40 of them by the hold window alone); no event flagged by the window among 1,798 on clean lanes at 3 and 2 LSB noise, and at 1.5 LSB with NOISE_BITS 2 | every affected event flagged, no good event flagged | `make test-trig_stuck_loose` |
 | Use case 2, bits 2 to 12 sticking and coming free every 500 to 3,000 samples at 1 Mcps, wherever the pulses are | all 361 harmed events REJECT, none NEUTRON; 313 carry STUCK and the 48 others are rejected by another reason, SHIFT among them | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_loose` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
+| Pile-up recovery on use case 3: 54,400 first pulses, each with a second pulse of 300 to 3,000 LSB from `RECOVER_MIN` to the end of the tail gate, against the NumPy classifier on the first pulses alone | recovered gammas classed NEUTRON 0.212 % against 0.257 % (26,463 gammas), recovered neutrons classed NEUTRON 97.09 % against 96.82 % (25,775 neutrons) | gammas at most 0.5 point above, neutrons at most 5 points below, 20,000 of each | `make recover-pairs` |
+| Use case 3 with pile-up recovery and a second pulse on half the pulses | classified gammas classed NEUTRON 0.263 % against 0.330 % (59,006 gammas, 30,250 of them recovered) | at most 0.1 point above the reference | `make top-psd-recover` |
 | Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024), level re-arm alone (`STEP_ARM` clear), against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 14 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
 | Use case 3 live time as above, full build | worst 0.92%, 17 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
 | Use case 3 live time as above, long run | worst 0.155% over four intervals of 1,000,000 cycles, 21 of 64 channel intervals over 0.1% (seed 23; 0.67% before the tail hold) | 0.1% on every channel and interval | `make live-time-long` |
