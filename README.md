@@ -25,6 +25,20 @@ The RTL is Verilog-2005 in `rtl/`, the testbenches are C++ on Verilator in
  APB -> kp_csr: registers, shadows and commits, bank swaps, time base, PPS, IRQ
 ```
 
+## Release 1.0
+
+Release 1.0, tagged `v1.0`, is the first release of the block. It contains
+every unit of the requirements on both shipped builds, with the features listed
+under What works. Its results, layouts and known issues below were measured on
+the release RTL, commit 42f3e41, unless a row names another commit whose RTL of
+that unit is the same. The whole block was not laid out as one (see Layout).
+
+The channel settings with which each use case was measured are given in
+`doc/interface.rst`, section Use-case settings. Use case 3's live time holds
+within 0.1% at 2 Mcps per channel with `STEP_ARM` set. With the level re-arm
+alone it misses, and those four runs stay in the test suite as known failures
+(see Known issues).
+
 ## Documents
 
 | Document | Contents |
@@ -143,22 +157,21 @@ the top level on both builds. Each line below has its own tests (see
 
 Synthesis keeps each unit apart (`make synth-full`, `make synth-minimal`, ASAP7
 slow corner, 2,000 ps), so the cells of each unit can be counted. The figures
-below are cells and registers of one instance. The unit rows were counted before
-the step arm and the hold window were added to the channel, and the whole-block
-row on the current RTL.
+below are cells and registers of one instance, counted on the release RTL
+(42f3e41).
 
 | Unit | Instances | Cells, full | Registers, full | Cells, minimal | Memory macros |
 |---|---|---|---|---|---|
-| `kp_channel` | 16 | 31,159 | 9,004 | 30,845 | none |
-| `kp_tree` | 1 | 85,504 | 13,274 | 85,377 | 4 x fakeregfile_128x64 (tree tables) |
-| `kp_rob` | 1 | 20,842 | 4,473 | 19,162 | 4 x fakeregfile_64x64 (payload) |
-| `kp_dma` | 1 | 28,481 | 9,340 | 20,419 | none |
-| `kp_csr` | 1 | 38,303 | 10,030 | 38,198 | none |
-| `kp_rate` | 1 | 35,401 | 9,759 | 33,878 | none |
-| `kp_hist` | 1 | 41,127 | 9,014 | 4,606 | 128 x fakeram7_2048x39 full, 96 minimal |
-| `kp_coinc` | 1 | 6,823 | 1,219 | left out | none |
-| `kp_wave` | 1 | 13,062 | 2,968 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
-| whole block | | 783,558 | 210,269 | 720,274 | 144 full, 104 minimal |
+| `kp_channel` | 16 | 32,290 | 9,387 | 32,867 | none |
+| `kp_tree` | 1 | 84,816 | 13,274 | 86,389 | 4 x fakeregfile_128x64 (tree tables) |
+| `kp_rob` | 1 | 20,781 | 4,473 | 19,136 | 4 x fakeregfile_64x64 (payload) |
+| `kp_dma` | 1 | 28,858 | 9,340 | 20,539 | none |
+| `kp_csr` | 1 | 38,426 | 10,030 | 38,683 | none |
+| `kp_rate` | 1 | 35,183 | 9,759 | 33,810 | none |
+| `kp_hist` | 1 | 41,138 | 9,014 | 4,609 | 128 x fakeram7_2048x39 full, 96 minimal |
+| `kp_coinc` | 1 | 6,816 | 1,219 | left out | none |
+| `kp_wave` | 1 | 12,964 | 2,966 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
+| whole block | | 786,053 | 210,267 | 729,412 | 144 full, 104 minimal |
 
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
@@ -202,21 +215,21 @@ requirements.
 | Baseline under pulses that peak between half the arm threshold and the threshold (30 to 45 LSB against `ARM_THR` 50, one per 250 to 350 samples), `FREEZE_HALF` set | 0.360 LSB from the lane on average (6.123 LSB with the bit clear) | no pulse in the average | `make test-fe_freeze_half` |
 | Sustained retire rate | 0.499 records per cycle | 0.5 | `make test-rob_rate` |
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
-| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 120 ps to spare (783,558 cells), each unit built for 1,800 ps, with the step arm and the hold window in the channel | 0 ps or better | `make synth-full` |
-| Minimal build, the same | met with 75 ps to spare (720,274 cells) | 0 ps or better | `make synth-minimal` |
+| Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 109 ps to spare (786,053 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
+| Minimal build, the same | met with 118 ps to spare (729,412 cells) | 0 ps or better | `make synth-minimal` |
 | Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
 | Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
-| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 868 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
-| Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_tree` |
-| Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 995 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rob` |
-| Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 771 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_dma` |
-| Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 577 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr` |
-| Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 654 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_wave` |
-| Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 427 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_hist` |
-| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 776 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_rate` |
-| Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
+| Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 702 ps, no endpoint under 200 ps, on 529f626 | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_tree` |
+| Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 935 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_rob` |
+| Timing margin of `kp_dma` at 2,000 ps, slow corner, built for speed | worst slack 875 ps, no endpoint under 200 ps, on 323b7a8 | 200 ps on every endpoint | `make margin TOP=kp_dma` |
+| Timing margin of `kp_csr` at 2,000 ps, slow corner, built for speed | worst slack 531 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_csr` |
+| Timing margin of `kp_wave` at 2,000 ps, slow corner, built for speed | worst slack 857 ps, no endpoint under 200 ps, on 323b7a8 | 200 ps on every endpoint | `make margin TOP=kp_wave` |
+| Timing margin of `kp_hist` at 2,000 ps, slow corner, built for speed | worst slack 427 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_hist` |
+| Timing margin of `kp_rate` at 2,000 ps, slow corner, built for speed | worst slack 776 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_rate` |
+| Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
-| Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met at 2,000 ps, 12,885 cells, among them 2,968 registers and 8 memory macros | 0 ps or better | `make synth-full TOP=kp_wave` |
+| Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met with 201 ps to spare, 12,793 cells, 8 of them memory macros, on 323b7a8 | 0 ps or better | `make synth-full TOP=kp_wave` |
 | CI from a clean clone (lint, elaboration, 240 tests with coverage of which four are known failures, 38 mutant rows, six proofs with their cover tasks and their simulator twins on ten tests) on 8 cores | 1,863 s | about 30 minutes | `bash .ci/run` |
 | Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,834 of 2,834 lines) | 90% | `make coverage` |
 | Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,059 of 1,060 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
@@ -264,18 +277,18 @@ two buffers. The times are wall-clock times on a shared 8-core machine with
 3 cores for the layout (`PNR_CORES=3`), and they moved by a factor of four
 with the load of the machine.
 
-| Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Measured by |
-|---|---|---|---|---|---|---|---|---|---|
-| `kp_channel` | 32,061 / 50,778 | 6,133 | 288 / 0 | 5.9 / 0 | 0, 0 | 3 min | pass with an x of the RTL taken as any value (`EQUIV_GOLDEN_X=dont_care`), 15 s | pass / pass | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
-| `kp_rob` | 20,580 / 40,377 | 5,101 | 786 / 0 | 5.0 / 0 | 0, 0 | 5 min | pass, 75 s | pass / pass | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
-| `kp_dma` | 28,138 / 47,420 | 5,857 | 692 / 0 | 6.9 / 0 | 0, 0 | 8 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
-| `kp_csr` | 33,186 / 53,338 | 5,620 | 511 / 0 | 7.6 / 0 | 0, 0 | 7 min | pass, 71 s | pass / pass | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
-| `kp_rate` | 33,775 / 50,081 | 6,120 | 433 / 0 | 7.2 / 0 | 0, 0 | 8 min | pass, 2 min | pass / pass | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
-| `kp_coinc` | 6,018 / 8,708 | 975 | 854 / 0 | 5.4 / 0 | 0, 0 | 4 min | pass, 22 s | pass / pass | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
-| `kp_wave` | 12,848 / 20,922 | 4,850 | 897 / 0 | 7.0 / 0 | 0, 0 | 5 min | pass, 27 s | pass / pass | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
-| `kp_hist` | 39,852 / 70,133 | 441,666 | 282 / 0 | 1.2 / 0 | 0, 0 | 15 min | pass, 47 s | pass / pass | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
-| `kp_tree` (16 slots) | 56,194 / 77,368 | 9,714 | 282 / 0 | 4.6 / 0 | 0, 0 | 8 min | pass, 3 min | pass / pass | `make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make reset-x-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16` (also `NETLIST=synth`) |
-| `kp_tree` | 88,246 / 125,336 | 14,843 | 263 / 0 | 3.3 / 0 | 0, 0 | 9 min | pass, 82 s | pass / pass | `make pnr-full TOP=kp_tree OR_SEED=2`, `make equiv-full TOP=kp_tree`, `make reset-x-full TOP=kp_tree` (also `NETLIST=synth`) |
+| Unit | Cells, synthesis / layout | Cell area, um^2 | Setup WNS / TNS at WC, ps | Hold WNS / TNS at BC, ps | Router DRC, unrouted nets | Layout time | Equivalence, routed | Reset from X, synthesized / routed | Commit | Measured by |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `kp_channel` | 31,931 / 50,747 | 6,128 | 244 / 0 | 5.4 / 0 | 0, 0 | 4 min | pass, 37 s | pass / pass | 529f626 | `make pnr-full TOP=kp_channel`, `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| `kp_rob` | 20,580 / 40,377 | 5,101 | 786 / 0 | 5.0 / 0 | 0, 0 | 5 min | pass, 75 s | pass / pass | 69e7c42 | `make pnr-full TOP=kp_rob`, `make equiv-full TOP=kp_rob`, `make reset-x-full TOP=kp_rob` (also `NETLIST=synth`) |
+| `kp_dma` | 28,275 / 47,783 | 5,867 | 639 / 0 | 7.7 / 0 | 0, 0 | 3.5 min | pass, 22 s | pass / pass | 323b7a8 | `make pnr-full TOP=kp_dma`, `make equiv-full TOP=kp_dma`, `make reset-x-full TOP=kp_dma` (also `NETLIST=synth`) |
+| `kp_csr` | 33,122 / 54,108 | 5,656 | 502 / 0 | 7.1 / 0 | 0, 0 | 4 min | pass, 42 s | pass / pass | 7c9100f | `make pnr-full TOP=kp_csr`, `make equiv-full TOP=kp_csr`, `make reset-x-full TOP=kp_csr` (also `NETLIST=synth`) |
+| `kp_rate` | 33,775 / 50,081 | 6,120 | 433 / 0 | 7.2 / 0 | 0, 0 | 8 min | pass, 2 min | pass / pass | f18889d | `make pnr-full TOP=kp_rate`, `make equiv-full TOP=kp_rate`, `make reset-x-full TOP=kp_rate` (also `NETLIST=synth`) |
+| `kp_coinc` | 6,018 / 8,708 | 975 | 854 / 0 | 5.4 / 0 | 0, 0 | 4 min | pass, 22 s | pass / pass | 69e7c42 | `make pnr-full TOP=kp_coinc`, `make equiv-full TOP=kp_coinc`, `make reset-x-full TOP=kp_coinc` (also `NETLIST=synth`) |
+| `kp_wave` | 12,793 / 20,952 | 4,841 | 888 / 0 | 5.0 / 0 | 0, 0 | 4.5 min | pass, 11 s | pass / pass | 323b7a8 | `make pnr-full TOP=kp_wave`, `make equiv-full TOP=kp_wave`, `make reset-x-full TOP=kp_wave` (also `NETLIST=synth`) |
+| `kp_hist` | 39,852 / 70,133 | 441,666 | 282 / 0 | 1.2 / 0 | 0, 0 | 15 min | pass, 47 s | pass / pass | f18889d | `make pnr-full TOP=kp_hist`, `make equiv-full TOP=kp_hist`, `make reset-x-full TOP=kp_hist` (also `NETLIST=synth`) |
+| `kp_tree` (16 slots) | 56,194 / 77,368 | 9,714 | 282 / 0 | 4.6 / 0 | 0, 0 | 8 min | pass, 3 min | pass / pass | f18889d | `make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`, `make reset-x-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16` (also `NETLIST=synth`) |
+| `kp_tree` | 88,246 / 125,336 | 14,843 | 263 / 0 | 3.3 / 0 | 0, 0 | 9 min | pass, 82 s | pass / pass | 182e6cc | `make pnr-full TOP=kp_tree OR_SEED=2`, `make equiv-full TOP=kp_tree`, `make reset-x-full TOP=kp_tree` (also `NETLIST=synth`) |
 
 The cell counts and areas after layout include the memory macros of
 `kp_rob` (4), `kp_tree` (4), `kp_wave` (8) and `kp_hist` (128). Every row
@@ -284,13 +297,11 @@ slots in place of 32 (`UNIT_PARAMS=NUM_SLOTS=16`). At full size `kp_tree`
 routed every net with the router's default seed but left 12 violations along
 the pin edge of one table macro on M4 (end-of-line and metal spacing, and
 two shorts on which extraction stopped). With the detailed router's seed set
-to 2 (`OR_SEED=2`) it routed clean. The rows of `kp_dma`, `kp_rate`,
-`kp_hist` and the 16-slot `kp_tree` were run on commit f18889d,
-`kp_channel` and the full-size `kp_tree` on 182e6cc and the others on
-69e7c42, and no unit's RTL changed between the commit of its run and
-182e6cc. Since then the front end (`kp_fe`, within `kp_channel`) and the
-channel registers (`kp_csr_channel`, within `kp_csr`) have changed, so those
-two rows are of the RTL of their commits.
+to 2 (`OR_SEED=2`) it routed clean. Each row names the commit it ran on. The
+RTL of each unit is the same at that commit as in the release (42f3e41), so
+every row is a layout of the released unit. The rows of `kp_channel`,
+`kp_csr`, `kp_dma` and `kp_wave` were run again for the release, because their
+RTL had changed since their earlier rows.
 
 Both synthesized builds of the whole block also leave reset with every
 control output known (`make reset-x-full NETLIST=synth` and
@@ -331,9 +342,8 @@ Not run:
 | Intermittent stuck bit | The hold window sees a bit inside the noise that sticks or comes free inside a span, but a higher bit (5 to 12) that does so often leaves only a step or a spike, which no rule sees. SHIFT rejects most such events, and at the seed of `make test-top_fault_stuck_loose` all of them, but not every one: a bit 11 or 12 stuck at 1 whose step triggers an event of its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a spike, can give an event without a reason, and it can be NEUTRON (channel 9 of the binary of `make test-top_fault_stuck_loose_min` run with `+seed=42`; doc/design.rst, section Intermittent stuck bits). The hold window itself is only sound for bits inside the noise, so `NOISE_BITS` must follow the lane's noise (`make test-trig_stuck_loose`). |
 | STUCK on pile-up at the end of a span | The span verdict assumes that the event's own pulse decays inside the span. A second pulse that starts in the last one to four samples of the span can jump over a whole block of a middle bit, so that this bit keeps one value while a higher bit changes, and an event on a clean lane gets STUCK. The event also has PU_IN, so it is REJECT either way, but it is counted under the wrong reason. The stuck tests report it as a STUCK on a clean lane at some seeds, for example the binary of `make test-top_fault_stuck_loose_min` run with `+seed=44` (channel 15). |
 | Step rules and pulse shape | The fall rule assumes that a pulse falls by less than half its height between two samples. A detector with a faster decay at 500 MS/s would see its own large pulses flagged STUCK when they stay inside one block of a bit. Both step rules are off with `PU_THR` at 0. |
-| Equivalence of the routed `kp_channel` | The routed channel is proved equal to its RTL only with an x of the RTL taken as any value of the netlist (`make equiv-full TOP=kp_channel EQUIV_GOLDEN_X=dont_care`, 15 s), which is how equivalence checkers commonly read x. With x kept free the checker found no relation between the registers within 3,600 s, with or without the reset named, and also with registers that the reset leaves unset taken as any value after it. The x comes from the pulse delay line of `kp_gate`, a memory of 74 flops whose read address can pass its last entry only from a power-up state, where the RTL reads x. Every other unit passed with x kept free. |
 | Gate-level model of the whole block | The second simulator's own check of its build gave no verdict on either whole-block netlist, so the gate-level model is checked only by the tests themselves, and a planted fault on an AXI data bit was caught. Verilator, which would give an independent model, was not run on the whole block: on `kp_rob` alone (20,600 cells) it took 32 s and 690 MB to verilate and 51 s to compile, and the builds are 34 and 37 times larger. The bound checkers do not run on a netlist, since it has none of the signals they watch. No test has run on a routed netlist of the whole block, which has no layout. |
 | Layout of `kp_tree` | At full size `kp_tree` routes clean only with the detailed router's seed set to 2 (`make pnr-full TOP=kp_tree OR_SEED=2`). The default seed left 12 violations at the pin edge of one table macro, and under the earlier constraints, which timed the ports from the clock port, the unit did not route at all (1,080 violations and unrouted nets). No seed but these two has been tried. |
-| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 120 ps and the minimal build by 75 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
+| Timing margins before layout | Both builds meet 2,000 ps in the synthesis estimate, the full build by 109 ps and the minimal build by 118 ps, with each unit built for 1,800 ps. Built for 2,000 ps, the balanced synthesis trades spare time for area until each unit's slack is near zero, and the whole block's slack then moved between -271 ps and +8 ps from one small change of the RTL or of the synthesis settings to the next, so that figure is not a margin (see `tools/README.rst`). The paths those runs ended on were shortened in the RTL: the trace ring's issue sums in `kp_dma` and the alarm window count in `kp_rate`. Built for speed under the synthesis constraints, each unit in the results table leaves at least 427 ps with no endpoint under 200 ps. The worst path of `kp_hist` ends in one gate that drives the address of 16 memory macros with a slew far over the library's limit, which layout repairs, so its figure is low rather than high. Built whole (`make margin TOP=kp_top`, run before the margin build took the synthesis constraints), the block's worst slack read -1,302 ps with 3,627 endpoints under 200 ps, because that build leaves wide nets to layout unbuffered (thousands of nets over the library's slew limit, such as one gate driving the addresses of 48 histogram macros) while the report still times them. Its own estimate with those buffers put the block's period at 1,517 ps. The unit figures stand in for the block, with the paths between units budgeted by the 400 ps port delays of the constraints. These figures rest on estimated wires, before layout. |
 
 The team's tools and which step each runs are listed in `tools/README.rst`.
