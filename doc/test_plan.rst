@@ -317,9 +317,9 @@ jobs on the shared machine, the two models included.
 Long runs
 ~~~~~~~~~
 
-``make top-long`` runs three tests on the models of the CI tests. The two on
-the minimal build and the forest rate took 12 minutes of wall time on a loaded
-machine, and the use case on the full build 5 more.
+``make top-long`` runs three tests on the models of the CI tests. On the
+release RTL (42f3e41) the three took 16 minutes of wall time together on a
+loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -329,7 +329,7 @@ machine, and the use case on the full build 5 more.
      - Result
      - Target
    * - ``use_case_rate_min``
-     - 41,625 records checked field by field, 0 ROB and ring drops,
+     - 41,400 records checked field by field, 0 ROB and ring drops,
        CLASS_LATENCY_MAX 19
      - 0 drops, 40 cycles
    * - ``use_case_rate`` (full build, coincidence window 255)
@@ -337,7 +337,7 @@ machine, and the use case on the full build 5 more.
        CLASS_LATENCY_MAX 19
      - 0 drops, 40 cycles
    * - ``forest_rate``
-     - 105,183 triggers in 2,800,000 cycles (18.8 Mcps), every record
+     - 103,319 triggers in 2,800,000 cycles (18.45 Mcps), every record
        checked, 0 ROB and ring drops, CLASS_LATENCY_MAX 20
      - 16 Mcps, 0 drops
 
@@ -372,6 +372,20 @@ load.
      - Result
      - Model build
      - Runs
+   * - minimal, 42f3e41 (release 1.0)
+     - 729,412 cells, 193,775 of them registers
+     - 74 tests. 72 pass, and the two known failures (``live_time_min`` and
+       ``live_time_offset_min``) fail as they do on the RTL. Every log
+       matches the RTL run's.
+     - 51 s, 4.0 GB peak
+     - 1,025 s in all, one after another, at most 69 MB each
+   * - full, 42f3e41 (release 1.0)
+     - 786,053 cells, 210,267 of them registers
+     - 74 tests. 72 pass, and the two known failures (``live_time`` and
+       ``live_time_offset``) fail as they do on the RTL. Every log matches
+       the RTL run's.
+     - 57 s, 4.5 GB peak
+     - 2,090 s in all, one after another, at most 61 MB each
    * - minimal, d7cfe9c
      - 694,586 cells, 187,647 of them registers
      - 67 tests. 64 pass, and the three known failures

@@ -185,12 +185,12 @@ requirements.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Use case 1 on the minimal build: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,625 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
+| Use case 1 on the minimal build: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,400 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
 | Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
 | Use case 1 on the full build with every unit in and the coincidence window at its widest (W = 255), same stimulus | 41,401 records checked field by field (multiplicity and veto included), 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long` |
 | Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
-| Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 105,183 triggers (18.8 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
+| Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 103,319 triggers (18.45 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
@@ -217,8 +217,8 @@ requirements.
 | Record rate through AXI, always ready / ready half the time | 0.500 / 0.248 records per cycle | 0.25 at half ready | `make test-dma_rate` |
 | Full build, setup slack at 2,000 ps, slow corner, synthesis estimate, units kept apart | met with 109 ps to spare (786,053 cells), each unit built for 1,800 ps | 0 ps or better | `make synth-full` |
 | Minimal build, the same | met with 118 ps to spare (729,412 cells) | 0 ps or better | `make synth-minimal` |
-| Top-level tests on the synthesized netlist of the minimal build (694,586 cells) in the second simulator, from random state, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, every run log the same as the RTL run's; model built in 200 s with 3.8 GB, runs of at most 66 MB | one top-level test passes | `make gate-test-minimal TEST=all` |
-| Top-level tests on the synthesized netlist of the full build (767,906 cells), the same way, at d7cfe9c | 64 of 67 pass and the 3 known failures fail as on the RTL, 66 run logs the same as the RTL run's (the RTL run of the 67th timed out under load); model built in 261 s with 4.3 GB, runs of at most 58 MB | one top-level test passes | `make gate-test-full TEST=all` |
+| Top-level tests on the synthesized netlist of the minimal build (729,412 cells) in the second simulator, from random state | 72 of 74 pass and the 2 known failures (`live_time_min`, `live_time_offset_min`) fail as on the RTL, every run log the same as the RTL run's; model built in 51 s with 4.0 GB, runs 1,025 s in all, at most 69 MB each | one top-level test passes | `make gate-test-minimal TEST=all` |
+| Top-level tests on the synthesized netlist of the full build (786,053 cells), the same way | 72 of 74 pass and the 2 known failures (`live_time`, `live_time_offset`) fail as on the RTL, every run log the same as the RTL run's; model built in 57 s with 4.5 GB, runs 2,090 s in all, at most 61 MB each | one top-level test passes | `make gate-test-full TEST=all` |
 | Timing margin of `kp_channel` at 2,000 ps, slow corner, built for speed | worst slack 702 ps, no endpoint under 200 ps, on 529f626 | 200 ps on every endpoint | `make margin TOP=kp_channel` |
 | Timing margin of `kp_tree` at 2,000 ps, slow corner, built for speed | worst slack 434 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_tree` |
 | Timing margin of `kp_rob` at 2,000 ps, slow corner, built for speed | worst slack 935 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_rob` |
@@ -230,9 +230,9 @@ requirements.
 | Timing margin of `kp_coinc` at 2,000 ps, slow corner, built for speed | worst slack 952 ps, no endpoint under 200 ps, on 7c9100f | 200 ps on every endpoint | `make margin TOP=kp_coinc` |
 | Use case 5: traces under Poisson traffic on all 16 channels, prescales 0 to 16, six trace shapes, AXI ready low in runs of up to 200 cycles on both rings | 436 traces compared bit for bit with the port samples, 2,490 records with CAPTURED checked | every sample matches | `make test-top_capture_poisson` |
 | Waveform capture alone (`kp_wave`, two engines and the history), slow corner, synthesis estimate | met with 201 ps to spare, 12,793 cells, 8 of them memory macros, on 323b7a8 | 0 ps or better | `make synth-full TOP=kp_wave` |
-| CI from a clean clone (lint, elaboration, 240 tests with coverage of which four are known failures, 38 mutant rows, six proofs with their cover tasks and their simulator twins on ten tests) on 8 cores | 1,863 s | about 30 minutes | `bash .ci/run` |
-| Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,834 of 2,834 lines) | 90% | `make coverage` |
-| Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,059 of 1,060 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
+| CI from a clean clone with an empty HOME (lint, elaboration, 241 tests with coverage of which four are known failures, 38 mutant rows, six proofs with their cover tasks and their simulator twins on ten tests) on 8 cores shared with layout and netlist runs | 2,726 s | about 30 minutes | `bash .ci/run` |
+| Line coverage of the RTL, every test merged, 4 exclusions with reasons | 100.0% (2,848 of 2,848 lines) | 90% | `make coverage` |
+| Branch coverage of the RTL (arms of `if` and `?:` in procedural code), the same run | 99.9% (1,067 of 1,068 arms, the missing one the saturation of TREE_FAULTS) | 90% | `make coverage` |
 | Cover points of the test plan (requirements corners, use-case outcomes, drops) | 35 of 35 reached | every point | `make coverage` |
 | Mutant rows (deliberate test bugs on copies of the RTL), 38 rows over every unit | 33 killed, 2 waived, 3 proved equivalent | every row killed, at most 2 waived | `make mutants` |
 | Surviving mutant rows M027 and M036 against the design, Yosys equivalence passes with the changed register unmatched, and M032 on a miter with reset in the first cycle, k-induction at depth 3 | all three equivalent, M032 in 5 to 11 minutes | proved equivalent or killed | `make mutant-proofs` |
