@@ -155,6 +155,14 @@ the top level on both builds. Each line below has its own tests (see
   and class and veto counts, global reason, drop and elapsed counts, all
   copied to a latched set in one cycle at each PPS edge, and the neutron rate
   alarm.
+- Pile-up recovery (`kp_recover` and the cut search `kp_pu_cut` in every
+  channel), added after release 1.0 and off after reset: an event whose tail
+  carries a second pulse keeps its features up to a cut before that pulse, and
+  from the cut on reads an exponential extrapolation of its own tail, formed
+  from a level of 1 to 16 samples and four programmed fractions on one
+  three-stage product. It is classified like any other event, marked
+  RECOVERED in its record and counted per channel in the latched rate set.
+  See the section Pile-up recovery below.
 
 ## Size
 
@@ -330,10 +338,41 @@ Not run:
   with the paths between units budgeted by the port delays of the
   constraints.
 
+## Pile-up recovery
+
+Pile-up recovery by tail extrapolation, the first feature of the later work,
+was built after the release (`doc/interface.rst`, section Pile-up recovery,
+and `doc/design.rst`). With `CH_RECOVER.RECOVER` clear, as after reset, every
+event is judged as in release 1.0, and every test of the release passes
+unchanged. The figures below were measured on the RTL of commit 554b13a, the
+first with the whole feature. The rows of the results table that name
+recovery were measured there too. The other rows of the results and layout
+tables are those of the release and were not run again.
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
+| Directed recovery tests on both builds: the cut at `RECOVER_MIN` - 1, `RECOVER_MIN` and the last span sample, `CUT_BACK` 0 and 15, `FIT_LOG2` 0 and 4, gaps and over-range in the level window and after the cut, saturated and third pulses, a stuck bit at each of the 32 indices before the cut, the falling-tail margin on both sides, ramps after the trigger with and without a second pulse, negative levels, commits, bank swaps and resets in mid-recovery, the new registers | all 14 runs pass, every record equal to the model's and to the test's own replay of the rules; every ramp event REJECT, every stuck bit STUCK | every event as the specification predicts | `make test-top_recover_cut` and the other `top_recover_*` tests |
+| Random recovery settings and gates under Poisson pulses, with commits, gaps and over-range | 422 of 1,558 events recovered on each build, every record equal to the model's | every record as the model predicts | `make test-top_recover_random` |
+| Synthesis of `kp_channel` with recovery, slow corner | met with 197 ps to spare, 37,138 cells, 11,071 registers (31,931 and 9,379 in the release) | 0 ps or better | `make pnr-full TOP=kp_channel` (its synthesis step) |
+| Layout of `kp_channel` with recovery | 59,656 cells, 7,202 um^2, setup WNS 233 ps and hold WNS 5.2 ps with no negative TNS, no router DRC, no unrouted net, 4.5 min | clean at WC and BC | `make pnr-full TOP=kp_channel` |
+| Routed `kp_channel` with recovery against its RTL, and reset from X | equivalent with x free, 37 s; reset from X passes on the synthesized and the routed netlist | pass | `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| Timing margin of `kp_channel` with recovery, built for speed | worst slack 662 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Timing margins of `kp_csr` and `kp_rate` with the new registers and counts | worst slack 563 ps and 808 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr`, `make margin TOP=kp_rate` |
+| Minimal build with recovery, synthesis estimate | met with 108 ps to spare (821,662 cells) | 0 ps or better | `make synth-minimal` |
+| Full build with recovery, synthesis estimate | missed by 33 ps at the default effort (888,225 cells), on a counter of the record ring in `kp_dma` that the feature does not touch; met with 59 ps to spare at effort 3 (868,106 cells) | 0 ps or better | `make synth-full`, `make synth-full SYNTH_EFFORT=3` |
+| Mutant rows on the new lines (M043 to M048) | 5 killed, M045 proved equivalent on a reset miter | every row killed or proved | `make mutants`, `make mutant-proofs` |
+
+Recovery costs about 5,200 cells and 1,700 registers a channel, most of them a
+43-sample history of the live stream in the engine and a 9-deep level line,
+which let the cut search run nine cycles behind the live stream, where the
+trigger is already known.
+
 ## Known issues
 
 | Item | Reason |
 |---|---|
+| Use case 2 with pile-up recovery | With recovery on, 32 of 1,481 harmed events of the use-case-2 mix are classified and 15 of them are NEUTRON (`make test-top_use_case_faults_recover`, a known failure on both builds). A recovered event has no SHIFT test, and the falling-tail test lets through a baseline ramp after the trigger that falls, or rises more slowly than the tail falls (28 events), a ramp of 0.1 LSB a sample under `DRIFT_SLOPE` (1), and early pile-up that gives no edge before a later pulse is recovered (3). The model predicts the same records, so the design follows the specification. The recovery rules need a check of their own for these, and until then recovery must not be enabled where a bad event must never be NEUTRON. |
+| Full-build synthesis with recovery | The full build with recovery misses 2,000 ps by 33 ps in the synthesis estimate at the default effort, on a 32-bit counter of the record ring that the feature does not change and that leaves 875 ps when `kp_dma` is built for speed. At effort 3 it meets with 59 ps to spare. The default settings were not changed. |
 | Live time of use case 3 with `STEP_ARM` clear | With the level re-arm alone live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Pulses under the arm threshold | The level freeze starts at `ARM_THR`, or at half of it with `FREEZE_HALF`, so a pulse that never reaches that level, and cannot arm, is averaged into the baseline with its whole area. Pulses of 30 to 45 LSB against `ARM_THR` 50, one per 300 samples, move the baseline by 6.1 LSB with the bit clear and 0.36 LSB with it set (`make test-fe_freeze_half`). Pulses under half the threshold are not caught by either. |
