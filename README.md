@@ -361,6 +361,7 @@ tables are those of the release and were not run again.
 | Minimal build with recovery, synthesis estimate | met with 108 ps to spare (821,662 cells) | 0 ps or better | `make synth-minimal` |
 | Full build with recovery, synthesis estimate | missed by 33 ps at the default effort (888,225 cells), on a counter of the record ring in `kp_dma` that the feature does not touch; met with 59 ps to spare at effort 3 (868,106 cells) | 0 ps or better | `make synth-full`, `make synth-full SYNTH_EFFORT=3` |
 | Mutant rows on the new lines (M043 to M048) | 5 killed, M045 proved equivalent on a reset miter | every row killed or proved | `make mutants`, `make mutant-proofs` |
+| CI from a clean clone with an empty HOME on commit e484678: lint, elaboration, 272 tests with coverage (six known failures, the four level-only live-time runs and use case 2 with recovery on both builds), 44 mutant rows, the proofs and their twins, on 8 cores | 2,202 s; lines 100.0% (2,989 of 2,989), branches 99.9% (1,131 of 1,132), 38 of 38 cover points; 38 rows killed, 2 waived, 4 proved equivalent | about 30 minutes; 90% of lines and branches; every row killed or proved, at most 2 waived | `bash .ci/run` |
 
 Recovery costs about 5,200 cells and 1,700 registers a channel, most of them a
 43-sample history of the live stream in the engine and a 9-deep level line,
