@@ -737,6 +737,12 @@ above.
    * - ``F2``, ``R3``
      - ``CH_RECOVER_FIT23[15:0]``, ``[31:16]``
      - Third fraction and the decay over three samples, the same units.
+   * - ``CHECK_MARGIN``
+     - ``CH_RECOVER_CHECK[13:0]``
+     - Margin of the decay test, in LSB. 0 turns the test off.
+   * - ``R32``
+     - ``CH_RECOVER_CHECK[31:16]``
+     - Decay over 32 samples, unsigned, in units of 2^-16.
 
 **Cut and level.** Let ``n`` be the first index of the event's span at which
 the pile-up inspector finds a PU_IN edge, that is an edge in ``t + S`` to
@@ -755,7 +761,8 @@ recovered when all of these hold:
 * ``c >= t + RECOVER_MIN``;
 * ``p < c - L``, so the qualifying peak lies before the level window;
 * every index from ``c - L`` to ``c - 1`` has ``v = 1``;
-* ``A <= m + 64*RECOVER_MARGIN``, so the tail is still falling at the cut.
+* ``A <= m + 64*RECOVER_MARGIN``, so the tail is still falling at the cut;
+* when ``CHECK_MARGIN`` is not 0, the decay test below passes.
 
 Otherwise the event has PU_IN as without recovery, and only the first edge
 counts: a later edge in the span never starts a recovery. The falling-tail test
@@ -763,6 +770,34 @@ keeps a baseline ramp that starts after the trigger from being extrapolated.
 Such a ramp gives an edge with no second pulse, and its level stands well above
 the lowest point of the tail before it, while a real second pulse starts from a
 level at or near that lowest point.
+
+**Decay test.** A ramp that falls, or rises more slowly than the tail falls,
+passes the falling-tail test, and so does a slow ramp that the drift test at
+the trigger cannot see. Its level still carries the ramp, and the extrapolation
+spreads that error over the rest of the span. The decay test compares the
+level with the tail 32 samples earlier, where the ramp had added less or
+nothing. The check level over the ``L`` samples that end 32 samples before the
+level window is
+
+``K = floor((y[c-L-32] + ... + y[c-33]) / L)``
+
+rounded towards minus infinity like ``A``. With ``CHECK_MARGIN`` not 0, the
+test passes when all of these hold:
+
+* ``p < c - L - 32``, so the qualifying peak lies before the check window;
+* every index from ``c - L - 32`` to ``c - 33`` has ``v = 1``;
+* ``|A - floor(K * R32 / 2^16)| <= 64*CHECK_MARGIN``.
+
+With ``CHECK_MARGIN`` 0 the test is off, and these three conditions do not
+apply. On a clean tail that decays by ``r`` a sample towards the frozen
+baseline, ``K * r^32`` is the level the window at the cut should read, so the
+difference is noise. A baseline that moves by ``b`` between the two windows
+adds about ``b`` to it, and an offset that was already there when the check
+window was taken adds ``(1 - r^32)`` of itself. For the use-case pulses with
+3 LSB noise and ``L`` 16 the difference has an rms of about 1 LSB, so a margin
+of 4 LSB stands about four standard deviations clear of it. The fast component of the first
+pulse must have died out before the check window, so ``RECOVER_MIN`` should be
+at least ``L + 32`` plus a few fast decay times.
 
 **Substitute.** From the cut on, the event's samples are
 
@@ -774,12 +809,13 @@ five integrals, peak, rise and tot) reads ``z[k]`` in place of ``y[k]`` at
 every index ``k >= c``, whether or not ``v[k] = 1``. Indices before ``c`` are
 read as usual. For a tail that decays by ``r`` a sample, software writes
 
-``Fj = round(2^16 * r^(h+j))`` and ``R3 = round(2^16 * r^3)``, clamped to
-65535, with ``h = (L + 1)/2``
+``Fj = round(2^16 * r^(h+j))``, ``R3 = round(2^16 * r^3)`` and
+``R32 = round(2^16 * r^32)``, clamped to 65535, with ``h = (L + 1)/2``
 
 the distance from the centre of the level window to the cut. For example, a
 40-sample decay (``r = exp(-1/40)``) with ``FIT_LOG2`` 3 gives ``h = 4.5``,
-``F0 = 58563``, ``F1 = 57117``, ``F2 = 55707`` and ``R3 = 60801``.
+``F0 = 58563``, ``F1 = 57117``, ``F2 = 55707``, ``R3 = 60801`` and
+``R32 = 29447``.
 
 **Flags of a recovered event.** A recovered event has PU_IN clear and
 RECOVERED set (record bit 236). Some of its close-time flags judge only the
@@ -806,7 +842,11 @@ whose tail reads 120 LSB at index 1089, falling to a lowest level of 103 LSB
 at 1096, and a second pulse that stands 40 LSB above that level at
 ``n = 1100`` give ``c = 1098``. ``A`` is the mean of ``y[1090..1097]``, and
 with a margin of 10 LSB the event is recovered when ``A`` is at most 113 LSB.
-Its integrals then read ``z`` from index 1098 to 1199.
+Its integrals then read ``z`` from index 1098 to 1199. With the decay test on,
+the check window is 1058 to 1065, the qualifying peak must come before 1058,
+and with ``R32 = 29447`` and a ``K`` of 250 LSB the level must lie within
+``CHECK_MARGIN`` of 112.3 LSB (``floor(16000 * 29447 / 2^16) = 7189`` in 1/64
+LSB).
 
 Late fields
 ~~~~~~~~~~~
@@ -1802,7 +1842,7 @@ Global registers
 Channel registers
 ~~~~~~~~~~~~~~~~~
 
-Offsets are from the channel's page. Registers up to ``0x4C`` are shadows
+Offsets are from the channel's page. Registers up to ``0x50`` are shadows
 (section Configuration and commit) and read back the shadow.
 
 .. list-table::
@@ -1921,6 +1961,12 @@ Offsets are from the channel's page. Registers up to ``0x4C`` are shadows
      - RW
      - 0
      - ``[15:0]`` F2, ``[31:16]`` R3 (unsigned, 2^-16).
+   * - ``0x50``
+     - CH_RECOVER_CHECK
+     - RW
+     - 0
+     - ``[13:0]`` CHECK_MARGIN (LSB, 0 turns the decay test off),
+       ``[31:16]`` R32 (unsigned, 2^-16).
    * - ``0x60``
      - CH_LANE_STATUS
      - W1C
