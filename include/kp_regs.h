@@ -78,6 +78,7 @@
 #define KP_CH_RECOVER_MARGIN    0x44u
 #define KP_CH_RECOVER_FIT01     0x48u
 #define KP_CH_RECOVER_FIT23     0x4Cu
+#define KP_CH_RECOVER_CHECK     0x50u
 #define KP_CH_LANE_STATUS       0x60u
 #define KP_CH_BASELINE          0x64u
 
@@ -107,6 +108,7 @@
 #define KP_CH_RECOVER_FIT_LOG2_MAX 4u
 #define KP_CH_MARGIN(m)         ((m) & 0x3FFFu)
 #define KP_CH_FRACTIONS(low, high) ((((unsigned)(low)) & 0xFFFFu) | ((((unsigned)(high)) & 0xFFFFu) << 16))
+#define KP_CH_CHECK(margin, r32) ((((unsigned)(margin)) & 0x3FFFu) | ((((unsigned)(r32)) & 0xFFFFu) << 16))
 #define KP_LANE_STUCK_MASK      0x3FFFu
 #define KP_LANE_OVR_FAULT       (1u << 16)
 #define KP_LANE_GAP_SEEN        (1u << 17)
