@@ -1,6 +1,6 @@
 // Channel register pages: configuration shadows, commit and lane status
 //
-// Each channel has twenty shadow words that the channel reads straight from
+// Each channel has twenty-one shadow words that the channel reads straight from
 // ch_cfg_shadow when it takes a committed set. COMMIT marks every channel
 // pending and a channel clears its own bit with ch_cfg_take. Bits that no field
 // names are not stored and read 0. A gate or peak window word with an offset
@@ -68,7 +68,9 @@ module kp_csr_channel (
   localparam [31:0] MASK_RECOVER = 32'h03FF_07F1;
   localparam [31:0] MASK_MARGIN = 32'h0000_3FFF;
   localparam [31:0] MASK_FIT = 32'hFFFF_FFFF;
+  localparam [31:0] MASK_CHECK = 32'hFFFF_3FFF;
   localparam [CFG_W-1:0] CFG_MASK = {
+    MASK_CHECK,
     MASK_FIT,
     MASK_FIT,
     MASK_MARGIN,

@@ -153,9 +153,9 @@
 `define KP_SCORE_W           8
 `define KP_SCORE_SUM_W       11
 
-// Channel configuration, twenty 32-bit words per channel
-`define KP_CH_CFG_WORDS      20
-`define KP_CH_CFG_W          640
+// Channel configuration, twenty-one 32-bit words per channel
+`define KP_CH_CFG_WORDS      21
+`define KP_CH_CFG_W          672
 `define KP_CFG_ENABLE        0
 `define KP_CFG_PADDLE        1
 `define KP_CFG_CAPTURE       2
@@ -209,8 +209,10 @@
 `define KP_CFG_F2_LSB        608
 `define KP_CFG_R3_LSB        624
 `define KP_FRACTION_W        16
+`define KP_CFG_CHECK_MARGIN_LSB 640
+`define KP_CFG_R32_LSB       656
 // Samples from a peak to the pile-up edge that follows it, saturated
-`define KP_PEAK_AGE_W        6
+`define KP_PEAK_AGE_W        7
 
 // Channel status, per channel
 `define KP_CH_STATUS_W       32

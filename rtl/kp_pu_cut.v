@@ -39,8 +39,9 @@ module kp_pu_cut #(
   localparam OFFSET_W = `KP_OFFSET_W;
   localparam AGE_W = `KP_PEAK_AGE_W;
 
-  // Ages reach past the 64 samples that a pre-trigger window can span
-  localparam SINCE_W = 7;
+  // Ages saturate at 127, past the 64 samples that a pre-trigger window can
+  // span and past the 63 that the decay test asks of a qualifying peak
+  localparam SINCE_W = AGE_W;
   localparam [SINCE_W-1:0] SINCE_FULL = {SINCE_W{1'b1}};
   localparam [SINCE_W-1:0] SINCE_ONE = 1;
   localparam [REL_W-1:0] REL_ONE = 1;
@@ -128,11 +129,10 @@ module kp_pu_cut #(
   end
 
   // The edge, its offset, the age of its peak and the detector's reference
-  reg                 cut_valid_reg;
-  reg  [OFFSET_W-1:0] cut_offset_reg;
-  reg  [   AGE_W-1:0] cut_peak_age_reg;
-  reg  [ LEVEL_W-1:0] cut_level_reg;
-  wire                age_full = |since_peak_reg[SINCE_W-1:AGE_W];
+  reg                cut_valid_reg;
+  reg [OFFSET_W-1:0] cut_offset_reg;
+  reg [   AGE_W-1:0] cut_peak_age_reg;
+  reg [ LEVEL_W-1:0] cut_level_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -145,7 +145,7 @@ module kp_pu_cut #(
   always @(posedge clk) begin
     if (hit) begin
       cut_offset_reg   <= rel_reg[OFFSET_W-1:0];
-      cut_peak_age_reg <= age_full ? {AGE_W{1'b1}} : since_peak_reg[AGE_W-1:0];
+      cut_peak_age_reg <= since_peak_reg;
       cut_level_reg    <= rise_level;
     end
   end

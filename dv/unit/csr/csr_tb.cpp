@@ -27,7 +27,7 @@
 namespace {
 
 constexpr int kChannels = 16;
-constexpr int kCfgWords = 20;
+constexpr int kCfgWords = 21;
 constexpr int kIrqBits = 12;
 constexpr int kTimeLag = TB_TIME_LAG;
 constexpr uint32_t kIrqMask = (1u << kIrqBits) - 1u;
@@ -73,7 +73,8 @@ constexpr std::array<uint32_t, kCfgWords> kCfgFields = {
         KP_CH_RECOVER_MIN(0x3FF),
     KP_CH_MARGIN(0x3FFF),
     0xFFFFFFFFu,
-    0xFFFFFFFFu};
+    0xFFFFFFFFu,
+    KP_CH_CHECK(0x3FFF, 0xFFFF)};
 constexpr uint32_t kCtrlReset = KP_CH_CTRL_BL_LOG2(4);
 constexpr uint32_t kLaneFields = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LANE_GAP_SEEN;
 constexpr uint32_t kBaselineFields = 0xFFFFFu;
