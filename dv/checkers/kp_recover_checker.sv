@@ -10,9 +10,11 @@ module kp_recover_checker #(
     input logic busy,
     input logic running,
     input logic go,
+    input logic decide,
     input logic decision,
     input logic out_on,
     input logic mul_issue,
+    input logic check_issue,
     input logic sub_valid
 );
 
@@ -41,6 +43,17 @@ module kp_recover_checker #(
     end
   end
 
+  // The verdict of the tracked edge has been formed
+  logic decided;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || take || (edge_valid && !busy)) begin
+      decided <= 1'b0;
+    end else if (decide) begin
+      decided <= 1'b1;
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -55,9 +68,11 @@ module kp_recover_checker #(
   a_edge_when_idle :
   assert property (edge_valid |-> !busy);
 
-  // At most one recovery per event
+  // At most one recovery per event, and only on its own verdict
   a_one_recovery :
   assert property (go && decision |-> !recovered);
+  a_go_after_verdict :
+  assert property (go |-> decided);
 
   // Substitutes come from issues made while running, start three cycles
   // after the verdict and run without a break until the event's end
@@ -76,6 +91,13 @@ module kp_recover_checker #(
   a_issue_only_running :
   assert property (mul_issue |-> running);
 
+  // The decay product shares the multiplier, so it is issued only while the
+  // engine tracks and never reaches the substitute
+  a_check_while_tracking :
+  assert property (check_issue |-> busy && !running && !mul_issue);
+  a_check_not_out :
+  assert property ($past(check_issue, MUL_LAG) |-> !sub_valid);
+
   c_recovered :
   cover property (go && decision);
   c_refused :
@@ -84,16 +106,18 @@ module kp_recover_checker #(
 endmodule
 
 bind kp_recover kp_recover_checker u_kp_recover_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .take      (take),
-    .edge_valid(edge_valid),
-    .stop      (stop),
-    .busy      (state_reg != STATE_IDLE),
-    .running   (running),
-    .go        (go),
-    .decision  (decision_reg),
-    .out_on    (out_on_reg),
-    .mul_issue (running && !stop),
-    .sub_valid (sub_valid)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take       (take),
+    .edge_valid (edge_valid),
+    .stop       (stop),
+    .busy       (state_reg != STATE_IDLE),
+    .running    (running),
+    .go         (go),
+    .decide     (tracking && (pos_reg == POS_DECIDE)),
+    .decision   (decision_reg),
+    .out_on     (out_on_reg),
+    .mul_issue  (issue_run),
+    .check_issue(issue_check),
+    .sub_valid  (sub_valid)
 );

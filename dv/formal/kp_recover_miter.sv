@@ -18,6 +18,8 @@ module kp_recover_miter (
     input wire [   `KP_FRACTION_W-1:0] cfg_f1,
     input wire [   `KP_FRACTION_W-1:0] cfg_f2,
     input wire [   `KP_FRACTION_W-1:0] cfg_r3,
+    input wire [     `KP_MARGIN_W-1:0] cfg_check_margin,
+    input wire [   `KP_FRACTION_W-1:0] cfg_r32,
     input wire                         edge_valid,
     input wire [     `KP_OFFSET_W-1:0] edge_offset,
     input wire [   `KP_PEAK_AGE_W-1:0] edge_peak_age,
