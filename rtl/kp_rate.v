@@ -372,8 +372,19 @@ module kp_rate #(
   wire [NUM_CLASS_COUNTS*32-1:0] class_row =
       class_words[reg_channel*NUM_CLASS_COUNTS*32+:NUM_CLASS_COUNTS*32];
 
-  // Reasons padded to sixteen words, so that the page's word index selects
+  // Reasons and recovered counts padded to sixteen words, so that the page's
+  // word index selects. A zero-width pad is not legal, so a full set of
+  // channels takes the counts as they are.
   wire [16*32-1:0] reason_table = {{((16 - REASON_W) * 32) {1'b0}}, reason_words};
+  wire [16*32-1:0] recovered_table;
+
+  generate
+    if (NUM_CH < 16) begin : g_recovered_pad
+      assign recovered_table = {{((16 - NUM_CH) * 32) {1'b0}}, recovered_words};
+    end else begin : g_recovered_full
+      assign recovered_table = recovered_words;
+    end
+  endgenerate
 
   always @(*) begin
     read_value = 32'd0;
@@ -391,7 +402,7 @@ module kp_rate #(
     end else if (rate_word[5:4] == WORD_REASON[5:4]) begin
       read_value = reason_table[rate_word[3:0]*32+:32];
     end else if (rate_word[5:4] == WORD_RECOVERED[5:4]) begin
-      read_value = recovered_words[rate_word[3:0]*32+:32];
+      read_value = recovered_table[rate_word[3:0]*32+:32];
     end else begin
       case (rate_word)
         WORD_LATCHES: read_value = latches_reg;
