@@ -512,17 +512,25 @@ the first tells whether a peak already qualifies the next edge, and the second
 whether the span held a PU_IN edge before ``t``, in which case that edge was the
 first and the event cannot be recovered. From ``t`` on the search walks the
 span and hands the first PU_IN edge ``n`` to the engine in cycle ``n + 12``,
-with ``n - t``, the age of its peak (saturated at 63) and the detector's
+with ``n - t``, the age of its peak (saturated at 127) and the detector's
 reference just before the edge.
 
-``kp_recover`` keeps the last 43 live samples and their valid bits in a shift
-register. When the edge arrives, the level window of any cut still lies inside
-it, so we sum the ``L`` samples as they leave the far end, one add a cycle, and
-form ``A`` with an arithmetic shift. The conditions are judged one a stage:
-the cut against ``RECOVER_MIN`` and the peak's age against ``CUT_BACK + L`` in
-the cycle after the edge, the margin bound ``m + 64*RECOVER_MARGIN`` likewise,
-the window's valid bits with the sum, and the margin compare once ``A`` is
-known. All of it is settled by cycle ``c + 47``. In cycle ``c + 72`` the engine
+``kp_recover`` keeps the last 75 live samples and their valid bits in a shift
+register. When the edge arrives, the level window of any cut still lies within
+the newest 43, so we sum the ``L`` samples as they pass entry 43, one add a
+cycle, and form ``A`` with an arithmetic shift. The check window of the decay
+test is the same window 32 indices earlier, so a second tap at entry 75 sums it
+in the same cycles under the same control, and ``K`` comes from the same shift.
+The conditions are judged one a stage: the cut against ``RECOVER_MIN`` and the
+peak's age against ``CUT_BACK + L`` (``CUT_BACK + L + 32`` with the decay test
+on) in the cycle after the edge, the margin bound ``m + 64*RECOVER_MARGIN``
+likewise, the valid bits of both windows with the sums, and the margin compare
+once ``A`` is known. The multiplier is idle while the engine tracks an edge, so
+it takes ``K*R32`` in the cycle after ``K`` is formed. Three cycles later we
+subtract ``floor(K*R32/2^16)`` from ``A``, and in the next cycle compare the
+difference with ``64*CHECK_MARGIN`` on both sides. All of it is settled by
+cycle ``c + 51``, which is why the engine needs ``OUT_LAG`` of at least
+``EDGE_LAG + 43``. In cycle ``c + 72`` the engine
 starts the multiplier with ``A*F0``, ``A*F1`` and ``A*F2``, and from then on
 feeds each product back with ``R3``. The product register holds ``z[c]`` in
 cycle ``c + 75``, just as the delay line hands index ``c`` to stage 0, and the
