@@ -160,14 +160,15 @@ pu_recover.args := +profile=recover
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 
-# Pile-up recovery engine, at the channel's lags and at the shortest ones
+# Pile-up recovery engine, at the channel's lags and at the shortest ones the
+# engine takes (OUT_LAG = EDGE_LAG + 43)
 RECOVER_RTL := rtl/kp_mul32x16.v rtl/kp_recover.v
 RECOVER_TB := dv/unit/recover/recover_tb.cpp
 RECOVER_TESTS := directed random back_to_back reset
 $(foreach test,$(RECOVER_TESTS),$(call add_test,recover_$(test),kp_recover,$(RECOVER_TB),,1))
 $(foreach test,$(RECOVER_TESTS),$(eval recover_$(test).rtl := $(RECOVER_RTL)))
 $(foreach test,$(RECOVER_TESTS),$(eval recover_$(test).args := +test=$(test)))
-$(foreach test,$(RECOVER_TESTS),$(call add_test,recover_short_$(test),kp_recover,$(RECOVER_TB),EDGE_LAG=1 OUT_LAG=40,2))
+$(foreach test,$(RECOVER_TESTS),$(call add_test,recover_short_$(test),kp_recover,$(RECOVER_TB),EDGE_LAG=1 OUT_LAG=44,2))
 $(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).rtl := $(RECOVER_RTL)))
 $(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).args := +test=$(test)))
 SIM_TESTS += recover_directed recover_reset
