@@ -1,5 +1,5 @@
-// Reference of pile-up recovery for one event: the conditions and the tail
-// recursion, in plain integer arithmetic
+// Reference of pile-up recovery for one event: the conditions, the decay test
+// and the tail recursion, in plain integer arithmetic
 #pragma once
 
 #include <cstdint>
@@ -10,6 +10,7 @@ namespace recover {
 constexpr int kFractionBits = 16;
 constexpr int64_t kFractionOne = int64_t{1} << kFractionBits;
 constexpr int kFracBits = 6;  // 14.6 fixed point
+constexpr int kCheckDistance = 32;
 
 struct Settings {
   bool enable = false;
@@ -19,6 +20,8 @@ struct Settings {
   int margin = 0;      // LSB
   uint32_t f[3] = {0, 0, 0};
   uint32_t r3 = 0;
+  int check_margin = 0;  // LSB, 0 turns the decay test off
+  uint32_t r32 = 0;
 };
 
 // The event as the engine sees it: trigger index, first pile-up edge n with
@@ -38,6 +41,9 @@ struct Outcome {
   bool recovered = false;
   int64_t cut = 0;
   int64_t level = 0;
+  int64_t check_level = 0;
+  int64_t check_deviation = 0;  // A - floor(K * R32 / 2^16)
+  bool decay_refused = false;   // every other condition holds
   std::vector<int64_t> z;  // z[c], z[c+1], ... to the last index
 };
 
@@ -58,22 +64,45 @@ Outcome evaluate(const Event& e, const Sample& sample) {
   const int64_t c = e.n - s.cut_back;
   out.cut = c;
 
-  int64_t sum = 0;
-  bool all_valid = true;
-  for (int64_t k = c - length; k < c; ++k) {
-    int64_t y = 0;
-    bool valid = false;
-    sample(k, y, valid);
-    all_valid = all_valid && valid;
-    sum += y;
-  }
-  const int64_t level = floor_div(sum, length);
+  // Mean of the window from first, and whether every index in it is valid
+  auto window = [&](int64_t first, int64_t& mean, bool& all_valid) {
+    int64_t sum = 0;
+    all_valid = true;
+    for (int64_t k = first; k < first + length; ++k) {
+      int64_t y = 0;
+      bool valid = false;
+      sample(k, y, valid);
+      all_valid = all_valid && valid;
+      sum += y;
+    }
+    mean = floor_div(sum, length);
+  };
+
+  int64_t level = 0;
+  bool level_valid = false;
+  window(c - length, level, level_valid);
   out.level = level;
+
+  int64_t check_level = 0;
+  bool check_valid = false;
+  window(c - length - kCheckDistance, check_level, check_valid);
+  out.check_level = check_level;
+  out.check_deviation =
+      level - floor_div(check_level * static_cast<int64_t>(s.r32), kFractionOne);
 
   const bool late_enough = c >= e.t + s.min;
   const bool peak_before = e.p < c - length;
   const bool falling = level <= e.m + (int64_t{s.margin} << kFracBits);
-  out.recovered = s.enable && late_enough && peak_before && all_valid && falling;
+  const bool recoverable = s.enable && late_enough && peak_before && level_valid && falling;
+
+  bool decay = true;
+  if (s.check_margin != 0) {
+    const bool peak_before_check = e.p < c - length - kCheckDistance;
+    const int64_t deviation = out.check_deviation < 0 ? -out.check_deviation : out.check_deviation;
+    decay = peak_before_check && check_valid && deviation <= (int64_t{s.check_margin} << kFracBits);
+  }
+  out.recovered = recoverable && decay;
+  out.decay_refused = recoverable && !decay;
   if (!out.recovered) return out;
 
   for (int64_t k = c; k <= e.last; ++k) {

@@ -5,6 +5,7 @@
 // +test=directed|random|back_to_back|reset picks the stimulus.
 #include <algorithm>
 #include <cmath>
+#include <functional>
 #include <map>
 #include <string>
 #include <vector>
@@ -32,8 +33,10 @@ constexpr int kYBits = 21;
 constexpr int64_t kYMax = (int64_t{1} << (kYBits - 1)) - 1;
 constexpr int64_t kYMin = -(int64_t{1} << (kYBits - 1));
 constexpr int64_t kLevelMax = (int64_t{1} << (kYBits - 1)) - 1;
-constexpr int kAgeMax = 63;
+constexpr int kAgeMax = 127;
 constexpr int kMarginMax = (1 << 14) - 1;
+constexpr int kCheckMargin = 4;
+constexpr int64_t kCheckLimit = int64_t{kCheckMargin} << recover::kFracBits;
 constexpr uint64_t kMaxCycles = 20000000;
 
 struct Sample {
@@ -79,8 +82,10 @@ class RecoverBench {
             {"reset", [this] { test_reset(); }},
         },
         [this] {
-          return ", " + std::to_string(recovered_) + " events recovered, " +
-                 std::to_string(refused_) + " refused, " + std::to_string(checked_) +
+          return ", " + std::to_string(recovered_) + " events recovered (" +
+                 std::to_string(decay_recovered_) + " with the decay test), " +
+                 std::to_string(refused_) + " refused (" + std::to_string(decay_refused_) +
+                 " by the decay test alone), " + std::to_string(checked_) +
                  " substitutes checked";
         });
   }
@@ -109,7 +114,7 @@ class RecoverBench {
     }
   }
 
-  Sample& at(int64_t k) { return stream_[static_cast<size_t>(k)]; }
+  Sample& at(int64_t k) { return stream_.at(static_cast<size_t>(k)); }
 
   Settings random_settings() {
     Settings s;
@@ -127,11 +132,18 @@ class RecoverBench {
       s.r3 = static_cast<uint32_t>(bench_.below(65536));
     }
     if (bench_.chance(3)) s.r3 = bench_.chance(50) ? 0u : 0xffffu;
+
+    // Decay test, its margin placed by random_event
+    s.check_margin = bench_.chance(33) ? 0 : 1;
+    s.r32 = fraction_of(std::pow(rate, recover::kCheckDistance));
+    if (bench_.chance(5)) s.r32 = static_cast<uint32_t>(bench_.below(65536));
+    if (bench_.chance(3)) s.r32 = bench_.chance(50) ? 0u : 0xffffu;
     return s;
   }
 
   // A random event from index t: its edge somewhere from t, a peak before it,
-  // and a margin near the level so that both sides of the test are seen
+  // and margins near the level and near its deviation from the decay, so that
+  // both sides of each test are seen
   Planned random_event(int64_t t) {
     Planned plan;
     Event& e = plan.event;
@@ -143,7 +155,8 @@ class RecoverBench {
     e.has_edge = !bench_.chance(10);
     if (e.has_edge) {
       e.n = t + static_cast<int64_t>(bench_.below(static_cast<uint64_t>(span)));
-      e.p = e.n - 1 - static_cast<int64_t>(bench_.below(70));
+      const uint64_t reach = e.settings.check_margin != 0 ? kAgeMax + 1 : 70;
+      e.p = e.n - 1 - static_cast<int64_t>(bench_.below(reach));
       e.m = 0;
       // Place m around the level the engine will find
       const Outcome probe = evaluate(e);
@@ -151,6 +164,15 @@ class RecoverBench {
       const int64_t offset = static_cast<int64_t>(bench_.below(9)) - 4;
       e.m = bench_.chance(30) ? static_cast<int64_t>(bench_.below(kLevelMax + 1))
                               : std::max<int64_t>(0, std::min<int64_t>(kLevelMax, bound + offset));
+      if (e.settings.check_margin != 0) {
+        const Outcome checked = evaluate(e);
+        const int64_t deviation = std::abs(checked.check_deviation) >> recover::kFracBits;
+        const int64_t margin = deviation + static_cast<int64_t>(bench_.below(2));
+        const int64_t placed = std::max<int64_t>(1, std::min<int64_t>(kMarginMax, margin));
+        e.settings.check_margin = bench_.chance(10)
+                                      ? 1 + static_cast<int>(bench_.below(kMarginMax))
+                                      : static_cast<int>(placed);
+      }
     }
     return plan;
   }
@@ -218,8 +240,10 @@ class RecoverBench {
           expected_valid[static_cast<size_t>(k)] = 1;
         }
         if (p.killed_at < 0) ++recovered_;
+        if (p.killed_at < 0 && e.settings.check_margin != 0) ++decay_recovered_;
       } else if (e.has_edge && p.killed_at < 0) {
         ++refused_;
+        if (p.outcome.decay_refused) ++decay_refused_;
       }
     }
 
@@ -249,6 +273,8 @@ class RecoverBench {
         dut_.cfg_f1 = s.f[1];
         dut_.cfg_f2 = s.f[2];
         dut_.cfg_r3 = s.r3;
+        dut_.cfg_check_margin = static_cast<uint32_t>(s.check_margin);
+        dut_.cfg_r32 = s.r32;
       } else {
         // Settings outside the trigger must not matter
         dut_.cfg_enable = bench_.random() & 1;
@@ -256,11 +282,13 @@ class RecoverBench {
         dut_.cfg_fit_log2 = static_cast<uint32_t>(bench_.below(5));
         dut_.cfg_f0 = static_cast<uint32_t>(bench_.below(65536));
         dut_.cfg_r3 = static_cast<uint32_t>(bench_.below(65536));
+        dut_.cfg_check_margin = static_cast<uint32_t>(bench_.below(kMarginMax + 1));
+        dut_.cfg_r32 = static_cast<uint32_t>(bench_.below(65536));
       }
 
       dut_.edge_valid = 0;
       dut_.edge_offset = static_cast<uint32_t>(bench_.below(4096));
-      dut_.edge_peak_age = static_cast<uint32_t>(bench_.below(64));
+      dut_.edge_peak_age = static_cast<uint32_t>(bench_.below(kAgeMax + 1));
       dut_.edge_level = static_cast<uint32_t>(bench_.below(kLevelMax + 1));
       auto edge = edges.find(cycle);
       if (edge != edges.end()) {
@@ -315,8 +343,8 @@ class RecoverBench {
   }
 
   // A plain recoverable event at t: tail of 5000 LSB decaying by 0.95 from
-  // t, cut at t + 40, peak long before the window
-  Planned plain(int64_t t, int cut_back, int fit_log2) {
+  // t, cut at t + cut_at, peak long before the window
+  Planned plain(int64_t t, int cut_back, int fit_log2, int cut_at = 40) {
     Planned p;
     Event& e = p.event;
     e.t = t;
@@ -329,7 +357,7 @@ class RecoverBench {
     const int h = ((1 << fit_log2) + 1) / 2;
     for (int j = 0; j < 3; ++j) e.settings.f[j] = fraction_of(std::pow(rate, h + j));
     e.settings.r3 = fraction_of(std::pow(rate, 3));
-    e.n = t + 40 + cut_back;
+    e.n = t + cut_at + cut_back;
     e.has_edge = true;
     e.p = t + 2;
     e.last = t + 199;
@@ -347,6 +375,49 @@ class RecoverBench {
     const Outcome o = evaluate(e);
     e.m = std::max<int64_t>(0, o.level - 5);
     return p;
+  }
+
+  // A plain event cut at t + 80, so that the check window lies after the peak,
+  // with the decay test on at 4 LSB and R32 of the tail's own decay
+  Planned checked_plain(int64_t t, int cut_back, int fit_log2) {
+    Planned p = plain(t, cut_back, fit_log2, 80);
+    p.event.settings.check_margin = kCheckMargin;
+    p.event.settings.r32 = fraction_of(std::pow(0.95, recover::kCheckDistance));
+    return p;
+  }
+
+  // Windows of an event, by their first index
+  static int64_t window_length(const Event& e) { return int64_t{1} << e.settings.fit_log2; }
+  static int64_t level_first(const Event& e) {
+    return e.n - e.settings.cut_back - window_length(e);
+  }
+  static int64_t check_first(const Event& e) {
+    return level_first(e) - recover::kCheckDistance;
+  }
+
+  // K * R32 / 2^16 rounded down, from the stream as it stands
+  int64_t decayed_check(const Event& e) {
+    int64_t sum = 0;
+    for (int64_t k = check_first(e); k < check_first(e) + window_length(e); ++k) sum += at(k).y;
+    const int64_t check = recover::floor_div(sum, window_length(e));
+    return recover::floor_div(check * static_cast<int64_t>(e.settings.r32), recover::kFractionOne);
+  }
+
+  // Every sample of a window at value, and remainder added to its last, so
+  // that the window's mean rounds down to value
+  void fill_window(int64_t first, int64_t length, int64_t value, int64_t remainder) {
+    for (int64_t k = first; k < first + length; ++k) at(k).y = value;
+    at(first + length - 1).y += remainder;
+  }
+
+  // The level A of the event at value, with m just below it
+  void set_level(Planned& p, int64_t value, int64_t remainder = 0) {
+    fill_window(level_first(p.event), window_length(p.event), value, remainder);
+    p.event.m = std::max<int64_t>(0, value - 5);
+  }
+
+  void set_check_level(Planned& p, int64_t value, int64_t remainder = 0) {
+    fill_window(check_first(p.event), window_length(p.event), value, remainder);
   }
 
   // Tests
@@ -514,7 +585,197 @@ class RecoverBench {
       add(r, "cut at the last index", 1);
       step();
     }
+
+    add_decay_cases(step, t);
     run_plan();
+  }
+
+  // The decay test at its limits, every case once with the test on and once
+  // with CHECK_MARGIN 0, where it must be recovered
+  void add_decay_cases(const std::function<void()>& step, int64_t& t) {
+    struct Case {
+      std::string label;
+      int expect;
+      std::function<Planned(int64_t)> build;
+    };
+    std::vector<Case> cases;
+
+    // Clean tails and the peak against the start of the check window
+    for (int fit = 0; fit <= 4; fit += 4) {
+      for (int cut_back = 0; cut_back <= 15; cut_back += 15) {
+        const std::string corner =
+            ", L " + std::to_string(1 << fit) + ", cut back " + std::to_string(cut_back);
+        const int reach = cut_back + (1 << fit) + recover::kCheckDistance;
+        cases.push_back({"clean tail" + corner, 1, [this, cut_back, fit](int64_t at_t) {
+                           return checked_plain(at_t, cut_back, fit);
+                         }});
+        cases.push_back({"peak at c - L - 32" + corner, 0,
+                         [this, cut_back, fit, reach](int64_t at_t) {
+                           Planned p = checked_plain(at_t, cut_back, fit);
+                           p.event.p = p.event.n - reach;
+                           return p;
+                         }});
+        cases.push_back({"peak at c - L - 33" + corner, 1,
+                         [this, cut_back, fit, reach](int64_t at_t) {
+                           Planned p = checked_plain(at_t, cut_back, fit);
+                           p.event.p = p.event.n - reach - 1;
+                           return p;
+                         }});
+      }
+    }
+    for (int age : {127, 128, 300}) {
+      cases.push_back({"peak age " + std::to_string(age), 1, [this, age](int64_t at_t) {
+                         Planned p = checked_plain(at_t, 15, 4);
+                         p.event.p = p.event.n - age;
+                         return p;
+                       }});
+    }
+
+    // The margin on both sides of the decayed check level. A remainder of
+    // L - 1 in the level window leaves a rounded mean one step off.
+    for (int fit = 0; fit <= 4; fit += 4) {
+      const std::string corner = ", L " + std::to_string(1 << fit);
+      const int64_t rest = (int64_t{1} << fit) - 1;
+      struct Edge {
+        const char* label;
+        int64_t offset;
+        int64_t remainder;
+        int expect;
+      };
+      const Edge edges[] = {
+          {"level at + margin", kCheckLimit, rest, 1},
+          {"level one above + margin", kCheckLimit + 1, 0, 0},
+          {"level at - margin", -kCheckLimit, 0, 1},
+          {"level one below - margin", -kCheckLimit - 1, rest, 0},
+      };
+      for (const Edge& edge : edges) {
+        cases.push_back({std::string(edge.label) + corner, edge.expect,
+                         [this, fit, edge](int64_t at_t) {
+                           Planned p = checked_plain(at_t, 9, fit);
+                           set_level(p, decayed_check(p.event) + edge.offset, edge.remainder);
+                           return p;
+                         }});
+        // A negative check level, its sum a remainder above a multiple of L so
+        // that its rounding counts
+        cases.push_back({std::string(edge.label) + ", negative K" + corner, edge.expect,
+                         [this, fit, rest, edge](int64_t at_t) {
+                           Planned p = checked_plain(at_t, 9, fit);
+                           set_check_level(p, -40005, rest);
+                           set_level(p, decayed_check(p.event) + edge.offset, edge.remainder);
+                           return p;
+                         }});
+        cases.push_back({std::string(edge.label) + ", negative K, R32 0xffff" + corner,
+                         edge.expect, [this, fit, rest, edge](int64_t at_t) {
+                           Planned p = checked_plain(at_t, 9, fit);
+                           p.event.settings.r32 = 0xffff;
+                           set_check_level(p, -40005, rest);
+                           set_level(p, decayed_check(p.event) + edge.offset, edge.remainder);
+                           return p;
+                         }});
+      }
+    }
+    cases.push_back({"margin 1, level at + margin", 1, [this](int64_t at_t) {
+                       Planned p = checked_plain(at_t, 3, 2);
+                       p.event.settings.check_margin = 1;
+                       set_level(p, decayed_check(p.event) + (1 << recover::kFracBits));
+                       return p;
+                     }});
+    cases.push_back({"margin 1, level one above + margin", 0, [this](int64_t at_t) {
+                       Planned p = checked_plain(at_t, 3, 2);
+                       p.event.settings.check_margin = 1;
+                       set_level(p, decayed_check(p.event) + (1 << recover::kFracBits) + 1);
+                       return p;
+                     }});
+    for (int above = 0; above < 2; ++above) {
+      cases.push_back({above ? "largest margin, R32 0, level one above + margin"
+                             : "largest margin, R32 0, level at + margin",
+                       1 - above, [this, above](int64_t at_t) {
+                         Planned p = checked_plain(at_t, 3, 2);
+                         p.event.settings.check_margin = kMarginMax;
+                         p.event.settings.r32 = 0;
+                         set_level(p, (int64_t{kMarginMax} << recover::kFracBits) + above);
+                         return p;
+                       }});
+    }
+
+    // R32 at both ends, with the largest and lowest check levels
+    cases.push_back({"R32 0, level at + margin", 1, [this](int64_t at_t) {
+                       Planned p = checked_plain(at_t, 5, 3);
+                       p.event.settings.r32 = 0;
+                       set_level(p, kCheckLimit, 7);
+                       return p;
+                     }});
+    cases.push_back({"R32 0, level one below - margin", 0, [this](int64_t at_t) {
+                       Planned p = checked_plain(at_t, 5, 3);
+                       p.event.settings.r32 = 0;
+                       set_level(p, -kCheckLimit - 1, 7);
+                       return p;
+                     }});
+    for (int sign = 0; sign < 2; ++sign) {
+      const int64_t extreme = sign ? kYMax : kYMin;
+      const std::string name = sign ? "largest K, R32 0xffff" : "lowest K, R32 0xffff";
+      cases.push_back({name + ", level at the extreme", 1, [this, extreme](int64_t at_t) {
+                         Planned p = checked_plain(at_t, 0, 4);
+                         p.event.settings.r32 = 0xffff;
+                         set_check_level(p, extreme);
+                         set_level(p, extreme);
+                         return p;
+                       }});
+      cases.push_back({name + ", level just outside", 0, [this, extreme, sign](int64_t at_t) {
+                         Planned p = checked_plain(at_t, 0, 4);
+                         p.event.settings.r32 = 0xffff;
+                         set_check_level(p, extreme);
+                         const int64_t outside = sign ? -kCheckLimit - 1 : kCheckLimit + 1;
+                         set_level(p, decayed_check(p.event) + outside);
+                         return p;
+                       }});
+    }
+
+    // Gaps at the ends of the check window and next to it, the sample kept
+    for (int fit = 1; fit <= 4; fit += 3) {
+      const std::string corner = ", L " + std::to_string(1 << fit);
+      for (int where = 0; where < 4; ++where) {
+        const bool inside = where < 2;
+        const char* names[] = {"gap at the first index of the check window",
+                               "gap at the last index of the check window",
+                               "gap just before the check window",
+                               "gap just after the check window"};
+        cases.push_back({names[where] + corner, inside ? 0 : 1, [this, fit, where](int64_t at_t) {
+                           Planned p = checked_plain(at_t, 6, fit);
+                           const int64_t first = check_first(p.event);
+                           const int64_t last = first + window_length(p.event) - 1;
+                           const int64_t k = where == 0   ? first
+                                             : where == 1 ? last
+                                             : where == 2 ? first - 1
+                                                          : last + 1;
+                           at(k).valid = false;
+                           return p;
+                         }});
+      }
+    }
+
+    // The check window before the trigger, on the flat top of the pulse
+    cases.push_back({"check window before the trigger", 1, [this](int64_t at_t) {
+                       Planned p = checked_plain(at_t + 64, 3, 4);
+                       Event& e = p.event;
+                       e.settings.min = 0;
+                       e.settings.r32 = 0xffff;
+                       e.n = e.t + 3 + e.settings.cut_back;
+                       e.p = e.t - 80;
+                       e.m = kLevelMax;
+                       return p;
+                     }});
+
+    // The first case starts clear of the samples the last event wrote
+    t = std::max(t, written_ + 64);
+    for (int off = 0; off < 2; ++off) {
+      for (const Case& c : cases) {
+        Planned p = c.build(t);
+        if (off) p.event.settings.check_margin = 0;
+        add(p, off ? c.label + ", check off" : c.label, off ? 1 : c.expect);
+        step();
+      }
+    }
   }
 
   void test_random() {
@@ -528,6 +789,8 @@ class RecoverBench {
     }
     run_plan();
     bench_.check(recovered_ > 200 && refused_ > 100, "too few of each outcome");
+    bench_.check(decay_recovered_ > 50 && decay_refused_ > 50,
+                 "too few of each outcome of the decay test");
   }
 
   // Each event's trigger in the cycle after the previous one's stop, with
@@ -536,6 +799,7 @@ class RecoverBench {
     fill_stream(200000);
     int64_t t = 200;
     while (true) {
+      if (t + 200 > static_cast<int64_t>(stream_.size())) break;
       Planned p = bench_.chance(50) ? plain(t, static_cast<int>(bench_.below(16)),
                                              static_cast<int>(bench_.below(5)))
                                     : random_event(t);
@@ -557,13 +821,18 @@ class RecoverBench {
     int phase = 0;
     bool after_reset = false;
     while (true) {
-      Planned p = plain(t, static_cast<int>(bench_.below(16)), static_cast<int>(bench_.below(5)));
+      if (t + 200 > static_cast<int64_t>(stream_.size())) break;
+      const int cut_back = static_cast<int>(bench_.below(16));
+      const int fit_log2 = static_cast<int>(bench_.below(5));
+      const bool check = bench_.chance(50);
+      Planned p = check ? checked_plain(t, cut_back, fit_log2) : plain(t, cut_back, fit_log2);
       if (stop_cycle(p.event) + 200 >= static_cast<int64_t>(stream_.size())) break;
       if (after_reset && bench_.chance(50)) {
-        // Cut at the trigger, so that the level window starts before it
+        // Cut at the trigger, so that the level and check windows start
+        // before it
         p.event.settings.min = 0;
         p.event.n = p.event.t + p.event.settings.cut_back;
-        p.event.p = p.event.t - 40;
+        p.event.p = p.event.t - (check ? 64 : 40);
         p.event.m = kLevelMax;
       }
       after_reset = false;
@@ -603,6 +872,8 @@ class RecoverBench {
   int64_t written_ = 0;
   int recovered_ = 0;
   int refused_ = 0;
+  int decay_recovered_ = 0;
+  int decay_refused_ = 0;
   int checked_ = 0;
 };
 
