@@ -68,6 +68,8 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[kConfigWords]) {
     config.fraction[1] = bits(words[18], 16, 16);
     config.fraction[2] = bits(words[19], 0, 16);
     config.decay3 = bits(words[19], 16, 16);
+    config.check_margin = int(bits(words[20], 0, 14));
+    config.decay32 = bits(words[20], 16, 16);
     return config;
 }
 
@@ -121,7 +123,12 @@ RecoveryFit recovery_fit(double decay, int fit_log2) {
     for (int j = 0; j < 3; j++)
         fit.fraction[j] = fraction(std::pow(rate, centre + j));
     fit.decay3 = fraction(std::pow(rate, 3));
+    fit.decay32 = fraction(std::pow(rate, 32));
     return fit;
+}
+
+int32_t predicted_level(int32_t check_level, uint32_t decay32) {
+    return int32_t(floor_shift(int64_t(check_level) * decay32, 16));
 }
 
 std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3], uint32_t decay3, int64_t count) {
@@ -694,6 +701,20 @@ RecoveryResult ChannelModel::recover_event(const ChannelConfig& config, int64_t 
     }
     result.level = int32_t(floor_shift(sum, config.fit_log2));
 
+    // Check level K over the L samples that end 32 before the level window
+    const int64_t check_window = window - 32;
+    bool check_valid = true;
+    int64_t check_sum = 0;
+    for (int64_t j = check_window; j < check_window + length; j++) {
+        check_valid = check_valid && j >= 0 && at(j).valid;
+        check_sum += y_at(j);
+    }
+    result.check_level = int32_t(floor_shift(check_sum, config.fit_log2));
+    const int64_t difference = int64_t(result.level) - predicted_level(result.check_level, config.decay32);
+    const bool decay_passes = config.check_margin == 0 ||
+                              (result.peak < check_window && check_valid &&
+                               std::llabs(difference) <= 64 * int64_t(config.check_margin));
+
     // Conditions in the order of the specification; the first that fails names the verdict
     if (!config.recover)
         result.verdict = kRecoverOff;
@@ -705,6 +726,8 @@ RecoveryResult ChannelModel::recover_event(const ChannelConfig& config, int64_t 
         result.verdict = kInvalidInLevelWindow;
     else if (int64_t(result.level) > int64_t(result.reference) + 64 * int64_t(config.recover_margin))
         result.verdict = kTailNotFalling;
+    else if (!decay_passes)
+        result.verdict = kDecayTestFailed;
     else
         result.verdict = kRecovered;
     return result;
@@ -824,7 +847,7 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         const uint32_t offset = address & 0x7F;
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset == 0x40 && !ChannelConfig::recover_word_accepted(data)) return false;
-        if (offset <= 0x4C) {
+        if (offset <= 0x50) {
             // STEP_ARM, FREEZE_HALF and NOISE_BITS are kept only where the design has them
             if (offset == 0x04)
                 data &= 0x0FFF3FFFu | (build.step_arm ? 1u << kStepArmBit : 0u) |

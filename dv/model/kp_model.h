@@ -22,7 +22,7 @@ constexpr int kRecordWords = 8;
 constexpr int kStepArmBit = 31;
 constexpr int kFreezeHalfBit = 30;
 constexpr int kHoldWindow = 32;
-constexpr int kConfigWords = 20;
+constexpr int kConfigWords = 21;
 constexpr int kFitLog2Max = 4;
 
 enum Reason {
@@ -93,6 +93,8 @@ struct ChannelConfig {
     int recover_margin = 0;
     uint32_t fraction[3] = {};
     uint32_t decay3 = 0;
+    int check_margin = 0;
+    uint32_t decay32 = 0;
 
     static ChannelConfig decode(const uint32_t words[kConfigWords]);
     static bool gate_word_accepted(uint32_t word);
@@ -107,13 +109,14 @@ struct ChannelConfig {
 };
 
 // Pile-up recovery in the model. A test sets it through the channel registers, as the harness
-// already forwards every APB write to apb_write(): CH_RECOVER, CH_RECOVER_MARGIN, CH_RECOVER_FIT01
-// and CH_RECOVER_FIT23 at 0x40 to 0x4C of the channel page (KP_CH_RECOVER* in kp_regs.h, or words
-// 16 to 19 of a ChannelSetup), then a COMMIT. recovery_fit() gives the fractions for a decay. A
-// CH_RECOVER word with FIT_LOG2 above 4 is refused, so apb_write() returns false for it. Every
-// event of events() carries its RecoveryResult: recovered() says whether the event was recovered,
-// recovery.cut is its cut c and recovery.edge the PU_IN edge n, and an event that was not
-// recovered names in recovery.verdict the first condition that failed.
+// already forwards every APB write to apb_write(): CH_RECOVER, CH_RECOVER_MARGIN, CH_RECOVER_FIT01,
+// CH_RECOVER_FIT23 and CH_RECOVER_CHECK at 0x40 to 0x50 of the channel page (KP_CH_RECOVER* in
+// kp_regs.h, or words 16 to 20 of a ChannelSetup), then a COMMIT. recovery_fit() gives the fractions
+// and R32 for a decay. A CH_RECOVER word with FIT_LOG2 above 4 is refused, so apb_write() returns
+// false for it. Every event of events() carries its RecoveryResult: recovered() says whether the
+// event was recovered, recovery.cut is its cut c and recovery.edge the PU_IN edge n, and an event
+// that was not recovered names in recovery.verdict the first condition that failed, the decay test
+// last.
 //
 // What the recovery made of an event's first PU_IN edge, the conditions in the specification's order
 enum RecoveryVerdict {
@@ -123,11 +126,12 @@ enum RecoveryVerdict {
     kCutTooEarly,
     kPeakInLevelWindow,
     kInvalidInLevelWindow,
-    kTailNotFalling
+    kTailNotFalling,
+    kDecayTestFailed
 };
 
-// Edge n, its qualifying peak p and the detector's reference m before it, the cut c and the level A
-// (14.6); every field but the verdict is meaningful only when an edge was found
+// Edge n, its qualifying peak p and the detector's reference m before it, the cut c, the level A and
+// the check level K (14.6); every field but the verdict is meaningful only when an edge was found
 struct RecoveryResult {
     RecoveryVerdict verdict = kNoPileupEdge;
     int64_t edge = -1;
@@ -135,14 +139,19 @@ struct RecoveryResult {
     int32_t reference = 0;
     int64_t cut = -1;
     int32_t level = 0;
+    int32_t check_level = 0;
 };
 
-// F0, F1, F2 and R3 for a tail that decays by exp(-1/decay) a sample, as software writes them
+// F0, F1, F2, R3 and R32 for a tail that decays by exp(-1/decay) a sample, as software writes them
 struct RecoveryFit {
     uint32_t fraction[3];
     uint32_t decay3;
+    uint32_t decay32;
 };
 RecoveryFit recovery_fit(double decay, int fit_log2);
+
+// floor(K * R32 / 2^16), the level the decay test expects at the cut
+int32_t predicted_level(int32_t check_level, uint32_t decay32);
 
 // z[c] to z[c + count - 1] from the level A and the latched fractions
 std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3], uint32_t decay3, int64_t count);

@@ -320,6 +320,8 @@ struct Recovery {
     int margin = 10;
     uint32_t fit01 = 58563u | 57117u << 16;
     uint32_t fit23 = 55707u | 60801u << 16;
+    int check_margin = 0;
+    uint32_t decay32 = 29447;
 };
 
 void configure_recovery(BlockModel& model, int channel, const Recovery& r, const int tail[3], uint32_t peak,
@@ -338,6 +340,7 @@ void configure_recovery(BlockModel& model, int channel, const Recovery& r, const
     model.apb_write(channel_address(channel, 0x44), uint32_t(r.margin));
     model.apb_write(channel_address(channel, 0x48), r.fit01);
     model.apb_write(channel_address(channel, 0x4C), r.fit23);
+    model.apb_write(channel_address(channel, 0x50), uint32_t(r.check_margin) | r.decay32 << 16);
 }
 
 // Lanes from index 0 to end, with a sample each for up to 16 channels
@@ -367,6 +370,9 @@ void recovery_registers() {
     const RecoveryFit fit = recovery_fit(40.0, 3);
     expect(fit.fraction[0] == 58563 && fit.fraction[1] == 57117 && fit.fraction[2] == 55707 && fit.decay3 == 60801,
            name, "a 40-sample decay with FIT_LOG2 3 gives 58563, 57117, 55707 and 60801");
+    expect(fit.decay32 == 29447 && recovery_fit(40.0, 4).decay32 == 29447, name, "R32 of a 40-sample decay is 29447");
+    expect(recovery_fit(1000.0, 0).decay32 == 63472 && recovery_fit(1e9, 0).decay32 == 65535, name,
+           "R32 of a 1000-sample decay is 63472, and clamped to 65535");
 
     BlockModel model;
     for (int word = 16; word < kConfigWords; word++)
@@ -377,7 +383,11 @@ void recovery_registers() {
     expect(model.channel(3).shadow[16] == 0x0000'0401u, name, "a refused word leaves the shadow");
     expect(model.apb_write(channel_address(3, 0x44), 0xFFFF'FFFFu) && model.apb_write(channel_address(3, 0x4C), 1u),
            name, "margin and fractions accepted");
-    expect(!model.channel(3).config.recover, name, "the shadow waits for a commit");
+    expect(model.channel(3).config.check_margin == 0, name, "decay test off after reset");
+    expect(model.apb_write(channel_address(3, 0x50), 0xFFFF'FFFFu) && model.channel(3).shadow[20] == 0xFFFF'FFFFu,
+           name, "CH_RECOVER_CHECK accepted into the shadow");
+    expect(!model.channel(3).config.recover && model.channel(3).config.check_margin == 0, name,
+           "the shadow waits for a commit");
     model.apb_write(0x00C, 1);
     LaneSample lanes[kNumChannels] = {};
     model.step(lanes);
@@ -385,6 +395,18 @@ void recovery_registers() {
     expect(config.recover && config.fit_log2 == 4 && config.recover_margin == 0x3FFF && config.decay3 == 0 &&
                config.fraction[2] == 1,
            name, "the commit takes the recovery words");
+    expect(config.check_margin == 0x3FFF && config.decay32 == 0xFFFF, name, "the commit takes CH_RECOVER_CHECK");
+}
+
+// The prediction of the decay test: K = 16000 (250 LSB) and R32 = 29447 give floor(7189.27) = 7189,
+// -16000 gives floor(-7189.27) = -7190, and K = -1920 with R32 65535 gives floor(-1919.97) = -1920
+void recovery_prediction() {
+    const char* name = "recovery_prediction";
+    expect(predicted_level(16000, 29447) == 7189, name, "K of 250 LSB predicts 7189");
+    expect(predicted_level(-16000, 29447) == -7190, name, "K of -250 LSB predicts -7190");
+    expect(predicted_level(-1920, 65535) == -1920 && predicted_level(-1920, 29447) == -863, name,
+           "K of -30 LSB predicts -1920 with R32 65535 and -863 with 29447");
+    expect(predicted_level(16000, 0) == 0 && predicted_level(0, 65535) == 0, name, "R32 or K of 0 predicts 0");
 }
 
 // The recursion with a negative level: A = -1000 and F = 40000, 30000, 20000 with R3 = 50000 give
@@ -647,6 +669,152 @@ void recovery_hold_window() {
     expect(events[1].reasons == 0, name, "the clean lane recovered without a reason");
 }
 
+// The lane of recovery_example with its check window 1058 to 1065 set to 254, 253, 252, 251, 249, 248,
+// 247 and 246 LSB, so that K = 64 * 2000 / 8 = 16000 (250 LSB), the case of the section. A is still
+// 6968 and R32 = 29447 predicts 7189, so |A - 7189| = 221 passes CHECK_MARGIN 4 (256) but not 3 (192).
+// R32 = 27493, 27489, 29590 and 29594 predict 6712, 6711, 7224 and 7225, which put A - P on +256,
+// +257, -256 and -257. The total of the recovered event is that of recovery_example less 64 * 101,
+// because the check window held 2101 LSB there: 3506234 - 6464 = 3499770.
+int check_lane(int64_t n) {
+    static const int window[] = {254, 253, 252, 251, 249, 248, 247, 246};
+    return n >= 1058 && n <= 1065 ? window[n - 1058] : example_lane(n);
+}
+
+void recovery_decay_example() {
+    const char* name = "recovery_decay_example";
+    BlockModel model;
+    Recovery settings[14];
+    const int margins[6] = {4, 3, 4, 4, 4, 4};
+    const uint32_t decays[6] = {29447, 29447, 27493, 27489, 29590, 29594};
+    for (int c = 0; c < 6; c++) {
+        settings[c].check_margin = margins[c];
+        settings[c].decay32 = decays[c];
+    }
+
+    // 6: test off; 7 to 10: invalid at 1058, 1065, 1057 and 1066, with CHECK_MARGIN 30 (1920) so that
+    // only the invalid sample can fail the test (K reads 0 for it, which gives 13968 and 14032 and
+    // A - P of 692 and 664 for the first two); 11: invalid at 1060 with the test off; 12: the
+    // falling-tail test fails too; 13: RECOVER clear
+    for (int c = 7; c < 11; c++)
+        settings[c].check_margin = 30;
+    settings[12].check_margin = 3;
+    settings[12].margin = 5;
+    settings[13].check_margin = 3;
+    settings[13].on = false;
+    for (int c = 0; c < 14; c++)
+        configure_recovery(model, c, settings[c], kNoTails, 0, 64);
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 1600, [](int c, int64_t n) {
+        static const int64_t invalid[14] = {-1, -1, -1, -1, -1, -1, -1, 1058, 1065, 1057, 1066, 1060, -1, -1};
+        return LaneSample{int16_t(check_lane(n)), c >= 14 || n != invalid[c], false};
+    });
+    const std::vector<Event> events = by_channel(model, 14);
+    for (const Event& event : events)
+        expect(event.t == 1000 && event.recovery.cut == 1098, name, "trigger at t = 1000 and cut at 1098");
+
+    const Event& example = events[0];
+    expect(example.recovered() && example.recovery.level == 6968 && example.recovery.check_level == 16000, name,
+           "A = 6968 and K = 16000: recovered within 4 LSB of 7189");
+    expect(example.reasons == 0 && example.shift == kShiftAbstain && example.feature[0] == 3499770, name,
+           "recovered: no reason, SHIFT abstains, total 3499770");
+    expect(events[6].recovered() && events[6].feature[0] == 3499770 && events[6].feature[5] == example.feature[5] &&
+               events[6].feature[7] == example.feature[7],
+           name, "CHECK_MARGIN 0: recovered with the same features");
+
+    // Margin boundaries on both signs
+    const uint32_t rejected = 1u << kPileupIn | 1u << kShift;
+    const bool passes[6] = {true, false, true, false, true, false};
+    const char* const what[6] = {"|A - P| = 221 within 4 LSB", "|A - P| = 221 outside 3 LSB",
+                                 "A - P = +256 within 4 LSB",  "A - P = +257 outside 4 LSB",
+                                 "A - P = -256 within 4 LSB",  "A - P = -257 outside 4 LSB"};
+    for (int c = 0; c < 6; c++) {
+        const Event& e = events[size_t(c)];
+        const bool ok = passes[c] ? e.recovered() && e.reasons == 0
+                                  : e.recovery.verdict == kDecayTestFailed && e.reasons == rejected;
+        expect(ok, name, what[c]);
+    }
+
+    // Gaps in and next to the check window
+    expect(events[7].recovery.verdict == kDecayTestFailed && events[7].reasons == (rejected | 1u << kGap), name,
+           "invalid at c - L - 32: GAP and PU_IN");
+    expect(events[8].recovery.verdict == kDecayTestFailed && events[8].reasons == (rejected | 1u << kGap), name,
+           "invalid at c - 33: GAP and PU_IN");
+    expect(events[9].recovered() && events[9].reasons == 1u << kGap, name, "invalid at c - L - 33: recovered with GAP");
+    expect(events[10].recovered() && events[10].reasons == 1u << kGap, name, "invalid at c - 32: recovered with GAP");
+    expect(events[11].recovered() && events[11].reasons == 1u << kGap, name,
+           "invalid in the check window with CHECK_MARGIN 0: recovered with GAP");
+
+    // The decay test is judged last
+    expect(events[12].recovery.verdict == kTailNotFalling && events[12].reasons == rejected, name,
+           "the falling-tail test fails first");
+    expect(events[13].recovery.verdict == kRecoverOff && events[13].reasons == rejected, name, "RECOVER clear first");
+}
+
+// The lane of recovery_peak_window with the second pulse at n = 1041 or 1042, CUT_BACK 2 and FIT_LOG2
+// 3. The qualifying peak at 999 is c - L - 32 for c = 1039 and c - L - 33 for c = 1040. The tail
+// decays a little faster than R32 = 29447 says: c = 1040 gives A = 30680 and K = 70512 (8 times the
+// sum of 1204 down to 1005 LSB at 1000 to 1007), so P = 31682 and A - P = -1002; c = 1039 gives
+// A = 31504, K = 72352, P = 32509 and A - P = -1005. CHECK_MARGIN 16 (1024) passes both, and
+// RECOVER_MARGIN 200 keeps the falling-tail test out of the way.
+void recovery_decay_peak() {
+    const char* name = "recovery_decay_peak";
+    BlockModel model;
+    Recovery settings[3];
+    for (int c = 0; c < 3; c++) {
+        settings[c].minimum = 0;
+        settings[c].margin = 200;
+        settings[c].check_margin = c == 2 ? 0 : 16;
+        configure_recovery(model, c, settings[c], kNoTails, 0, 0);
+    }
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 1600, [](int c, int64_t n) {
+        const int64_t second = c == 0 ? 1042 : 1041;
+        const int x = n < 997 ? 0 : (n < second ? decayed(1300, 997, n) : decayed(2000, second, n));
+        return LaneSample{int16_t(x), true, false};
+    });
+    const std::vector<Event> events = by_channel(model, 3);
+    expect(events[0].recovered() && events[0].recovery.peak == 999 && events[0].recovery.cut == 1040 &&
+               events[0].recovery.level == 30680 && events[0].recovery.check_level == 70512,
+           name, "peak at c - L - 33: recovered, A = 30680, K = 70512");
+    expect(events[1].recovery.verdict == kDecayTestFailed && events[1].recovery.cut == 1039 &&
+               events[1].recovery.level == 31504 && events[1].recovery.check_level == 72352 &&
+               (events[1].reasons >> kPileupIn & 1),
+           name, "peak at c - L - 32: PU_IN although the level is within the margin");
+    expect(events[2].recovered() && events[2].recovery.cut == 1039, name, "peak at c - L - 32 with CHECK_MARGIN 0");
+}
+
+// The lane of recovery_negative_level with FIT_LOG2 4 and CUT_BACK 0: c = 1100, A = -1916, and the
+// check window 1052 to 1067 reads -30 LSB, so K = -1920. R32 = 29447 predicts -863 and A - P = -1053,
+// which passes CHECK_MARGIN 17 (1088) but not 16 (1024). R32 = 63190 gives -1851.27, so -1852 and
+// A - P = -64, which passes CHECK_MARGIN 1 only when the prediction rounds towards minus infinity.
+void recovery_decay_negative() {
+    const char* name = "recovery_decay_negative";
+    BlockModel model;
+    Recovery settings[3];
+    const int margins[3] = {17, 16, 1};
+    for (int c = 0; c < 3; c++) {
+        settings[c].cut_back = 0;
+        settings[c].minimum = 0;
+        settings[c].margin = 0;
+        settings[c].fit_log2 = 4;
+        settings[c].check_margin = margins[c];
+        settings[c].decay32 = c == 2 ? 63190 : 29447;
+        configure_recovery(model, c, settings[c], kNoTails, 0, 0);
+    }
+    run_low_lane(model, [](int64_t n) { return n < 1100 ? (n == 1099 ? -29 : -30) : decayed(300, 1100, n); });
+    const std::vector<Event> events = by_channel(model, 3);
+    for (const Event& event : events)
+        expect(event.t == 1000 && event.recovery.cut == 1100 && event.recovery.level == -1916 &&
+                   event.recovery.check_level == -1920,
+               name, "c = 1100, A = -1916, K = -1920");
+    expect(events[0].recovered(), name, "A - P = -1053 within 17 LSB");
+    expect(events[1].recovery.verdict == kDecayTestFailed && (events[1].reasons >> kPileupIn & 1), name,
+           "A - P = -1053 outside 16 LSB");
+    expect(events[2].recovered(), name, "P = -1852 rounded down, A - P = -64 within 1 LSB");
+}
+
 }  // namespace
 
 int main() {
@@ -666,11 +834,15 @@ int main() {
     freeze_half(true);
     freeze_half(false);
     recovery_registers();
+    recovery_prediction();
     recovery_recursion();
     recovery_example();
     recovery_peak_window();
     recovery_negative_level();
     recovery_higher_bit();
     recovery_hold_window();
+    recovery_decay_example();
+    recovery_decay_peak();
+    recovery_decay_negative();
     return hand_verdict("channel_model");
 }
