@@ -710,6 +710,7 @@ RecoveryResult ChannelModel::recover_event(const ChannelConfig& config, int64_t 
         check_sum += y_at(j);
     }
     result.check_level = int32_t(floor_shift(check_sum, config.fit_log2));
+    result.decay_test = config.check_margin != 0;
     const int64_t difference = int64_t(result.level) - predicted_level(result.check_level, config.decay32);
     const bool decay_passes = config.check_margin == 0 ||
                               (result.peak < check_window && check_valid &&

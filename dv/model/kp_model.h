@@ -130,8 +130,9 @@ enum RecoveryVerdict {
     kDecayTestFailed
 };
 
-// Edge n, its qualifying peak p and the detector's reference m before it, the cut c, the level A and
-// the check level K (14.6); every field but the verdict is meaningful only when an edge was found
+// Edge n, its qualifying peak p and the detector's reference m before it, the cut c, the level A, the
+// check level K (14.6) and whether the event latched the decay test on; every field but the verdict is
+// meaningful only when an edge was found
 struct RecoveryResult {
     RecoveryVerdict verdict = kNoPileupEdge;
     int64_t edge = -1;
@@ -140,6 +141,7 @@ struct RecoveryResult {
     int64_t cut = -1;
     int32_t level = 0;
     int32_t check_level = 0;
+    bool decay_test = false;
 };
 
 // F0, F1, F2, R3 and R32 for a tail that decays by exp(-1/decay) a sample, as software writes them

@@ -32,6 +32,7 @@ void set_recovery(ChannelSetup& setup, const RecoverySettings& settings) {
     setup.word[17] = uint32_t(settings.margin_lsb);
     setup.word[18] = fit.fraction[0] | fit.fraction[1] << 16;
     setup.word[19] = fit.fraction[2] | fit.decay3 << 16;
+    setup.word[20] = KP_CH_CHECK(settings.check_margin_lsb, fit.decay32);
 }
 
 void quiet_lanes(Harness& h) {

@@ -23,12 +23,14 @@ struct TopTestEntry {
 
 using Record = std::array<uint32_t, kRecordWords>;
 
-// Pile-up recovery as software sets it, with the fractions of a tail that decays over `decay` samples
+// Pile-up recovery as software sets it for the use cases, with the fractions and R32 of a tail that
+// decays over `decay` samples
 struct RecoverySettings {
     int cut_back = 2;
     int fit_log2 = 4;
-    int recover_min = 40;
+    int recover_min = 64;
     int margin_lsb = 12;
+    int check_margin_lsb = 4;
     double decay = 40.0;
 };
 

@@ -35,25 +35,31 @@ int64_t floor_div(int64_t value, int64_t divisor) {
 
 // Settings
 
-// Recovery settings of a channel, with the fractions of a 40-sample decay
+// Recovery settings of a channel, with the fractions of a 40-sample decay; the decay test is off
+// unless a test sets CHECK_MARGIN and R32
 struct Recover {
     bool on = true;
     int cut_back = 2;
     int fit_log2 = 3;
     int min_offset = 30;
     int margin = 2000;
+    int check_margin = 0;
+    uint32_t decay32 = 0;
 
     int length() const { return 1 << fit_log2; }
     uint32_t control() const {
         return (on ? KP_CH_RECOVER_ENABLE : 0u) | KP_CH_RECOVER_CUT_BACK(uint32_t(cut_back)) |
                KP_CH_RECOVER_FIT_LOG2(uint32_t(fit_log2)) | KP_CH_RECOVER_MIN(uint32_t(min_offset));
     }
+    uint32_t check() const { return KP_CH_CHECK(uint32_t(check_margin), decay32); }
+
+    // The decay of a 40-sample tail over a number of samples, in units of 2^-16
+    static int64_t decay_over(double samples) {
+        return std::min<int64_t>(65535, std::llround(65536.0 * std::exp(-samples / 40.0)));
+    }
 
     // F0, F1 and F2 for j of 0 to 2, R3 for j of 3
-    int64_t fraction(int j) const {
-        const double power = j < 3 ? (length() + 1) / 2.0 + j : 3.0;
-        return std::min<int64_t>(65535, std::llround(65536.0 * std::exp(-power / 40.0)));
-    }
+    int64_t fraction(int j) const { return decay_over(j < 3 ? (length() + 1) / 2.0 + j : 3.0); }
     uint32_t words(int index) const {
         switch (index) {
         case 0:
@@ -84,6 +90,7 @@ int64_t start_recovery(Harness& h, const std::function<Recover(int)>& recover,
         change(c, s);
         for (int i = 0; i < 4; i++)
             s.word[KP_CH_RECOVER / 4 + i] = recover(c).words(i);
+        s.word[KP_CH_RECOVER_CHECK / 4] = recover(c).check();
     });
     return h.model.index();
 }
@@ -192,11 +199,18 @@ Cut first_cut(const Marks& marks, int64_t t) {
     return Cut{};
 }
 
+// The level and the decay test's check level K with its prediction P, and which conditions hold
 struct Outcome {
     Cut cut;
     bool recovered = false;
     int64_t cut_index = 0;
     int64_t level = 0;
+    int64_t check_level = 0;
+    int64_t predicted = 0;
+    bool falling = false;
+    bool check_peak = false;
+    bool check_valid = false;
+    bool check_within = false;
     std::vector<int64_t> z;
 };
 
@@ -212,8 +226,24 @@ Outcome judge(const Trace& trace, const Marks& marks, int64_t t, const Recover& 
         sum += trace[size_t(j)].y;
     }
     o.level = floor_div(sum, r.length());
+    o.falling = o.level <= o.cut.lowest + 64 * int64_t(r.margin);
+
+    // Decay test over the L samples that end 32 before the level window
+    const int64_t check_first = o.cut_index - r.length() - 32;
+    int64_t check_sum = 0;
+    o.check_valid = true;
+    for (int64_t j = check_first; j < check_first + r.length(); j++) {
+        o.check_valid = o.check_valid && trace[size_t(j)].valid;
+        check_sum += trace[size_t(j)].y;
+    }
+    o.check_level = floor_div(check_sum, r.length());
+    o.predicted = floor_div(o.check_level * int64_t(r.decay32), 65536);
+    o.check_peak = o.cut.peak < check_first;
+    o.check_within = std::llabs(o.level - o.predicted) <= 64 * int64_t(r.check_margin);
+    const bool decay = r.check_margin == 0 || (o.check_peak && o.check_valid && o.check_within);
+
     o.recovered = r.on && o.cut_index >= t + r.min_offset && o.cut.peak < o.cut_index - r.length() && valid &&
-                  o.level <= o.cut.lowest + 64 * int64_t(r.margin);
+                  o.falling && decay;
     if (!o.recovered) return o;
     for (int64_t j = 0; o.cut_index + j <= t + std::max(kLast, kPeakEnd); j++)
         o.z.push_back(j < 3 ? floor_div(o.level * r.fraction(int(j)), 65536)
@@ -366,11 +396,11 @@ Planned plan_event(Harness& h, int c, int64_t whole, const Stimulus& s, const Re
     return plan;
 }
 
-// Planned events checked, by kind, and how many were recovered, had a negative level or a level
-// exactly on the margin
+// Planned events checked, by kind, and how many were recovered, had a negative level, a level
+// exactly on the margin or, with the decay test on, exactly CHECK_MARGIN from its prediction
 struct Tally {
     std::map<int, int> kinds;
-    int checked = 0, recovered = 0, negative_level = 0, exact_margin = 0;
+    int checked = 0, recovered = 0, negative_level = 0, exact_margin = 0, exact_check = 0;
 };
 
 // Each planned event against the specification: the trigger and edge it was built for, RECOVERED
@@ -412,6 +442,8 @@ Tally check_planned(Harness& h, const Recorder& log, const std::vector<Planned>&
         tally.recovered += o.recovered;
         tally.negative_level += o.recovered && o.level < 0;
         tally.exact_margin += o.cut.found && o.level == o.cut.lowest + 64 * int64_t(plan.settings.margin);
+        tally.exact_check += o.cut.found && plan.settings.check_margin != 0 &&
+                             std::llabs(o.level - o.predicted) == 64 * int64_t(plan.settings.check_margin);
         tally.kinds[plan.kind] += 1;
 
         // The stimulus as built
@@ -437,6 +469,8 @@ Tally check_planned(Harness& h, const Recorder& log, const std::vector<Planned>&
                  "the model's edge or peak at %+lld, the samples' edge at %+lld", model.edge - t, o.cut.edge - t);
             fail(model.reference == o.cut.lowest && model.level == o.level, plan,
                  "the model's level %lld over a reference differs from the samples' level %lld", model.level, o.level);
+            fail(plan.settings.check_margin == 0 || model.check_level == o.check_level, plan,
+                 "the model's check level %lld differs from the samples' %lld", model.check_level, o.check_level);
         }
 
         // RECOVERED and the pile-up results
@@ -1021,11 +1055,280 @@ void recover_registers(Harness& h) {
     }
 }
 
+// The decay test
+
+// Use-case recovery with the decay test on: CUT_BACK 2, FIT_LOG2 4, RECOVER_MIN 64, RECOVER_MARGIN
+// 12 LSB, CHECK_MARGIN 4 LSB and R32 of a 40-sample decay
+Recover use_case_check() {
+    Recover r;
+    r.fit_log2 = 4;
+    r.min_offset = 64;
+    r.margin = 12;
+    r.check_margin = 4;
+    r.decay32 = uint32_t(Recover::decay_over(32.0));
+    return r;
+}
+
+// One case a channel, and the conditions its rehearsal must show with the test on
+enum CheckCase {
+    kCleanGamma,
+    kCleanNeutron,
+    kAboveInside,
+    kAboveOutside,
+    kBelowInside,
+    kBelowOutside,
+    kFallingRamp,
+    kRisingRamp,
+    kGapFirst,
+    kGapLast,
+    kGapBefore,
+    kPeakBefore,
+    kPeakFirst,
+    kShortWindow,
+    kFallingRampNeutron,
+    kRisingRampNeutron
+};
+
+// The margin cases put the level this far (1/64 LSB) above or below the prediction
+constexpr int64_t kCheckDistance[4] = {256, 257, -256, -257};
+
+bool margin_case(int c) { return c >= kAboveInside && c <= kBelowOutside; }
+bool ramp_case(int c) { return c == kFallingRamp || c == kRisingRamp || c >= kFallingRampNeutron; }
+
+struct CheckPlan {
+    Stimulus stimulus;
+    Recover on;
+    Recover off;
+    int edge = 0;
+    bool recovered = true;
+    uint32_t set = 0;
+};
+
+// A ramp from t + 10 that is taken back slowly from t + 400, so that the restorer follows it long before
+// the next round
+void add_ramp(Stimulus& s, double slope, int length) {
+    Fault ramp = fault_at(Fault::kRamp, 10, 10 + length);
+    ramp.slope = slope;
+    Fault back = fault_at(Fault::kRamp, 400, 2400);
+    back.slope = -slope * length / 2000.0;
+    s.faults.push_back(ramp);
+    s.faults.push_back(back);
+}
+
+// Rehearsal of a stimulus with the decay test out of the way
+Outcome rehearse_without_check(const Stimulus& s, Recover r) {
+    r.check_margin = 0;
+    return rehearse(s, r).outcome;
+}
+
+std::vector<CheckPlan> check_plans(Harness& h) {
+    std::vector<CheckPlan> plans(kNumChannels);
+    for (int c = 0; c < kNumChannels; c++) {
+        CheckPlan& p = plans[size_t(c)];
+        p.on = use_case_check();
+        p.edge = 102;
+        p.stimulus.neutron = c == kCleanNeutron || c == kShortWindow || c >= kFallingRampNeutron;
+        if (margin_case(c)) {
+            // R32 chosen so that the prediction lies exactly where the case wants it
+            p.edge = 82;
+            p.stimulus.later.push_back(pulse_at(p.edge));
+            const Outcome o = rehearse_without_check(p.stimulus, p.on);
+            const int64_t target = o.level - kCheckDistance[c - kAboveInside];
+            const int64_t r32 = o.check_level > 0 ? (target * 65536 + o.check_level - 1) / o.check_level : -1;
+            h.bench.check(target >= 0 && r32 >= 0 && r32 <= 65535 && floor_div(o.check_level * r32, 65536) == target,
+                          "channel %d: no R32 predicts %lld from K = %lld", c, (long long)target,
+                          (long long)o.check_level);
+            p.on.decay32 = uint32_t(std::clamp<int64_t>(r32, 0, 65535));
+            p.recovered = c == kAboveInside || c == kBelowInside;
+        } else if (ramp_case(c)) {
+            const bool falling = c == kFallingRamp || c == kFallingRampNeutron;
+            add_ramp(p.stimulus, c == kFallingRamp ? -0.5 : (falling ? -0.1 : 0.1), c == kFallingRamp ? 200 : 300);
+            p.edge = 122;
+            p.recovered = false;
+        } else if (c == kGapFirst || c == kGapLast || c == kGapBefore) {
+            // The cut is t + 100, so the check window is t + 52 to t + 67
+            const int64_t gap = c == kGapFirst ? 52 : (c == kGapLast ? 67 : 51);
+            p.stimulus.faults.push_back(fault_at(Fault::kValidGap, gap, gap));
+            p.recovered = c == kGapBefore;
+            p.set = KP_REASON_GAP;
+        } else if (c == kPeakBefore || c == kPeakFirst) {
+            // The qualifying peak on c - L - 33 or c - L - 32, with a margin that passes both levels
+            p.on.min_offset = 30;
+            const int64_t peak = rehearse(p.stimulus, p.on).first_peak;
+            int64_t needed = 0;
+            for (int64_t back : {48, 49}) {
+                Stimulus s = p.stimulus;
+                s.later.push_back(pulse_at(int(peak + back + p.on.cut_back)));
+                const Outcome o = rehearse_without_check(s, p.on);
+                needed = std::max<int64_t>(needed, (std::llabs(o.level - o.predicted) + 63) / 64);
+            }
+            p.on.check_margin = int(std::max<int64_t>(needed, 1));
+            p.edge = int(peak + (c == kPeakBefore ? 49 : 48) + p.on.cut_back);
+            p.recovered = c == kPeakBefore;
+        } else if (c == kShortWindow) {
+            p.on.fit_log2 = 3;
+            p.on.cut_back = 5;
+            p.edge = 150;
+        }
+        if (p.stimulus.later.empty()) p.stimulus.later.push_back(pulse_at(p.edge));
+        if (!p.recovered) p.set |= KP_REASON_PU_IN;
+        p.off = p.on;
+        p.off.check_margin = 0;
+    }
+    return plans;
+}
+
+// The rehearsal meets the case: with the test on, only the condition of the decay test that the case is
+// about fails, and on the other channels all of them hold
+void expect_case(Harness& h, int c, const CheckPlan& p) {
+    const Outcome o = rehearse(p.stimulus, p.on).outcome;
+    const int64_t distance = o.level - o.predicted;
+    const int64_t peak_back = o.cut_index - p.on.length() - o.cut.peak;
+    const bool peak_before = c != kPeakFirst;
+    const bool valid = c != kGapFirst && c != kGapLast;
+    const bool within = !ramp_case(c) && c != kAboveOutside && c != kBelowOutside;
+    bool met = o.cut.found && o.falling && o.check_peak == peak_before && o.check_valid == valid &&
+               o.check_within == within;
+    if (margin_case(c)) met = met && distance == kCheckDistance[c - kAboveInside];
+    if (c == kPeakBefore || c == kPeakFirst) met = met && peak_back == (c == kPeakBefore ? 33 : 32);
+    h.bench.check(met, "channel %d: the rehearsal gives A - P = %lld, peak at c - L - %lld, check window valid %d",
+                  c, (long long)distance, (long long)peak_back, o.check_valid);
+}
+
+// CH_RECOVER_CHECK: reset value 0, random words read back with bits 14 and 15 clear, before and after a
+// COMMIT, which the model takes
+void check_register(Harness& h) {
+    std::mt19937_64 random(named_seed("recovery check register", h.seed));
+    uint32_t shadow[kNumChannels] = {};
+    auto read_back = [&](const char* when) {
+        for (int c = 0; c < kNumChannels; c++) {
+            bool slverr = false;
+            const uint32_t value = h.read(KP_CH_ADDR(c, KP_CH_RECOVER_CHECK), &slverr);
+            h.bench.check(value == shadow[c] && !slverr,
+                          "%s: channel %d CH_RECOVER_CHECK reads 0x%08x%s, shadow 0x%08x", when, c, value,
+                          slverr ? " with PSLVERR" : "", shadow[c]);
+        }
+    };
+    read_back("after reset");
+    for (int c = 0; c < kNumChannels; c++) {
+        const uint32_t word = uint32_t(random());
+        h.bench.check(h.model_write(KP_CH_ADDR(c, KP_CH_RECOVER_CHECK), word, "CH_RECOVER_CHECK"),
+                      "channel %d CH_RECOVER_CHECK <- 0x%08x refused", c, word);
+        shadow[c] = word & 0xFFFF3FFFu;
+        h.bench.check(h.model.channel(c).config.check_margin == 0, "channel %d: the model took the shadow early", c);
+    }
+    read_back("after the writes");
+    h.commit();
+    read_back("after a COMMIT");
+    for (int c = 0; c < kNumChannels; c++) {
+        const ChannelConfig& config = h.model.channel(c).config;
+        h.bench.check(config.check_margin == int(shadow[c] & 0x3FFF) && config.decay32 == shadow[c] >> 16,
+                      "channel %d: the model did not take CH_RECOVER_CHECK at the COMMIT", c);
+    }
+}
+
+// Every channel has one case of the decay test, placed on quiet lanes with the use-case settings, and
+// the sixteen events of a round trigger two samples apart. Rounds: the test on; CHECK_MARGIN 0 with a
+// COMMIT between (every event recovered); the test written to the shadows before the round and a
+// COMMIT inside every open event before its cut (the events keep the test off); the reverse, keeping it
+// on; and a last round off, as the second COMMIT left it.
+void recover_check(Harness& h) {
+    constexpr int64_t kSpacing = 3000;
+    h.reset();
+    quiet_lanes(h);
+    check_register(h);
+    Recorder log(h);
+
+    const std::vector<CheckPlan> cases = check_plans(h);
+    for (int c = 0; c < kNumChannels; c++)
+        expect_case(h, c, cases[size_t(c)]);
+    const int64_t from = start_recovery(h, [&cases](int c) { return cases[size_t(c)].on; });
+
+    std::vector<Planned> plans;
+    int planned_recovered[kNumChannels] = {};
+    int64_t last_trigger = 0, first_cut = 0;
+    auto round = [&](bool test_on, int kind) {
+        const int64_t base = h.model.index() + 300;
+        last_trigger = 0;
+        first_cut = INT64_MAX;
+        for (int c = 0; c < kNumChannels; c++) {
+            const CheckPlan& p = cases[size_t(c)];
+            const Recover& r = test_on ? p.on : p.off;
+            const bool recovered = !test_on || p.recovered;
+            Planned plan = plan_event(h, c, base + 2 * c, p.stimulus, r, recovered ? kRecovered : kNotRecovered,
+                                      p.edge, kind);
+            plan.set = test_on ? p.set : p.set & ~KP_REASON_PU_IN;
+            plan.clear = recovered ? KP_REASON_PU_IN | KP_REASON_SHIFT : 0;
+            planned_recovered[c] += recovered;
+            plans.push_back(plan);
+            last_trigger = std::max(last_trigger, plan.t);
+            first_cut = std::min(first_cut, plan.t + p.edge - r.cut_back);
+        }
+    };
+    auto write_check = [&](bool test_on) {
+        for (int c = 0; c < kNumChannels; c++) {
+            const CheckPlan& p = cases[size_t(c)];
+            h.expect_write(KP_CH_ADDR(c, KP_CH_RECOVER_CHECK), (test_on ? p.on : p.off).check(), false,
+                           "CH_RECOVER_CHECK");
+        }
+    };
+    auto commit_inside = [&](const char* what) {
+        run_until(h, last_trigger + 10);
+        const ApbAccess commit = h.write(KP_COMMIT, KP_COMMIT_GO);
+        const uint32_t pending = h.read(KP_COMMIT) & 0xFFFF;
+        expect_corner(h, commit.index > last_trigger + 8 && commit.index < first_cut, what);
+        h.bench.check(pending == 0xFFFF, "COMMIT reads 0x%04x with every channel inside an event", pending);
+    };
+
+    round(true, 0);
+    h.run(kSpacing);
+    write_check(false);
+    h.commit();
+    round(false, 1);
+    h.run(kSpacing);
+    write_check(true);
+    round(false, 2);
+    commit_inside("COMMIT of the test on inside every event before its cut");
+    h.run(kSpacing);
+    write_check(false);
+    round(true, 3);
+    commit_inside("COMMIT of the test off inside every event before its cut");
+    h.run(kSpacing);
+    round(false, 4);
+    h.run(kSpacing);
+    const Tally tally = finish_recovery(h, log, plans, from);
+    check_recovered_counts(h, planned_recovered);
+
+    // With the test on, a ramp after the trigger is REJECT with PU_IN, never NEUTRON
+    std::map<std::pair<int, uint64_t>, const Record*> records;
+    for (const Record& record : h.received)
+        records[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = &record;
+    int ramps = 0;
+    for (const Event& event : h.model.events()) {
+        const auto found = records.find({event.channel, event.timestamp});
+        if (!ramp_case(event.channel) || found == records.end() || event.recovery.verdict == kNoPileupEdge ||
+            event.recovered())
+            continue;
+        const uint32_t* w = found->second->data();
+        ramps++;
+        h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT && (KP_REC_REASONS(w) & KP_REASON_PU_IN) &&
+                          !KP_REC_RECOVERED(w),
+                      "channel %d t %lld: ramp event of class %u, reasons 0x%03x", event.channel, (long long)event.t,
+                      KP_REC_CLASS(w), KP_REC_REASONS(w));
+    }
+    std::printf("decay test: %d of %d planned events recovered, %d levels exactly CHECK_MARGIN from the "
+                "prediction, %d ramp events kept out\n",
+                tally.recovered, tally.checked, tally.exact_check, ramps);
+    expect_corner(h, ramps == 8, "the four ramps of the two rounds with the test on kept out");
+    expect_corner(h, tally.exact_check == 4, "levels exactly CHECK_MARGIN above and below the prediction");
+    expect_corner(h, tally.kinds.size() == 5 && tally.checked == 5 * kNumChannels, "every event of five rounds");
+}
+
 const TopTestEntry kTests[] = {
     {"recover_cut", recover_cut, 200000},         {"recover_faults", recover_faults, 100000},
     {"recover_stuck", recover_stuck, 100000},     {"recover_margin", recover_margin, 100000},
     {"recover_ramp", recover_ramp, 100000},       {"recover_meets", recover_meets, 200000},
-    {"recover_registers", recover_registers, 100000},
+    {"recover_registers", recover_registers, 100000}, {"recover_check", recover_check, 100000},
 };
 
 }  // namespace

@@ -70,8 +70,11 @@ void recover_smoke(Harness& h) {
 }
 
 // Recovery words with a random decay, a random FIT_LOG2 and RECOVER clear one time in six. The low
-// bits of F0 and R3 are disturbed so that the fractions do not all follow the rule software uses.
-void random_recovery(std::mt19937_64& random, uint32_t words[4]) {
+// bits of F0 and R3 are disturbed so that the fractions do not all follow the rule software uses. The
+// decay test is drawn from a generator of its own, so that the other words are those the run drew
+// before the test existed: CHECK_MARGIN 0 one time in three, else 1 to 24 LSB, and R32 of the same
+// decay with its low bits disturbed.
+void random_recovery(std::mt19937_64& random, std::mt19937_64& check, uint32_t words[5]) {
     const int fit_log2 = int(random() % 5);
     const RecoveryFit fit = recovery_fit(20.0 + double(random() % 60), fit_log2);
     words[0] = (random() % 6 != 0 ? KP_CH_RECOVER_ENABLE : 0u) | KP_CH_RECOVER_CUT_BACK(random() % 16) |
@@ -79,6 +82,8 @@ void random_recovery(std::mt19937_64& random, uint32_t words[4]) {
     words[1] = KP_CH_MARGIN(random() % 40);
     words[2] = KP_CH_FRACTIONS(fit.fraction[0] ^ (random() % 64), fit.fraction[1]);
     words[3] = KP_CH_FRACTIONS(fit.fraction[2], fit.decay3 ^ (random() % 64));
+    const uint32_t margin = check() % 3 == 0 ? 0u : 1u + uint32_t(check() % 24);
+    words[4] = KP_CH_CHECK(margin, fit.decay32 ^ (check() % 64));
 }
 
 // Poisson pulses at 400 kcps a channel on the use-case settings, with random gates and peak windows
@@ -88,7 +93,8 @@ void random_recovery(std::mt19937_64& random, uint32_t words[4]) {
 void recover_random(Harness& h) {
     h.reset();
     std::mt19937_64 random(named_seed("recover", h.seed));
-    start_with(h, [&random, &h](int c, ChannelSetup& s) {
+    std::mt19937_64 check(named_seed("recover check", h.seed));
+    start_with(h, [&random, &check, &h](int c, ChannelSetup& s) {
         s = use_case_channel(h.lanes[size_t(c)].offset());
         const int end = 100 + int(random() % 300);
         s.word[4] = KP_GATE(-8 + int(random() % 8), end);
@@ -96,7 +102,7 @@ void recover_random(Harness& h) {
         s.word[7] = KP_GATE(30 + int(random() % 40), end);
         s.word[9] = KP_GATE(-4, 10 + int(random() % 400));
         s.word[10] = 20 + uint32_t(random() % 100);
-        random_recovery(random, &s.word[16]);
+        random_recovery(random, check, &s.word[16]);
     });
 
     const int64_t first = h.model.index() + 300;
@@ -111,9 +117,9 @@ void recover_random(Harness& h) {
         h.run(10000);
         for (int k = 0; k < 4; k++) {
             const int c = int(random() % kNumChannels);
-            uint32_t words[4];
-            random_recovery(random, words);
-            for (uint32_t i = 0; i < 4; i++)
+            uint32_t words[5];
+            random_recovery(random, check, words);
+            for (uint32_t i = 0; i < 5; i++)
                 h.expect_write(KP_CH_ADDR(c, KP_CH_RECOVER + 4 * i), words[i], false, "recovery word");
         }
         h.expect_write(KP_COMMIT, KP_COMMIT_GO, false, "COMMIT");
@@ -122,15 +128,22 @@ void recover_random(Harness& h) {
     finish_checks(h);
     check_reason_counts(h);
 
-    int verdicts[kTailNotFalling + 1] = {};
-    for (const Event& event : h.model.events())
+    int verdicts[kDecayTestFailed + 1] = {};
+    int checked = 0;
+    for (const Event& event : h.model.events()) {
         verdicts[event.recovery.verdict]++;
-    std::printf("recovery: %d recovered, %d without a PU_IN edge, %d with RECOVER clear, %d refused by a condition\n",
+        checked += event.recovered() && event.recovery.decay_test;
+    }
+    std::printf("recovery: %d recovered, %d without a PU_IN edge, %d with RECOVER clear, %d refused by a condition, "
+                "%d of them by the decay test; %d recovered with the test on\n",
                 verdicts[kRecovered], verdicts[kNoPileupEdge], verdicts[kRecoverOff],
                 verdicts[kCutTooEarly] + verdicts[kPeakInLevelWindow] + verdicts[kInvalidInLevelWindow] +
-                    verdicts[kTailNotFalling]);
+                    verdicts[kTailNotFalling] + verdicts[kDecayTestFailed],
+                verdicts[kDecayTestFailed], checked);
     expect_corner(h, verdicts[kRecovered] >= 200, "recovered events");
     expect_corner(h, verdicts[kTailNotFalling] >= 10, "events refused by the falling-tail test");
+    expect_corner(h, verdicts[kDecayTestFailed] >= 10, "events refused by the decay test");
+    expect_corner(h, checked >= 100, "events recovered with the decay test on");
 }
 
 const TopTestEntry kTests[] = {

@@ -202,6 +202,7 @@ void write_settings(const std::string& folder, const ChannelConfig& config, cons
         << ",\n  \"fit_log2\": " << config.fit_log2 << ",\n  \"recover_min\": " << config.recover_min
         << ",\n  \"recover_margin\": " << config.recover_margin << ",\n  \"fractions\": [" << config.fraction[0] << ", "
         << config.fraction[1] << ", " << config.fraction[2] << ", " << config.decay3 << "],\n";
+    out << "  \"check_margin\": " << config.check_margin << ",\n  \"r32\": " << config.decay32 << ",\n";
     out << "  \"neutron_thr\": " << forest.neutron_thr << ",\n  \"gamma_thr\": " << forest.gamma_thr << ",\n";
     out << "  \"trees\": [\n";
     for (int t = 0; t < forest.trees; t++) {

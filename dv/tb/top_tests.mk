@@ -64,7 +64,7 @@ TOP_MINIMAL += $(TOP_PROBES)
 # Pile-up recovery
 TOP_TB += dv/tb/kp_top_tests_recover.cpp
 TOP_RECOVER := recover_cut:91 recover_faults:92 recover_stuck:93 recover_margin:94 recover_ramp:95 \
-    recover_meets:96 recover_registers:97
+    recover_meets:96 recover_registers:97 recover_check:90
 TOP_FULL += $(TOP_RECOVER)
 TOP_MINIMAL += $(TOP_RECOVER)
 
