@@ -53,12 +53,13 @@ COMMIT and SWAP. A CTRL write is the exception. It is applied before sample
        under the arm threshold are in the model behind switches in
        ``BuildOptions``, which go on with the design's change. Pile-up
        recovery is modelled in full: the first PU_IN edge, the cut, the level
-       and the five conditions, the substitute stream read by every feature,
-       GAP, OVERRANGE and the span's range and step rules judged before the
-       cut, SHIFT abstaining and record bit RECOVERED. Each event keeps the
-       edge, peak, reference, cut, level and the first condition that failed,
-       for the directed tests. A ``CH_RECOVER`` word with ``FIT_LOG2`` above
-       4 is refused.
+       and the six conditions with the decay test judged last, the substitute
+       stream read by every feature, GAP, OVERRANGE and the span's range and
+       step rules judged before the cut, SHIFT abstaining and record bit
+       RECOVERED. Each event keeps the edge, peak, reference, cut, level,
+       check level, whether it latched the decay test on and the first
+       condition that failed, for the directed tests. A ``CH_RECOVER`` word
+       with ``FIT_LOG2`` above 4 is refused.
    * - ``dv/tb/kp_stimulus``
      - Two-exponential pulses (rise 1, fast 3 and slow 40 samples; slow share
        5 % for gamma-like and 25 % for neutron-like), 3 LSB Gaussian noise and
@@ -326,15 +327,28 @@ as software would, from the pulse shapes and the noise.
      - 4
      - Sixteen samples bring the 3 LSB noise of the level down to 0.75 LSB.
    * - RECOVER_MIN
-     - 40
-     - The level window then starts at least 24 samples after the trigger,
-       where the fast component (3 samples) has fallen below 1 % of the slow
-       one, so the tail is one exponential.
+     - 64
+     - The decay test reads the tail ``L + 32`` samples before the cut, so
+       its check window starts at least 16 samples after the trigger. That
+       is five decay times of the fast component (3 samples), which has then
+       fallen to a few LSB even under a 3,000 LSB pulse, and the level
+       window, 48 samples after the trigger, sees one exponential.
    * - RECOVER_MARGIN
      - 12 LSB
      - The lowest level since the peak lies up to three noise sigmas below
        the tail, and a falling tail adds a few LSB between the level window
        and the edge.
+   * - CHECK_MARGIN
+     - 4 LSB
+     - On a clean tail the level differs from its prediction by noise alone,
+       about 1 LSB rms with 3 LSB noise and ``L`` 16 (section Pile-up
+       recovery), so 4 LSB stands four standard deviations clear of it. A
+       ramp of 0.1 LSB a sample that runs through both windows adds 3.2 LSB
+       to the difference, and more the longer it ran before the check
+       window.
+   * - R32
+     - 29447
+     - ``round(2^16 * exp(-32/40))``, the 40-sample decay of the fractions.
    * - Decay
      - 40 samples
      - The slow decay of every pulse of use cases 1 and 2, and of the
@@ -373,7 +387,7 @@ pulses. It fails above 0.1 point, below 100,000 recorded pulses or without a
 recovered event.
 
 ``use_case_faults_recover`` is ``use_case_faults`` with the same seed and
-recovery on. The stimulus also puts ramps of 0.5 and 0.1 LSB a sample, rising
+recovery on, decay test included. The stimulus also puts ramps of 0.5 and 0.1 LSB a sample, rising
 and falling, 10 to 60 samples after a pulse on channels 12 to 15, each taken
 back 1,500 samples later. Channels 12 and 13 get a second pulse in the tail
 gate from ``RECOVER_MIN`` on, while channels 14 and 15 only have the Poisson
@@ -645,8 +659,20 @@ The build column gives the shipped builds a test runs on.
        ``z[c + 6]``; a rise across the cut and a higher bit set only from
        the cut on, each making the event STUCK only without recovery; bit 2
        stuck four samples before the cut, which the hold windows still find;
-       the fractions of a 40-sample decay and the refusal of ``FIT_LOG2``
-       above 4.
+       the fractions and R32 of a 40-sample decay and the refusal of
+       ``FIT_LOG2`` above 4. Decay test: the prediction of the section's
+       example (``K`` of 250 LSB, 7189) and of negative ``K``, rounded down;
+       that example's lane with its check window at 250 LSB, recovered with
+       ``CHECK_MARGIN`` 4 and not 3, and with R32 set so that the level lies
+       256 and 257 (1/64 LSB) above and below the prediction; an invalid
+       sample on the first and last index of the check window (PU_IN) and
+       just outside it (recovered with GAP); the qualifying peak at
+       ``c - L - 33`` (recovered) and ``c - L - 32`` (PU_IN); a negative
+       ``K`` just inside and just outside the margin, and one that passes
+       only when the prediction rounds towards minus infinity;
+       ``CHECK_MARGIN`` 0 recovering as without the test, the falling-tail
+       test and RECOVER judged before it, and ``CH_RECOVER_CHECK`` as a
+       shadow taken at COMMIT.
      - Baseline restorer, Input faults, Pile-up recovery
      - passing
    * - ``single_pulse``
@@ -1627,7 +1653,7 @@ where the only errors were corners that a seed's random draw missed.
        channel takes four pairs of a 1500 LSB gamma and a 300 to 1560 LSB
        pulse 13 to 199 samples after it. Every record against the model,
        RECOVERED and the reserved bits included, and the latched RECOVERED
-       counts. A ``CH_RECOVER`` word with FIT_LOG2 5 is refused, and the four
+       counts. A ``CH_RECOVER`` word with FIT_LOG2 5 is refused, and the five
        recovery registers of every channel read back their shadows. Corners:
        recovered pairs, pairs refused by a condition, and every pair of the
        channels with RECOVER clear.
@@ -1639,11 +1665,15 @@ where the only errors were corners that a seed's random draw missed.
        random gates, peak windows up to 410 samples and random recovery
        words (RECOVER clear one time in six, any CUT_BACK and FIT_LOG2,
        RECOVER_MIN up to 59, margins up to 39 LSB, and fractions of a random
-       decay with their low bits disturbed). Every 10,000 cycles four channels
-       take new recovery words with a COMMIT, and short valid gaps and
-       over-range runs land on random lanes. Every record against the model
-       and the reason and RECOVERED counts of the run. Corners: 200 recovered
-       events and 10 refused by the falling-tail test.
+       decay with their low bits disturbed). The decay test is drawn from a
+       generator of its own, so the other words stay as before:
+       CHECK_MARGIN 0 one time in three, else 1 to 24 LSB, and R32 of the
+       same decay with its low bits disturbed. Every 10,000 cycles four
+       channels take new recovery words with a COMMIT, and short valid gaps
+       and over-range runs land on random lanes. Every record against the
+       model and the reason and RECOVERED counts of the run. Corners: 200
+       recovered events, 10 refused by the falling-tail test, 10 refused by
+       the decay test and 100 recovered with the decay test on.
      - Pile-up recovery, Configuration and commit
      - passing (422 recovered of 1,558 events on both builds)
    * - ``probe_random_faults``
@@ -1716,7 +1746,8 @@ a recovery, the reasons its stimulus must set or leave clear, REJECT exactly
 when a reason is set, and TOTAL, SHORT, TAIL, PEAK, RISE and TOT equal to the
 sums over the samples with the extrapolated stream from the cut on. The
 model's edge, peak, reference, cut, level, verdict and features of each
-planned event must equal those found on the samples too, so a fault shared by
+planned event, and its check level when the decay test is on, must equal
+those found on the samples too, so a fault shared by
 the model and the design still fails the test. On the RTL before the channel
 had its recovery engine, all fourteen runs failed on every event planned as
 recovered, and the model already agreed with the samples on every event.
@@ -1725,7 +1756,8 @@ Unless a row says otherwise, PU_THR is 40 LSB with a pre-gate window of 32 and
 a post-gate window of 64, the gates are the standard ones (span ``t - 8`` to
 ``t + 199``), and recovery runs with CUT_BACK 2, FIT_LOG2 3, RECOVER_MIN 30,
 the fractions of a 40-sample decay and a RECOVER_MARGIN of 2,000 LSB, which
-keeps the falling-tail test out of the way.
+keeps the falling-tail test out of the way. The decay test is off
+(CH_RECOVER_CHECK 0) except in ``recover_check``.
 
 .. list-table::
    :header-rows: 1
@@ -1833,6 +1865,30 @@ keeps the falling-tail test out of the way.
        for an interval without records.
      - Channel registers, Rate registers, Error outcomes
      - passing on both builds: 33 recovered records counted
+   * - ``recover_check``
+     - both
+     - The decay test with the use-case settings (CHECK_MARGIN 4 LSB, R32
+       29447) on quiet lanes, one case a channel: a clean gamma and a clean
+       neutron tail (recovered), R32 set from a rehearsal so that the level
+       lies 256 and 257 (1/64 LSB) above and below the prediction
+       (recovered, PU_IN), ramps of -0.5 and +0.1 LSB a sample under a gamma
+       and of -0.1 and +0.1 under a neutron from ``t + 10``, each with a
+       second pulse that passes the falling-tail test (PU_IN, REJECT, never
+       NEUTRON), an invalid sample on the first and the last index of the
+       check window (PU_IN with GAP) and just before it (recovered with
+       GAP), the qualifying peak at ``c - L - 33`` (recovered) and
+       ``c - L - 32`` (PU_IN) with RECOVER_MIN 30, and ``FIT_LOG2`` 3 with
+       CUT_BACK 5 (recovered). A rehearsal checks that only the condition
+       the case is about fails. Five rounds: the test on, CHECK_MARGIN 0
+       after a COMMIT (every event recovered), the test written before the
+       round and committed inside every open event before its cut (the
+       events keep it off), the reverse (they keep it on), and a last round
+       with the test off. Before the run, CH_RECOVER_CHECK reads 0 after
+       reset and reads back random words with bits 14 and 15 clear, before
+       and after a COMMIT. Every record against the model, the model's check
+       level against the samples, and RECOVERED_c after a PPS latch.
+     - Pile-up recovery, Configuration and commit, Channel registers
+     - not yet passing: the RTL does not have the decay test
 
 Coverage
 --------
