@@ -1675,7 +1675,8 @@ where the only errors were corners that a seed's random draw missed.
        recovered events, 10 refused by the falling-tail test, 10 refused by
        the decay test and 100 recovered with the decay test on.
      - Pile-up recovery, Configuration and commit
-     - passing (422 recovered of 1,558 events on both builds)
+     - passing on both builds: 388 recovered of 1,560 events, 37 refused by
+       the decay test and 178 recovered with it on
    * - ``probe_random_faults``
      - both
      - Two segments of random sets and forests as in
@@ -1888,7 +1889,11 @@ keeps the falling-tail test out of the way. The decay test is off
        and after a COMMIT. Every record against the model, the model's check
        level against the samples, and RECOVERED_c after a PPS latch.
      - Pile-up recovery, Configuration and commit, Channel registers
-     - not yet passing: the RTL does not have the decay test
+     - passing on both builds: 62 of 80 events recovered, the four levels
+       on the margin exactly 4 LSB from their prediction, and all 8 ramp
+       events with the test on REJECT (on the RTL before the decay test, the
+       18 events planned to fail it were recovered, the neutron ramps
+       NEUTRON, and CH_RECOVER_CHECK read 0)
 
 Coverage
 --------
