@@ -497,7 +497,8 @@ Pile-up recovery (section Pile-up recovery of the specification) was reviewed
 the same way before it was built, by a reviewer who had no part in its plan.
 The timing held: the cut is known at least 57 cycles before the integrators
 reach it, the recursion closes in three cycles on one product register, and
-nothing overflows. Four faults were found.
+nothing overflows. Four faults were found (PR1 to PR4). A fifth (PR5) was
+found later by the use-case-2 run with recovery on, and is listed with them.
 
 .. list-table::
    :header-rows: 1
@@ -556,3 +557,20 @@ nothing overflows. Four faults were found.
      - ``make recover-pairs`` places second pulses only in the tail gate,
        from ``RECOVER_MIN`` on. ``top_recover_cut`` puts cuts at
        ``RECOVER_MIN - 1``, ``RECOVER_MIN`` and the last span sample.
+   * - PR5
+     - high
+     - A baseline ramp of 0.1 or 0.5 LSB a sample that starts after the
+       trigger and falls, or rises more slowly than the tail falls, under an
+       event with a second pulse in its tail gate. The tail is still falling
+       at the cut, so the falling-tail test passes, the level carries the
+       ramp, SHIFT abstains for a recovered event, and the extrapolation
+       spreads the error over the later gates. In use case 2 with recovery
+       on, 28 such events were classified and some were NEUTRON.
+     - The decay test: with ``CHECK_MARGIN`` set, the level must lie within
+       the margin of the level 32 samples earlier times the programmed decay
+       over 32 samples (``R32``), and that check window must be valid and
+       come after the qualifying peak.
+     - ``top_recover_check`` (levels just inside and outside the margin on
+       both sides, ramps with a second pulse, gaps and the peak at the check
+       window), ``top_use_case_faults_recover`` (every ramp event REJECT),
+       the ``recover_*`` unit tests.

@@ -450,29 +450,26 @@ pulse, and recovered 49,977. ``make recover-pairs`` ran 4.1 million cycles in
 one core of the loaded machine.
 
 ``use_case_faults_recover`` fails on both builds with the same records as
-the model. All of its PU_IN and ``RECOVER_MIN`` checks hold: 1,799 events
-have a PU_IN edge, 1,037 are recovered and 546 cut before ``RECOVER_MIN``,
-and the 1,219 events with a pulse placed in the tail gate (207 of them
-cutting too early) are REJECT or RECOVERED as required. But 32 of the 1,481
-harmed events are not REJECT and 15 of those are NEUTRON, and the model gives
-none of the 32 a reason. Every one is recovered, and a recovered event has no
-SHIFT test, which is what rejects these events without recovery:
+the model. All of its PU_IN and ``RECOVER_MIN`` checks hold: 1,806 events
+have a PU_IN edge, 755 are recovered and 837 cut before ``RECOVER_MIN``, and
+the 1,220 events with a pulse placed in the tail gate (420 of them cutting
+too early) are REJECT or RECOVERED as required. Every harmed event among the
+119 with a ramp after the trigger is REJECT, and only 5 of the 119 are
+recovered. But 3 of the 1,606 harmed events are classified, two GAMMA and
+one NEUTRON, and the model gives none of them a reason. Each holds two
+pulses 3.4 to 6.5 samples apart, too close for the second to give an edge
+after the first's peak, and a later pulse in the tail gate that is
+recovered. Only that later edge counts, so the early pulse stays in the
+samples before the cut. No edge rule sees such a pair (review finding
+PR4), so by the rules an event with such a pair and no later pulse gets no
+reason whether or not recovery is on. The harm check counts it all the same,
+so the test stays in the known issues.
 
-* 28 are ramps after the trigger on channels 12 to 15, with and without a
-  second pulse. A ramp that falls, or rises more slowly than the tail
-  falls, passes the falling-tail test, because the tail is still falling at
-  the cut.
-* One is the 0.1 LSB a sample ramp of channel 6, in progress 141 samples
-  before the trigger, which stays under ``DRIFT_SLOPE``.
-* Three have a second pulse 3.4 to 6.5 samples after their own, which gives
-  no edge before the first's peak, and a later pulse that is recovered. Only
-  the later pulse's edge counts, so the early one stays in the samples
-  before the cut.
-
-With a margin of 6 LSB instead of 12, 18 harmed events are not REJECT and 7
-are NEUTRON, all of them ramps but one of the early pile-ups, and only 711
-events are recovered. No setting removes the falling ramps and the early
-pile-up, so the test stays in the known issues.
+Before the decay test, with ``RECOVER_MIN`` 40 and no check, 32 of 1,481
+harmed events were classified and 15 of them NEUTRON: 28 ramps after the
+trigger that fall, or rise more slowly than the tail falls, one ramp of 0.1
+LSB a sample under ``DRIFT_SLOPE``, and the same three early pile-ups. A
+falling-tail margin of 6 LSB instead of 12 still left 18 and 7.
 
 Running the tests
 -----------------
