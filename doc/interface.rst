@@ -2684,3 +2684,11 @@ The use cases differ from it as follows.
      - The standard set with ``CAPTURE`` on the selected channels and the
        prescale, length and pre-trigger samples of section Waveform capture
        registers; both rings enabled.
+   * - 1 to 3 with pile-up recovery
+     - The use case's set with ``PU_THR`` 40 LSB (use case 1 without the
+       pre-gate and post-gate windows), ``CH_RECOVER`` ``0x0040_0421``
+       (``RECOVER``, ``CUT_BACK`` 2, ``FIT_LOG2`` 4, ``RECOVER_MIN`` 64),
+       ``CH_RECOVER_MARGIN`` 12, ``CH_RECOVER_FIT01`` ``0xC9E1_CEFE`` and
+       ``CH_RECOVER_FIT23`` ``0xED81_C4E5`` (the fractions of a 40-sample
+       decay) and ``CH_RECOVER_CHECK`` ``0x7307_0004`` (``CHECK_MARGIN`` 4
+       LSB, ``R32`` 29447).
