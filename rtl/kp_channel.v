@@ -228,6 +228,13 @@ module kp_channel (
   // Pile-up recovery. The first PU_IN edge n of an event leaves the inspector
   // in cycle n + TRIG_LAG + 3, and the integrators read index k in cycle
   // k + TRIG_LAG + 66.
+  //
+  // The check window of the decay test comes from the delay line. Its valid
+  // bit differs from the live one at the first index after a reset only,
+  // which the conditioner marks as neither valid nor a gap. That cannot
+  // change a verdict, because the decay test counts only when the qualifying
+  // peak lies before the check window, and the inspector finds no peak on or
+  // before that index.
   localparam RECOVER_EDGE_LAG = `KP_TRIG_LAG + 2;
   localparam RECOVER_OUT_LAG = `KP_TRIG_LAG + `KP_PRE_TRIGGER + 1;
 
@@ -239,6 +246,8 @@ module kp_channel (
       .rst_n           (rst_n),
       .s_y             (cond_y),
       .s_valid         (cond_valid),
+      .s_line_y        (line_y),
+      .s_line_valid    (line_valid),
       .take            (|slot_trigger),
       .cfg_enable      (cfg_reg[`KP_CFG_RECOVER]),
       .cfg_cut_back    (cfg_reg[`KP_CFG_CUT_BACK_LSB+:`KP_CUT_BACK_W]),

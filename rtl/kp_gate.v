@@ -37,7 +37,9 @@ module kp_gate #(
     output wire [2*`KP_SLOT_FEAT_W-1:0] slot_feat,
     output wire [     2*`KP_META_W-1:0] slot_meta,
     input  wire [                  1:0] slot_release,
-    // Pile-up inspector: the delay-line stream, the gates it spans, its reasons
+    // Pile-up inspector and decay test: the delay-line stream before any
+    // substitute, not valid where unwritten since reset, the gates it spans
+    // and the inspector's reasons
     output wire [          `KP_Y_W-1:0] line_y,
     output wire                         line_valid,
     output wire [                  4:0] gate_enable,

@@ -2,11 +2,12 @@
 //
 // The live stream runs through a short history. Once the first pile-up edge of
 // an event is known we sum the L samples before its cut as they leave the
-// history, and from a second tap 32 entries deeper the check window of the decay
-// test, judge the recovery conditions, and then run the tail recursion on one
-// 32 x 16 multiplier: three products of the level, then each product fed back
-// with R3, whose three-cycle latency interleaves three phases of one sample a
-// cycle. The substitute leaves in step with the delayed stream until stop.
+// history, and in the same cycles the check window of the decay test from the
+// integrators' delayed stream. We judge the recovery conditions and then run
+// the tail recursion on one 32 x 16 multiplier: three products of the level,
+// then each product fed back with R3, whose three-cycle latency interleaves
+// three phases of one sample a cycle. The substitute leaves in step with the
+// delayed stream until stop.
 `include "kp_defs.vh"
 
 module kp_recover #(
@@ -20,6 +21,11 @@ module kp_recover #(
     // Live conditioned stream, index k in cycle k + 1
     input wire [`KP_Y_W-1:0] s_y,
     input wire               s_valid,
+
+    // Delayed stream as the integrators read it before any substitute, index
+    // k in cycle k + 1 + OUT_LAG. Indices taken before a reset are not valid.
+    input wire [`KP_Y_W-1:0] s_line_y,
+    input wire               s_line_valid,
 
     // Settings of the event, latched at its trigger
     input wire                         take,
@@ -71,16 +77,20 @@ module kp_recover #(
 
   // The level tap is deep enough that the oldest window sample of any cut, 31
   // indices before its edge, is still in the history when the edge arrives.
-  // The check tap reads the same window 32 indices earlier.
+  // The check window is the same window 32 indices earlier. We take it from
+  // the delayed stream after CHECK_DELAY more cycles, so that it passes the
+  // check tap in the same cycles as the level window passes the level tap.
   localparam MAX_REACH = 31;
   localparam CHECK_DISTANCE = 32;
   localparam LEVEL_DEPTH = EDGE_LAG + MAX_REACH + 1;
-  localparam HISTORY = LEVEL_DEPTH + CHECK_DISTANCE;
+  localparam CHECK_DELAY = LEVEL_DEPTH + CHECK_DISTANCE - OUT_LAG;
   localparam [AGE_W-1:0] CHECK_REACH = CHECK_DISTANCE;
 
   // Position of the level tap against the cut, in the cycle after the edge and
   // in the cycle before the first issue. The level, the decay product and the
   // verdict take positions 0 to 6, so OUT_LAG must be at least EDGE_LAG + 43.
+  // The check delay needs one flop at least, so OUT_LAG must be at most
+  // EDGE_LAG + 63.
   localparam POS_W = 8;
   localparam POS_START = EDGE_LAG + 1 - LEVEL_DEPTH;
   localparam POS_GO = OUT_LAG - MUL_LAG - 1 - LEVEL_DEPTH;
@@ -106,6 +116,12 @@ module kp_recover #(
   localparam [PHASE_W-1:0] PHASE_F2 = 2'd2;
   localparam [PHASE_W-1:0] PHASE_FEEDBACK = 2'd3;
   localparam [PHASE_W-1:0] PHASE_ONE = 1;
+
+  generate
+    if ((OUT_LAG < EDGE_LAG + 43) || (OUT_LAG > EDGE_LAG + 63)) begin : g_bad_lags
+      kp_recover_lags_out_of_range u_error ();
+    end
+  endgenerate
 
   // Settings of the event
   reg enable_reg;
@@ -161,22 +177,42 @@ module kp_recover #(
 
   // History of the live stream, newest first. Indices before a reset count
   // as not valid.
-  reg  [HISTORY*Y_W-1:0] history_y_reg;
-  reg  [    HISTORY-1:0] history_valid_reg;
-  wire [        Y_W-1:0] tap_y = history_y_reg[(LEVEL_DEPTH-1)*Y_W+:Y_W];
-  wire                   tap_valid = history_valid_reg[LEVEL_DEPTH-1];
-  wire [        Y_W-1:0] check_tap_y = history_y_reg[(HISTORY-1)*Y_W+:Y_W];
-  wire                   check_tap_valid = history_valid_reg[HISTORY-1];
+  reg  [LEVEL_DEPTH*Y_W-1:0] history_y_reg;
+  reg  [    LEVEL_DEPTH-1:0] history_valid_reg;
+  wire [            Y_W-1:0] tap_y = history_y_reg[(LEVEL_DEPTH-1)*Y_W+:Y_W];
+  wire                       tap_valid = history_valid_reg[LEVEL_DEPTH-1];
 
   always @(posedge clk) begin
-    history_y_reg <= {history_y_reg[(HISTORY-1)*Y_W-1:0], s_y};
+    history_y_reg <= {history_y_reg[(LEVEL_DEPTH-1)*Y_W-1:0], s_y};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      history_valid_reg <= {HISTORY{1'b0}};
+      history_valid_reg <= {LEVEL_DEPTH{1'b0}};
     end else begin
-      history_valid_reg <= {history_valid_reg[HISTORY-2:0], s_valid};
+      history_valid_reg <= {history_valid_reg[LEVEL_DEPTH-2:0], s_valid};
+    end
+  end
+
+  // Delayed stream held for the check tap. Its valid bits are cleared at
+  // reset, because for CHECK_DELAY cycles after it they would still hold
+  // indices from before it.
+  reg  [    CHECK_DELAY*Y_W-1:0] line_y_reg;
+  reg  [        CHECK_DELAY-1:0] line_valid_reg;
+  wire [(CHECK_DELAY+1)*Y_W-1:0] line_y = {line_y_reg, s_line_y};
+  wire [          CHECK_DELAY:0] line_valid = {line_valid_reg, s_line_valid};
+  wire [                Y_W-1:0] check_tap_y = line_y[CHECK_DELAY*Y_W+:Y_W];
+  wire                           check_tap_valid = line_valid[CHECK_DELAY];
+
+  always @(posedge clk) begin
+    line_y_reg <= line_y[CHECK_DELAY*Y_W-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_valid_reg <= {CHECK_DELAY{1'b0}};
+    end else begin
+      line_valid_reg <= line_valid[CHECK_DELAY-1:0];
     end
   end
 
@@ -230,7 +266,7 @@ module kp_recover #(
   end
 
   // Level window: the L samples before the cut as they leave the level tap,
-  // and the check window at the same time from the check tap
+  // and the check window in the same cycles from the check tap
   reg sum_on_reg;
   reg sum_first_reg;
   reg [SUM_W-1:0] sum_reg;

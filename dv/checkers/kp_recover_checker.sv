@@ -1,9 +1,15 @@
 // Bound checker for kp_recover
 module kp_recover_checker #(
-    parameter MUL_LAG = 3
+    parameter MUL_LAG = 3,
+    parameter OUT_LAG = 74,
+    parameter Y_W = 21
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [Y_W-1:0] live_y,
+    input logic live_valid,
+    input logic [Y_W-1:0] line_y,
+    input logic line_valid,
     input logic take,
     input logic edge_valid,
     input logic stop,
@@ -54,10 +60,46 @@ module kp_recover_checker #(
     end
   end
 
+  // Cycles since reset, saturated past OUT_LAG
+  localparam SINCE_W = $clog2(OUT_LAG + 2);
+  localparam [SINCE_W-1:0] SINCE_FULL = SINCE_W'(OUT_LAG + 1);
+
+  logic [SINCE_W-1:0] since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+    end else if (since_reset != SINCE_FULL) begin
+      since_reset <= since_reset + 1'b1;
+    end
+  end
+
+  // Live stream as it stood OUT_LAG cycles ago
+  logic [Y_W:0] live_delayed[OUT_LAG];
+
+  always_ff @(posedge clk) begin
+    live_delayed[0] <= {live_valid, live_y};
+    for (int i = 1; i < OUT_LAG; i++) begin
+      live_delayed[i] <= live_delayed[i-1];
+    end
+  end
+
   default clocking @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // The delayed stream is the live one OUT_LAG cycles later, and an index
+  // taken at or before a reset is not valid there. The first index after a
+  // reset is left out, because the channel's delay line takes it as valid
+  // where the live stream does not.
+  a_line_before_reset :
+  assert property (since_reset < SINCE_W'(OUT_LAG) |-> !line_valid);
+  a_line_valid :
+  assert property (since_reset == SINCE_FULL |-> line_valid == live_delayed[OUT_LAG-1][Y_W]);
+  a_line_y :
+  assert property (since_reset == SINCE_FULL && line_valid |->
+      line_y == live_delayed[OUT_LAG-1][Y_W-1:0]);
 
   // One engine serves both slots, because spans never overlap: a trigger
   // never meets an event in progress, and an edge comes after its trigger
@@ -105,9 +147,16 @@ module kp_recover_checker #(
 
 endmodule
 
-bind kp_recover kp_recover_checker u_kp_recover_checker (
+bind kp_recover kp_recover_checker #(
+    .OUT_LAG(OUT_LAG),
+    .Y_W    ($bits(s_y))
+) u_kp_recover_checker (
     .clk        (clk),
     .rst_n      (rst_n),
+    .live_y     (s_y),
+    .live_valid (s_valid),
+    .line_y     (s_line_y),
+    .line_valid (s_line_valid),
     .take       (take),
     .edge_valid (edge_valid),
     .stop       (stop),

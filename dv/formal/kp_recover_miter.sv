@@ -8,6 +8,8 @@ module kp_recover_miter (
     input wire                         rst_n,
     input wire [          `KP_Y_W-1:0] s_y,
     input wire                         s_valid,
+    input wire [          `KP_Y_W-1:0] s_line_y,
+    input wire                         s_line_valid,
     input wire                         take,
     input wire                         cfg_enable,
     input wire [   `KP_CUT_BACK_W-1:0] cfg_cut_back,

@@ -1,7 +1,7 @@
 // Unit testbench of kp_recover against recover_model.h. Each test builds a
 // sample stream and a list of events, drives the engine as the channel would
-// (trigger, first pile-up edge, end of the event) and checks every substitute
-// and every cycle without one.
+// (live and delayed streams, trigger, first pile-up edge, end of the event)
+// and checks every substitute and every cycle without one.
 // +test=directed|random|back_to_back|reset picks the stimulus.
 #include <algorithm>
 #include <cmath>
@@ -248,16 +248,29 @@ class RecoverBench {
     }
 
     const int64_t cycles = static_cast<int64_t>(stream_.size()) + kOutLag + 4;
+    int64_t last_reset = -1;
     for (int64_t cycle = 0; cycle < cycles; ++cycle) {
       bool in_reset = cycle < 2;
       for (const Reset& r : resets_) in_reset = in_reset || (cycle >= r.first && cycle <= r.last);
       dut_.rst_n = !in_reset;
+      if (in_reset) last_reset = cycle;
 
       const int64_t index = cycle - 1;
       const bool in_stream = index >= 0 && index < static_cast<int64_t>(stream_.size());
       dut_.s_y = static_cast<uint32_t>(in_stream ? stream_[static_cast<size_t>(index)].y : 0) &
                  ((1u << kYBits) - 1);
       dut_.s_valid = in_stream && stream_[static_cast<size_t>(index)].valid;
+
+      // The delay line gives index k in cycle k + 1 + OUT_LAG. It keeps its
+      // words over a reset but marks every index taken at or before one as not
+      // valid.
+      const int64_t line_index = cycle - 1 - kOutLag;
+      const bool in_line = line_index >= 0 && line_index < static_cast<int64_t>(stream_.size());
+      dut_.s_line_y =
+          static_cast<uint32_t>(in_line ? stream_[static_cast<size_t>(line_index)].y : 0) &
+          ((1u << kYBits) - 1);
+      dut_.s_line_valid = in_line && stream_[static_cast<size_t>(line_index)].valid &&
+                          line_index + 1 > last_reset;
 
       dut_.take = 0;
       auto take = takes.find(cycle);
