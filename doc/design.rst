@@ -515,12 +515,21 @@ span and hands the first PU_IN edge ``n`` to the engine in cycle ``n + 12``,
 with ``n - t``, the age of its peak (saturated at 127) and the detector's
 reference just before the edge.
 
-``kp_recover`` keeps the last 75 live samples and their valid bits in a shift
+``kp_recover`` keeps the last 43 live samples and their valid bits in a shift
 register. When the edge arrives, the level window of any cut still lies within
-the newest 43, so we sum the ``L`` samples as they pass entry 43, one add a
-cycle, and form ``A`` with an arithmetic shift. The check window of the decay
-test is the same window 32 indices earlier, so a second tap at entry 75 sums it
-in the same cycles under the same control, and ``K`` comes from the same shift.
+them, so we sum the ``L`` samples as they pass entry 43, one add a cycle, and
+form ``A`` with an arithmetic shift. The check window of the decay test is the
+same window 32 indices earlier. Its samples are still in the integrators'
+delay line, which hands index ``k`` to stage 0 in cycle ``k + 75`` before any
+substitute. One flop more (``EDGE_LAG + 64 - OUT_LAG`` in general) puts index
+``k`` at the check tap in cycle ``k + 76``, when index ``k + 32`` stands at
+entry 43, so the check window is summed in the same cycles under the same
+control, and ``K`` comes from the same shift. The line marks words not written
+since reset as not valid, so indices from before a reset count as not valid in
+both windows. Only the first index after a reset differs. The conditioner
+marks it neither valid nor a gap, so the line takes it as valid. It never
+reaches a verdict, because the decay test counts only with the qualifying peak
+before the check window, and the inspector finds no peak that early.
 The conditions are judged one a stage: the cut against ``RECOVER_MIN`` and the
 peak's age against ``CUT_BACK + L`` (``CUT_BACK + L + 32`` with the decay test
 on) in the cycle after the edge, the margin bound ``m + 64*RECOVER_MARGIN``
@@ -530,7 +539,8 @@ it takes ``K*R32`` in the cycle after ``K`` is formed. Three cycles later we
 subtract ``floor(K*R32/2^16)`` from ``A``, and in the next cycle compare the
 difference with ``64*CHECK_MARGIN`` on both sides. All of it is settled by
 cycle ``c + 51``, which is why the engine needs ``OUT_LAG`` of at least
-``EDGE_LAG + 43``. In cycle ``c + 72`` the engine
+``EDGE_LAG + 43``. The check tap needs one flop at least, so ``OUT_LAG`` is at
+most ``EDGE_LAG + 63``. In cycle ``c + 72`` the engine
 starts the multiplier with ``A*F0``, ``A*F1`` and ``A*F2``, and from then on
 feeds each product back with ``R3``. The product register holds ``z[c]`` in
 cycle ``c + 75``, just as the delay line hands index ``c`` to stage 0, and the
