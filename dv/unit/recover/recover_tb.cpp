@@ -847,6 +847,9 @@ class RecoverBench {
         p.event.n = p.event.t + p.event.settings.cut_back;
         p.event.p = p.event.t - (check ? 64 : 40);
         p.event.m = kLevelMax;
+        // The widest margin passes any decay, so only the check window's
+        // samples from before the reset can refuse the event
+        if (check) p.event.settings.check_margin = kMarginMax;
       }
       after_reset = false;
       add(p, "around a reset", -1);
