@@ -57,7 +57,17 @@ MITERS = {
     "M045": ("kp_recover", ["rtl/kp_mul32x16.v", "rtl/kp_recover.v"],
              "dv/formal/kp_recover_miter.sv",
              {"sum_first_reg": "sum_on_reg"}),
+    # M049 reloads the engine's margin verdict in every tracking cycle instead
+    # of once at POS_MARGIN. Its inputs, the level and the bound, do not change
+    # after POS_LEVEL, so the verdict only has to agree where it is read, at
+    # POS_DECIDE (position 6) while tracking.
+    "M049": ("kp_recover", ["rtl/kp_mul32x16.v", "rtl/kp_recover.v"],
+             "dv/formal/kp_recover_miter.sv",
+             {"margin_ok_reg": "(gold.tracking && gold.pos_reg == 8'd6)"}),
 }
+# Induction depth of a miter row whose register must agree only some cycles
+# after it was loaded, if deeper than MITER_DEPTH
+MITER_DEPTHS = {"M049": 8}
 MITER_DEPTH = 3
 MITER_COVER_DEPTH = 30
 FLOP_TYPES = {"$dff", "$adff", "$sdff", "$dffe", "$sdffe", "$adffe"}
@@ -155,7 +165,11 @@ def write_state(registers, words, relations, path):
     lines.append("  end else begin\n")
     for name in registers + words:
         if name in relations:
-            lines.append(f"    assert (!gold.{relations[name]} || gold.{name} == gate.{name});\n")
+            # A relation is a register of gold, or an expression written
+            # over gold's signals
+            relation = relations[name]
+            condition = relation if relation.startswith("(") else f"gold.{relation}"
+            lines.append(f"    assert (!{condition} || gold.{name} == gate.{name});\n")
             lines.append(f"    cover (gold.{name} != gate.{name});\n")
         else:
             lines.append(f"    assert (gold.{name} == gate.{name});\n")
@@ -186,7 +200,7 @@ def prove_miter(row, wall):
     name = pathlib.Path(harness).stem
     sources = [pathlib.Path(path).name for path in files]
     config = (f"[tasks]\nprove\ncover\n\n"
-              f"[options]\nprove: mode prove\nprove: depth {MITER_DEPTH}\n"
+              f"[options]\nprove: mode prove\nprove: depth {MITER_DEPTHS.get(row['id'], MITER_DEPTH)}\n"
               f"cover: mode cover\ncover: depth {MITER_COVER_DEPTH}\n\n"
               f"[engines]\nprove: smtbmc bitwuzla\ncover: smtbmc bitwuzla\n\n"
               f"[script]\nread_slang --top {name} {name}.sv {' '.join(sources)} {top}_gate.v\n"
