@@ -407,12 +407,12 @@ case 1 with the pile-up threshold at 40 LSB and recovery on. It needs zero
 reorder-buffer and ring drops and ``CLASS_LATENCY_MAX`` of at most 40, and
 prints the share of records with RECOVERED set.
 
-The figures below were measured on the RTL with the engine. Of the 54,400
-pairs of ``make recover-pairs``, 52,238 were recovered. The other 2,162 are
-REJECT with PU_IN: 1,269 whose second pulse starts within four samples of
-``RECOVER_MIN``, so that the cut falls before it, and 893 that fail the
-falling-tail test, 804 of them neutrons (median 1,165 LSB) whose tail still
-falls more than 12 LSB from the level window to the edge.
+The figures below were measured with the use-case settings, the decay test
+on. Of the 54,400 pairs of ``make recover-pairs``, 52,535 were recovered and
+the other 1,865 are REJECT with PU_IN. The run does not count them by the
+condition that refused them. Before the decay test, with ``RECOVER_MIN`` 40,
+52,238 were recovered (gammas 0.212 % against 0.257 %, neutrons 97.094 %
+against 96.815 %).
 
 .. list-table::
    :header-rows: 1
@@ -422,32 +422,32 @@ falls more than 12 LSB from the level window to the edge.
      - Block
      - Reference
      - Limit
-   * - ``make recover-pairs``, recovered gammas classed NEUTRON (26,463)
-     - 0.212 %
-     - 0.257 %
+   * - ``make recover-pairs``, recovered gammas classed NEUTRON (26,252)
+     - 0.187 %
+     - 0.290 %
      - reference + 0.5
-   * - ``make recover-pairs``, recovered neutrons classed NEUTRON (25,775)
-     - 97.094 %
-     - 96.815 %
+   * - ``make recover-pairs``, recovered neutrons classed NEUTRON (26,283)
+     - 96.587 %
+     - 96.640 %
      - reference - 5
-   * - ``make top-psd-recover``, classified gammas classed NEUTRON (59,006,
-       of which 30,250 recovered)
-     - 0.263 %
-     - 0.330 %
+   * - ``make top-psd-recover``, classified gammas classed NEUTRON (58,603,
+       of which 30,028 recovered)
+     - 0.275 %
+     - 0.328 %
      - reference + 0.1
-   * - ``make top-psd-recover``, recovered gammas alone (30,250)
-     - 0.212 %
-     - 0.311 %
+   * - ``make top-psd-recover``, recovered gammas alone (30,028)
+     - 0.196 %
+     - 0.310 %
      -
-   * - ``make top-psd-recover``, recovered neutrons classed NEUTRON (19,727)
-     - 96.958 %
-     - 96.654 %
+   * - ``make top-psd-recover``, recovered neutrons classed NEUTRON (20,147)
+     - 96.833 %
+     - 96.848 %
      -
 
 ``make top-psd-recover`` recorded 104,000 pulses, 51,954 of them with a second
-pulse, and recovered 49,977. ``make recover-pairs`` ran 4.1 million cycles in
-19 minutes and ``make top-psd-recover`` 6.5 million in 30 minutes, each on
-one core of the loaded machine.
+pulse, and recovered 50,175. ``make recover-pairs`` ran 4.1 million cycles in
+about 30 minutes and ``make top-psd-recover`` 6.5 million in about 40
+minutes, model build included, each on one core of the loaded machine.
 
 ``use_case_faults_recover`` fails on both builds with the same records as
 the model. All of its PU_IN and ``RECOVER_MIN`` checks hold: 1,806 events
@@ -523,14 +523,14 @@ minutes on the minimal build and 10 on the full build, one core each.
      - 103,319 triggers in 2,800,000 cycles (18.45 Mcps), every record
        checked, 0 ROB and ring drops, CLASS_LATENCY_MAX 20
      - 16 Mcps, 0 drops
-   * - ``use_case_rate_recover_min`` (recovery on)
-     - 41,395 records checked field by field, 8,763 of them recovered
-       (21.2 %), 0 ROB and ring drops, CLASS_LATENCY_MAX 19
+   * - ``use_case_rate_recover_min`` (recovery and decay test on)
+     - 41,400 records checked field by field, 7,751 of them recovered
+       (18.7 %), 0 ROB and ring drops, CLASS_LATENCY_MAX 19
      - 0 drops, 40 cycles
    * - ``use_case_rate_recover`` (full build, coincidence window 255,
-       recovery on)
-     - 41,394 records checked field by field, 8,771 of them recovered
-       (21.2 %), 0 ROB and ring drops, CLASS_LATENCY_MAX 19
+       recovery and decay test on)
+     - 41,401 records checked field by field, 7,770 of them recovered
+       (18.8 %), 0 ROB and ring drops, CLASS_LATENCY_MAX 19
      - 0 drops, 40 cycles
 
 Tests on the netlist
