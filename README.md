@@ -160,7 +160,9 @@ the top level on both builds. Each line below has its own tests (see
   carries a second pulse keeps its features up to a cut before that pulse, and
   from the cut on reads an exponential extrapolation of its own tail, formed
   from a level of 1 to 16 samples and four programmed fractions on one
-  three-stage product. It is classified like any other event, marked
+  three-stage product. A decay test compares that level with the tail 32
+  samples earlier, so that a baseline moving under the tail is not
+  extrapolated. A recovered event is classified like any other event, marked
   RECOVERED in its record and counted per channel in the latched rate set.
   See the section Pile-up recovery below.
 
@@ -199,21 +201,21 @@ requirements.
 | Use case 1 on the minimal build: 1 Mcps on each of 16 channels, 200-sample gate, AXI ready low half the time, 2,000,000 cycles | 41,400 records checked field by field, 0 reorder-buffer or ring drops | 0 drops | `make top-long` |
 | Largest class latency in that run (`CLASS_LATENCY_MAX`) | 19 cycles | 40 cycles | `make top-long` |
 | Use case 1 on the full build with every unit in and the coincidence window at its widest (W = 255), same stimulus | 41,401 records checked field by field (multiplicity and veto included), 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long` |
-| Use case 1 with pile-up recovery on (pile-up threshold 40 LSB), both builds, same stimulus | 41,395 (minimal) and 41,394 (full) records checked field by field, 21.2 % of them recovered, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long-recover` |
+| Use case 1 with pile-up recovery and its decay test on (pile-up threshold 40 LSB), both builds, same stimulus | 41,400 (minimal) and 41,401 (full) records checked field by field, 18.7 % of them recovered, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 19 cycles | 0 drops, 40 cycles | `make top-long-recover` |
 | Class latency after close, event alone, k = 1 to 5 post-close tests | 10, 15, 20, 25, 30 cycles (plus 5 from the last gate to close) | 7 + 5k from the last gate | `make test-tree_latency` |
 | Class latency after close, seven events closing together, k = 2 | 37 cycles (plus 5 from the last gate to close) | 40 from the last gate | `make test-tree_latency` |
 | Forest rate at the top level: Poisson pulses offered at 2 Mcps on each of 16 channels, 100-sample gate, 2,800,000 cycles | 103,319 triggers (18.45 Mcps) checked field by field, 0 reorder-buffer or ring drops, `CLASS_LATENCY_MAX` 20 cycles | 16 Mcps | `make top-long` |
 | Forest alone, 17.9 Mcps offered on eight five-test trees | one event per 28.2 cycles (17.7 Mcps); class after close: mean 17.4, max 42 cycles | 16 Mcps sustained | `make test-tree_rate` |
 | Use case 2: muons, stuck bits, valid gaps, +/-200 LSB ramps, undershoot and tail-gate pile-up mixed into Poisson pulses at 1 Mcps on 16 channels, 200,000 cycles | all 2,134 events the stimulus harmed are REJECT in their records, none NEUTRON, and the rate unit's reason counters read over APB equal the model's | every affected event flagged and counted, none NEUTRON | `make test-top_use_case_faults` |
-| Use case 2 with pile-up recovery on, plus ramps of 0.1 and 0.5 LSB a sample, rising and falling, after the trigger on four channels | every event with a PU_IN edge REJECT or RECOVERED, none cutting before `RECOVER_MIN` classified; but 32 of 1,481 harmed events are classified and 15 of them NEUTRON (ramps after the trigger, a slow ramp under `DRIFT_SLOPE`, early pile-up without an edge before a recovered pulse), as in the model | every affected event flagged, none NEUTRON | `make test-top_use_case_faults_recover` (failing, known issue) |
+| Use case 2 with pile-up recovery and its decay test on, plus ramps of 0.1 and 0.5 LSB a sample, rising and falling, after the trigger on four channels | every event with a PU_IN edge REJECT or RECOVERED, none cutting before `RECOVER_MIN` classified, every harmed event among the 119 with a ramp after the trigger REJECT; but 3 of 1,606 harmed events are classified and 1 of them NEUTRON, each with two pulses 3.4 to 6.5 samples apart that give no edge before a later recovered pulse, as in the model | every affected event flagged, none NEUTRON | `make test-top_use_case_faults_recover` (failing, known issue) |
 | Use case 2, stuck bits between events under small and large pulses at 1 Mcps | all 593 harmed events REJECT, none NEUTRON | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_rate` |
 | Use case 2, bits 2 to 12 stuck at 0 and at 1 between events at 1 Mcps | none of 578 harmed events NEUTRON; 546 carry STUCK, and the 32 without it, all REJECT by another reason, lie on bits 11 and 12 under pulses of 4,000 LSB and more (31) and on bit 9 at 1 (1) | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_sweep` |
 | Stuck bits 7 to 10 at 0 and 1 under pulses just below and above both edges of their block | every crossing pulse STUCK (96 of them by the step rules alone), no pulse below the lower edge STUCK | every affected event flagged | `make test-trig_stuck_edges` |
 | Bit 2 sticking and coming free every 500 to 3,000 samples on one channel at 1 Mcps, with NOISE_BITS 3 | all 171 harmed events STUCK (40 of them by the hold window alone); no event flagged by the window among 1,798 on clean lanes at 3 and 2 LSB noise, and at 1.5 LSB with NOISE_BITS 2 | every affected event flagged, no good event flagged | `make test-trig_stuck_loose` |
 | Use case 2, bits 2 to 12 sticking and coming free every 500 to 3,000 samples at 1 Mcps, wherever the pulses are | all 361 harmed events REJECT, none NEUTRON; 313 carry STUCK and the 48 others are rejected by another reason, SHIFT among them | every affected event flagged and counted, none NEUTRON | `make test-top_fault_stuck_loose` |
 | Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas classed NEUTRON against a NumPy floating-point classifier with the same trees | 0.306 % against 0.298 % over 103,999 recorded pulses | at most 0.1 point above the reference | `make top-psd` |
-| Pile-up recovery on use case 3: 54,400 first pulses, each with a second pulse of 300 to 3,000 LSB from `RECOVER_MIN` to the end of the tail gate, against the NumPy classifier on the first pulses alone | recovered gammas classed NEUTRON 0.212 % against 0.257 % (26,463 gammas), recovered neutrons classed NEUTRON 97.09 % against 96.82 % (25,775 neutrons) | gammas at most 0.5 point above, neutrons at most 5 points below, 20,000 of each | `make recover-pairs` |
-| Use case 3 with pile-up recovery and a second pulse on half the pulses | classified gammas classed NEUTRON 0.263 % against 0.330 % (59,006 gammas, 30,250 of them recovered) | at most 0.1 point above the reference | `make top-psd-recover` |
+| Pile-up recovery on use case 3: 54,400 first pulses, each with a second pulse of 300 to 3,000 LSB from `RECOVER_MIN` to the end of the tail gate, against the NumPy classifier on the first pulses alone | recovered gammas classed NEUTRON 0.187 % against 0.290 % (26,252 gammas), recovered neutrons classed NEUTRON 96.59 % against 96.64 % (26,283 neutrons) | gammas at most 0.5 point above, neutrons at most 5 points below, 20,000 of each | `make recover-pairs` |
+| Use case 3 with pile-up recovery and a second pulse on half the pulses | classified gammas classed NEUTRON 0.275 % against 0.328 % (58,603 gammas, 30,028 of them recovered) | at most 0.1 point above the reference | `make top-psd-recover` |
 | Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300 to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, `BL_LOG2` 8, `TAIL_GUARD` 128, `FREEZE_TIMEOUT` 1024), level re-arm alone (`STEP_ARM` clear), against the harness's own live time | worst 0.54% over two intervals of 50,000 cycles, 14 of 32 channel intervals over 0.1% (minimal build, seed 22; 1.9% before the tail hold) | 0.1% on every channel and interval | `make test-top_live_time_min` |
 | Use case 3 live time as above, full build | worst 0.92%, 17 of 32 channel intervals over 0.1% (seed 27) | 0.1% on every channel and interval | `make test-top_live_time` |
 | Use case 3 live time as above, long run | worst 0.155% over four intervals of 1,000,000 cycles, 21 of 64 channel intervals over 0.1% (seed 23; 0.67% before the tail hold) | 0.1% on every channel and interval | `make live-time-long` |
@@ -344,36 +346,44 @@ Pile-up recovery by tail extrapolation, the first feature of the later work,
 was built after the release (`doc/interface.rst`, section Pile-up recovery,
 and `doc/design.rst`). With `CH_RECOVER.RECOVER` clear, as after reset, every
 event is judged as in release 1.0, and every test of the release passes
-unchanged. The figures below were measured on the RTL of commit 554b13a, the
-first with the whole feature. The rows of the results table that name
-recovery were measured there too. The other rows of the results and layout
-tables are those of the release and were not run again.
+unchanged. Its decay test (`CH_RECOVER_CHECK`) is off while `CHECK_MARGIN`
+is 0, as after reset. The figures below were measured on the RTL of commit
+d824bc9, the first with the whole feature and its decay test, except
+`make top-psd-recover`, which ran on caa5251. That commit read the decay
+test's check window from 32 more history entries instead of the delay line,
+and gives the same records and substitutes in every unit and top-level test.
+The rows of the results table that name recovery were measured there too.
+The other rows of the results and layout tables are those of the release and
+were not run again.
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| Directed recovery tests on both builds: the cut at `RECOVER_MIN` - 1, `RECOVER_MIN` and the last span sample, `CUT_BACK` 0 and 15, `FIT_LOG2` 0 and 4, gaps and over-range in the level window and after the cut, saturated and third pulses, a stuck bit at each of the 32 indices before the cut, the falling-tail margin on both sides, ramps after the trigger with and without a second pulse, negative levels, commits, bank swaps and resets in mid-recovery, the new registers | all 14 runs pass, every record equal to the model's and to the test's own replay of the rules; every ramp event REJECT, every stuck bit STUCK | every event as the specification predicts | `make test-top_recover_cut` and the other `top_recover_*` tests |
-| Random recovery settings and gates under Poisson pulses, with commits, gaps and over-range | 422 of 1,558 events recovered on each build, every record equal to the model's | every record as the model predicts | `make test-top_recover_random` |
-| Synthesis of `kp_channel` with recovery, slow corner | met with 197 ps to spare, 37,138 cells, 11,071 registers (31,931 and 9,379 in the release) | 0 ps or better | `make pnr-full TOP=kp_channel` (its synthesis step) |
-| Layout of `kp_channel` with recovery | 59,656 cells, 7,202 um^2, setup WNS 233 ps and hold WNS 5.2 ps with no negative TNS, no router DRC, no unrouted net, 4.5 min | clean at WC and BC | `make pnr-full TOP=kp_channel` |
-| Routed `kp_channel` with recovery against its RTL, and reset from X | equivalent with x free, 37 s; reset from X passes on the synthesized and the routed netlist | pass | `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
-| Timing margin of `kp_channel` with recovery, built for speed | worst slack 662 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
-| Timing margins of `kp_csr` and `kp_rate` with the new registers and counts | worst slack 563 ps and 808 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr`, `make margin TOP=kp_rate` |
-| Minimal build with recovery, synthesis estimate | met with 108 ps to spare (821,662 cells) | 0 ps or better | `make synth-minimal` |
-| Full build with recovery, synthesis estimate | missed by 33 ps at the default effort (888,225 cells), on a counter of the record ring in `kp_dma` that the feature does not touch; met with 59 ps to spare at effort 3 (868,106 cells) | 0 ps or better | `make synth-full`, `make synth-full SYNTH_EFFORT=3` |
-| Mutant rows on the new lines (M043 to M048) | 5 killed, M045 proved equivalent on a reset miter | every row killed or proved | `make mutants`, `make mutant-proofs` |
-| CI from a clean clone with an empty HOME on commit e484678: lint, elaboration, 272 tests with coverage (six known failures, the four level-only live-time runs and use case 2 with recovery on both builds), 44 mutant rows, the proofs and their twins, on 8 cores | 2,202 s; lines 100.0% (2,989 of 2,989), branches 99.9% (1,131 of 1,132), 38 of 38 cover points; 38 rows killed, 2 waived, 4 proved equivalent | about 30 minutes; 90% of lines and branches; every row killed or proved, at most 2 waived | `bash .ci/run` |
+| Directed recovery tests on both builds: the cut at `RECOVER_MIN` - 1, `RECOVER_MIN` and the last span sample, `CUT_BACK` 0 and 15, `FIT_LOG2` 0 and 4, gaps and over-range in the level window and after the cut, saturated and third pulses, a stuck bit at each of the 32 indices before the cut, the falling-tail margin on both sides, ramps after the trigger with and without a second pulse, negative levels, commits, bank swaps and resets in mid-recovery, the new registers; the decay test's margin on both sides, gaps and the qualifying peak at the check window, ramps with a second pulse, `CHECK_MARGIN` 0 and commits while a recovered event is open | all 16 runs pass, every record equal to the model's and to the test's own replay of the rules; every ramp event of `top_recover_ramp`, and of `top_recover_check` with the decay test on, REJECT; every stuck bit STUCK | every event as the specification predicts | `make test-top_recover_cut`, `make test-top_recover_check` and the other `top_recover_*` tests |
+| Random recovery and decay-test settings and gates under Poisson pulses, with commits, gaps and over-range | 388 of 1,560 events recovered on each build, 178 of them with the decay test on and 37 refused by it, every record equal to the model's | every record as the model predicts | `make test-top_recover_random` |
+| The engine alone against the testbench's own reference, at the channel's lags and at the shortest ones | 8 runs pass; in the directed run 117 events recovered (33 with the decay test) and 35 refused (25 by the decay test alone) | every substitute as the reference predicts | `make test-recover_directed` and the other `recover_*` tests |
+| Synthesis of `kp_channel` with recovery, slow corner | met with 198 ps to spare, 37,600 cells, 11,227 registers (31,931 and 9,379 in the release) | 0 ps or better | `make pnr-full TOP=kp_channel` (its synthesis step) |
+| Layout of `kp_channel` with recovery | 60,191 cells, 7,304 um^2, setup WNS 230 ps and hold WNS 5.7 ps with no negative TNS, no router DRC, no unrouted net, 3.4 min | clean at WC and BC | `make pnr-full TOP=kp_channel` |
+| Routed `kp_channel` with recovery against its RTL, and reset from X | equivalent with x free, 39 s; reset from X passes on the synthesized and the routed netlist | pass | `make equiv-full TOP=kp_channel`, `make reset-x-full TOP=kp_channel` (also `NETLIST=synth`) |
+| Timing margin of `kp_channel` with recovery, built for speed | worst slack 629 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_channel` |
+| Timing margins of `kp_csr` and `kp_rate` with the new registers and counts | worst slack 470 ps and 808 ps, no endpoint under 200 ps | 200 ps on every endpoint | `make margin TOP=kp_csr`, `make margin TOP=kp_rate` |
+| Minimal build with recovery, synthesis estimate | met with 71 ps to spare (832,090 cells) | 0 ps or better | `make synth-minimal` |
+| Full build with recovery, synthesis estimate | met with 123 ps to spare (896,576 cells) | 0 ps or better | `make synth-full` |
+| Mutant rows on the new lines (M043 to M050) | 6 killed, M045 and M049 proved equivalent on a reset miter (M049 at induction depth 8) | every row killed or proved | `make mutants`, `make mutant-proofs` |
+| CI from a clean clone with an empty HOME on commit 0011072 (the RTL of d824bc9): lint, elaboration, 274 tests with coverage (six known failures, the four level-only live-time runs and use case 2 with recovery on both builds), 46 mutant rows, the proofs and their twins, on 8 cores shared with long runs | 1,951 s; lines 100.0% (3,013 of 3,013), branches 99.9% (1,139 of 1,140), 36 of 36 cover points; 39 rows killed, 2 waived, 5 proved equivalent | about 30 minutes; 90% of lines and branches; every row killed or proved, at most 2 waived | `bash .ci/run` |
 
-Recovery costs about 5,200 cells and 1,700 registers a channel, most of them a
+Recovery costs about 5,700 cells and 1,850 registers a channel, most of them a
 43-sample history of the live stream in the engine and a 9-deep level line,
 which let the cut search run nine cycles behind the live stream, where the
-trigger is already known.
+trigger is already known. The decay test adds about 460 cells and 160
+registers of them, because it reads its check window from the integrators'
+delay line, one flop after the integrators do, rather than from a longer
+history.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Use case 2 with pile-up recovery | With recovery on, 32 of 1,481 harmed events of the use-case-2 mix are classified and 15 of them are NEUTRON (`make test-top_use_case_faults_recover`, a known failure on both builds). A recovered event has no SHIFT test, and the falling-tail test lets through a baseline ramp after the trigger that falls, or rises more slowly than the tail falls (28 events), a ramp of 0.1 LSB a sample under `DRIFT_SLOPE` (1), and early pile-up that gives no edge before a later pulse is recovered (3). The model predicts the same records, so the design follows the specification. The recovery rules need a check of their own for these, and until then recovery must not be enabled where a bad event must never be NEUTRON. |
-| Full-build synthesis with recovery | The full build with recovery misses 2,000 ps by 33 ps in the synthesis estimate at the default effort, on a 32-bit counter of the record ring that the feature does not change and that leaves 875 ps when `kp_dma` is built for speed. At effort 3 it meets with 59 ps to spare. The default settings were not changed. |
+| Use case 2 with pile-up recovery | With recovery and its decay test on, 3 of 1,606 harmed events of the use-case-2 mix are classified, two GAMMA and one NEUTRON (`make test-top_use_case_faults_recover`, a known failure on both builds). Each holds two pulses 3.4 to 6.5 samples apart, too close for the second to stand `PU_THR` above the first's fall, so it gives no edge, and a later pulse in the tail gate that is recovered. Only that later edge counts, so the early pulse stays in the samples before the cut. No edge rule sees such a pair (review finding PR4), and without the later pulse the rules give the event no reason with recovery on or off. The model predicts the same records. Every ramp after the trigger that harms an event is now REJECT: before the decay test, 28 such events and a slow ramp under `DRIFT_SLOPE` were classified, 15 of the 32 then NEUTRON. |
 | Live time of use case 3 with `STEP_ARM` clear | With the level re-arm alone live time misses 0.1% at 2 Mcps per channel: up to 0.54% and 0.92% on the whole-LSB lanes of the harness over 50,000-cycle intervals and 0.155% over 1,000,000-cycle intervals, and up to 0.34% and 0.91% on lanes with fractional offsets (results above). The noise of the 256-sample average (0.19 LSB rms at 3 LSB noise) carries the re-arm across a code edge, and at 2 Mcps a moved re-arm now and then decides whether the next pulse arms, which costs a whole event, about 0.5% of an interval's live time. With `STEP_ARM` set a steep pulse arms by its raw step without waiting for the re-arm, and the wait counts as live, which takes the baseline out of that decision, and a step arm searches its trigger on the CFD of the signal measured from the sample before the arm, where the baseline cancels (doc/design.rst, section Baseline and live time at high rate). What is left is one cycle now and then, where the level rule arms one index ahead of the step rule on a first sample at the threshold. |
 | Shift test and slow tails | The shift mean includes the event's own tail after the last gate, so `SHIFT_LIMIT` must clear the tail of the largest clean pulse (about 10 LSB for a 3000 LSB neutron and a 200-sample gate). A ramp that adds less than that by the end of the gate passes unflagged. Measuring later would move the class past the 40-cycle budget. |
 | Pulses under the arm threshold | The level freeze starts at `ARM_THR`, or at half of it with `FREEZE_HALF`, so a pulse that never reaches that level, and cannot arm, is averaged into the baseline with its whole area. Pulses of 30 to 45 LSB against `ARM_THR` 50, one per 300 samples, move the baseline by 6.1 LSB with the bit clear and 0.36 LSB with it set (`make test-fe_freeze_half`). Pulses under half the threshold are not caught by either. |
