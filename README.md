@@ -186,6 +186,12 @@ below are cells and registers of one instance, counted on the release RTL
 | `kp_wave` | 1 | 12,964 | 2,966 | left out | 4 x fakeregfile_128x64 (history), 4 x fakeram7_256x32 (buffers) |
 | whole block | | 786,053 | 210,267 | 729,412 | 144 full, 104 minimal |
 
+With pile-up recovery and its decay test (RTL of d824bc9) the same runs give
+38,378 cells for `kp_channel` (38,497 minimal), 47,207 for `kp_csr` (47,498)
+and 39,499 for `kp_rate` (37,462), which hold the new registers and counts, and
+896,576 cells for the whole full build and 832,090 for the minimal one. The
+other units are within 3% of the table.
+
 Each histogram bank holds 48 spectra (16 channels x 3 classes) and 16 pieces of
 the PSD map, each 2,048 x 32 bits on one fakeram7_2048x39, so a bank is 64
 macros and the live and frozen banks are 128. The minimal build has no map, so
