@@ -692,24 +692,24 @@ RecoveryResult ChannelModel::recover_event(const ChannelConfig& config, int64_t 
     result.reference = pileup_reference_at(result.edge);
     result.cut = result.edge - config.cut_back;
     const int64_t length = int64_t{1} << config.fit_log2;
+    // Floored mean of the L samples from first, and whether each is valid
+    auto window_level = [&](int64_t first, bool& valid) {
+        valid = true;
+        int64_t sum = 0;
+        for (int64_t j = first; j < first + length; j++) {
+            valid = valid && j >= 0 && at(j).valid;
+            sum += y_at(j);
+        }
+        return int32_t(floor_shift(sum, config.fit_log2));
+    };
     const int64_t window = result.cut - length;
     bool valid = true;
-    int64_t sum = 0;
-    for (int64_t j = window; j < result.cut; j++) {
-        valid = valid && j >= 0 && at(j).valid;
-        sum += y_at(j);
-    }
-    result.level = int32_t(floor_shift(sum, config.fit_log2));
+    result.level = window_level(window, valid);
 
     // Check level K over the L samples that end 32 before the level window
     const int64_t check_window = window - 32;
     bool check_valid = true;
-    int64_t check_sum = 0;
-    for (int64_t j = check_window; j < check_window + length; j++) {
-        check_valid = check_valid && j >= 0 && at(j).valid;
-        check_sum += y_at(j);
-    }
-    result.check_level = int32_t(floor_shift(check_sum, config.fit_log2));
+    result.check_level = window_level(check_window, check_valid);
     result.decay_test = config.check_margin != 0;
     const int64_t difference = int64_t(result.level) - predicted_level(result.check_level, config.decay32);
     const bool decay_passes = config.check_margin == 0 ||
