@@ -104,9 +104,9 @@ The top module is ``kp_top``. Every port is synchronous to ``clk`` except
      - 1
      - Interrupt, level, active high.
 
-The build parameters of ``kp_top`` are ``ENABLE_WAVE``, ``ENABLE_PSD_MAP`` and
-``ENABLE_COINC``, each 1 in the full build and 0 in the minimal build. The
-register ``BUILD`` reports them.
+The build parameters of ``kp_top`` are ``ENABLE_WAVE``, ``ENABLE_PSD_MAP``,
+``ENABLE_COINC`` and ``ENABLE_FIT``, each 1 in the full build and 0 in the
+minimal build. The register ``BUILD`` reports them.
 
 Reset
 -----
@@ -118,7 +118,8 @@ queue and pointer is cleared, and at the ports:
 * ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_bready`` are low;
 * samples are not taken and no channel is live.
 
-Memory contents (tree tables, histogram banks, trace buffers) are not cleared.
+Memory contents (tree tables, fit weights, histogram banks, trace buffers) are
+not cleared, and a CLEAR walk that runs at the reset is abandoned.
 After reset both tree banks are empty and invalid, both rings are disabled, the
 run bit is clear and the time counter starts at zero. An APB access may start in
 the first cycle after ``rst_n`` rises and completes normally.
@@ -316,7 +317,9 @@ Events and live time
 
 An event starts at its arm ``a``. Its end ``e`` is
 ``max(t + HOLDOFF, t + Emax + 65)``, where ``Emax`` is the largest end offset of
-the enabled gates and the enabled peak window, or -64 when none is enabled. After ``e`` a new gate, which may
+the enabled gates, the enabled peak window and the fit window's close offset
+``FIT_END + 24`` when the event's fit is on (section Template fit), or -64 when
+none is enabled. After ``e`` a new gate, which may
 open 64 samples before its trigger, cannot overlap this event's gates. The
 channel is inside the event for every index in ``[a, e]``.
 
@@ -391,7 +394,8 @@ window, at or before ``p``, with ``y >= lo`` and ``y >= hi``. The rise time is
 Each feature is final a fixed number of cycles after its last sample. The event
 closes a fixed number of cycles after its last sample ``t + Eclose``, where
 ``Eclose`` is the largest end offset of the enabled gates and the enabled peak
-window. That number is the same for every event and every configuration, so
+window, and ``FIT_END + 24`` when the event's fit is on (section Template fit),
+so ``Eclose = Emax``. That number is the same for every event and every configuration, so
 events close in the order of ``t + Eclose``, and all features are final at
 close. A slot's final mask may complete before its close.
 
@@ -400,7 +404,8 @@ Close-time flags
 
 These reasons are known when the event closes. The span of an event is
 ``t + min(start)`` through ``t + max(end)`` over its five gates that are
-enabled. The peak window is not part of the span.
+enabled and its fit window when the fit is on (``FIT_START`` to ``FIT_END``,
+section Template fit). The peak window is not part of the span.
 
 .. list-table::
    :header-rows: 1
@@ -588,7 +593,8 @@ the signal has come back to the frozen baseline after the event's last gate. It
 works on ``y[n]`` with the pile-up threshold ``T = 64*PU_THR``, where
 ``PU_THR`` is ``CH_PILEUP[29:16]`` in LSB. Its windows are placed around the
 span ``[t + S, t + E]`` of section Close-time flags, where ``S`` is the
-smallest start and ``E`` the largest end offset of the enabled gates.
+smallest start and ``E`` the largest end offset of the enabled gates and the
+fit window.
 
 **Edges and peaks.** Each channel has one edge detector, which runs on every
 index, inside and outside events. It is either rising, following a maximum, or
@@ -848,6 +854,172 @@ and with ``R32 = 29447`` and a ``K`` of 250 LSB the level must lie within
 ``CHECK_MARGIN`` of 112.3 LSB (``floor(16000 * 29447 / 2^16) = 7189`` in 1/64
 LSB).
 
+Template fit
+~~~~~~~~~~~~
+
+The template fit is a second discriminant beside the integrals. Where charge
+comparison sees a pulse through two or three sums, the fit uses every sample of
+a window. It fits the pulse by least squares to the plane spanned by a gamma
+template and a neutron template, and gives the forest four features: where the
+pulse lies in that plane (``FIT_A`` and ``FIT_B``), its energy
+(``FIT_ENERGY``) and how far it lies from the plane (``FIT_RESIDUAL``). A pulse
+that fits neither shape, such as close pile-up, a distorted front or a bit
+error, has a large residual and can be sent to a reject leaf. The fit is built
+when ``ENABLE_FIT`` is 1 (section Build without the fit below). With ``FIT``
+clear in every channel of both banks, as after reset, every event is judged as
+in the sections above.
+
+**Settings and weights.** The fit's settings belong to the forest's table
+banks, because weights only make sense with the window they were made for and
+with the trees that read them. Bank ``b`` holds for every channel ``c`` a fit
+setting ``FIT_SETTING[b][c]`` (section Fit registers) with these fields:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Setting
+     - Field
+     - Meaning
+   * - ``FIT_START``
+     - ``[11:0]``
+     - First sample of the window as an offset from ``t``, 12-bit two's
+       complement, -64 to 1023.
+   * - ``FIT_LEN``
+     - ``[23:16]``
+     - Samples in the window, 1 to 128.
+   * - ``FIT``
+     - ``[31]``
+     - Fit enabled.
+
+The window's last offset is ``FIT_END = FIT_START + FIT_LEN - 1``, at most
+1023. Bank ``b`` also holds for every channel four phases of 128 weight words,
+``W[b][c][p][i]`` with ``p`` 0 to 3 and ``i`` 0 to 127. A word holds two signed
+16-bit weights, ``w1 = W[15:0]`` and ``w2 = W[31:16]``. An event uses the
+setting and weights of its own channel in the bank it latched at its trigger
+(section Bank use), so a swap changes the trees, the windows and the weights of
+every channel at once, and every event is fitted and classified by one complete
+table. The fit setting and weights are written under the rules of the tables
+(section Load rules).
+
+**Deriving the weights.** For each channel and each phase, software takes the
+two templates sampled over the window, makes them orthonormal and writes them
+scaled by 2^15. The templates are the detector's mean gamma pulse ``g(x)`` and
+mean neutron pulse ``n(x)``, as functions of time ``x`` in samples after their
+own CFD crossing, taken with the channel's fraction and delay. Phase ``p``
+covers the events with ``FINE[5:4] = p``, whose crossing lies between
+``t + 16p/64`` and ``t + (16p + 16)/64``, so its templates are sampled at the
+centre of that range:
+
+* ``G[i] = g(FIT_START + i - (2p + 1)/8)`` and ``N[i] = n(FIT_START + i - (2p + 1)/8)``
+  for ``i`` = 0 to ``FIT_LEN - 1``;
+* ``u1 = G / |G|``, the gamma template at unit norm;
+* ``u2 = V / |V|`` with ``V = N - (N . u1) u1``, the neutron template with its
+  ``u1`` part removed, at unit norm;
+* ``w1[i] = round(2^15 u1[i])`` and ``w2[i] = round(2^15 u2[i])``, rounded to
+  nearest with halves away from zero and clamped to -32768..32767.
+
+Entries from ``FIT_LEN`` to 127 are not used. With this basis a gamma lies near
+``FIT_B = 0`` and a neutron, whose tail holds more charge, on its positive side,
+so a RATIO node of ``FIT_B`` against ``FIT_A`` with unsigned ``a`` and ``b``
+can place the line between them. Nothing checks the weights: any signed values
+are fitted as written.
+
+For example, with ``FIT_LEN`` 4, ``G = (1, 2, 1, 0.5)`` and
+``N = (1, 2, 1.5, 1)``, ``|G| = 2.5`` and ``u1 = (0.4, 0.8, 0.4, 0.2)``, so
+``w1 = (13107, 26214, 13107, 6554)``. ``N . u1 = 2.8`` and
+``V = (-0.12, -0.24, 0.38, 0.44)`` with ``|V| = 0.6403``, so
+``w2 = (-6141, -12282, 19447, 22517)``.
+
+**Window.** With ``FIT`` set in the setting an event latched, and that bank
+valid, the window ``t + FIT_START`` to ``t + FIT_END`` is part of the event:
+
+* it is part of the span (section Close-time flags), so GAP, OVERRANGE, the
+  span's stuck verdict and PU_IN judge it like a gate, and the pile-up
+  inspector's ``S`` and ``E`` include it;
+* ``FIT_END + 24`` counts as an end offset in ``Emax`` (section Events and
+  live time) and ``Eclose`` (section Gates and features). The 24 samples give
+  the fit the time to finish its features before the event closes, so that
+  events still close in the order of ``t + Eclose`` and every feature is final
+  at close. They are not part of the span.
+
+**Features.** The phase is ``p = FINE[5:4]``. Over the window, on the stream
+the integrators read (``y``, or for a recovered event ``z`` from its cut on,
+section Pile-up recovery), with ``k = t + FIT_START + i``:
+
+* ``C1 = sum(y[k] * w1[p][i])`` and ``C2 = sum(y[k] * w2[p][i])`` over
+  ``i`` = 0 to ``FIT_LEN - 1``, exact signed values (``|C| < 2^42``);
+* ``E = sum(y[k]^2)``, exact (``E < 2^47``).
+
+``C1^2 + C2^2`` over 2^30 is the energy of the pulse's projection on the
+plane, so the residual is ``E - (C1^2 + C2^2) / 2^30``. It is formed from
+``C1`` and ``C2`` shortened by one shift per event. ``s`` is the smallest value
+0 or above for which both ``floor(C1 / 2^s)`` and ``floor(C2 / 2^s)`` lie in
+-2^25..2^25 - 1, and with ``c1 = floor(C1 / 2^s)``, ``c2 = floor(C2 / 2^s)``
+and ``Q = c1^2 + c2^2``:
+
+``R = E - floor(Q * 2^(2s) / 2^30)``
+
+All rounding is towards minus infinity. The shortening costs at most about
+2^-23 of ``E`` for a pulse in the plane, and for a pulse of 6,000 LSB it stays
+below a quarter of the noise energy of a 64-sample window at 3 LSB rms noise.
+The four features, each a signed 32-bit value, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Index
+     - Feature
+     - Value
+   * - 8
+     - ``FIT_A``
+     - ``floor(C1 / 2^8)``, clamped to -2^31..2^31 - 1.
+   * - 9
+     - ``FIT_B``
+     - ``floor(C2 / 2^8)``, clamped the same way.
+   * - 10
+     - ``FIT_ENERGY``
+     - ``floor(E / 2^16)``, clamped to 2^31 - 1.
+   * - 11
+     - ``FIT_RESIDUAL``
+     - ``floor(R / 2^16)``, clamped to -2^31..2^31 - 1.
+
+A pulse in the plane with weights made as above never reaches a clamp, because
+``|C| <= 2^15 |y|`` and ``|y| < 2^23.5`` over 128 samples. ``R`` is
+negative only where the weights are not orthonormal or through rounding.
+``FIT_ENERGY`` and ``FIT_RESIDUAL`` have the same scale, so a RATIO node of
+``FIT_RESIDUAL`` against ``FIT_ENERGY`` tests the share of the energy that lies
+off the plane. With ``FIT`` clear, or when the latched bank is not valid (only
+before the first SWAP after reset), all four features are 0.
+
+Continuing the example, a pulse of 100 LSB shaped as ``N`` gives
+``y = (6400, 12800, 9600, 6400)`` and ``C1 = 587,196,800``,
+``C2 = 134,288,000`` and ``E = 337,920,000``. Then ``FIT_A = 2,293,737``,
+``FIT_B = 524,562`` and ``FIT_ENERGY = 5,156``. ``C1`` needs ``s = 5``, so
+``c1 = 18,349,900``, ``c2 = 4,196,500``, ``R = 5,112`` (the rounding of the
+weights) and ``FIT_RESIDUAL = 0``.
+
+**Timing.** ``FIT_A``, ``FIT_B`` and ``FIT_ENERGY`` are final at most 8 cycles,
+and ``FIT_RESIDUAL`` at most 24 cycles, after the window's last sample is
+integrated, and all four at close at the latest. With ``FIT`` clear they are
+final at close at the latest. A node on a fit feature fires as soon as the
+feature is final (section Evaluation). A fit window that ends at least 24
+samples before the last gate therefore costs no class latency.
+
+**Record select.** With ``CH_CTRL.FIT_RECORD`` set in the set an event latched
+at its trigger, its record carries ``FIT_A`` in the SHORT field and ``FIT_B``
+in the TAIL field, and sets record bit 237 (FIT_RECORD), so the host can tell
+which values a record holds around a commit. The PSD map bins the record's TAIL
+field against TOTAL whichever it holds.
+
+**Build without the fit.** With ``ENABLE_FIT = 0`` no fit logic or weight
+memory is built. Features 8 to 11 read 0 for every event, so a THRESHOLD node
+on one of them tests ``0 >= T`` and a RATIO node with one of them as ``Y`` ends
+in a reject leaf. ``CH_CTRL.FIT_RECORD`` reads 0 and ignores writes, the fit
+region answers PSLVERR, CLEAR runs no walk and VALIDATE has no fit condition
+(section Load rules).
+
 Late fields
 ~~~~~~~~~~~
 
@@ -908,11 +1080,17 @@ root). A node word is 64 bits:
        a single leaf, given by TRUE), 3 refused.
    * - ``[61:59]``
      - X
-     - Feature index of X.
+     - Feature index of X, bits 2 to 0.
    * - ``[58:56]``
      - Y
-     - Feature index of Y (RATIO only).
-   * - ``[55:52]``
+     - Feature index of Y (RATIO only), bits 2 to 0.
+   * - ``[55]``
+     - X3
+     - Feature index of X, bit 3.
+   * - ``[54]``
+     - Y3
+     - Feature index of Y, bit 3.
+   * - ``[53:52]``
      - reserved
      - Written as 0, ignored.
    * - ``[51:42]``
@@ -925,6 +1103,11 @@ root). A node word is 64 bits:
      - T, or a and b
      - THRESHOLD: ``T``, signed 32 bits. RATIO: ``a`` in ``[31:16]`` and ``b``
        in ``[15:0]``, both unsigned.
+
+A feature index is 0 to 11, so X is ``{[55], [61:59]}`` and Y is
+``{[54], [58:56]}``. Indices 8 to 11 are the fit features (section Template
+fit). A word written as 0 in bits 55 and 54 names the same features as before
+the fit was added.
 
 A child field is ``{kind[9:8], payload[7:0]}``. Kind 0 is a node whose index is
 ``payload[4:0]``; kind 1 is a leaf whose score is ``payload`` as a signed 8-bit
@@ -968,6 +1151,42 @@ valid bank whose failed flag was set by a refused write stays valid, because
 that write changed nothing).
 A CLEAR or VALIDATE of the active bank or a held bank is refused.
 
+**Fit tables.** In a build with the fit, a write of a fit setting or a weight
+word (section Fit registers) is a table write of its bank too. It is refused
+with PSLVERR and changes nothing when the bank is active or held, and a fit
+setting write is also refused when:
+
+* ``FIT_START`` lies outside -64..1023 (the 12-bit values ``0x400`` to
+  ``0xFBF``) or ``FIT_LEN`` is above 128;
+* ``FIT`` is set and ``FIT_LEN`` is 0 or ``FIT_END`` is above 1023.
+
+Like a refused node write, a refused fit write to a bank that is neither
+active nor held sets the bank's failed flag, and an accepted one makes a
+valid bank loading. A broadcast write is one write for all sixteen channels,
+accepted or refused as a whole. Reads of fit settings are never refused and
+never wait. A read of a weight word of the active or a held bank waits for a
+cycle in which that channel's fit does not read the same memory, which is at
+most 160 cycles, because a channel reads its weights only during a window and
+two windows of a channel never touch.
+
+RAM is not reset, so the weights of a bank are unknown until they are written
+or cleared. CLEAR of a bank also sets every channel's fit setting of the bank
+to 0, at once, and zeroes the bank's weights in every channel, by a walk of
+256 cycles. For a CLEAR whose write completes at edge ``w`` the walk writes at
+edges ``w + 1`` to ``w + 256``. A read of ``TREE_STATUS`` that completes at one
+of those edges shows ``WALK`` set, and one that completes at edge ``w + 257`` or
+later shows the bank's ``CLEARED`` bit set, which stays set until reset. A fit
+setting or weight access of either bank, a VALIDATE or a CLEAR that would
+complete during the walk waits and completes at edge ``w + 257`` or later,
+decided as usual then. Tree node, count and threshold accesses, SWAP and the
+other registers do not wait.
+
+VALIDATE of a bank in which any channel has ``FIT`` set is refused until a CLEAR
+of that bank has completed since reset (``CLEARED`` set), so that no event is
+fitted with weights from before the reset. A bank whose fit settings all have
+``FIT`` clear validates as before, whatever its weights, because its events do
+not read them.
+
 Bank use
 ~~~~~~~~
 
@@ -979,6 +1198,10 @@ edge ``w`` applies to triggers from edge ``w + 1``; a trigger at edge ``w``
 latches the old bank. Because the trigger pipeline decides a few cycles after
 that edge, the old bank also counts as held for 32 cycles after the swap. The old bank
 stays held while any slot holds it and can be written once none does.
+
+The fit setting and weights of the slot's channel in the latched bank (section
+Template fit) are latched with it, so the event's window, span, ``Eclose`` and
+end come from that bank, and the setting cannot change under an open event.
 
 Evaluation
 ~~~~~~~~~~
@@ -1067,8 +1290,21 @@ after close when the peak window ends inside the span. That raises the figure
 for an event alone with ``k = 1`` to 17 cycles and the table entry for one close
 with ``k = 1`` to 12, and leaves the other entries as they are.
 
+With the fit on, ``Elast`` below is the largest of the gate and peak window
+ends and ``FIT_END``. When the window ends at least 24 samples before the last
+gate, the fit features are final before close and the figures above stand.
+When it ends later, the event closes 29 cycles after its window's last sample
+is integrated, and ``FIT_RESIDUAL`` is final by 24 cycles after it. An event
+alone with ``r`` tests after ``FIT_RESIDUAL`` final on its longest path is then
+classed at most ``29 + 5r`` cycles after the window's last sample, 39 cycles for
+``r = 2``, so a forest that keeps its residual tests in a tree of their own,
+with at most two tests after the residual, stays within 40 cycles.
+
 ``CLASS_LATENCY_MAX`` reports the largest latency seen, counted from the cycle
-the last gate's final sample is integrated to the cycle the class is known.
+the event's last sample ``t + Elast`` is integrated to the cycle the class is
+known. ``Elast`` is the largest end offset of the enabled gates, the enabled
+peak window and, when the fit is on, the fit window (``FIT_END``, without the
+24 samples of ``Eclose``); without the fit ``Elast = Eclose``.
 Every event counts, including events dropped at the reorder buffer. A class
 already known when the last gate ends counts 0. A write discards the latencies
 of classes known up to and including the cycle of the write.
@@ -1181,11 +1417,11 @@ lower address. Bytes are little endian.
      - Feature total.
    * - ``[127:96]``
      - SHORT
-     - Feature short.
+     - Feature short, or ``FIT_A`` when FIT_RECORD is set.
    * - ``[159:128]``
      - TAIL
      - Tail feature chosen by ``CH_CTRL.TAIL_SEL`` (0 tail1, 1 tail2, 2 and
-       3 tail3).
+       3 tail3), or ``FIT_B`` when FIT_RECORD is set.
    * - ``[180:160]``
      - PEAK
      - Feature peak, signed 14.6.
@@ -1209,7 +1445,11 @@ lower address. Bytes are little endian.
    * - ``[236]``
      - RECOVERED
      - The event was recovered from pile-up (section Pile-up recovery).
-   * - ``[239:237]``
+   * - ``[237]``
+     - FIT_RECORD
+     - SHORT and TAIL hold ``FIT_A`` and ``FIT_B``, from ``CH_CTRL.FIT_RECORD``
+       latched at the trigger (section Template fit).
+   * - ``[239:238]``
      - reserved
      - 0.
    * - ``[255:240]``
@@ -1706,7 +1946,8 @@ Every register is 32 bits and word aligned. APB writes must have all four
 strobes set. Unless a row says otherwise, an address inside a page that names no
 register reads 0 and ignores writes, and bits that no field names read 0 and
 ignore writes. Channel pages end at ``0x017FF``, the DMA page at ``0x020FF``,
-the counter pages at ``0x043FF`` and the tree tables at ``0x12FFF``; the rest of
+the counter pages at ``0x043FF``, the tree tables at ``0x12FFF`` and the fit
+tables at ``0x32FFF``; the rest of
 each region answers PSLVERR. Access types: RW read-write, RO read-only,
 W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
 
@@ -1744,6 +1985,10 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
    * - ``0x10000``
      - Tree tables
      - Bank ``b`` at ``0x10000 + 0x1000*b``, control at ``0x12000``.
+   * - ``0x20000``
+     - Fit tables
+     - Weights, broadcast weights and fit settings (section Fit registers).
+       PSLVERR when ``ENABLE_FIT = 0``.
    * - ``0x80000``
      - Histogram window
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
@@ -1778,7 +2023,7 @@ Global registers
      - RO
      - build
      - ``[0]`` ENABLE_WAVE, ``[1]`` ENABLE_PSD_MAP, ``[2]`` ENABLE_COINC,
-       ``[15:8]`` channels (16), ``[31:16]`` version (1).
+       ``[3]`` ENABLE_FIT, ``[15:8]`` channels (16), ``[31:16]`` version (1).
    * - ``0x008``
      - CTRL
      - RW
@@ -1859,7 +2104,8 @@ Offsets are from the channel's page. Registers up to ``0x50`` are shadows
      - RW
      - ``0x40``
      - ``[0]`` ENABLE, ``[1]`` PADDLE, ``[2]`` CAPTURE, ``[7:4]`` BL_LOG2,
-       ``[9:8]`` TAIL_SEL, ``[25:16]`` TAIL_GUARD (samples).
+       ``[9:8]`` TAIL_SEL, ``[10]`` FIT_RECORD (reads 0 without the fit),
+       ``[25:16]`` TAIL_GUARD (samples).
    * - ``0x04``
      - CH_ARM
      - RW
@@ -2329,7 +2575,9 @@ refused, because they would take table read cycles from the evaluators.
      - RO
      - 0
      - ``[0]`` active bank, ``[2:1]`` bank valid, ``[4:3]`` bank held,
-       ``[6:5]`` bank failed.
+       ``[6:5]`` bank failed, ``[8:7]`` bank CLEARED since reset, ``[9]``
+       WALK, a CLEAR walk runs (section Load rules). Bits 7 to 9 read 0
+       without the fit.
    * - ``0x12008``
      - TREE_FAULTS
      - RO
@@ -2365,6 +2613,53 @@ refused, because they would take table read cycles from the evaluators.
      - RW
      - 0
      - As bank 0.
+
+Fit registers
+~~~~~~~~~~~~~
+
+The fit tables exist only with ``ENABLE_FIT = 1``. Without the fit the whole
+region from ``0x20000`` to ``0x3FFFF`` answers PSLVERR, as it always did. The
+address of weight word ``i`` of phase ``p`` of channel ``c`` in bank ``b`` is
+``0x20000 + 0x8000*b + 0x800*c + 0x200*p + 4*i``, with ``i`` 0 to 127. The
+rules of section Load rules decide every write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 8 8 38
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x20000 + 0x8000*b + 0x800*c + 0x200*p + 4*i``
+     - FIT_WEIGHT
+     - RW
+     - none
+     - ``[15:0]`` w1, ``[31:16]`` w2, both signed. Not reset (RAM).
+   * - ``0x30000 + 0x1000*b + 0x200*p + 4*i``
+     - FIT_WEIGHT_ALL
+     - WO
+     - none
+     - Writes the word to entry ``i`` of phase ``p`` of bank ``b`` in every
+       channel. Reads 0.
+   * - ``0x32000 + 0x100*b + 4*c``
+     - FIT_SETTING
+     - RW
+     - 0
+     - ``[11:0]`` FIT_START (12-bit two's complement), ``[23:16]``
+       FIT_LEN, ``[31]`` FIT (section Template fit).
+   * - ``0x32040 + 0x100*b``
+     - FIT_SETTING_ALL
+     - WO
+     - 0
+     - Writes the setting of bank ``b`` of every channel. Reads 0.
+
+Any other address of the region answers PSLVERR and reads 0. For example,
+``0x8080_0FF8`` (FIT, FIT_LEN 128, FIT_START -8) is accepted and ends the
+window at 119, ``0x8080_0384`` (FIT_START 900, FIT_END 1027) is refused, and
+``0x0000_0384`` is accepted, because a fit that is off may hold a window that
+would end past 1023.
 
 Histogram registers
 ~~~~~~~~~~~~~~~~~~~
@@ -2483,6 +2778,15 @@ Error outcomes
      - PSLVERR, shadow unchanged.
    * - Refused APB write
      - PSLVERR, no change.
+   * - Fit setting or weight write to the active or a held bank, or a fit
+       setting with a window out of range
+     - PSLVERR, no change. The bank's failed flag is set when it is neither
+       active nor held.
+   * - VALIDATE of a bank with ``FIT`` set in some channel before a CLEAR of
+       that bank has completed since reset
+     - PSLVERR, the bank stays loading.
+   * - Fit region access with ``ENABLE_FIT = 0``
+     - PSLVERR, no change. A refused read returns 0.
    * - ``SNAPSHOT``, ``CLEAR`` or window read while a clear runs
      - PSLVERR, no change. A refused read returns 0.
    * - Boundary write to the active bank
@@ -2512,7 +2816,16 @@ Requests that meet
      - Both take effect. The full check uses the new values from the next
        cycle.
    * - SWAP in the cycle a trigger latches the bank
-     - The trigger latches the old bank.
+     - The trigger latches the old bank, with its fit settings and weights.
+   * - Weight read of a bank while the channel's fit reads that memory
+     - Waits for a free cycle, at most 160 cycles.
+   * - Fit access, VALIDATE or CLEAR while a CLEAR walk runs
+     - Waits until the walk has ended, then decided as usual.
+   * - Tree node access, SWAP or any other register while a CLEAR walk runs
+     - Not delayed by the walk.
+   * - Commit that changes ``CH_CTRL.FIT_RECORD`` around a channel's events
+     - Each event's record follows the value latched at its own trigger, and
+       bit 237 tells which fields it holds.
    * - Table write in the cycle a trigger latches that bank
      - The bank is not held before the trigger, so the write is decided on
        the bank's state before that edge: a write to the inactive bank is

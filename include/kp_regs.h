@@ -15,6 +15,7 @@
 #define KP_HIST_CTRL_BASE       0x08000u
 #define KP_BOUNDARY_BASE        0x0C000u
 #define KP_TREE_BASE            0x10000u
+#define KP_FIT_BASE             0x20000u
 #define KP_HIST_WINDOW_BASE     0x80000u
 
 /* Global registers */
@@ -36,6 +37,7 @@
 #define KP_BUILD_WAVE           (1u << 0)
 #define KP_BUILD_PSD_MAP        (1u << 1)
 #define KP_BUILD_COINC          (1u << 2)
+#define KP_BUILD_FIT            (1u << 3)
 #define KP_BUILD_CHANNELS(v)    (((v) >> 8) & 0xFFu)
 #define KP_BUILD_VERSION(v)     (((v) >> 16) & 0xFFFFu)
 #define KP_CTRL_RUN             (1u << 0)
@@ -87,6 +89,7 @@
 #define KP_CH_CTRL_CAPTURE      (1u << 2)
 #define KP_CH_CTRL_BL_LOG2(k)   (((k) & 0xFu) << 4)
 #define KP_CH_CTRL_TAIL_SEL(s)  (((s) & 0x3u) << 8)
+#define KP_CH_CTRL_FIT_RECORD   (1u << 10)
 #define KP_CH_CTRL_TAIL_GUARD(n) (((n) & 0x3FFu) << 16)
 #define KP_CH_ARM_THR(t)        ((t) & 0x3FFFu)
 #define KP_CH_ARM_FREEZE(n)     (((n) & 0xFFFu) << 16)
@@ -241,6 +244,20 @@
 #define KP_TREE_STATUS_VALID(b) (1u << (1 + (b)))
 #define KP_TREE_STATUS_HELD(b)  (1u << (3 + (b)))
 #define KP_TREE_STATUS_FAILED(b) (1u << (5 + (b)))
+#define KP_TREE_STATUS_CLEARED(b) (1u << (7 + (b)))
+#define KP_TREE_STATUS_WALK     (1u << 9)
+
+/* Template fit tables */
+#define KP_FIT_WEIGHT(b, c, p, i) (KP_FIT_BASE + 0x8000u * (b) + 0x800u * (c) + 0x200u * (p) + 4u * (i))
+#define KP_FIT_WEIGHT_ALL(b, p, i) (0x30000u + 0x1000u * (b) + 0x200u * (p) + 4u * (i))
+#define KP_FIT_SETTING(b, c)    (0x32000u + 0x100u * (b) + 4u * (c))
+#define KP_FIT_SETTING_ALL(b)   (0x32040u + 0x100u * (b))
+#define KP_FIT_WORD(w1, w2)     ((((unsigned)(w2) & 0xFFFFu) << 16) | ((unsigned)(w1) & 0xFFFFu))
+#define KP_FIT_SETTING_WORD(on, start, len) \
+  ((((unsigned)(on) & 1u) << 31) | (((unsigned)(len) & 0xFFu) << 16) | ((unsigned)(start) & 0xFFFu))
+#define KP_FIT_PHASES           4u
+#define KP_FIT_MAX_LEN          128u
+#define KP_FIT_CLOSE_LAG        24
 
 /* Tree node word */
 #define KP_NODE_THRESHOLD       0u
@@ -250,8 +267,9 @@
 #define KP_CHILD_LEAF(score)    ((1u << 8) | (((unsigned)(score)) & 0xFFu))
 #define KP_CHILD_REJECT         (2u << 8)
 #define KP_NODE_WORD(type, x, y, on_true, on_false, low) \
-  ((((unsigned long long)(type)) << 62) | (((unsigned long long)(x)) << 59) | \
-   (((unsigned long long)(y)) << 56) | (((unsigned long long)(on_true)) << 42) | \
+  ((((unsigned long long)(type)) << 62) | (((unsigned long long)((x) & 7u)) << 59) | \
+   (((unsigned long long)((y) & 7u)) << 56) | (((unsigned long long)(((x) >> 3) & 1u)) << 55) | \
+   (((unsigned long long)(((y) >> 3) & 1u)) << 54) | (((unsigned long long)(on_true)) << 42) | \
    (((unsigned long long)(on_false)) << 32) | ((unsigned long long)(unsigned)(low)))
 #define KP_RATIO_AB(a, b)       ((((unsigned)(a)) << 16) | ((unsigned)(b) & 0xFFFFu))
 
@@ -264,6 +282,10 @@
 #define KP_FEAT_PEAK            5
 #define KP_FEAT_RISE            6
 #define KP_FEAT_TOT             7
+#define KP_FEAT_FIT_A           8
+#define KP_FEAT_FIT_B           9
+#define KP_FEAT_FIT_ENERGY      10
+#define KP_FEAT_FIT_RESIDUAL    11
 
 /* Classes and reject reasons */
 #define KP_CLASS_GAMMA          0
@@ -303,6 +325,7 @@
 #define KP_REC_REASONS(w)       (((w)[6] >> 16) & 0xFFFu)
 #define KP_REC_SHIFT(w)         ((int)(short)((((w)[6] >> 28) & 0xFu) | (((w)[7] & 0xFFFu) << 4)))
 #define KP_REC_RECOVERED(w)     (((w)[7] >> 12) & 0x1u)
+#define KP_REC_FIT_RECORD(w)    (((w)[7] >> 13) & 0x1u)
 #define KP_REC_SEQUENCE(w)      (((w)[7] >> 16) & 0xFFFFu)
 
 #endif
