@@ -233,7 +233,7 @@ of up to 2^10 samples removes that part. An offset whose fraction lies away
 from the edges leaves a margin of a few tenths of an LSB, while a whole-LSB
 offset, as in the harness, leaves none. A real step of the baseline that keeps
 the channel from re-arming is still followed after ``FREEZE_TIMEOUT`` samples.
-The results are in the README.
+The figures are in the results document, section Use case 3.
 
 We tried comparing ``y`` rounded to whole LSB, which centres a whole-LSB
 offset between two edges and met 0.1% on the harness's offsets. It only
@@ -253,7 +253,8 @@ which the harness sees exactly as the design does. A copy of the model with
 the rule, run against the harness's rule on the settings of the live-time
 tests, left one-cycle differences where the old rule missed by whole events.
 We also tried a two-sample step (``x[n] - x[n-2]`` as well), which changed
-nothing, so we kept one subtractor. The measured figures are in the README.
+nothing, so we kept one subtractor. The measured figures are in the results
+document, section Use case 3.
 
 One more decision still read ``B``. The CFD sum ``64*y[n-D] - F*y[n]``
 carries ``(64 - F)`` times the baseline error, and after a step arm on a
