@@ -114,7 +114,7 @@ of the plan added findings R1 to R6.
        reference, and ``trig_step_arm`` the live wait of the step arm. The
        use case 3 live-time runs with ``STEP_ARM`` set (``top_live_time_step``
        on both builds, its fractional-offset twin and ``make
-       live-time-step-long``) meet 0.1% (README). With the level re-arm alone
+       live-time-step-long``) meet 0.1% (``doc/results.rst``). With the level re-arm alone
        (``top_live_time_min``) the figure is missed, a known issue.
    * - DR11
      - medium
