@@ -506,8 +506,8 @@ off.
   is the conditioned sample (section Conditioned signal). A bit found this
   way gives the event reason STUCK, known at close, and sets no bit of
   ``CH_LANE_STATUS``. It does not depend on ``STUCK_WINDOW``, so it runs even
-  when the windows are off. An event with no enabled gate has no span and
-  gets no verdict of its own. For example, with bit 3 stuck at 0 from before
+  when the windows are off. An event with no enabled gate and no fit window
+  has no span and gets no verdict of its own. For example, with bit 3 stuck at 0 from before
   the span, a 100 LSB pulse gives a range above 16 while bit 3 stays 0, so
   its event is STUCK even though no window has ended since the fault.
 
@@ -542,7 +542,8 @@ off.
   ``t + S`` to ``t + E + 31`` keeps bit ``i`` of ``x`` at one value while the
   bits above it (``i + 1`` to 13) differ between two consecutive indices of
   the window. ``S`` and ``E`` are the smallest start and the largest end
-  offset of the enabled gates, so a window may begin before the span and
+  offset of the enabled gates and, when the event's fit is on, its fit window
+  (those of the span), so a window may begin before the span and
   before the trigger, and may end up to 31 indices after the span. Indices
   before 0 do not exist, so no window ends before index 31. The windows
   themselves depend on no setting. A bit found this way gives reason STUCK at
@@ -571,7 +572,8 @@ off.
 * Drift. At the trigger the event gets reason DRIFT when
   ``|B - BL_REF| > DRIFT_DIST`` (with ``DRIFT_DIST`` not 0), or when the
   baseline moved too fast: with ``dB`` the change of ``B`` over its last eight
-  updates and ``L`` the length of the event's span in samples,
+  updates and ``L`` the length in samples of the span of the event's enabled
+  gates (a fit window does not count here),
   ``floor(|dB| * L / 2^(k+3)) > DRIFT_SLOPE`` (with ``DRIFT_SLOPE`` not 0). Both
   terms use the ``B`` in effect for the trigger index ``t + 1``, and ``dB`` is
   that ``B`` minus the baseline that the eighth-latest update replaced. The
@@ -676,7 +678,7 @@ largest clean pulse at the end of the gate. For example, a 3000 LSB pulse with
 a slow component of 25% and 40 samples stands about 5 LSB high 200 samples
 after its trigger, so a 200-sample gate needs a limit of about 10 LSB for it.
 
-An event with no enabled gate has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
+An event with no enabled gate and no fit window has no span. Its PU_PRE, PU_IN, SHIFT and PU_POST
 are clear and its SHIFT field reads ``0x8000``.
 
 For example, with the total gate at [-8, 199], the other gates inside it and
