@@ -1136,6 +1136,8 @@ threshold) is refused with PSLVERR and changes nothing when:
 * a node child of a THRESHOLD or RATIO word has an index not greater than
   the node's own, or above 30;
 * the TRUE child of a LEAF word is a node (kind 0);
+* X of a THRESHOLD or RATIO word, or Y of a RATIO word, is a feature index
+  above 11;
 * a tree count is 0 or above 8.
 
 A refused write to a bank that is not active and not held sets the bank's failed
@@ -1166,7 +1168,7 @@ Like a refused node write, a refused fit write to a bank that is neither
 active nor held sets the bank's failed flag, and an accepted one makes a
 valid bank loading. A broadcast write is one write for all sixteen channels,
 accepted or refused as a whole. Reads of fit settings are never refused and
-never wait. A read of a weight word of the active or a held bank waits for a
+wait only for a CLEAR walk (below). A read of a weight word of the active or a held bank waits for a
 cycle in which that channel's fit does not read the same memory, which is at
 most 160 cycles, because a channel reads its weights only during a window and
 two windows of a channel never touch.
