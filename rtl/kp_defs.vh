@@ -15,11 +15,16 @@
 `define KP_TIME_W            48
 `define KP_FINE_W            6
 
-// Features, in slot feature-bus order
+// Features, in slot feature-bus order: eight of the integrators, then four
+// of the template fit
 `define KP_FEAT_W            32
-`define KP_NUM_FEAT          8
-`define KP_FEAT_IDX_W        3
-`define KP_SLOT_FEAT_W       256
+`define KP_NUM_FEAT          12
+`define KP_FEAT_IDX_W        4
+`define KP_SLOT_FEAT_W       384
+`define KP_NUM_GATE_FEAT     8
+`define KP_GATE_FEAT_W       256
+`define KP_NUM_FIT_FEAT      4
+`define KP_FIT_FEAT_W        128
 `define KP_FEAT_TOTAL        3'd0
 `define KP_FEAT_SHORT        3'd1
 `define KP_FEAT_TAIL1        3'd2
@@ -28,6 +33,10 @@
 `define KP_FEAT_PEAK         3'd5
 `define KP_FEAT_RISE         3'd6
 `define KP_FEAT_TOT          3'd7
+`define KP_FEAT_FIT_A        4'd8
+`define KP_FEAT_FIT_B        4'd9
+`define KP_FEAT_FIT_ENERGY   4'd10
+`define KP_FEAT_FIT_RESIDUAL 4'd11
 
 // Gate offsets from the trigger sample
 `define KP_OFFSET_W          12
@@ -72,7 +81,8 @@
 `define KP_META_REASON_LSB   54
 `define KP_META_TAIL_SEL_LSB 66
 `define KP_META_RECOVERED    68
-`define KP_META_W            69
+`define KP_META_FIT_RECORD   69
+`define KP_META_W            70
 
 // Late fields, per slot
 `define KP_LATE_PU_POST      0
@@ -108,6 +118,7 @@
 `define KP_REC_REASON_LSB    208
 `define KP_REC_SHIFT_LSB     220
 `define KP_REC_RECOVERED     236
+`define KP_REC_FIT_RECORD    237
 `define KP_REC_SEQ_LSB       240
 `define KP_REC_SEQ_W         16
 
@@ -134,6 +145,8 @@
 `define KP_NODE_TYPE_LSB     62
 `define KP_NODE_X_LSB        59
 `define KP_NODE_Y_LSB        56
+`define KP_NODE_X3           55
+`define KP_NODE_Y3           54
 `define KP_NODE_TRUE_LSB     42
 `define KP_NODE_FALSE_LSB    32
 `define KP_NODE_CHILD_W      10
@@ -161,6 +174,7 @@
 `define KP_CFG_CAPTURE       2
 `define KP_CFG_BL_LOG2_LSB   4
 `define KP_CFG_TAIL_SEL_LSB  8
+`define KP_CFG_FIT_RECORD    10
 `define KP_CFG_TAIL_GUARD_LSB 16
 `define KP_CFG_ARM_THR_LSB   32
 `define KP_CFG_FREEZE_LSB    48
@@ -214,6 +228,30 @@
 // Samples from a peak to the pile-up edge that follows it, saturated
 `define KP_PEAK_AGE_W        7
 
+// Template fit. A setting is packed as {FIT, FIT_LEN, FIT_START}; the close
+// lag is the samples added to the window's end in Emax and Eclose. A weight
+// memory address is {phase, entry}.
+`define KP_FIT_SET_W         21
+`define KP_FIT_SET_START_LSB 0
+`define KP_FIT_START_W       12
+`define KP_FIT_SET_LEN_LSB   12
+`define KP_FIT_LEN_W         8
+`define KP_FIT_SET_ENABLE    20
+`define KP_FIT_MAX_LEN       128
+`define KP_FIT_CLOSE_LAG     24
+`define KP_FIT_PHASES        4
+`define KP_FIT_PHASE_W       2
+`define KP_FIT_ENTRY_W       7
+`define KP_FIT_ADDR_W        9
+`define KP_FIT_WEIGHT_W      16
+`define KP_FIT_WORD_W        32
+`define KP_FIT_WALK_WORDS    256
+`define KP_FIT_SUM_W         43
+`define KP_FIT_ENERGY_W      48
+`define KP_FIT_AB_SHIFT      8
+`define KP_FIT_ENERGY_SHIFT  16
+`define KP_FIT_SHORT_W       26
+
 // Channel status, per channel
 `define KP_CH_STATUS_W       32
 `define KP_STATUS_STUCK_LSB  0
@@ -234,6 +272,9 @@
 `define KP_ADDR_HIST_CTRL    20'h08000
 `define KP_ADDR_BOUNDARY     20'h0C000
 `define KP_ADDR_TREE         20'h10000
+`define KP_ADDR_FIT          20'h20000
+`define KP_ADDR_FIT_ALL      20'h30000
+`define KP_ADDR_FIT_SETTING  20'h32000
 `define KP_ADDR_HIST_WINDOW  20'h80000
 `define KP_CH_PAGE_BYTES     12'h080
 
