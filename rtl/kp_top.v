@@ -2,14 +2,17 @@
 //
 // Sixteen channel front ends feed two event slots each. The forest classifies
 // the slots, the reorder buffer restores gate-close order and retires records
-// to the DMA master. Units left out of the build answer their register space
-// with an error and their late record fields read as ready with no flag.
+// to the DMA master. The forest's table unit also holds the fit settings and
+// serves every channel's fit weight memories. Units left out of the build
+// answer their register space with an error and their late record fields read
+// as ready with no flag.
 `include "kp_defs.vh"
 
 module kp_top #(
     parameter ENABLE_WAVE    = 1,
     parameter ENABLE_PSD_MAP = 1,
-    parameter ENABLE_COINC   = 1
+    parameter ENABLE_COINC   = 1,
+    parameter ENABLE_FIT     = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -62,6 +65,9 @@ module kp_top #(
   localparam NUM_SLOTS = `KP_NUM_SLOTS;
   localparam SHIFT_W = `KP_LATE_SHIFT_W;
   localparam MULT_W = `KP_LATE_MULT_W;
+  localparam TRIGGER_LAG = `KP_TRIG_LAG + 1;
+  localparam FIT_SET_W = `KP_FIT_SET_W;
+  localparam FIT_WORD_W = `KP_FIT_WORD_W;
 
   // Time base and configuration
   wire [               `KP_TIME_W-1:0] time_now;
@@ -95,6 +101,18 @@ module kp_top #(
   wire [              NUM_SLOTS*2-1:0] tree_reason;
   wire [                NUM_SLOTS-1:0] tree_bank;
   wire                                 table_fault;
+
+  // Fit settings, bank history and the weight memory port
+  wire [       NUM_CH*2*FIT_SET_W-1:0] fit_setting;
+  wire [              TRIGGER_LAG-1:0] bank_history;
+  wire [                   NUM_CH-1:0] fit_host_valid;
+  wire                                 fit_host_write;
+  wire                                 fit_host_clear;
+  wire                                 fit_host_bank;
+  wire [           `KP_FIT_ADDR_W-1:0] fit_host_addr;
+  wire [               FIT_WORD_W-1:0] fit_host_wdata;
+  wire [                   NUM_CH-1:0] fit_host_ready;
+  wire [        NUM_CH*FIT_WORD_W-1:0] fit_host_rdata;
 
   // Shift verdict and late fields, in parts per unit
   wire [                NUM_SLOTS-1:0] shift_valid;
@@ -178,6 +196,7 @@ module kp_top #(
       .ENABLE_WAVE   (ENABLE_WAVE),
       .ENABLE_PSD_MAP(ENABLE_PSD_MAP),
       .ENABLE_COINC  (ENABLE_COINC),
+      .ENABLE_FIT    (ENABLE_FIT),
       .TIME_LAG      (`KP_TIME_LAG)
   ) u_csr (
       .clk                (clk),
@@ -258,7 +277,9 @@ module kp_top #(
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_channel
-      kp_channel u_channel (
+      kp_channel #(
+          .ENABLE_FIT(ENABLE_FIT)
+      ) u_channel (
           .clk            (clk),
           .rst_n          (rst_n),
           .s_adc_data     (s_adc_data[ch*`KP_SAMPLE_W+:`KP_SAMPLE_W]),
@@ -286,7 +307,17 @@ module kp_top #(
           .shift_reject   (shift_reject[ch*2+:2]),
           .pu_valid       (pu_valid[ch*2+:2]),
           .pu_post        (pu_post[ch*2+:2]),
-          .pu_shift       (pu_shift[ch*2*SHIFT_W+:2*SHIFT_W])
+          .pu_shift       (pu_shift[ch*2*SHIFT_W+:2*SHIFT_W]),
+          .fit_setting    (fit_setting[ch*2*FIT_SET_W+:2*FIT_SET_W]),
+          .bank_history   (bank_history),
+          .host_valid     (fit_host_valid[ch]),
+          .host_write     (fit_host_write),
+          .host_clear     (fit_host_clear),
+          .host_bank      (fit_host_bank),
+          .host_addr      (fit_host_addr),
+          .host_wdata     (fit_host_wdata),
+          .host_ready     (fit_host_ready[ch]),
+          .host_rdata     (fit_host_rdata[ch*FIT_WORD_W+:FIT_WORD_W])
       );
       assign ch_trigger[ch] = |slot_trigger[ch*2+:2];
     end
@@ -311,27 +342,40 @@ module kp_top #(
     end
   endgenerate
 
-  kp_tree u_tree (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .slot_trigger(slot_trigger),
-      .slot_close  (slot_close),
-      .slot_cancel (slot_cancel),
-      .slot_release(slot_release),
-      .slot_final  (slot_final),
-      .slot_feat   (slot_feat),
-      .tree_done   (tree_done),
-      .tree_class  (tree_class),
-      .tree_reason (tree_reason),
-      .tree_bank   (tree_bank),
-      .table_fault (table_fault),
-      .s_reg_valid (tree_reg_valid),
-      .s_reg_write (tree_reg_write),
-      .s_reg_addr  (tree_reg_addr),
-      .s_reg_wdata (tree_reg_wdata),
-      .s_reg_ready (tree_reg_ready),
-      .s_reg_rdata (tree_reg_rdata),
-      .s_reg_error (tree_reg_error)
+  kp_tree #(
+      .ENABLE_FIT (ENABLE_FIT),
+      .TRIGGER_LAG(TRIGGER_LAG)
+  ) u_tree (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slot_trigger  (slot_trigger),
+      .slot_close    (slot_close),
+      .slot_cancel   (slot_cancel),
+      .slot_release  (slot_release),
+      .slot_final    (slot_final),
+      .slot_feat     (slot_feat),
+      .tree_done     (tree_done),
+      .tree_class    (tree_class),
+      .tree_reason   (tree_reason),
+      .tree_bank     (tree_bank),
+      .table_fault   (table_fault),
+      .fit_setting   (fit_setting),
+      .bank_history  (bank_history),
+      .fit_host_valid(fit_host_valid),
+      .fit_host_write(fit_host_write),
+      .fit_host_clear(fit_host_clear),
+      .fit_host_bank (fit_host_bank),
+      .fit_host_addr (fit_host_addr),
+      .fit_host_wdata(fit_host_wdata),
+      .fit_host_ready(fit_host_ready),
+      .fit_host_rdata(fit_host_rdata),
+      .s_reg_valid   (tree_reg_valid),
+      .s_reg_write   (tree_reg_write),
+      .s_reg_addr    (tree_reg_addr),
+      .s_reg_wdata   (tree_reg_wdata),
+      .s_reg_ready   (tree_reg_ready),
+      .s_reg_rdata   (tree_reg_rdata),
+      .s_reg_error   (tree_reg_error)
   );
 
   // Waveform capture
