@@ -5,6 +5,8 @@
 // in gate-close order and, within one close, in channel order. The cycle after
 // a slot is picked its final features and metadata are copied out of the slot
 // and laid out as a record with the class, late fields and sequence still 0.
+// An event latched with FIT_RECORD carries FIT_A and FIT_B in place of SHORT
+// and TAIL, which are final by close like every other feature.
 `include "kp_defs.vh"
 
 module kp_rob_admit #(
@@ -61,6 +63,8 @@ module kp_rob_admit #(
   reg     [`KP_SLOT_FEAT_W-1:0] feat_sel;
   reg     [     `KP_META_W-1:0] meta_sel;
   reg                           bank_sel;
+  wire                          fit_record;
+  wire    [         FEAT_W-1:0] short_sel;
   reg     [         FEAT_W-1:0] tail_sel;
   reg     [      `KP_REC_W-1:0] payload_next;
   reg     [      `KP_REC_W-1:0] payload_reg;
@@ -155,12 +159,21 @@ module kp_rob_admit #(
     end
   end
 
+  // SHORT and TAIL fields
+  assign fit_record = meta_sel[`KP_META_FIT_RECORD];
+  assign short_sel = fit_record ? feat_sel[`KP_FEAT_FIT_A*FEAT_W+:FEAT_W] :
+      feat_sel[`KP_FEAT_SHORT*FEAT_W+:FEAT_W];
+
   always @(*) begin
-    case (meta_sel[`KP_META_TAIL_SEL_LSB+:TAIL_SEL_W])
-      TAIL_SEL_TAIL1: tail_sel = feat_sel[`KP_FEAT_TAIL1*FEAT_W+:FEAT_W];
-      TAIL_SEL_TAIL2: tail_sel = feat_sel[`KP_FEAT_TAIL2*FEAT_W+:FEAT_W];
-      default:        tail_sel = feat_sel[`KP_FEAT_TAIL3*FEAT_W+:FEAT_W];
-    endcase
+    if (fit_record) begin
+      tail_sel = feat_sel[`KP_FEAT_FIT_B*FEAT_W+:FEAT_W];
+    end else begin
+      case (meta_sel[`KP_META_TAIL_SEL_LSB+:TAIL_SEL_W])
+        TAIL_SEL_TAIL1: tail_sel = feat_sel[`KP_FEAT_TAIL1*FEAT_W+:FEAT_W];
+        TAIL_SEL_TAIL2: tail_sel = feat_sel[`KP_FEAT_TAIL2*FEAT_W+:FEAT_W];
+        default:        tail_sel = feat_sel[`KP_FEAT_TAIL3*FEAT_W+:FEAT_W];
+      endcase
+    end
   end
 
   // Record layout
@@ -171,13 +184,14 @@ module kp_rob_admit #(
     payload_next[`KP_REC_CH_LSB+:CH_IDX_W] = pick_channel_reg;
     payload_next[`KP_REC_BANK] = bank_sel;
     payload_next[`KP_REC_TOTAL_LSB+:FEAT_W] = feat_sel[`KP_FEAT_TOTAL*FEAT_W+:FEAT_W];
-    payload_next[`KP_REC_SHORT_LSB+:FEAT_W] = feat_sel[`KP_FEAT_SHORT*FEAT_W+:FEAT_W];
+    payload_next[`KP_REC_SHORT_LSB+:FEAT_W] = short_sel;
     payload_next[`KP_REC_TAIL_LSB+:FEAT_W] = tail_sel;
     payload_next[`KP_REC_PEAK_LSB+:`KP_REC_PEAK_W] = feat_sel[`KP_FEAT_PEAK*FEAT_W+:`KP_REC_PEAK_W];
     payload_next[`KP_REC_RISE_LSB+:`KP_REC_RISE_W] = feat_sel[`KP_FEAT_RISE*FEAT_W+:`KP_REC_RISE_W];
     payload_next[`KP_REC_TOT_LSB+:`KP_REC_TOT_W] = feat_sel[`KP_FEAT_TOT*FEAT_W+:`KP_REC_TOT_W];
     payload_next[`KP_REC_REASON_LSB+:`KP_REASON_W] = meta_sel[`KP_META_REASON_LSB+:`KP_REASON_W];
     payload_next[`KP_REC_RECOVERED] = meta_sel[`KP_META_RECOVERED];
+    payload_next[`KP_REC_FIT_RECORD] = fit_record;
   end
 
   always @(posedge clk) begin

@@ -1,9 +1,12 @@
 // Class latency counters and their running maximum
 //
-// Each slot counts cycles from its last gate end until the forest result and
-// the shift verdict are both in, saturating at 255. The latencies finishing in
-// a cycle go through a pipelined maximum tree into the running maximum. A
-// clear drops everything finished up to and including its own cycle.
+// Each slot counts cycles from slot_gate_end, the cycle its last sample
+// t + Elast is integrated, until the forest result and the shift verdict are
+// both in, saturating at 255. A fit window that ends last puts that cycle up
+// to 24 cycles further ahead of close, so the count never refers to the close.
+// The latencies finishing in a cycle go through a pipelined maximum tree into
+// the running maximum. A clear drops everything finished up to and including
+// its own cycle.
 module kp_rob_latency #(
     parameter NUM_SLOTS = 32
 ) (

@@ -14,14 +14,15 @@ constexpr int kSlots = TB_NUM_SLOTS;
 constexpr int kChannels = kSlots / 2;
 
 // Slot buses, per slot
-constexpr int kFeatW = 256;
-constexpr int kMetaW = 69;
+constexpr int kFeatW = 384;
+constexpr int kMetaW = 70;
 constexpr int kLateW = 24;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
 constexpr int kMetaReason = 54;
 constexpr int kMetaTailSel = 66;
 constexpr int kMetaRecovered = 68;
+constexpr int kMetaFitRecord = 69;
 
 // Record fields
 constexpr int kRecW = 256;
@@ -41,15 +42,23 @@ constexpr int kRecMult = 203;
 constexpr int kRecReasons = 208;
 constexpr int kRecShift = 220;
 constexpr int kRecRecovered = 236;
+constexpr int kRecFitRecord = 237;
 constexpr int kRecSequence = 240;
 constexpr unsigned kClassReject = 3;
 constexpr int kReasonShift = 8;
 constexpr int kReasonForest = 9;
 
-// Timing the checks allow. The last gate ends two cycles before the close,
-// admission may lag a close by the slots ahead of it, and a class latency may
-// reach the register a few cycles after the class is known.
+// Features, by index
+constexpr int kFeatShort = 1;
+constexpr int kFeatFitA = 8;
+constexpr int kFeatFitB = 9;
+
+// Timing the checks allow. The last gate ends at least two cycles before the
+// close, and a fit window's 24 close samples can add up to 24 more. Admission
+// may lag a close by the slots ahead of it, and a class latency may reach the
+// register a few cycles after the class is known.
 constexpr uint64_t kGateEndToClose = 2;
+constexpr uint64_t kFitCloseLag = 24;
 constexpr uint64_t kAdmitBound = kSlots + 8;
 constexpr uint64_t kReleaseBound = kSlots + 16;
 constexpr uint64_t kLatencyLag = 5;
@@ -120,7 +129,9 @@ kp::Bits expected_record(const Event& event) {
   const unsigned reasons =
       close_reasons | (event.shift_reject << kReasonShift) | (forest_reasons << kReasonForest);
   const unsigned tail_sel = static_cast<unsigned>(field(event.meta, kMetaTailSel, 2));
-  const int tail_feature = tail_sel == 0 ? 2 : tail_sel == 1 ? 3 : 4;
+  const bool fit_record = field(event.meta, kMetaFitRecord, 1) != 0;
+  const int short_feature = fit_record ? kFeatFitA : kFeatShort;
+  const int tail_feature = fit_record ? kFeatFitB : tail_sel == 0 ? 2 : tail_sel == 1 ? 3 : 4;
   copy_field(record, 0, event.meta, kMetaTime, 48);
   copy_field(record, 48, event.meta, kMetaFine, 6);
   set_field(record, kRecChannel, 4, static_cast<uint64_t>(event.channel));
@@ -130,12 +141,13 @@ kp::Bits expected_record(const Event& event) {
   set_field(record, kRecVeto, 1, (event.late >> 1) & 1u);
   set_field(record, kRecPuPost, 1, event.late & 1u);
   copy_field(record, kRecTotal, event.feat, 0 * 32, 32);
-  copy_field(record, kRecShort, event.feat, 1 * 32, 32);
+  copy_field(record, kRecShort, event.feat, short_feature * 32, 32);
   copy_field(record, kRecTail, event.feat, tail_feature * 32, 32);
   copy_field(record, kRecPeak, event.feat, 5 * 32, 21);
   copy_field(record, kRecRise, event.feat, 6 * 32, 11);
   copy_field(record, kRecTot, event.feat, 7 * 32, 11);
   copy_field(record, kRecRecovered, event.meta, kMetaRecovered, 1);
+  set_field(record, kRecFitRecord, 1, fit_record);
   set_field(record, kRecMult, 5, (event.late >> 3) & 0x1fu);
   set_field(record, kRecReasons, 12, reasons);
   set_field(record, kRecShift, 16, (event.late >> 8) & 0xffffu);
@@ -227,9 +239,15 @@ class RobTest {
     event.slot = slot;
     event.channel = slot / 2;
     event.close = close;
-    event.gate_end = close - kGateEndToClose;
     event.gate_end_seen = gate_end_seen;
     const uint64_t now = bench_.cycle();
+
+    // Half the events end their last sample further ahead of close, as an
+    // event does whose fit window ends after its gates
+    const uint64_t fit_lag = bench_.chance(50) ? bench_.below(kFitCloseLag + 1) : 0;
+    const int64_t gate_end = static_cast<int64_t>(close) -
+                             static_cast<int64_t>(kGateEndToClose + fit_lag);
+    event.gate_end = static_cast<uint64_t>(std::max(static_cast<int64_t>(now), gate_end));
 
     // Results come before or after close, some with a post-gate window of 0
     // or 2 samples
