@@ -9,7 +9,7 @@ TOP := kp_top
 # Shipped builds and the top parameters of each
 BUILDS := full minimal
 BUILD_PARAMS.full :=
-BUILD_PARAMS.minimal := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
+BUILD_PARAMS.minimal := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 ENABLE_FIT=0
 RTL_LIST.full := rtl/full.f
 RTL_LIST.minimal := rtl/minimal.f
 DESIGN_LIST := rtl/design.f

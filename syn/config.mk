@@ -13,7 +13,7 @@ export VERILOG_FILES = $(addprefix $(KP_ROOT)/,$(shell cd $(KP_ROOT) && mk/list_
 export VERILOG_INCLUDE_DIRS = $(KP_ROOT)/rtl
 export SDC_FILE = $(KP_ROOT)/syn/constraints.sdc
 ifeq ($(KP_BUILD),minimal)
-export VERILOG_TOP_PARAMS = ENABLE_WAVE 0 ENABLE_PSD_MAP 0 ENABLE_COINC 0
+export VERILOG_TOP_PARAMS = ENABLE_WAVE 0 ENABLE_PSD_MAP 0 ENABLE_COINC 0 ENABLE_FIT 0
 endif
 
 # Macros, at both corners

@@ -10,7 +10,7 @@ TOP_TB := dv/model/kp_forest.cpp dv/model/kp_model.cpp dv/tb/kp_stimulus.cpp \
     dv/tb/kp_top_fault_tests.cpp dv/tb/kp_top_corner_tests.cpp dv/model/kp_model_coinc.cpp \
     dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp dv/tb/kp_true_live.cpp dv/tb/kp_count_host.cpp \
     dv/tb/kp_top_tests_count.cpp dv/tb/kp_top_tests_live.cpp
-TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0
+TOP_MIN_PARAMS := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 ENABLE_FIT=0
 
 # Use cases 3 and 4, capture and the corner tests
 TOP_TB += dv/model/kp_model_wave.cpp dv/tb/kp_trace_ring.cpp dv/tb/kp_top_tests_uc.cpp dv/tb/kp_top_tests_wave.cpp
