@@ -18,6 +18,7 @@ module kp_top_cover #(
     input logic                    rec_veto,
     input logic                    rec_captured,
     input logic                    rec_recovered,
+    input logic                    rec_fit_record,
     input logic                    rob_drop,
     input logic                    drop_full,
     input logic                    drop_error,
@@ -105,6 +106,12 @@ module kp_top_cover #(
   recovered_reject :
   cover property (retire && rec_recovered && rec_class == `KP_CLASS_REJECT);
 
+  // Template fit in the record
+  fit_record :
+  cover property (retire && rec_fit_record);
+  fit_record_classified :
+  cover property (retire && rec_fit_record && rec_class != `KP_CLASS_REJECT);
+
   // Drops, bus limits and latches among traffic
   rob_full_drop :
   cover property (rob_drop);
@@ -122,26 +129,27 @@ module kp_top_cover #(
 endmodule
 
 bind kp_top kp_top_cover u_kp_top_cover (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .slot_close   (slot_close),
-    .pps_pulse    (pps_pulse),
-    .ring_full    (u_dma.g_ring[0].u_ring.full_flag_reg),
-    .rec_valid    (rec_valid),
-    .rec_ready    (rec_ready),
-    .rec_class    (rec_data[`KP_REC_CLASS_LSB+:`KP_CLASS_W]),
-    .rec_reason   (rec_data[`KP_REC_REASON_LSB+:`KP_REASON_W]),
-    .rec_total    (rec_data[`KP_REC_TOTAL_LSB+:32]),
-    .rec_pu_post  (rec_data[`KP_REC_PU_POST]),
-    .rec_veto     (rec_data[`KP_REC_VETO]),
-    .rec_captured (rec_data[`KP_REC_CAPTURED]),
-    .rec_recovered(rec_data[`KP_REC_RECOVERED]),
-    .rob_drop     (|rob_drop),
-    .drop_full    (|u_dma.g_ring[0].u_ring.u_accounting.drop_full_inc),
-    .drop_error   (|u_dma.g_ring[0].u_ring.u_accounting.drop_error_inc),
-    .drop_disabled(|u_dma.g_ring[0].u_ring.u_accounting.drop_disabled_inc),
-    .awvalid      (m_axi_awvalid),
-    .awready      (m_axi_awready),
-    .bvalid       (m_axi_bvalid),
-    .bready       (m_axi_bready)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_close    (slot_close),
+    .pps_pulse     (pps_pulse),
+    .ring_full     (u_dma.g_ring[0].u_ring.full_flag_reg),
+    .rec_valid     (rec_valid),
+    .rec_ready     (rec_ready),
+    .rec_class     (rec_data[`KP_REC_CLASS_LSB+:`KP_CLASS_W]),
+    .rec_reason    (rec_data[`KP_REC_REASON_LSB+:`KP_REASON_W]),
+    .rec_total     (rec_data[`KP_REC_TOTAL_LSB+:32]),
+    .rec_pu_post   (rec_data[`KP_REC_PU_POST]),
+    .rec_veto      (rec_data[`KP_REC_VETO]),
+    .rec_captured  (rec_data[`KP_REC_CAPTURED]),
+    .rec_recovered (rec_data[`KP_REC_RECOVERED]),
+    .rec_fit_record(rec_data[`KP_REC_FIT_RECORD]),
+    .rob_drop      (|rob_drop),
+    .drop_full     (|u_dma.g_ring[0].u_ring.u_accounting.drop_full_inc),
+    .drop_error    (|u_dma.g_ring[0].u_ring.u_accounting.drop_error_inc),
+    .drop_disabled (|u_dma.g_ring[0].u_ring.u_accounting.drop_disabled_inc),
+    .awvalid       (m_axi_awvalid),
+    .awready       (m_axi_awready),
+    .bvalid        (m_axi_bvalid),
+    .bready        (m_axi_bready)
 );
