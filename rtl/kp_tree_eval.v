@@ -252,16 +252,21 @@ module kp_tree_eval #(
   wire y_nonpositive;
 
   assign node_type = table_rd_data[`KP_NODE_TYPE_LSB+:2];
-  assign node_x = table_rd_data[`KP_NODE_X_LSB+:FEAT_IDX_W];
-  assign node_y = table_rd_data[`KP_NODE_Y_LSB+:FEAT_IDX_W];
+  assign node_x = {table_rd_data[`KP_NODE_X3], table_rd_data[`KP_NODE_X_LSB+:FEAT_IDX_W-1]};
+  assign node_y = {table_rd_data[`KP_NODE_Y3], table_rd_data[`KP_NODE_Y_LSB+:FEAT_IDX_W-1]};
   assign node_true = table_rd_data[`KP_NODE_TRUE_LSB+:CHILD_W];
   assign node_false = table_rd_data[`KP_NODE_FALSE_LSB+:CHILD_W];
   assign node_value = table_rd_data[`KP_NODE_T_LSB+:`KP_FEAT_W];
   assign is_ratio = node_type == TYPE_RATIO;
   assign is_test = (node_type == TYPE_THRESHOLD) | is_ratio;
 
-  assign feature_x = $signed(s1_feat_reg[node_x*FEAT_W+:FEAT_W]);
-  assign feature_y = $signed(s1_feat_reg[node_y*FEAT_W+:FEAT_W]);
+  // Loading refuses an index above the last feature on a test, but a LEAF
+  // word may hold any, so the select reads 0 past the last feature
+  wire [(1<<FEAT_IDX_W)*FEAT_W-1:0] s1_feat_all;
+
+  assign s1_feat_all = {{((1 << FEAT_IDX_W) - NUM_FEAT) * FEAT_W{1'b0}}, s1_feat_reg};
+  assign feature_x = $signed(s1_feat_all[node_x*FEAT_W+:FEAT_W]);
+  assign feature_y = $signed(s1_feat_all[node_y*FEAT_W+:FEAT_W]);
   assign y_nonpositive = feature_y[FEAT_W-1] | ~(|feature_y);
 
   assign need = ({NUM_FEAT{is_test}} & ({{(NUM_FEAT - 1) {1'b0}}, 1'b1} << node_x))
