@@ -19,6 +19,7 @@ rtl/kp_recover.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
 rtl/kp_tree_eval.v
+rtl/kp_tree_fit.v
 rtl/kp_tree.v
 rtl/kp_rob_lowest.v
 rtl/kp_rob_admit.v

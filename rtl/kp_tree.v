@@ -10,7 +10,8 @@
 module kp_tree #(
     parameter NUM_SLOTS   = `KP_NUM_SLOTS,
     // Edges from a trigger's edge (sample t + 1 at the port) to its slot_trigger
-    parameter TRIGGER_LAG = `KP_TRIG_LAG + 1
+    parameter TRIGGER_LAG = `KP_TRIG_LAG + 1,
+    parameter ENABLE_FIT  = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -37,9 +38,27 @@ module kp_tree #(
     input  wire [              31:0] s_reg_wdata,
     output wire                      s_reg_ready,
     output wire [              31:0] s_reg_rdata,
-    output wire                      s_reg_error
+    output wire                      s_reg_error,
+
+    // Fit settings, channel c and bank b at 2c + b, with FIT clear where the
+    // bank is not valid
+    output wire [NUM_SLOTS*`KP_FIT_SET_W-1:0] fit_setting,
+    // Bit k is the active bank k + 1 edges ago
+    output wire [            TRIGGER_LAG-1:0] bank_history,
+
+    // Weight memories of the channels; valid is one-hot, or all ones for a
+    // broadcast write or a walk write
+    output wire [               NUM_SLOTS/`KP_SLOTS_PER_CH-1:0] fit_host_valid,
+    output wire                                                 fit_host_write,
+    output wire                                                 fit_host_clear,
+    output wire                                                 fit_host_bank,
+    output wire [                           `KP_FIT_ADDR_W-1:0] fit_host_addr,
+    output wire [                           `KP_FIT_WORD_W-1:0] fit_host_wdata,
+    input  wire [               NUM_SLOTS/`KP_SLOTS_PER_CH-1:0] fit_host_ready,
+    input  wire [NUM_SLOTS/`KP_SLOTS_PER_CH*`KP_FIT_WORD_W-1:0] fit_host_rdata
 );
 
+  localparam NUM_CH = NUM_SLOTS / `KP_SLOTS_PER_CH;
   localparam SLOT_W = $clog2(NUM_SLOTS);
   localparam NUM_EVAL = 4;
   localparam NUM_TREES = `KP_NUM_TREES;
@@ -77,7 +96,9 @@ module kp_tree #(
   kp_tree_table #(
       .NUM_EVAL    (NUM_EVAL),
       .TABLE_ADDR_W(TABLE_ADDR_W),
-      .TREE_COUNT_W(TREE_COUNT_W)
+      .TREE_COUNT_W(TREE_COUNT_W),
+      .ENABLE_FIT  (ENABLE_FIT),
+      .NUM_CH      (NUM_CH)
   ) u_table (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -101,7 +122,16 @@ module kp_tree #(
       .host_rd_req     (host_rd_req),
       .host_rd_addr    (host_rd_addr),
       .host_rd_grant   (host_rd_grant),
-      .table_rd_data   (table_rd_data)
+      .table_rd_data   (table_rd_data),
+      .fit_setting     (fit_setting),
+      .fit_host_valid  (fit_host_valid),
+      .fit_host_write  (fit_host_write),
+      .fit_host_clear  (fit_host_clear),
+      .fit_host_bank   (fit_host_bank),
+      .fit_host_addr   (fit_host_addr),
+      .fit_host_wdata  (fit_host_wdata),
+      .fit_host_ready  (fit_host_ready),
+      .fit_host_rdata  (fit_host_rdata)
   );
 
   // A trigger reaches us TRIGGER_LAG edges after its own edge, so it latches
@@ -123,6 +153,7 @@ module kp_tree #(
   end
 
   assign trigger_bank = active_history_reg[TRIGGER_LAG-1];
+  assign bank_history = active_history_reg;
   assign swapped = active_bank != active_history_reg[0];
 
   always @(posedge clk) begin

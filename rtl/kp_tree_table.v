@@ -4,13 +4,17 @@
 // node reads then wait for a free read cycle of the evaluator that holds the
 // tree, and the response cycle applies a write at the edge that completes it.
 // Refusals that depend on the held banks are decided in that response cycle,
-// so that a slot released meanwhile no longer blocks the write.
+// so that a slot released meanwhile no longer blocks the write. With the fit,
+// fit accesses, VALIDATE and CLEAR first wait out a CLEAR walk, and weight
+// reads then wait for the channel.
 `include "kp_defs.vh"
 
 module kp_tree_table #(
     parameter NUM_EVAL     = 4,
     parameter TABLE_ADDR_W = 7,
-    parameter TREE_COUNT_W = 4
+    parameter TREE_COUNT_W = 4,
+    parameter ENABLE_FIT   = 1,
+    parameter NUM_CH       = `KP_NUM_CH
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,7 +44,18 @@ module kp_tree_table #(
     output wire [           NUM_EVAL-1:0] host_rd_req,
     output wire [       TABLE_ADDR_W-1:0] host_rd_addr,
     input  wire [           NUM_EVAL-1:0] host_rd_grant,
-    input  wire [NUM_EVAL*`KP_NODE_W-1:0] table_rd_data
+    input  wire [NUM_EVAL*`KP_NODE_W-1:0] table_rd_data,
+
+    // Fit settings and weight memories of the channels
+    output wire [NUM_CH*2*`KP_FIT_SET_W-1:0] fit_setting,
+    output wire [                NUM_CH-1:0] fit_host_valid,
+    output wire                              fit_host_write,
+    output wire                              fit_host_clear,
+    output wire                              fit_host_bank,
+    output wire [        `KP_FIT_ADDR_W-1:0] fit_host_addr,
+    output wire [        `KP_FIT_WORD_W-1:0] fit_host_wdata,
+    input  wire [                NUM_CH-1:0] fit_host_ready,
+    input  wire [ NUM_CH*`KP_FIT_WORD_W-1:0] fit_host_rdata
 );
 
   localparam NUM_TREES = 2 * NUM_EVAL;
@@ -51,12 +66,15 @@ module kp_tree_table #(
   localparam CHILD_W = `KP_NODE_CHILD_W;
   localparam [NODE_W-1:0] LAST_NODE = `KP_TREE_NODES - 1;
   localparam [TREE_COUNT_W-1:0] MAX_TREES = NUM_TREES;
+  localparam [`KP_FEAT_IDX_W-1:0] LAST_FEATURE = `KP_NUM_FEAT - 1;
 
   // Port states
-  localparam [1:0] PORT_IDLE = 2'd0;
-  localparam [1:0] PORT_READ = 2'd1;
-  localparam [1:0] PORT_DATA = 2'd2;
-  localparam [1:0] PORT_RESPOND = 2'd3;
+  localparam [2:0] PORT_IDLE = 3'd0;
+  localparam [2:0] PORT_READ = 3'd1;
+  localparam [2:0] PORT_DATA = 3'd2;
+  localparam [2:0] PORT_RESPOND = 3'd3;
+  localparam [2:0] PORT_WALK = 3'd4;
+  localparam [2:0] PORT_WEIGHT = 3'd5;
 
   // Register kinds
   localparam [3:0] REG_NONE = 4'd0;
@@ -69,6 +87,10 @@ module kp_tree_table #(
   localparam [3:0] REG_TREES = 4'd7;
   localparam [3:0] REG_NEUTRON = 4'd8;
   localparam [3:0] REG_GAMMA = 4'd9;
+  localparam [3:0] REG_WEIGHT = 4'd10;
+  localparam [3:0] REG_WEIGHT_ALL = 4'd11;
+  localparam [3:0] REG_SETTING = 4'd12;
+  localparam [3:0] REG_SETTING_ALL = 4'd13;
 
   // Commands
   localparam [1:0] CMD_SWAP = 2'd1;
@@ -77,7 +99,7 @@ module kp_tree_table #(
 
   integer t;
 
-  reg [1:0] port_state_reg;
+  reg [2:0] port_state_reg;
   reg [3:0] access_kind_reg;
   reg access_write_reg;
   reg access_bank_reg;
@@ -103,9 +125,11 @@ module kp_tree_table #(
   wire [3:0] page;
   reg [3:0] decoded_kind;
   reg decoded_bank;
+  wire fit_region;
 
   assign offset = s_reg_addr[11:0];
-  assign page   = s_reg_addr[15:12];
+  assign page = s_reg_addr[15:12];
+  assign fit_region = (ENABLE_FIT != 0) && (s_reg_addr[19:17] == 3'b001);
 
   always @(*) begin
     decoded_kind = REG_BAD;
@@ -128,6 +152,19 @@ module kp_tree_table #(
         12'h018, 12'h028: decoded_kind = REG_GAMMA;
         default: decoded_kind = REG_NONE;
       endcase
+    end else if (fit_region && !s_reg_addr[16]) begin
+      decoded_kind = REG_WEIGHT;
+      decoded_bank = s_reg_addr[15];
+    end else if (fit_region && page[3:1] == 3'd0 && !offset[11]) begin
+      decoded_kind = REG_WEIGHT_ALL;
+      decoded_bank = page[0];
+    end else if (fit_region && page == 4'h2 && offset[11:9] == 3'd0) begin
+      decoded_bank = offset[8];
+      if (offset[7:6] == 2'd0) begin
+        decoded_kind = REG_SETTING;
+      end else if (offset[7:2] == 6'h10) begin
+        decoded_kind = REG_SETTING_ALL;
+      end
     end
   end
 
@@ -140,6 +177,9 @@ module kp_tree_table #(
   wire true_is_node;
   wire false_is_node;
   wire node_refused;
+  wire [`KP_FEAT_IDX_W-1:0] feature_x;
+  wire [`KP_FEAT_IDX_W-1:0] feature_y;
+  wire feature_refused;
   wire [NODES-1:0] node_children;
   wire unused_child_bits;
 
@@ -152,7 +192,14 @@ module kp_tree_table #(
   assign true_is_node = child_true[CHILD_W-1:CHILD_W-2] == `KP_CHILD_NODE;
   assign false_is_node = ~node_is_leaf & (child_false[CHILD_W-1:CHILD_W-2] == `KP_CHILD_NODE);
 
-  assign node_refused = (node_type == 2'd3) | (child_true[CHILD_W-1:CHILD_W-2] == 2'd3)
+  // A test names features up to the last one, and Y counts only for RATIO
+  assign feature_x = {node_word[`KP_NODE_X3], node_word[`KP_NODE_X_LSB+:`KP_FEAT_IDX_W-1]};
+  assign feature_y = {node_word[`KP_NODE_Y3], node_word[`KP_NODE_Y_LSB+:`KP_FEAT_IDX_W-1]};
+  assign feature_refused = (((node_type == `KP_NODE_THRESHOLD) | (node_type == `KP_NODE_RATIO))
+      & (feature_x > LAST_FEATURE)) | ((node_type == `KP_NODE_RATIO) & (feature_y > LAST_FEATURE));
+
+  assign node_refused = (node_type == 2'd3) | feature_refused
+      | (child_true[CHILD_W-1:CHILD_W-2] == 2'd3)
       | (~node_is_leaf & (child_false[CHILD_W-1:CHILD_W-2] == 2'd3))
       | (node_is_leaf & true_is_node)
       | (true_is_node & ((child_true[NODE_W-1:0] <= access_node_reg)
@@ -182,6 +229,21 @@ module kp_tree_table #(
   reg tables_complete;
   reg command_refused;
   wire write_error;
+  wire setting_kind;
+  wire weight_kind;
+
+  // Fit state
+  wire setting_bad;
+  wire [31:0] setting_rdata;
+  wire [31:0] weight_rdata;
+  wire weight_taken;
+  wire [1:0] bank_fit;
+  wire [1:0] bank_cleared;
+  wire walk;
+  wire walk_busy;
+
+  assign setting_kind = (access_kind_reg == REG_SETTING) | (access_kind_reg == REG_SETTING_ALL);
+  assign weight_kind = (access_kind_reg == REG_WEIGHT) | (access_kind_reg == REG_WEIGHT_ALL);
 
   assign responding = port_state_reg == PORT_RESPOND;
   assign completing = responding & s_reg_valid;
@@ -189,7 +251,8 @@ module kp_tree_table #(
   assign target_held = bank_held[access_bank_reg];
   assign table_write = access_write_reg & ((access_kind_reg == REG_NODE_LOW)
       | (access_kind_reg == REG_NODE_HIGH) | (access_kind_reg == REG_TREES)
-      | (access_kind_reg == REG_NEUTRON) | (access_kind_reg == REG_GAMMA));
+      | (access_kind_reg == REG_NEUTRON) | (access_kind_reg == REG_GAMMA)
+      | setting_kind | weight_kind);
   assign new_trees = access_wdata_reg[TREE_COUNT_W-1:0];
 
   always @(*) begin
@@ -199,6 +262,7 @@ module kp_tree_table #(
       REG_NODE_HIGH:
       table_refused = table_refused | (access_node_reg == LAST_NODE + 1'b1) | node_refused;
       REG_TREES: table_refused = table_refused | (new_trees == 0) | (new_trees > MAX_TREES);
+      REG_SETTING, REG_SETTING_ALL: table_refused = table_refused | setting_bad;
       default: ;
     endcase
   end
@@ -220,7 +284,8 @@ module kp_tree_table #(
     case (command)
       CMD_SWAP: command_refused = ~valid_reg[command_bank];
       CMD_VALIDATE:
-      command_refused = (command_bank == active_reg) | bank_held[command_bank] | ~tables_complete;
+      command_refused = (command_bank == active_reg) | bank_held[command_bank] | ~tables_complete
+          | (bank_fit[command_bank] & ~bank_cleared[command_bank]);
       CMD_CLEAR: command_refused = (command_bank == active_reg) | bank_held[command_bank];
       default: command_refused = 1'b0;
     endcase
@@ -235,6 +300,9 @@ module kp_tree_table #(
   wire node_page;
   wire node_locked;
   wire node_read;
+  wire decoded_fit;
+  wire walk_wait;
+  wire weight_read;
 
   assign access_eval = access_tree_reg[EVAL_W-1:0];
   assign access_table_addr = {access_bank_reg, access_tree_reg[EVAL_W], access_node_reg};
@@ -242,6 +310,13 @@ module kp_tree_table #(
   assign node_locked = decoded_bank == active_reg || bank_held[decoded_bank];
   assign node_read = !s_reg_write && node_page && !node_locked
       && s_reg_addr[7:3] != LAST_NODE + 1'b1;
+
+  // VALIDATE and CLEAR wait for the walk like fit accesses, SWAP does not
+  assign decoded_fit = (decoded_kind == REG_WEIGHT) || (decoded_kind == REG_WEIGHT_ALL)
+      || (decoded_kind == REG_SETTING) || (decoded_kind == REG_SETTING_ALL);
+  assign walk_wait = walk_busy && (decoded_fit || (decoded_kind == REG_CTRL && s_reg_write
+      && s_reg_wdata[1]));
+  assign weight_read = !access_write_reg && (access_kind_reg == REG_WEIGHT);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -252,13 +327,22 @@ module kp_tree_table #(
         if (s_reg_valid) begin
           if (node_read) begin
             port_state_reg <= PORT_READ;
+          end else if (walk_wait) begin
+            port_state_reg <= PORT_WALK;
+          end else if (!s_reg_write && decoded_kind == REG_WEIGHT) begin
+            port_state_reg <= PORT_WEIGHT;
           end else begin
             port_state_reg <= PORT_RESPOND;
           end
         end
         PORT_READ: if (|host_rd_grant) port_state_reg <= PORT_DATA;
         PORT_DATA: port_state_reg <= PORT_RESPOND;
-        default:   port_state_reg <= PORT_IDLE;
+        PORT_WALK:
+        if (!walk_busy) begin
+          port_state_reg <= weight_read ? PORT_WEIGHT : PORT_RESPOND;
+        end
+        PORT_WEIGHT: if (weight_taken) port_state_reg <= PORT_RESPOND;
+        default: port_state_reg <= PORT_IDLE;
       endcase
     end
   end
@@ -274,7 +358,8 @@ module kp_tree_table #(
     read_value = 32'd0;
     case (access_kind_reg)
       REG_NODE_LOW, REG_NODE_HIGH: read_value = rdata_reg;
-      REG_STATUS: read_value = {25'd0, failed_reg, bank_held, valid_reg, active_reg};
+      REG_STATUS:
+      read_value = {22'd0, walk, bank_cleared, failed_reg, bank_held, valid_reg, active_reg};
       REG_FAULTS: read_value = faults_reg;
       REG_TREES:
       read_value = {
@@ -282,6 +367,8 @@ module kp_tree_table #(
       };
       REG_NEUTRON: read_value = {16'd0, neutron_reg[access_bank_reg*16+:16]};
       REG_GAMMA: read_value = {16'd0, gamma_reg[access_bank_reg*16+:16]};
+      REG_WEIGHT: read_value = weight_rdata;
+      REG_SETTING: read_value = setting_rdata;
       default: ;
     endcase
   end
@@ -367,6 +454,66 @@ module kp_tree_table #(
       end
     end
   end
+
+  // Fit tables
+  generate
+    if (ENABLE_FIT != 0) begin : g_fit
+      kp_tree_fit #(
+          .NUM_CH(NUM_CH)
+      ) u_fit (
+          .clk(clk),
+          .rst_n(rst_n),
+          .capture(port_state_reg == PORT_IDLE && s_reg_valid),
+          .capture_weight(!s_reg_addr[16]),
+          .capture_addr(s_reg_addr[14:2]),
+          .access_bank(access_bank_reg),
+          .access_all((access_kind_reg == REG_SETTING_ALL) | (access_kind_reg == REG_WEIGHT_ALL)),
+          .access_wdata(access_wdata_reg),
+          .setting_bad(setting_bad),
+          .setting_rdata(setting_rdata),
+          .setting_write(table_accept & setting_kind),
+          .weight_write(table_accept & weight_kind),
+          .weight_read(port_state_reg == PORT_WEIGHT),
+          .weight_taken(weight_taken),
+          .weight_rdata(weight_rdata),
+          .clear(command_accept & (command == CMD_CLEAR)),
+          .clear_bank(command_bank),
+          .bank_valid(valid_reg),
+          .bank_fit(bank_fit),
+          .bank_cleared(bank_cleared),
+          .walk(walk),
+          .walk_busy(walk_busy),
+          .fit_setting(fit_setting),
+          .fit_host_valid(fit_host_valid),
+          .fit_host_write(fit_host_write),
+          .fit_host_clear(fit_host_clear),
+          .fit_host_bank(fit_host_bank),
+          .fit_host_addr(fit_host_addr),
+          .fit_host_wdata(fit_host_wdata),
+          .fit_host_ready(fit_host_ready),
+          .fit_host_rdata(fit_host_rdata)
+      );
+    end else begin : g_no_fit
+      // The fit region decodes as a bad address, so none of these is asked
+      wire unused_fit = &{1'b0, fit_host_ready, fit_host_rdata};
+
+      assign setting_bad    = 1'b0;
+      assign setting_rdata  = 32'd0;
+      assign weight_rdata   = 32'd0;
+      assign weight_taken   = 1'b0;
+      assign bank_fit       = 2'b00;
+      assign bank_cleared   = 2'b00;
+      assign walk           = 1'b0;
+      assign walk_busy      = 1'b0;
+      assign fit_setting    = {NUM_CH * 2 * `KP_FIT_SET_W{1'b0}};
+      assign fit_host_valid = {NUM_CH{1'b0}};
+      assign fit_host_write = 1'b0;
+      assign fit_host_clear = 1'b0;
+      assign fit_host_bank  = 1'b0;
+      assign fit_host_addr  = {`KP_FIT_ADDR_W{1'b0}};
+      assign fit_host_wdata = {`KP_FIT_WORD_W{1'b0}};
+    end
+  endgenerate
 
   // Table faults, saturating
   wire [32:0] faults_sum;
