@@ -48,7 +48,7 @@ SIM_TESTS += rob_burst rob_small
 
 # Decision forest
 TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_eval.v \
-    rtl/kp_tree.v
+    rtl/kp_tree_fit.v rtl/kp_tree.v
 TREE_MODEL := dv/model/kp_forest.cpp
 $(call add_test,tree_load,kp_tree,dv/unit/tree/tree_load_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_wake,kp_tree,dv/unit/tree/tree_wake_tb.cpp $(TREE_MODEL),,1)

@@ -7,10 +7,19 @@
 #include "kp_tb.h"
 #include "../../model/kp_forest.h"
 
+#ifndef TB_ENABLE_FIT
+#define TB_ENABLE_FIT 1
+#endif
+
 namespace tree {
 
 constexpr int kSlots = 32;
-constexpr int kFeatures = 8;
+constexpr int kChannels = kSlots / 2;
+constexpr int kFeatures = 12;
+// Features 8 to 11 are the fit's. Unless a test says otherwise they are 0
+// and final from the trigger, as in a build without the fit.
+constexpr uint16_t kFitFinal = 0xF00;
+constexpr uint16_t kAllFinal = 0xFFF;
 constexpr uint32_t kTreeBase = 0x10000;
 constexpr uint32_t kCtrl = 0x12000;
 constexpr uint32_t kStatus = 0x12004;
@@ -19,6 +28,13 @@ constexpr uint32_t kSwap = 1;
 constexpr uint32_t kValidate = 2;
 constexpr uint32_t kClear = 3;
 constexpr int kClassReject = 3;
+
+// TREE_STATUS: bits 6 to 0 of the banks, then CLEARED of each bank and WALK
+constexpr uint32_t kBankStatus = 0x7F;
+constexpr uint32_t kStatusWalk = 1u << 9;
+inline uint32_t status_cleared(int bank) { return 1u << (7 + bank); }
+// The walk of a CLEAR that completes at edge w writes at edges w + 1 to w + 256
+constexpr uint64_t kWalkWords = 256;
 
 // Edges from a trigger's own edge to its slot_trigger pulse, and the cycles
 // the old bank stays held after a swap
@@ -41,6 +57,86 @@ inline uint32_t neutron_address(int bank) { return 0x12014u + 0x10u * bank; }
 inline uint32_t gamma_address(int bank) { return 0x12018u + 0x10u * bank; }
 inline uint32_t command(uint32_t op, int bank) { return op | uint32_t(bank) << 4; }
 
+// Feature indices of a node word, 4 bits each: X is {[55], [61:59]} and Y
+// is {[54], [58:56]}
+inline uint64_t with_features(uint64_t word, int x, int y) {
+  word &= ~(uint64_t{0x3F} << 56 | uint64_t{3} << 54);
+  return word | uint64_t(x & 7) << 59 | uint64_t(y & 7) << 56 | uint64_t(x >> 3 & 1) << 55 |
+         uint64_t(y >> 3 & 1) << 54;
+}
+inline int feature_x(uint64_t word) { return int(word >> 59 & 7) | int(word >> 55 & 1) << 3; }
+inline int feature_y(uint64_t word) { return int(word >> 56 & 7) | int(word >> 54 & 1) << 3; }
+
+// The model's result of a forest on twelve features. The reference
+// traversal takes eight, so the features that the bank's reachable tests
+// name, eight at most, are renumbered 0 to 7 for it and its needed masks
+// are mapped back.
+struct Expect {
+  kp::ForestResult result{};
+  uint16_t needed = 0;
+  int faults = 0;
+};
+
+inline uint32_t reachable_nodes(const kp::ForestBank& bank, int tree) {
+  uint32_t mask = 1;
+  for (int node = 0; node < kp::kTreeNodes; ++node) {
+    if (!(mask >> node & 1)) continue;
+    const uint64_t word = bank.node[tree][node];
+    for (int lsb : {42, 32}) {
+      const unsigned child = unsigned(word >> lsb) & 0x3FF;
+      if ((child >> 8) == kp::kChildNode) mask |= 1u << (child & 0x1F);
+    }
+  }
+  return mask;
+}
+
+inline Expect evaluate(const kp::ForestBank& bank, const int32_t features[kFeatures]) {
+  int slot_of[16];
+  int feature_of[8] = {};
+  int used = 0;
+  for (auto& slot : slot_of) slot = -1;
+  kp::ForestBank renamed = bank;
+  auto rename = [&](int feature) {
+    if (slot_of[feature] < 0) {
+      if (used == 8) std::fprintf(stderr, "forest names more than eight features\n"), std::abort();
+      feature_of[used] = feature;
+      slot_of[feature] = used++;
+    }
+    return slot_of[feature];
+  };
+  for (int tree = 0; tree < bank.trees && tree < kp::kNumTrees; ++tree) {
+    const uint32_t mask = reachable_nodes(bank, tree);
+    for (int node = 0; node < kp::kTreeNodes; ++node) {
+      if (!(mask >> node & 1)) continue;
+      const uint64_t word = bank.node[tree][node];
+      const unsigned type = unsigned(word >> 62);
+      if (type != kp::kThreshold && type != kp::kRatio) continue;
+      const int x = rename(feature_x(word));
+      const int y = type == kp::kRatio ? rename(feature_y(word)) : 0;
+      renamed.node[tree][node] = with_features(word, x, y);
+    }
+  }
+  int32_t renamed_features[kFeatures] = {};
+  for (int slot = 0; slot < used; ++slot) renamed_features[slot] = features[feature_of[slot]];
+
+  Expect expect;
+  expect.result = kp::forest_eval(renamed, renamed_features);
+  for (int tree = 0; tree < kp::kNumTrees; ++tree)
+    for (int slot = 0; slot < used; ++slot)
+      if (uint32_t(expect.result.needed[tree]) >> slot & 1)
+        expect.needed |= uint16_t(1u << feature_of[slot]);
+
+  // Table faults are counted per tree, as the fault counter does
+  for (int tree = 0; tree < renamed.trees && tree < kp::kNumTrees; ++tree) {
+    kp::ForestBank single = renamed;
+    single.trees = 1;
+    for (int node = 0; node < kp::kTreeNodes; ++node)
+      single.node[0][node] = renamed.node[tree][node];
+    if (kp::forest_eval(single, renamed_features).table_fault) ++expect.faults;
+  }
+  return expect;
+}
+
 struct Slot {
   bool busy = false;
   bool closed = false;
@@ -49,7 +145,7 @@ struct Slot {
   bool table = false;
   int bank = 0;
   int32_t feat[kFeatures] = {};
-  uint8_t final_mask = 0;
+  uint16_t final_mask = 0;
   uint64_t trigger_cycle = 0;
   uint64_t close_cycle = 0;
   uint64_t bound = 0;
@@ -57,31 +153,131 @@ struct Slot {
   int cls = 0;
   int reason = 0;
   int faults = 0;
-  kp::ForestResult expect{};
+  Expect expect{};
 };
 
 struct Access {
   uint32_t rdata = 0;
   bool error = false;
   int waits = 0;
+  // The edge that completed it
+  uint64_t edge = 0;
 };
 
-// Table faults of a forest counted per tree, as the fault counter does
 inline int tree_faults(const kp::ForestBank& bank, const int32_t features[kFeatures]) {
-  int faults = 0;
-  for (int tree = 0; tree < bank.trees; ++tree) {
-    kp::ForestBank single = bank;
-    single.trees = 1;
-    for (int node = 0; node < kp::kTreeNodes; ++node) single.node[0][node] = bank.node[tree][node];
-    if (kp::forest_eval(single, features).table_fault) ++faults;
-  }
-  return faults;
+  return evaluate(bank, features).faults;
 }
+
+// Stand-ins for the channels' fit weight memories on the host port. A write
+// or walk write is taken in its first cycle. A read waits read_delay[c]
+// cycles for its ready, and the port must hold it meanwhile. Every write
+// that lands is logged with its edge.
+class FitChannels {
+ public:
+  static constexpr int kWords = 512;
+
+  struct Write {
+    uint64_t edge;
+    uint32_t valid;
+    bool clear;
+    int bank;
+    unsigned addr;
+    uint32_t data;
+  };
+
+  explicit FitChannels(kp::Bench<Vdut>& bench) : bench_(bench) {
+    for (auto& channel : memory)
+      for (auto& bank : channel)
+        for (auto& word : bank) word = uint32_t(bench_.random());
+  }
+
+  // Before an edge: ready and read data for the request on the port
+  void drive(Vdut* dut) {
+    if (!dut->rst_n) reading_ = false;
+    const uint32_t valid = dut->fit_host_valid;
+    const bool write = dut->fit_host_write;
+    const bool clear = dut->fit_host_clear;
+    const int bank = dut->fit_host_bank;
+    const unsigned addr = dut->fit_host_addr & (kWords - 1);
+    uint32_t ready = uint32_t(bench_.random()) & ~valid & 0xFFFF;
+    kp::Bits rdata = bench_.random_bits(32 * kChannels);
+    taking_ = false;
+
+    if (valid != 0 && (write || clear)) {
+      bench_.check(!(write && clear), "fit host port writes and walks at once");
+      bench_.check(!clear || valid == 0xFFFF, "walk write to channels %04x only", valid);
+      bench_.check(!reading_, "fit host write while a read waits");
+      ready |= valid;
+      taking_ = true;
+      pending_ = Write{bench_.cycle() + 1, valid, clear, bank, clear ? addr & 0xFF : addr,
+                       uint32_t(dut->fit_host_wdata)};
+    } else if (valid != 0) {
+      const int channel = __builtin_ctz(valid);
+      bench_.check((valid & (valid - 1)) == 0, "fit host read of channels %04x", valid);
+      if (reading_) {
+        bench_.check(channel == read_channel_ && bank == read_bank_ && addr == read_addr_,
+                     "fit host read changed while it waits");
+        ++read_age_;
+      } else {
+        reading_ = true;
+        read_channel_ = channel;
+        read_bank_ = bank;
+        read_addr_ = addr;
+        read_age_ = 0;
+        ++reads;
+      }
+      if (read_age_ >= read_delay[channel]) {
+        ready |= valid;
+        rdata[size_t(channel)] = memory[channel][bank][addr];
+        reading_ = false;
+      }
+    } else {
+      bench_.check(!reading_, "fit host read dropped before its ready");
+      reading_ = false;
+    }
+    dut->fit_host_ready = uint16_t(ready);
+    kp::put(dut->fit_host_rdata, rdata);
+  }
+
+  // After the edge: what the channels took
+  void land() {
+    if (!taking_) return;
+    const Write& write = pending_;
+    for (int channel = 0; channel < kChannels; ++channel) {
+      if (!(write.valid >> channel & 1)) continue;
+      if (write.clear) {
+        memory[channel][write.bank][write.addr] = 0;
+        memory[channel][write.bank][write.addr | 256] = 0;
+      } else {
+        memory[channel][write.bank][write.addr] = write.data;
+      }
+    }
+    log.push_back(write);
+  }
+
+  // Reset abandons a read; the memories keep their contents
+  void reset() { reading_ = false; }
+
+  uint32_t memory[kChannels][2][kWords];
+  int read_delay[kChannels] = {};
+  uint64_t reads = 0;
+  std::vector<Write> log;
+
+ private:
+  kp::Bench<Vdut>& bench_;
+  bool taking_ = false;
+  Write pending_{};
+  bool reading_ = false;
+  int read_channel_ = 0;
+  int read_bank_ = 0;
+  unsigned read_addr_ = 0;
+  int read_age_ = 0;
+};
 
 class TreeBench {
  public:
   TreeBench(int argc, char** argv, const char* name, uint64_t max_cycles)
-      : bench(argc, argv, name, max_cycles), dut(bench.dut.get()) {
+      : bench(argc, argv, name, max_cycles), dut(bench.dut.get()), fit(bench) {
     for (auto& bank : image) bank = kp::ForestBank{};
     reset(4);
   }
@@ -99,16 +295,20 @@ class TreeBench {
     active = 0;
     valid[0] = valid[1] = false;
     for (auto& bank : active_before) bank = 0;
+    fit.reset();
+    walking = false;
+    cleared[0] = cleared[1] = false;
     last_swap = 0;
     faults_min = faults_max = 0;
   }
 
-  // Slot stimulus for the next edge
-  void trigger(int slot, const int32_t features[kFeatures]) {
+  // Slot stimulus for the next edge; final_now are the bits set with the trigger
+  void trigger(int slot, const int32_t features[kFeatures], uint16_t final_now = kFitFinal) {
     next_trigger |= 1u << slot;
     for (int i = 0; i < kFeatures; ++i) pending_feat[slot][i] = features[i];
+    next_final[slot] |= final_now;
   }
-  void finalize(int slot, uint8_t mask) { next_final[slot] |= mask; }
+  void finalize(int slot, uint16_t mask) { next_final[slot] |= mask; }
   void close(int slot, bool cancel) {
     next_close |= 1u << slot;
     if (cancel) next_cancel |= 1u << slot;
@@ -142,8 +342,8 @@ class TreeBench {
       slot.trigger_cycle = bench.cycle() + 1;
       for (int i = 0; i < kFeatures; ++i) slot.feat[i] = pending_feat[s][i];
       if (slot.table) {
-        slot.expect = kp::forest_eval(image[trigger_bank], slot.feat);
-        slot.faults = tree_faults(image[trigger_bank], slot.feat);
+        slot.expect = evaluate(image[trigger_bank], slot.feat);
+        slot.faults = slot.expect.faults;
       }
     }
     int waiting = 0;
@@ -157,7 +357,8 @@ class TreeBench {
         slots[s].close_cycle = bench.cycle();
         slots[s].cancelled = next_cancel >> s & 1;
         slots[s].bound = waiting <= kBoundSlots ? kCloseBound : kOverloadBound;
-        bench.check(slots[s].final_mask == 0xFF, "slot %d closed before its features are final", s);
+        bench.check(slots[s].final_mask == kAllFinal, "slot %d closed before its features are final",
+                    s);
       }
     }
 
@@ -166,11 +367,12 @@ class TreeBench {
     dut->slot_close = in_reset ? 0 : next_close;
     dut->slot_cancel = in_reset ? 0 : next_cancel;
     dut->slot_release = in_reset ? 0 : next_release;
-    for (int w = 0; w < 8; ++w) {
-      uint32_t word = 0;
-      for (int b = 0; b < 4; ++b) word |= uint32_t(slots[w * 4 + b].final_mask) << (8 * b);
-      dut->slot_final[w] = word;
-    }
+    kp::Bits final_bits(kp::words_for(kSlots * kFeatures), 0);
+    for (int s = 0; s < kSlots; ++s)
+      for (int i = 0; i < kFeatures; ++i)
+        if (slots[s].final_mask >> i & 1)
+          final_bits[size_t((s * kFeatures + i) / 32)] |= 1u << ((s * kFeatures + i) % 32);
+    kp::put(dut->slot_final, final_bits);
     for (int s = 0; s < kSlots; ++s)
       for (int i = 0; i < kFeatures; ++i)
         dut->slot_feat[s * kFeatures + i] =
@@ -181,8 +383,18 @@ class TreeBench {
     next_trigger = next_close = next_cancel = next_release = 0;
     for (auto& mask : next_final) mask = 0;
 
+    bench.settle();
+    fit.drive(dut);
     bench.tick();
+    fit.land();
     if (dut->rst_n == 0) return;
+
+    // Bit k of the history is the bank that was active before edge now - k
+    for (uint64_t k = 0; k < kTriggerLag; ++k) {
+      const int expected = bench.cycle() >= k ? active_before[(bench.cycle() - k) % kHistory] : 0;
+      bench.check(int(dut->bank_history >> k & 1) == expected, "bank_history bit %d is %d", int(k),
+                  int(dut->bank_history >> k & 1));
+    }
 
     if (dut->table_fault) ++fault_pulses;
     for (int s = 0; s < kSlots; ++s) {
@@ -218,6 +430,13 @@ class TreeBench {
         result.error = dut->s_reg_error;
         if (at_completion) at_completion();
         step();
+        result.edge = bench.cycle();
+        if (TB_ENABLE_FIT && write && address == kCtrl && (data & 3) == kClear && !result.error) {
+          settle_walk(result.edge);
+          walking = true;
+          walk_bank = int(data >> 4 & 1);
+          walk_edge = result.edge;
+        }
         break;
       }
       step();
@@ -231,6 +450,32 @@ class TreeBench {
     return access(true, address, data, hook);
   }
   Access read(uint32_t address) { return access(false, address, 0); }
+
+  // A walk that has ended by the given edge sets its bank's CLEARED bit
+  void settle_walk(uint64_t edge) {
+    if (walking && edge > walk_edge + kWalkWords) {
+      cleared[walk_bank] = true;
+      walking = false;
+    }
+  }
+
+  // CLEARED and WALK of a TREE_STATUS read completing at its edge
+  uint32_t walk_status(uint64_t edge) {
+    settle_walk(edge);
+    uint32_t bits = walking && edge > walk_edge ? kStatusWalk : 0;
+    for (int bank = 0; bank < 2; ++bank)
+      if (cleared[bank]) bits |= status_cleared(bank);
+    return bits;
+  }
+
+  // Checks the fit bits of a TREE_STATUS read and returns the bank bits
+  uint32_t bank_status(const Access& result) {
+    const uint32_t expected = walk_status(result.edge);
+    bench.check((result.rdata & ~kBankStatus) == expected,
+                "TREE_STATUS %03x at edge %" PRIu64 ", fit bits expected %03x", result.rdata,
+                result.edge, expected);
+    return result.rdata & kBankStatus;
+  }
 
   void expect_write(uint32_t address, uint32_t data, bool error, const char* what) {
     const Access result = write(address, data);
@@ -251,16 +496,7 @@ class TreeBench {
 
   // Nodes reachable from the root of one tree
   static uint32_t reachable(const kp::ForestBank& bank, int tree) {
-    uint32_t mask = 1;
-    for (int node = 0; node < kp::kTreeNodes; ++node) {
-      if (!(mask >> node & 1)) continue;
-      const uint64_t word = bank.node[tree][node];
-      for (int lsb : {42, 32}) {
-        const unsigned child = unsigned(word >> lsb) & 0x3FF;
-        if ((child >> 8) == kp::kChildNode) mask |= 1u << (child & 0x1F);
-      }
-    }
-    return mask;
+    return reachable_nodes(bank, tree);
   }
 
   // Loads, validates and records a whole bank; the bank must be free
@@ -319,6 +555,7 @@ class TreeBench {
 
   kp::Bench<Vdut> bench;
   Vdut* dut;
+  FitChannels fit;
   Slot slots[kSlots];
   kp::ForestBank image[2];
   int active = 0;
@@ -331,6 +568,12 @@ class TreeBench {
   uint64_t latency_sum = 0;
   uint64_t latency_count = 0;
   std::function<void()> traffic;
+
+  // The last CLEAR walk and the banks cleared since reset
+  bool walking = false;
+  int walk_bank = 0;
+  uint64_t walk_edge = 0;
+  bool cleared[2] = {false, false};
 
  private:
   void check_slot(int s, bool cancelled_now) {
@@ -378,17 +621,18 @@ class TreeBench {
     }
     int expect_class = kClassReject;
     int expect_reason = 3;
-    uint8_t needed = 0;
+    uint16_t needed = 0;
     if (slot.table) {
-      expect_class = slot.expect.cls;
-      expect_reason = (slot.expect.forest_reject ? 1 : 0) | (slot.expect.table_fault ? 2 : 0);
-      for (int tree = 0; tree < kp::kNumTrees; ++tree) needed |= slot.expect.needed[tree];
+      const kp::ForestResult& result = slot.expect.result;
+      expect_class = result.cls;
+      expect_reason = (result.forest_reject ? 1 : 0) | (result.table_fault ? 2 : 0);
+      needed = slot.expect.needed;
     }
     bench.check(slot.cls == expect_class && slot.reason == expect_reason,
                 "slot %d class %d reason %d, model class %d reason %d (sum %d)", s, slot.cls,
-                slot.reason, expect_class, expect_reason, slot.expect.score_sum);
+                slot.reason, expect_class, expect_reason, slot.expect.result.score_sum);
     bench.check((needed & ~slot.final_mask) == 0,
-                "slot %d done before its features 0x%02x were final (0x%02x)", s, needed,
+                "slot %d done before its features 0x%03x were final (0x%03x)", s, needed,
                 slot.final_mask);
   }
 
@@ -399,7 +643,7 @@ class TreeBench {
   uint32_t next_close = 0;
   uint32_t next_cancel = 0;
   uint32_t next_release = 0;
-  uint8_t next_final[kSlots] = {};
+  uint16_t next_final[kSlots] = {};
   int32_t pending_feat[kSlots][kFeatures] = {};
 };
 

@@ -50,6 +50,7 @@ class ForestMaker {
   }
 
   kp::ForestBank forest(bool allow_overrun) {
+    choose_features();
     kp::ForestBank bank{};
     bank.trees = 1 + int(bench_.below(kp::kNumTrees));
     const int span = 40 * bank.trees;
@@ -70,6 +71,19 @@ class ForestMaker {
   }
 
  private:
+  // Each forest tests eight of the twelve features, which the model's
+  // renumbering needs
+  void choose_features() {
+    int all[kFeatures];
+    for (int i = 0; i < kFeatures; ++i) all[i] = i;
+    for (int i = 0; i < 8; ++i) {
+      const int pick = i + int(bench_.below(uint64_t(kFeatures - i)));
+      std::swap(all[i], all[pick]);
+      chosen_[i] = all[i];
+    }
+  }
+  int feature() { return chosen_[bench_.below(8)]; }
+
   // Preorder indices, so every child is above its parent
   int build(uint64_t* nodes, int& next, int depth, bool full) {
     const int index = next++;
@@ -80,12 +94,13 @@ class ForestMaker {
       else
         child = leaf();
     }
-    const int x = int(bench_.below(kFeatures));
+    const int x = feature();
     if (bench_.chance(50))
-      nodes[index] = kp::node_threshold(x, value(), children[0], children[1]);
+      nodes[index] = with_features(kp::node_threshold(0, value(), children[0], children[1]), x,
+                                   int(bench_.below(16)));
     else
-      nodes[index] = kp::node_ratio(x, int(bench_.below(kFeatures)), scale(), scale(), children[0],
-                                    children[1]);
+      nodes[index] = with_features(
+          kp::node_ratio(0, 0, scale(), scale(), children[0], children[1]), x, feature());
     return index;
   }
 
@@ -93,11 +108,12 @@ class ForestMaker {
   void overrun(uint64_t* nodes) {
     for (int node = 0; node < kp::kMaxTests + 1; ++node) {
       const uint16_t next = node < kp::kMaxTests ? kp::child_node(node + 1) : leaf();
-      nodes[node] = kp::node_threshold(int(bench_.below(kFeatures)), INT32_MIN, next, leaf());
+      nodes[node] = with_features(kp::node_threshold(0, INT32_MIN, next, leaf()), feature(), 0);
     }
   }
 
   kp::Bench<Vdut>& bench_;
+  int chosen_[8] = {0, 1, 2, 3, 4, 5, 6, 7};
 };
 
 // Events on random slots: features final at random times, close with the last
@@ -128,7 +144,7 @@ class Traffic {
         if (triggers_left > 0 && start) {
           int32_t features[kFeatures];
           maker_.features(features);
-          tb_.trigger(s, features);
+          tb_.trigger(s, features, 0);
           const uint64_t length = min_length + bench.below(max_length - min_length + 1);
           for (auto& at : plan.final_at) at = now + 1 + bench.below(length + 1);
           plan.close_at = now + 1 + length;
@@ -143,13 +159,13 @@ class Traffic {
       }
       plan.released = false;
       if (!slot.closed) {
-        uint8_t mask = 0;
+        uint16_t mask = 0;
         for (int i = 0; i < kFeatures; ++i)
-          if (plan.final_at[i] <= now) mask |= uint8_t(1u << i);
+          if (plan.final_at[i] <= now) mask |= uint16_t(1u << i);
         // Two slots of one channel never close together
         const bool sibling = closing >> (s ^ 1) & 1;
         if (now >= plan.close_at && !sibling) {
-          tb_.finalize(s, 0xFF);
+          tb_.finalize(s, kAllFinal);
           tb_.close(s, plan.cancel);
           closing |= 1u << s;
         } else {

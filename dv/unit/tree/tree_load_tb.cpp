@@ -31,7 +31,11 @@ class LoadTest {
  public:
   explicit LoadTest(TreeBench& tb) : tb_(tb) {}
 
-  uint32_t status() { return tb_.expect_read(tree::kStatus, false, "TREE_STATUS"); }
+  uint32_t status() {
+    const tree::Access result = tb_.read(tree::kStatus);
+    tb_.bench.check(!result.error, "TREE_STATUS: PSLVERR");
+    return tb_.bank_status(result);
+  }
 
   uint64_t read_node(int bank, int tree, int node, bool error) {
     const uint32_t low = tb_.expect_read(tree::node_address(bank, tree, node, false), error,
@@ -228,13 +232,13 @@ class LoadTest {
     const tree::Access late = tb_.access(false, tree::kStatus, 0, [this]() {
       tb_.trigger(10, features_);
     });
-    tb_.bench.check(late.rdata == idle_status,
+    tb_.bench.check(tb_.bank_status(late) == idle_status,
                     "status read with a trigger at its completing edge: %02x", late.rdata);
     finish_slot(10);
     const tree::Access early = tb_.access(false, tree::kStatus, 0, nullptr, [this]() {
       tb_.trigger(10, features_);
     });
-    tb_.bench.check(early.waits > 0 && early.rdata == (idle_status | status_held(0)),
+    tb_.bench.check(early.waits > 0 && tb_.bank_status(early) == (idle_status | status_held(0)),
                     "status read with a trigger at its first edge: %02x", early.rdata);
     finish_slot(10);
 
