@@ -10,7 +10,10 @@
 // the crossing, and the trigger leaves with the timestamp latched at its end.
 `include "kp_defs.vh"
 
-module kp_trig (
+module kp_trig #(
+    // Depth of the bank history; its top bit is the bank of a slot trigger
+    parameter HISTORY_W = `KP_TRIG_LAG + 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -22,6 +25,11 @@ module kp_trig (
     output wire                    cfg_take,
     input  wire                    run,
     input  wire [  `KP_TIME_W-1:0] time_lagged,
+
+    // Fit settings of both banks and the active bank history, whose bit
+    // HISTORY_W - 1 is the bank that a slot trigger in this cycle latches
+    input wire [2*`KP_FIT_SET_W-1:0] fit_setting,
+    input wire [      HISTORY_W-1:0] bank_history,
 
     // Conditioned and raw sample, index n in cycle n + 1, and its level in
     // cycle n + 2
@@ -82,6 +90,11 @@ module kp_trig (
   localparam [FINE_W-1:0] FINE_ONE = 1;
   localparam [THR_W-1:0] THR_ONE = 1;
   localparam [SPAN_W-1:0] PRE_TRIGGER = `KP_PRE_TRIGGER;
+  localparam [SPAN_W-1:0] FIT_SPAN_EXTRA = `KP_PRE_TRIGGER + `KP_FIT_CLOSE_LAG - 1;
+
+  // A trigger reaches the slots FINE_W cycles after we decide it, and the
+  // event length it loads is formed two cycles before that
+  localparam FIT_BANK_TAP = HISTORY_W - 1 - FINE_W - 2;
 
   // Tail hold ages saturate above the largest timeout and guard
   localparam END_AGE_W = FREEZE_W + 1;
@@ -90,6 +103,12 @@ module kp_trig (
   localparam [END_AGE_W-1:0] END_AGE_ONE = 1;
   localparam [REARM_AGE_W-1:0] REARM_AGE_MAX = {REARM_AGE_W{1'b1}};
   localparam [REARM_AGE_W-1:0] REARM_AGE_ONE = 1;
+
+  generate
+    if (FIT_BANK_TAP < 0) begin : g_bad_history
+      kp_trig_history_too_short u_error ();
+    end
+  endgenerate
 
   // Configuration fields
   wire                 enable = cfg[`KP_CFG_ENABLE];
@@ -102,12 +121,15 @@ module kp_trig (
   wire [    THR_W-1:0] arm_thr = cfg[`KP_CFG_ARM_THR_LSB+:THR_W];
   wire                 step_on = cfg[`KP_CFG_STEP_ARM];
 
-  // Event length from the enabled gates and peak window: the crossing index and
-  // the max(HOLDOFF, Emax + 65) - 1 indices after it are inside the event. Three
-  // stages suffice, because no trigger can follow a new set sooner.
+  // Event length from the enabled gates, the peak window and the fit window's
+  // close offset: the crossing index and the max(HOLDOFF, Emax + 65) - 1
+  // indices after it are inside the event. Three stages suffice, because no
+  // trigger can follow a new set sooner.
   reg  [   SPAN_W-1:0] window_span_reg                                       [0:NUM_WINDOWS-1];
   reg  [   SPAN_W-1:0] pair_span_reg                                         [  0:NUM_PAIRS-1];
   reg  [   SPAN_W-1:0] holdoff_span_reg;
+  reg  [   SPAN_W-1:0] fit_span_reg                                          [            0:1];
+  reg  [   SPAN_W-1:0] late_span_reg;
   reg  [   SPAN_W-1:0] span_reg;
   reg                  span_zero_reg;
 
@@ -143,21 +165,46 @@ module kp_trig (
         end
       end
     end
+
+    // FIT_END + 24 + 64 is FIT_START + 64 + FIT_LEN + 23, at most 1111
+    for (window = 0; window < 2; window = window + 1) begin : g_fit_span
+      localparam LSB = window * `KP_FIT_SET_W;
+      wire on = fit_setting[LSB+`KP_FIT_SET_ENABLE];
+      wire [SPAN_W-1:0] start = fit_setting[LSB+`KP_FIT_SET_START_LSB+:SPAN_W];
+      wire [SPAN_W-1:0] length = {
+        {(SPAN_W - `KP_FIT_LEN_W) {1'b0}}, fit_setting[LSB+`KP_FIT_SET_LEN_LSB+:`KP_FIT_LEN_W]
+      };
+
+      always @(posedge clk) begin
+        if (!rst_n || !on) begin
+          fit_span_reg[window] <= {SPAN_W{1'b0}};
+        end else begin
+          fit_span_reg[window] <= start + length + FIT_SPAN_EXTRA;
+        end
+      end
+    end
   endgenerate
+
+  // The fit window comes from the bank that the trigger will latch. The
+  // trigger reads span_reg, whose inputs here are formed two cycles earlier.
+  wire fit_bank = bank_history[FIT_BANK_TAP];
+  wire [SPAN_W-1:0] fit_span = fit_span_reg[fit_bank];
 
   wire [SPAN_W-1:0] span_gates = (pair_span_reg[0] > pair_span_reg[1]) ? pair_span_reg[0] :
                                  pair_span_reg[1];
-  wire [SPAN_W-1:0] span_holdoff = (pair_span_reg[2] > holdoff_span_reg) ? pair_span_reg[2] :
-                                   holdoff_span_reg;
-  wire [SPAN_W-1:0] span_next = (span_gates > span_holdoff) ? span_gates : span_holdoff;
+  wire [SPAN_W-1:0] span_late = (pair_span_reg[2] > late_span_reg) ? pair_span_reg[2] :
+                                late_span_reg;
+  wire [SPAN_W-1:0] span_next = (span_gates > span_late) ? span_gates : span_late;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       holdoff_span_reg <= {SPAN_W{1'b0}};
+      late_span_reg    <= {SPAN_W{1'b0}};
       span_reg         <= {SPAN_W{1'b0}};
       span_zero_reg    <= 1'b1;
     end else begin
       holdoff_span_reg <= (holdoff == {HOLDOFF_W{1'b0}}) ? {SPAN_W{1'b0}} : holdoff - SPAN_ONE;
+      late_span_reg    <= (fit_span > holdoff_span_reg) ? fit_span : holdoff_span_reg;
       span_reg         <= span_next;
       span_zero_reg    <= span_next == {SPAN_W{1'b0}};
     end

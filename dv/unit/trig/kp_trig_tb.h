@@ -93,6 +93,8 @@ class TrigBenchOf {
         scenario.reset_min + static_cast<int>(rng_() % (scenario.reset_max - scenario.reset_min + 1));
     dut.rst_n = 0;
     dut.cfg_pending = 0;
+    dut.fit_setting = 0;
+    dut.bank_history = 0;
     put(dut.cfg, reset_config().pack());
     put(dut.cfg_shadow, reset_config().pack());
     for (int i = 0; i < reset_cycles; ++i) {
