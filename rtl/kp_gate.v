@@ -4,9 +4,11 @@
 // that the oldest sample a gate can start on leaves it in the cycle after the
 // trigger arrives. From there one set of integrators walks the event sample by
 // sample. Each feature is written into the event's slot with its final bit as
-// soon as it is exact, and the slot closes CLOSE_LAG cycles after its last gate
-// sample is integrated, which is when the rise time, the slowest feature, is
-// exact at the latest. A slot stays busy until the reorder buffer releases it.
+// soon as it is exact, and the slot closes CLOSE_LAG cycles after the event's
+// last sample t + Eclose is integrated, which is when the rise time, the
+// slowest of our features, is exact at the latest. The template fit reads the
+// same stream beside us and is given 24 more samples after its window, so that
+// it has finished too. A slot stays busy until the reorder buffer releases it.
 // The raw samples ride along in the delay line, so that kp_gate_stuck can judge
 // the span for stuck bits before the close.
 `include "kp_defs.vh"
@@ -14,49 +16,56 @@
 module kp_gate #(
     parameter TRIG_LAG = `KP_TRIG_LAG
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
+    input  wire                           clk,
+    input  wire                           rst_n,
     // The channel hands over its whole configuration, of which we read a few fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [     `KP_CH_CFG_W-1:0] cfg,
+    input  wire [       `KP_CH_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [          `KP_Y_W-1:0] cond_y,
-    input  wire [     `KP_SAMPLE_W-1:0] cond_x,
-    input  wire                         cond_gap,
-    input  wire                         cond_ovr,
-    input  wire                         trig_valid,
-    input  wire [       `KP_TIME_W-1:0] trig_time,
-    input  wire [       `KP_FINE_W-1:0] trig_fine,
-    input  wire [                  1:0] trig_flags,
-    output wire                         slot_free,
-    output wire [                  1:0] slot_busy,
-    output wire [                  1:0] slot_trigger,
-    output wire [                  1:0] slot_gate_end,
-    output wire [                  1:0] slot_close,
-    output wire [   2*`KP_NUM_FEAT-1:0] slot_final,
-    output wire [2*`KP_SLOT_FEAT_W-1:0] slot_feat,
-    output wire [     2*`KP_META_W-1:0] slot_meta,
-    input  wire [                  1:0] slot_release,
+    input  wire [            `KP_Y_W-1:0] cond_y,
+    input  wire [       `KP_SAMPLE_W-1:0] cond_x,
+    input  wire                           cond_gap,
+    input  wire                           cond_ovr,
+    input  wire                           trig_valid,
+    input  wire [         `KP_TIME_W-1:0] trig_time,
+    input  wire [         `KP_FINE_W-1:0] trig_fine,
+    input  wire [                    1:0] trig_flags,
+    // Fit setting of the bank that the trigger latches, with trig_valid
+    input  wire [      `KP_FIT_SET_W-1:0] trig_fit,
+    output wire                           slot_free,
+    output wire [                    1:0] slot_busy,
+    output wire [                    1:0] slot_trigger,
+    output wire [                    1:0] slot_gate_end,
+    output wire [                    1:0] slot_close,
+    output wire [2*`KP_NUM_GATE_FEAT-1:0] slot_final,
+    output wire [  2*`KP_GATE_FEAT_W-1:0] slot_feat,
+    output wire [       2*`KP_META_W-1:0] slot_meta,
+    input  wire [                    1:0] slot_release,
     // Pile-up inspector and decay test: the delay-line stream before any
     // substitute, not valid where unwritten since reset, the gates it spans
     // and the inspector's reasons
-    output wire [          `KP_Y_W-1:0] line_y,
-    output wire                         line_valid,
-    output wire [                  4:0] gate_enable,
-    input  wire [   2*`KP_REASON_W-1:0] pu_reason,
+    output wire [            `KP_Y_W-1:0] line_y,
+    output wire                           line_valid,
+    output wire [                    4:0] gate_enable,
+    input  wire [     2*`KP_REASON_W-1:0] pu_reason,
     // Pile-up recovery: the substitute of the delay-line sample, the event's
     // last sample, and the slots that read the substitute
-    input  wire                         sub_valid,
-    input  wire [          `KP_Y_W-1:0] sub_y,
-    output wire                         line_last,
-    output wire [                  1:0] slot_recovered
+    input  wire                           sub_valid,
+    input  wire [            `KP_Y_W-1:0] sub_y,
+    output wire                           line_last,
+    output wire [                    1:0] slot_recovered,
+    // Template fit: the sample we integrate, the first sample of an event and
+    // the event's slot
+    output wire [            `KP_Y_W-1:0] fit_y,
+    output wire                           fit_start,
+    output wire                           fit_slot
 );
 
   // Sizes
   localparam NUM_SLOTS = 2;
-  localparam NUM_FEAT = `KP_NUM_FEAT;
+  localparam NUM_FEAT = `KP_NUM_GATE_FEAT;
   localparam FEAT_W = `KP_FEAT_W;
-  localparam SLOT_FEAT_W = `KP_SLOT_FEAT_W;
+  localparam SLOT_FEAT_W = `KP_GATE_FEAT_W;
   localparam Y_W = `KP_Y_W;
   localparam SAMPLE_W = `KP_SAMPLE_W;
   localparam OFFSET_W = `KP_OFFSET_W;
@@ -73,6 +82,7 @@ module kp_gate #(
   localparam REASON_W = `KP_REASON_W;
   localparam FRAC_W = `KP_FRAC_W;
   localparam NOISE_BITS_W = `KP_NOISE_BITS_W;
+  localparam FIT_LEN_W = `KP_FIT_LEN_W;
 
   // Delay line, read at t - 64 in the trigger cycle
   localparam DELAY = TRIG_LAG + `KP_PRE_TRIGGER;
@@ -88,6 +98,8 @@ module kp_gate #(
   localparam [REL_W-1:0] REL_FIRST = {REL_W{1'b0}} - REL_PRE;
   localparam [REL_W-1:0] REL_ONE = 1;
   localparam [REL_W-1:0] SEARCH_SPAN = `KP_PEAK_WINDOW_MAX - 1;
+  localparam [OFFSET_W-1:0] OFFSET_ONE = 1;
+  localparam [OFFSET_W-1:0] FIT_CLOSE_EXTRA = `KP_FIT_CLOSE_LAG - 1;
 
   // Cycles from the integration of the last gate sample to the close
   localparam CLOSE_LAG = 5;
@@ -124,6 +136,16 @@ module kp_gate #(
   assign cfg_feature_enable = {
     cfg_enable[0], cfg_enable[PEAK_WINDOW], cfg_enable[PEAK_WINDOW], cfg_enable[NUM_GATES-1:0]
   };
+
+  // Fit window and its close offset FIT_END + 24, which stay inside the 12-bit
+  // offsets because FIT_END is at most 1023 with the fit on
+  wire cfg_fit_on = trig_fit[`KP_FIT_SET_ENABLE];
+  wire [OFFSET_W-1:0] cfg_fit_start = trig_fit[`KP_FIT_SET_START_LSB+:OFFSET_W];
+  wire [OFFSET_W-1:0] cfg_fit_length = {
+    {(OFFSET_W - FIT_LEN_W) {1'b0}}, trig_fit[`KP_FIT_SET_LEN_LSB+:FIT_LEN_W]
+  };
+  wire [OFFSET_W-1:0] cfg_fit_end = cfg_fit_start + cfg_fit_length - OFFSET_ONE;
+  wire [OFFSET_W-1:0] cfg_fit_close = cfg_fit_start + cfg_fit_length + FIT_CLOSE_EXTRA;
 
   // Reasons known at the trigger. A disabled total is 0, which counts as non-positive.
   always @(*) begin
@@ -215,6 +237,10 @@ module kp_gate #(
   reg [PU_THR_W-1:0] event_pu_thr_reg;
   reg [NOISE_BITS_W-1:0] event_noise_bits_reg;
   reg event_slot_reg;
+  reg event_fit_on_reg;
+  reg [OFFSET_W-1:0] event_fit_start_reg;
+  reg [OFFSET_W-1:0] event_fit_end_reg;
+  reg [OFFSET_W-1:0] event_fit_close_reg;
   reg [REL_W-1:0] rel_reg;
 
   generate
@@ -236,6 +262,10 @@ module kp_gate #(
       event_pu_thr_reg       <= cfg[`KP_CFG_PU_THR_LSB+:PU_THR_W];
       event_noise_bits_reg   <= cfg[`KP_CFG_NOISE_BITS_LSB+:NOISE_BITS_W];
       event_slot_reg         <= take_slot;
+      event_fit_on_reg       <= cfg_fit_on;
+      event_fit_start_reg    <= cfg_fit_start;
+      event_fit_end_reg      <= cfg_fit_end;
+      event_fit_close_reg    <= cfg_fit_close;
     end
   end
 
@@ -256,7 +286,13 @@ module kp_gate #(
   wire [NUM_WINDOWS-1:0] s0_in_window;
   wire [NUM_WINDOWS-1:0] s0_window_last;
   wire [NUM_WINDOWS-1:0] s0_past;
+  wire s0_fit_after_start;
+  wire s0_fit_before_end;
+  wire s0_fit_past;
+  wire s0_close_past;
+  wire s0_all_past;
   wire s0_last;
+  wire s0_gate_end;
   wire s0_first;
   wire s0_in_span;
   wire s0_span_valid;
@@ -290,10 +326,31 @@ module kp_gate #(
     end
   endgenerate
 
-  assign s0_last = event_open_reg && (&s0_past);
+  // Fit window
+  wire signed [REL_W-1:0] fit_start_ext = $signed(
+      {event_fit_start_reg[OFFSET_W-1], event_fit_start_reg}
+  );
+  wire signed [REL_W-1:0] fit_end_ext = $signed({event_fit_end_reg[OFFSET_W-1], event_fit_end_reg});
+  wire signed [REL_W-1:0] fit_close_ext = $signed(
+      {event_fit_close_reg[OFFSET_W-1], event_fit_close_reg}
+  );
+
+  assign s0_fit_after_start = event_fit_on_reg && (rel >= fit_start_ext);
+  assign s0_fit_before_end = event_fit_on_reg && (rel <= fit_end_ext);
+  assign s0_fit_past = !s0_fit_before_end || (rel == fit_end_ext);
+  assign s0_close_past = !event_fit_on_reg || (rel >= fit_close_ext);
+
+  // The gate end is the first sample past every window, t + Elast, and the
+  // close the first one past the fit's close offset too, t + Eclose. Without
+  // the fit they are the same sample.
+  reg gate_end_seen_reg;
+
+  assign s0_all_past = event_open_reg && (&s0_past) && s0_fit_past;
+  assign s0_gate_end = s0_all_past && !gate_end_seen_reg;
+  assign s0_last = s0_all_past && s0_close_past;
   assign s0_first = event_open_reg && (rel_reg == REL_FIRST);
-  assign s0_in_span = event_open_reg && (|s0_after_start[NUM_GATES-1:0]) &&
-      (|s0_before_end[NUM_GATES-1:0]);
+  assign s0_in_span = event_open_reg && ((|s0_after_start[NUM_GATES-1:0]) || s0_fit_after_start) &&
+      ((|s0_before_end[NUM_GATES-1:0]) || s0_fit_before_end);
   // From the cut of a recovered event on, GAP, OVERRANGE and the range and
   // step rules judge nothing, while the hold windows still see the span
   assign s0_judged = s0_in_span && !sub_valid;
@@ -313,6 +370,14 @@ module kp_gate #(
   end
 
   always @(posedge clk) begin
+    if (!rst_n || take_any) begin
+      gate_end_seen_reg <= 1'b0;
+    end else if (s0_gate_end) begin
+      gate_end_seen_reg <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (take_any) begin
       rel_reg <= REL_FIRST;
     end else if (event_open_reg) begin
@@ -324,6 +389,7 @@ module kp_gate #(
   reg s1_valid_reg;
   reg s1_first_reg;
   reg s1_last_reg;
+  reg s1_gate_end_reg;
   reg s1_slot_reg;
   reg [Y_W-1:0] s1_y_reg;
   reg [NUM_GATES-1:0] s1_in_gate_reg;
@@ -339,6 +405,7 @@ module kp_gate #(
       s1_valid_reg        <= 1'b0;
       s1_first_reg        <= 1'b0;
       s1_last_reg         <= 1'b0;
+      s1_gate_end_reg     <= 1'b0;
       s1_in_gate_reg      <= {NUM_GATES{1'b0}};
       s1_window_last_reg  <= {NUM_WINDOWS{1'b0}};
       s1_search_reg       <= 1'b0;
@@ -350,6 +417,7 @@ module kp_gate #(
       s1_valid_reg        <= event_open_reg;
       s1_first_reg        <= s0_first;
       s1_last_reg         <= s0_last;
+      s1_gate_end_reg     <= s0_gate_end;
       s1_in_gate_reg      <= s0_in_window[NUM_GATES-1:0];
       s1_window_last_reg  <= s0_window_last;
       s1_search_reg       <= s0_search;
@@ -550,6 +618,7 @@ module kp_gate #(
   reg [`KP_TIME_W-1:0] time_reg[0:NUM_SLOTS-1];
   reg [`KP_FINE_W-1:0] fine_reg[0:NUM_SLOTS-1];
   reg [TAIL_SEL_W-1:0] tail_sel_reg[0:NUM_SLOTS-1];
+  reg [NUM_SLOTS-1:0] fit_record_reg;
   reg [REASON_W-1:0] reason_reg[0:NUM_SLOTS-1];
 
   generate
@@ -594,9 +663,10 @@ module kp_gate #(
 
       always @(posedge clk) begin
         if (take[slot]) begin
-          time_reg[slot]     <= trig_time;
-          fine_reg[slot]     <= trig_fine;
-          tail_sel_reg[slot] <= cfg[`KP_CFG_TAIL_SEL_LSB+:TAIL_SEL_W];
+          time_reg[slot]       <= trig_time;
+          fine_reg[slot]       <= trig_fine;
+          tail_sel_reg[slot]   <= cfg[`KP_CFG_TAIL_SEL_LSB+:TAIL_SEL_W];
+          fit_record_reg[slot] <= cfg[`KP_CFG_FIT_RECORD];
         end
       end
 
@@ -605,6 +675,7 @@ module kp_gate #(
       assign slot_meta[slot*`KP_META_W+`KP_META_REASON_LSB+:REASON_W] = reason_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_TAIL_SEL_LSB+:TAIL_SEL_W] = tail_sel_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_RECOVERED] = recovered_reg[slot];
+      assign slot_meta[slot*`KP_META_W+`KP_META_FIT_RECORD] = fit_record_reg[slot];
     end
   endgenerate
 
@@ -629,8 +700,11 @@ module kp_gate #(
   assign slot_recovered = recovered_reg;
   assign line_valid = !s0_gap;
   assign gate_enable = cfg_enable[NUM_GATES-1:0];
+  assign fit_y = s1_y_reg;
+  assign fit_start = s1_first_reg;
+  assign fit_slot = s1_slot_reg;
 
-  assign slot_gate_end = {s1_last_reg && s1_slot_reg, s1_last_reg && !s1_slot_reg};
+  assign slot_gate_end = {s1_gate_end_reg && s1_slot_reg, s1_gate_end_reg && !s1_slot_reg};
   assign slot_close = {
     close_valid_reg[CLOSE_LAG-1] && close_slot_reg[CLOSE_LAG-1],
     close_valid_reg[CLOSE_LAG-1] && !close_slot_reg[CLOSE_LAG-1]

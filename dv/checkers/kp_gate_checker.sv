@@ -1,8 +1,9 @@
 // Bound checker for kp_gate
 `include "kp_defs.vh"
 module kp_gate_checker #(
-    parameter NUM_FEAT  = 8,
-    parameter CLOSE_LAG = 5
+    parameter NUM_FEAT      = 8,
+    parameter CLOSE_LAG     = 5,
+    parameter FIT_CLOSE_LAG = `KP_FIT_CLOSE_LAG
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -10,6 +11,7 @@ module kp_gate_checker #(
     input logic                  slot_free,
     input logic [           1:0] slot_busy,
     input logic [           1:0] slot_trigger,
+    input logic                  trig_fit_on,
     input logic [           1:0] slot_gate_end,
     input logic [           1:0] slot_close,
     input logic [           1:0] slot_release,
@@ -22,14 +24,19 @@ module kp_gate_checker #(
     input logic [           1:0] pu_in
 );
 
-  // Slots that have closed since their trigger
+  // Slots that have closed since their trigger, and whose event has the fit on
   logic [1:0] closed;
+  logic [1:0] fit_on;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       closed <= '0;
+      fit_on <= '0;
     end else begin
       closed <= (closed | slot_close) & ~slot_trigger;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (slot_trigger[slot]) fit_on[slot] <= trig_fit_on;
+      end
     end
   end
 
@@ -99,8 +106,13 @@ module kp_gate_checker #(
     assert property (slot_release[slot] |=> !slot_busy[slot]);
     a_busy_only_by_trigger :
     assert property (!slot_busy[slot] && !slot_trigger[slot] |=> !slot_busy[slot]);
+    // The fit's close offset can put the close up to FIT_CLOSE_LAG samples
+    // after the last window's end
     a_close_after_gate_end :
-    assert property (slot_gate_end[slot] |-> ##CLOSE_LAG slot_close[slot]);
+    assert property (slot_gate_end[slot] && !fit_on[slot] |-> ##CLOSE_LAG slot_close[slot]);
+    a_close_after_fit_gate_end :
+    assert property (slot_gate_end[slot] && fit_on[slot] |->
+                     ##[CLOSE_LAG:CLOSE_LAG+FIT_CLOSE_LAG] slot_close[slot]);
     a_final_at_close :
     assert property (slot_close[slot] |-> &slot_final[slot*NUM_FEAT+:NUM_FEAT]);
 
@@ -120,6 +132,7 @@ bind kp_gate kp_gate_checker u_kp_gate_checker (
     .slot_free     (slot_free),
     .slot_busy     (slot_busy),
     .slot_trigger  (slot_trigger),
+    .trig_fit_on   (cfg_fit_on),
     .slot_gate_end (slot_gate_end),
     .slot_close    (slot_close),
     .slot_release  (slot_release),

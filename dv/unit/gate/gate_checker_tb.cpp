@@ -42,6 +42,7 @@ class Run {
   }
 
   void reset() {
+    dut_->trig_fit = 0;
     dut_->rst_n = 0;
     for (int i = 0; i < 4; ++i) tick();
     dut_->rst_n = 1;

@@ -37,7 +37,7 @@ constexpr int kCfgNoiseBits = 504;
 constexpr int kNumFeat = 8;
 constexpr int kFeatW = 32;
 constexpr int kSlotFeatW = kNumFeat * kFeatW;
-constexpr int kMetaW = 69;
+constexpr int kMetaW = 70;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
 constexpr int kMetaReason = 54;
@@ -723,6 +723,8 @@ Config random_config(kp::Bench<Vdut>& bench, Gates style) {
 int main(int argc, char** argv) {
   kp::Bench<Vdut> bench(argc, argv, "gate", kCycles + 100);
   Vdut& dut = *bench.dut;
+  // No bank has the fit on here
+  dut.trig_fit = 0;
   Reference reference(bench);
   Source source(bench);
 
