@@ -8,7 +8,10 @@
 // which reads a count of samples since the last rise instead of a history.
 `include "kp_defs.vh"
 
-module kp_pu (
+module kp_pu #(
+    // Depth of the bank history; its top bit is the bank of a slot trigger
+    parameter HISTORY_W = `KP_TRIG_LAG + 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -17,6 +20,13 @@ module kp_pu (
     input wire [`KP_CH_CFG_W-1:0] cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [             4:0] gate_enable,
+
+    // Fit settings of both banks and the active bank history, whose bit
+    // HISTORY_W - 1 is the bank that a slot trigger in this cycle latches
+    input wire [2*`KP_FIT_SET_W-1:0] fit_setting,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [      HISTORY_W-1:0] bank_history,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Live stream, index n in cycle n + 1
     input wire [`KP_Y_W-1:0] cond_y,
@@ -56,6 +66,7 @@ module kp_pu (
   localparam NUM_GATES = 5;
   localparam WINDOW_STRIDE = 32;
   localparam END_OFS = `KP_CFG_GATE_END_OFS;
+  localparam FIT_LEN_W = `KP_FIT_LEN_W;
 
   // Rises reach the delay-line stream after RISE_DELAY more cycles, and the
   // guard of the shift test looks GUARD_AHEAD samples further
@@ -73,9 +84,16 @@ module kp_pu (
   localparam [WINDOW_W-1:0] QUIET_ONE = 1;
   localparam [OFFSET_W-1:0] START_NONE = {1'b0, {(OFFSET_W - 1) {1'b1}}};
   localparam [OFFSET_W-1:0] END_NONE = {1'b1, {(OFFSET_W - 1) {1'b0}}};
+  localparam [OFFSET_W-1:0] OFFSET_ONE = 1;
+
+  // The fit window joins the span in the second of the four stages before the
+  // slot trigger, three cycles ahead of it
+  localparam FIT_BANK_TAP = HISTORY_W - 4;
 
   genvar gate;
   genvar slot;
+
+  wire                    fit_bank = bank_history[FIT_BANK_TAP];
 
   // Configuration fields
   wire [`KP_PU_THR_W-1:0] threshold = cfg[`KP_CFG_PU_THR_LSB+:`KP_PU_THR_W];
@@ -83,15 +101,19 @@ module kp_pu (
   wire [    WINDOW_W-1:0] post_window = cfg[`KP_CFG_PU_POST_LSB+:WINDOW_W];
   wire [     LIMIT_W-1:0] limit = cfg[`KP_CFG_SHIFT_LIM_LSB+:LIMIT_W];
 
-  // Span of the enabled gates, over three stages. The set is stable for
-  // several cycles before any trigger reaches the slots.
+  // Span of the enabled gates and the fit window, over three stages. The set
+  // is stable for several cycles before any trigger reaches the slots, and so
+  // is the fit setting of the bank that the trigger latches.
   reg  [    OFFSET_W-1:0] first_start_reg                                   [          0:2];
   reg  [    OFFSET_W-1:0] first_end_reg                                     [          0:2];
   reg  [    OFFSET_W-1:0] pair_start_reg                                    [          0:1];
   reg  [    OFFSET_W-1:0] pair_end_reg                                      [          0:1];
   reg  [    OFFSET_W-1:0] span_start_reg;
   reg  [    OFFSET_W-1:0] span_end_reg;
-  reg  [             2:0] any_gate_reg;
+  reg  [             2:0] has_span_reg;
+  reg  [    OFFSET_W-1:0] fit_start_reg                                     [          0:1];
+  reg  [    OFFSET_W-1:0] fit_end_reg                                       [          0:1];
+  reg  [             1:0] fit_on_reg;
   wire [    OFFSET_W-1:0] gate_start                                        [0:NUM_GATES-1];
   wire [    OFFSET_W-1:0] gate_end                                          [0:NUM_GATES-1];
 
@@ -112,6 +134,31 @@ module kp_pu (
   endfunction
 
   generate
+    if (FIT_BANK_TAP < 0) begin : g_bad_history
+      kp_pu_history_too_short u_error ();
+    end
+
+    for (gate = 0; gate < 2; gate = gate + 1) begin : g_fit
+      wire [`KP_FIT_SET_W-1:0] setting = fit_setting[gate*`KP_FIT_SET_W+:`KP_FIT_SET_W];
+      wire on = setting[`KP_FIT_SET_ENABLE];
+      wire [OFFSET_W-1:0] start = setting[`KP_FIT_SET_START_LSB+:OFFSET_W];
+      wire [OFFSET_W-1:0] length = {
+        {(OFFSET_W - FIT_LEN_W) {1'b0}}, setting[`KP_FIT_SET_LEN_LSB+:FIT_LEN_W]
+      };
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          fit_on_reg[gate]    <= 1'b0;
+          fit_start_reg[gate] <= START_NONE;
+          fit_end_reg[gate]   <= END_NONE;
+        end else begin
+          fit_on_reg[gate]    <= on;
+          fit_start_reg[gate] <= on ? start : START_NONE;
+          fit_end_reg[gate]   <= on ? start + length - OFFSET_ONE : END_NONE;
+        end
+      end
+    end
+
     for (gate = 0; gate < NUM_GATES; gate = gate + 1) begin : g_gate
       assign gate_start[gate] = gate_enable[gate] ?
           cfg[`KP_CFG_GATE_TOTAL+gate*WINDOW_STRIDE+:OFFSET_W] : START_NONE;
@@ -134,7 +181,7 @@ module kp_pu (
       pair_end_reg[1]    <= END_NONE;
       span_start_reg     <= START_NONE;
       span_end_reg       <= END_NONE;
-      any_gate_reg       <= 3'b000;
+      has_span_reg       <= 3'b000;
     end else begin
       first_start_reg[0] <= earlier(gate_start[0], gate_start[1]);
       first_start_reg[1] <= earlier(gate_start[2], gate_start[3]);
@@ -143,12 +190,12 @@ module kp_pu (
       first_end_reg[1]   <= later(gate_end[2], gate_end[3]);
       first_end_reg[2]   <= gate_end[4];
       pair_start_reg[0]  <= earlier(first_start_reg[0], first_start_reg[1]);
-      pair_start_reg[1]  <= first_start_reg[2];
+      pair_start_reg[1]  <= earlier(first_start_reg[2], fit_start_reg[fit_bank]);
       pair_end_reg[0]    <= later(first_end_reg[0], first_end_reg[1]);
-      pair_end_reg[1]    <= first_end_reg[2];
+      pair_end_reg[1]    <= later(first_end_reg[2], fit_end_reg[fit_bank]);
       span_start_reg     <= earlier(pair_start_reg[0], pair_start_reg[1]);
       span_end_reg       <= later(pair_end_reg[0], pair_end_reg[1]);
-      any_gate_reg       <= {any_gate_reg[1:0], |gate_enable};
+      has_span_reg       <= {has_span_reg[1], has_span_reg[0] | fit_on_reg[fit_bank], |gate_enable};
     end
   end
 
@@ -158,7 +205,7 @@ module kp_pu (
   wire [REL_W-1:0] post_length = {{(REL_W - WINDOW_W) {1'b0}}, post_window};
   wire [REL_W-1:0] done_length = (post_length > SHIFT_SAMPLES) ? post_length : SHIFT_SAMPLES;
 
-  reg              bound_any_gate_reg;
+  reg              bound_has_span_reg;
   reg  [REL_W-1:0] pre_at_reg;
   reg  [REL_W-1:0] peak_from_reg;
   reg  [REL_W-1:0] span_first_reg;
@@ -177,9 +224,9 @@ module kp_pu (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      bound_any_gate_reg <= 1'b0;
+      bound_has_span_reg <= 1'b0;
     end else begin
-      bound_any_gate_reg <= any_gate_reg[2];
+      bound_has_span_reg <= has_span_reg[2];
     end
     pre_at_reg      <= span_start - REL_ONE;
     peak_from_reg   <= span_start[REL_W-1] ? span_start : {REL_W{1'b0}};
@@ -251,7 +298,7 @@ module kp_pu (
       .clk           (clk),
       .rst_n         (rst_n),
       .take          (|slot_trigger),
-      .cfg_any_gate  (bound_any_gate_reg),
+      .cfg_has_span  (bound_has_span_reg),
       .cfg_peak_from (peak_from_reg),
       .cfg_span_first(span_first_reg),
       .cfg_span_last (span_last_reg),
@@ -296,7 +343,7 @@ module kp_pu (
           .take           (slot_trigger[slot]),
           .recovered      (slot_recovered[slot]),
           .free           (slot_release[slot]),
-          .cfg_any_gate   (bound_any_gate_reg),
+          .cfg_has_span   (bound_has_span_reg),
           .cfg_pre_at     (pre_at_reg),
           .cfg_peak_from  (peak_from_reg),
           .cfg_span_first (span_first_reg),

@@ -17,7 +17,7 @@ module kp_pu_cut #(
     // Trigger, in the cycle before its index t arrives here, and the bounds it
     // latches: min(S, 0), S and E as offsets from t
     input wire             take,
-    input wire             cfg_any_gate,
+    input wire             cfg_has_span,
     input wire [REL_W-1:0] cfg_peak_from,
     input wire [REL_W-1:0] cfg_span_first,
     input wire [REL_W-1:0] cfg_span_last,
@@ -109,7 +109,7 @@ module kp_pu_cut #(
     if (!rst_n) begin
       active_reg <= 1'b0;
     end else if (take) begin
-      active_reg <= cfg_any_gate;
+      active_reg <= cfg_has_span;
     end else if (active_reg && at_span_last) begin
       active_reg <= 1'b0;
     end

@@ -18,7 +18,7 @@ module kp_pu_slot #(
     input wire                       free,
     // Recovered from pile-up: PU_IN stays clear and the shift test abstains
     input wire                       recovered,
-    input wire                       cfg_any_gate,
+    input wire                       cfg_has_span,
     input wire [          REL_W-1:0] cfg_pre_at,
     input wire [          REL_W-1:0] cfg_peak_from,
     input wire [          REL_W-1:0] cfg_span_first,
@@ -64,7 +64,7 @@ module kp_pu_slot #(
 
   // Settings of the event
   reg                running_reg;
-  reg                any_gate_reg;
+  reg                has_span_reg;
   reg [   REL_W-1:0] rel_reg;
   reg [   REL_W-1:0] pre_at_reg;
   reg [   REL_W-1:0] peak_from_reg;
@@ -80,7 +80,7 @@ module kp_pu_slot #(
 
   always @(posedge clk) begin
     if (take) begin
-      any_gate_reg    <= cfg_any_gate;
+      has_span_reg    <= cfg_has_span;
       pre_at_reg      <= cfg_pre_at;
       peak_from_reg   <= cfg_peak_from;
       span_first_reg  <= cfg_span_first;
@@ -136,7 +136,7 @@ module kp_pu_slot #(
       late_done_reg  <= 1'b0;
       field_done_reg <= 1'b0;
     end else if (take) begin
-      running_reg    <= cfg_any_gate;
+      running_reg    <= cfg_has_span;
       rel_reg        <= REL_START;
       pre_reg        <= 1'b0;
       peak_seen_reg  <= 1'b0;
@@ -144,8 +144,8 @@ module kp_pu_slot #(
       post_reg       <= 1'b0;
       gap_reg        <= 1'b0;
       guard_hit_reg  <= 1'b0;
-      shift_done_reg <= !cfg_any_gate;
-      late_done_reg  <= !cfg_any_gate;
+      shift_done_reg <= !cfg_has_span;
+      late_done_reg  <= !cfg_has_span;
       field_done_reg <= 1'b0;
     end else if (free) begin
       running_reg    <= 1'b0;
@@ -208,7 +208,7 @@ module kp_pu_slot #(
     end
   end
 
-  wire abstain = !any_gate_reg || !detector_on_reg || gap_reg || guard_hit_reg || recovered;
+  wire abstain = !has_span_reg || !detector_on_reg || gap_reg || guard_hit_reg || recovered;
   wire beyond = !above_reg[SUM_W-1] || below_reg[SUM_W-1];
 
   // Mean clamped to the field, whose lowest code marks an abstained test
