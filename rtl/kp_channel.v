@@ -1,11 +1,16 @@
-// One converter channel: conditioning, trigger and integrators with two slots
+// One converter channel: conditioning, trigger, integrators and template fit
+// with two slots
 //
 // The channel holds its active configuration and takes the committed shadow
 // set at the first index that is outside any event with no arm pending. The
-// lane status bits are sticky until software clears them.
+// fit settings come from the forest's banks instead, and every unit reads the
+// setting of the bank that the event's trigger latches, each at its own lag
+// from the trigger. The lane status bits are sticky until software clears them.
 `include "kp_defs.vh"
 
-module kp_channel (
+module kp_channel #(
+    parameter ENABLE_FIT = 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -20,6 +25,21 @@ module kp_channel (
     output wire                    cfg_take,
     input  wire                    run,
     input  wire [  `KP_TIME_W-1:0] time_lagged,
+
+    // Fit settings of this channel, bank b at [b*KP_FIT_SET_W +: KP_FIT_SET_W],
+    // and the active bank k + 1 edges ago in bit k
+    input wire [2*`KP_FIT_SET_W-1:0] fit_setting,
+    input wire [`KP_TRIG_LAG:0] bank_history,
+
+    // Weight memories of the fit
+    input  wire                      host_valid,
+    input  wire                      host_write,
+    input  wire                      host_clear,
+    input  wire                      host_bank,
+    input  wire [`KP_FIT_ADDR_W-1:0] host_addr,
+    input  wire [`KP_FIT_WORD_W-1:0] host_wdata,
+    output wire                      host_ready,
+    output wire [`KP_FIT_WORD_W-1:0] host_rdata,
 
     // Status
     output wire [`KP_CH_STATUS_W-1:0] status,
@@ -53,6 +73,20 @@ module kp_channel (
   localparam CFG_W = `KP_CH_CFG_W;
   localparam STATUS_W = `KP_CH_STATUS_W;
   localparam SAMPLE_W = `KP_SAMPLE_W;
+  localparam SET_W = `KP_FIT_SET_W;
+  localparam NUM_GATE_FEAT = `KP_NUM_GATE_FEAT;
+  localparam NUM_FIT_FEAT = `KP_NUM_FIT_FEAT;
+  localparam GATE_FEAT_W = `KP_GATE_FEAT_W;
+  localparam FIT_FEAT_W = `KP_FIT_FEAT_W;
+
+  // A slot trigger in this cycle latches bank_history[TRIGGER_LAG - 1]
+  localparam TRIGGER_LAG = `KP_TRIG_LAG + 1;
+
+  // Cycles the fit reads its stream after the integrators
+  localparam FIT_LAG = 3;
+  localparam [2*`KP_META_W-1:0] META_ONE = 1;
+
+  genvar slot;
 
   // CH_CTRL resets to 0x40, the other channel registers to 0
   localparam [CFG_W-1:0] CFG_RESET = 'h40;
@@ -116,26 +150,30 @@ module kp_channel (
       .fault_drift    (fault_drift)
   );
 
-  kp_trig u_trig (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg_reg),
-      .cfg_pending(cfg_pending),
-      .cfg_take   (take),
-      .run        (run),
-      .time_lagged(time_lagged),
-      .cond_y     (cond_y),
-      .cond_x     (cond_x),
-      .cond_valid (cond_valid),
-      .level_over (level_over),
-      .level_quiet(level_quiet),
-      .slot_free  (slot_free),
-      .event_busy (event_busy),
-      .tail_hold  (tail_hold),
-      .live       (live),
-      .trig_valid (trig_valid),
-      .trig_time  (trig_time),
-      .trig_fine  (trig_fine)
+  kp_trig #(
+      .HISTORY_W(TRIGGER_LAG)
+  ) u_trig (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg_reg),
+      .cfg_pending (cfg_pending),
+      .cfg_take    (take),
+      .run         (run),
+      .time_lagged (time_lagged),
+      .fit_setting (fit_setting),
+      .bank_history(bank_history),
+      .cond_y      (cond_y),
+      .cond_x      (cond_x),
+      .cond_valid  (cond_valid),
+      .level_over  (level_over),
+      .level_quiet (level_quiet),
+      .slot_free   (slot_free),
+      .event_busy  (event_busy),
+      .tail_hold   (tail_hold),
+      .live        (live),
+      .trig_valid  (trig_valid),
+      .trig_time   (trig_time),
+      .trig_fine   (trig_fine)
   );
 
   // STUCK status as it stands at the trigger index, carried to where the
@@ -153,15 +191,25 @@ module kp_channel (
     end
   end
 
+  // Bank and fit setting of a trigger as it reaches the slots
+  wire                       trigger_bank = bank_history[TRIGGER_LAG-1];
+  wire [          SET_W-1:0] trigger_fit = fit_setting[trigger_bank*SET_W+:SET_W];
+
   // Integrators and slots
-  wire [       `KP_Y_W-1:0] line_y;
-  wire                      line_valid;
-  wire [               4:0] gate_enable;
-  wire [2*`KP_REASON_W-1:0] pu_reason;
-  wire                      sub_valid;
-  wire [       `KP_Y_W-1:0] sub_y;
-  wire                      line_last;
-  wire [               1:0] slot_recovered;
+  wire [2*NUM_GATE_FEAT-1:0] gate_final;
+  wire [  2*GATE_FEAT_W-1:0] gate_feat;
+  wire [   2*`KP_META_W-1:0] gate_meta;
+  wire [        `KP_Y_W-1:0] fit_y;
+  wire                       fit_start;
+  wire                       fit_slot;
+  wire [        `KP_Y_W-1:0] line_y;
+  wire                       line_valid;
+  wire [                4:0] gate_enable;
+  wire [ 2*`KP_REASON_W-1:0] pu_reason;
+  wire                       sub_valid;
+  wire [        `KP_Y_W-1:0] sub_y;
+  wire                       line_last;
+  wire [                1:0] slot_recovered;
 
   kp_gate #(
       .TRIG_LAG(`KP_TRIG_LAG)
@@ -177,14 +225,15 @@ module kp_channel (
       .trig_time     (trig_time),
       .trig_fine     (trig_fine),
       .trig_flags    ({fault_drift, stuck_seen}),
+      .trig_fit      (trigger_fit),
       .slot_free     (slot_free),
       .slot_busy     (slot_busy),
       .slot_trigger  (slot_trigger),
       .slot_gate_end (slot_gate_end),
       .slot_close    (slot_close),
-      .slot_final    (slot_final),
-      .slot_feat     (slot_feat),
-      .slot_meta     (slot_meta),
+      .slot_final    (gate_final),
+      .slot_feat     (gate_feat),
+      .slot_meta     (gate_meta),
       .slot_release  (slot_release),
       .line_y        (line_y),
       .line_valid    (line_valid),
@@ -193,7 +242,10 @@ module kp_channel (
       .sub_valid     (sub_valid),
       .sub_y         (sub_y),
       .line_last     (line_last),
-      .slot_recovered(slot_recovered)
+      .slot_recovered(slot_recovered),
+      .fit_y         (fit_y),
+      .fit_start     (fit_start),
+      .fit_slot      (fit_slot)
   );
 
   wire                      cut_valid;
@@ -201,11 +253,15 @@ module kp_channel (
   wire [`KP_PEAK_AGE_W-1:0] cut_peak_age;
   wire [       `KP_Y_W-2:0] cut_level;
 
-  kp_pu u_pu (
+  kp_pu #(
+      .HISTORY_W(TRIGGER_LAG)
+  ) u_pu (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg_reg),
       .gate_enable   (gate_enable),
+      .fit_setting   (fit_setting),
+      .bank_history  (bank_history),
       .cond_y        (cond_y),
       .cond_valid    (cond_valid),
       .line_y        (line_y),
@@ -268,6 +324,113 @@ module kp_channel (
       .sub_valid       (sub_valid),
       .sub_y           (sub_y)
   );
+
+  // Template fit
+  wire [2*NUM_FIT_FEAT-1:0] fit_final;
+  wire [  2*FIT_FEAT_W-1:0] fit_feat;
+
+  generate
+    if (ENABLE_FIT != 0) begin : g_fit
+      // Event settings for the fit, from the trigger to the next one
+      reg                        event_bank_reg;
+      reg  [          SET_W-1:0] event_fit_reg;
+      reg  [`KP_FIT_PHASE_W-1:0] event_phase_reg;
+      wire [ 2*NUM_FIT_FEAT-1:0] engine_final;
+      wire [   2*FIT_FEAT_W-1:0] engine_feat;
+
+      always @(posedge clk) begin
+        if (|slot_trigger) begin
+          event_bank_reg  <= trigger_bank;
+          event_fit_reg   <= trigger_fit;
+          event_phase_reg <= trig_fine[`KP_FINE_W-1-:`KP_FIT_PHASE_W];
+        end
+      end
+
+      kp_fit #(
+          .LAG(FIT_LAG)
+      ) u_fit (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .s_y       (fit_y),
+          .s_start   (fit_start),
+          .s_slot    (fit_slot),
+          .s_phase   (event_phase_reg),
+          .s_bank    (event_bank_reg),
+          .s_setting (event_fit_reg),
+          .slot_final(engine_final),
+          .slot_feat (engine_feat),
+          .host_valid(host_valid),
+          .host_write(host_write),
+          .host_clear(host_clear),
+          .host_bank (host_bank),
+          .host_addr (host_addr),
+          .host_wdata(host_wdata),
+          .host_ready(host_ready),
+          .host_rdata(host_rdata)
+      );
+
+      // The engine keeps a slot's final bits from its last event until the
+      // next start of that slot, two cycles after the slot trigger. We hide
+      // them until that start has cleared them. An event with the fit off
+      // reads 0 final from its trigger, as a disabled gate does, because the
+      // engine only finishes it 8 cycles after the start and a short event
+      // can close before that.
+      reg [1:0] slot_fit_on_reg;
+      reg [1:0] slot_started_reg;
+
+      for (slot = 0; slot < 2; slot = slot + 1) begin : g_slot
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            slot_fit_on_reg[slot]  <= 1'b0;
+            slot_started_reg[slot] <= 1'b0;
+          end else if (slot_trigger[slot]) begin
+            slot_fit_on_reg[slot]  <= trigger_fit[`KP_FIT_SET_ENABLE];
+            slot_started_reg[slot] <= 1'b0;
+          end else if (fit_start && (fit_slot == slot)) begin
+            slot_started_reg[slot] <= 1'b1;
+          end
+        end
+
+        wire shown = slot_fit_on_reg[slot] && slot_started_reg[slot];
+
+        assign fit_final[slot*NUM_FIT_FEAT+:NUM_FIT_FEAT] = {NUM_FIT_FEAT{slot_busy[slot]}} &
+            (slot_fit_on_reg[slot] ? engine_final[slot*NUM_FIT_FEAT+:NUM_FIT_FEAT] & {NUM_FIT_FEAT{shown}} :
+            {NUM_FIT_FEAT{1'b1}});
+        assign fit_feat[slot*FIT_FEAT_W+:FIT_FEAT_W] = {FIT_FEAT_W{slot_fit_on_reg[slot]}} &
+            engine_feat[slot*FIT_FEAT_W+:FIT_FEAT_W];
+      end
+
+      assign slot_meta = gate_meta;
+    end else begin : g_no_fit
+      assign fit_final  = {2 * NUM_FIT_FEAT{1'b1}};
+      assign fit_feat   = {2 * FIT_FEAT_W{1'b0}};
+      assign host_ready = 1'b1;
+      assign host_rdata = {`KP_FIT_WORD_W{1'b0}};
+
+      wire unused_fit;
+
+      assign unused_fit = ^{fit_y, fit_start, fit_slot, trig_fine[`KP_FINE_W-`KP_FIT_PHASE_W-1:0],
+          host_valid, host_write, host_clear, host_bank, host_addr, host_wdata};
+
+      // FIT_RECORD reads 0 without the fit
+      assign slot_meta = gate_meta & ~(META_ONE << `KP_META_FIT_RECORD |
+          META_ONE << (`KP_META_W + `KP_META_FIT_RECORD));
+    end
+  endgenerate
+
+  // Features of each slot in index order, the integrators' then the fit's
+  assign slot_final = {
+    fit_final[NUM_FIT_FEAT+:NUM_FIT_FEAT],
+    gate_final[NUM_GATE_FEAT+:NUM_GATE_FEAT],
+    fit_final[0+:NUM_FIT_FEAT],
+    gate_final[0+:NUM_GATE_FEAT]
+  };
+  assign slot_feat = {
+    fit_feat[FIT_FEAT_W+:FIT_FEAT_W],
+    gate_feat[GATE_FEAT_W+:GATE_FEAT_W],
+    fit_feat[0+:FIT_FEAT_W],
+    gate_feat[0+:GATE_FEAT_W]
+  };
 
   // Lane status. GAP_SEEN counts samples as the port takes them, so that a
   // clear at an edge covers every sample before it; a gap at that edge wins.

@@ -1,6 +1,9 @@
 // Bound checker for kp_channel
+`include "kp_defs.vh"
 module kp_channel_checker #(
-    parameter CFG_W = 512
+    parameter CFG_W      = 512,
+    parameter NUM_FEAT   = `KP_NUM_FEAT,
+    parameter ENABLE_FIT = 1
 ) (
     input logic             clk,
     input logic             rst_n,
@@ -17,7 +20,10 @@ module kp_channel_checker #(
     input logic [     13:0] stuck,
     input logic             ovr_fault,
     input logic [     13:0] stuck_clear,
-    input logic             ovr_clear
+    input logic             ovr_clear,
+    input logic [        1:0] slot_busy,
+    input logic [        1:0] slot_close,
+    input logic [2*NUM_FEAT-1:0] slot_final
 );
 
   logic history_valid;
@@ -51,6 +57,25 @@ module kp_channel_checker #(
   a_hold_starts_after_event :
   assert property (history_valid && tail_hold && !$past(tail_hold) |-> $past(event_busy));
 
+  // Every feature, the fit's included, is final at close. A free slot shows
+  // no final bit, but for the fit's constant ones in a build without it.
+  localparam NUM_GATE_FEAT = `KP_NUM_GATE_FEAT;
+  localparam NUM_FIT_FEAT = NUM_FEAT - NUM_GATE_FEAT;
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_final_at_close :
+    assert property (slot_close[slot] |-> &slot_final[slot*NUM_FEAT+:NUM_FEAT]);
+    a_free_slot_not_final :
+    assert property (!slot_busy[slot] |-> slot_final[slot*NUM_FEAT+:NUM_GATE_FEAT] == '0);
+    if (ENABLE_FIT != 0) begin : g_fit
+      a_free_slot_no_fit_final :
+      assert property (!slot_busy[slot] |-> slot_final[slot*NUM_FEAT+NUM_GATE_FEAT+:NUM_FIT_FEAT] == '0);
+    end else begin : g_no_fit
+      a_fit_final_without_fit :
+      assert property (&slot_final[slot*NUM_FEAT+NUM_GATE_FEAT+:NUM_FIT_FEAT]);
+    end
+  end
+
   // A gap is seen in the lane status
   a_gap_seen :
   assert property (!lane_valid |=> gap_seen);
@@ -64,7 +89,9 @@ module kp_channel_checker #(
 endmodule
 
 bind kp_channel kp_channel_checker #(
-    .CFG_W($bits(cfg_reg))
+    .CFG_W     ($bits(cfg_reg)),
+    .NUM_FEAT  (`KP_NUM_FEAT),
+    .ENABLE_FIT(ENABLE_FIT)
 ) u_kp_channel_checker (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -81,5 +108,8 @@ bind kp_channel kp_channel_checker #(
     .stuck      (stuck_reg),
     .ovr_fault  (ovr_fault_reg),
     .stuck_clear(status_clear[13:0]),
-    .ovr_clear  (status_clear[16])
+    .ovr_clear  (status_clear[16]),
+    .slot_busy  (slot_busy),
+    .slot_close (slot_close),
+    .slot_final (slot_final)
 );

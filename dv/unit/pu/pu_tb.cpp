@@ -12,6 +12,7 @@
 #include "../trig/kp_slot_meta.h"
 #include "../trig/kp_stuck_model.h"
 #include "../trig/kp_trig_model.h"
+#include "../trig/kp_trig_tb.h"
 #include "Vdut.h"
 #include "kp_pu_model.h"
 #include "kp_recover_ref.h"
@@ -38,6 +39,8 @@ constexpr int kFit01Word = 18;
 constexpr int kFit23Word = 19;
 constexpr int kConfigWords = 20;
 constexpr int kMetaRecovered = 68;
+constexpr int kNumFeat = 12;
+constexpr int kSlotFeatW = kNumFeat * 32;
 constexpr int kGateEndToShift = 17;
 constexpr int kGateEndToField = 18;
 
@@ -664,6 +667,7 @@ int main(int argc, char** argv) {
   }
   const int64_t cycles = static_cast<int64_t>(plan.samples.size());
 
+  kp::clear_fit(dut);
   dut.rst_n = 0;
   dut.cfg_pending = 0;
   dut.slot_release = 0;
@@ -735,9 +739,9 @@ int main(int argc, char** argv) {
         event.close = k;
         event.reasons = static_cast<unsigned>(kp::meta_field(meta, slot, kp::kMetaReason, 12));
         event.recovered = kp::meta_field(meta, slot, kMetaRecovered, 1) != 0;
-        const kp::Bits feat = kp::get(dut.slot_feat, 2 * 256);
+        const kp::Bits feat = kp::get(dut.slot_feat, 2 * kSlotFeatW);
         for (int f = 0; f < 8; ++f) {
-          uint32_t word = feat[static_cast<size_t>(slot * 8 + f)];
+          uint32_t word = feat[static_cast<size_t>(slot * kNumFeat + f)];
           event.features[static_cast<size_t>(f)] = static_cast<int32_t>(word);
         }
       }

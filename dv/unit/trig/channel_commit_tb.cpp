@@ -13,9 +13,14 @@ namespace {
 constexpr int kReasonNonPos = 4;
 constexpr int kReasonPaddle = 11;
 constexpr int kMetaTailSel = 66;
-constexpr int kNumFeat = 8;
+constexpr int kMetaFitRecord = 69;
+constexpr int kNumFeat = 12;
 constexpr int kPaddleBit = 1;
 constexpr int kTailSelLsb = 8;
+constexpr int kFitRecordBit = 10;
+// No bank has the fit on here, so the four fit features are final from the
+// trigger like a disabled gate's
+constexpr unsigned kFitFeatures = 0xf00u;
 
 // Features that a set leaves disabled are final from the trigger
 unsigned disabled_features(const kp::ChannelConfig& config) {
@@ -143,9 +148,11 @@ int main(int argc, char** argv) {
                   (want_disabled & 1u) ? "off" : "on");
       bench.check(kp::meta_field(meta, slot, kMetaTailSel, 2) == ((ctrl >> kTailSelLsb) & 3u),
                   "TAIL_SEL of the trigger at sample %" PRId64, want.t);
-      const unsigned slot_finals = (finals[static_cast<size_t>(cycle + 1)] >> (slot * kNumFeat)) & 0xffu;
-      bench.check(slot_finals == want_disabled, "final bits 0x%02x after the trigger at sample %" PRId64
-                  ", expected 0x%02x", slot_finals, want.t, want_disabled);
+      bench.check(kp::meta_field(meta, slot, kMetaFitRecord, 1) == ((ctrl >> kFitRecordBit) & 1u),
+                  "FIT_RECORD of the trigger at sample %" PRId64, want.t);
+      const unsigned slot_finals = (finals[static_cast<size_t>(cycle + 1)] >> (slot * kNumFeat)) & 0xfffu;
+      bench.check(slot_finals == (want_disabled | kFitFeatures), "final bits 0x%03x after the trigger at sample %"
+                  PRId64 ", expected 0x%03x", slot_finals, want.t, want_disabled | kFitFeatures);
 
       // The corner: a set waiting when the event ended, held back by the trigger in flight
       while (next_take < takes.size() && takes[next_take] <= want.t + 1) ++next_take;

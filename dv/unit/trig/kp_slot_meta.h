@@ -5,7 +5,7 @@
 
 namespace kp {
 
-constexpr int kMetaWidth = 69;
+constexpr int kMetaWidth = 70;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
 constexpr int kMetaReason = 54;

@@ -321,10 +321,24 @@ struct ChannelControl {
   bool commit = false;
 };
 
+// Fit settings of both banks cleared, bank 0 active and the weight port idle
+template <typename Dut>
+void clear_fit(Dut& dut) {
+  dut.fit_setting = 0;
+  dut.bank_history = 0;
+  dut.host_valid = 0;
+  dut.host_write = 0;
+  dut.host_clear = 0;
+  dut.host_bank = 0;
+  dut.host_addr = 0;
+  dut.host_wdata = 0;
+}
+
 // Three cycles of reset with the channel's controls low
 template <typename Dut>
 void reset_channel(Bench<Dut>& bench) {
   Dut& dut = *bench.dut;
+  clear_fit(dut);
   dut.rst_n = 0;
   dut.cfg_pending = 0;
   dut.slot_release = 0;
