@@ -16,6 +16,8 @@ rtl/kp_pu_slot.v
 rtl/kp_pu_cut.v
 rtl/kp_pu.v
 rtl/kp_recover.v
+rtl/kp_fit_mac.v
+rtl/kp_fit.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
 rtl/kp_tree_eval.v
