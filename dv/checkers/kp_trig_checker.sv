@@ -27,9 +27,17 @@ module kp_trig_checker #(
 );
 
   logic history_valid;
+  logic [SPAN_W-1:0] loaded_span;
 
+  // span_reg follows the active bank's fit window, also inside an event, so
+  // the count is held against what the trigger loaded
   always_ff @(posedge clk) begin
     history_valid <= rst_n;
+    if (!rst_n) begin
+      loaded_span <= '0;
+    end else if (trigger) begin
+      loaded_span <= span_reg;
+    end
   end
 
   default clocking @(posedge clk);
@@ -70,7 +78,7 @@ module kp_trig_checker #(
   assert property (pend_reg && !trigger && pend_left_reg != '0 |=> pend_reg &&
                    pend_left_reg == $past(pend_left_reg) - 1'b1);
   a_event_within_span :
-  assert property (event_left_reg <= span_reg);
+  assert property (event_left_reg <= loaded_span);
 
   // One trigger in the bisection at a time per arm, and each one leaves
   a_trigger_leaves :
