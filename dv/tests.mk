@@ -158,6 +158,9 @@ pu_noise.args := +profile=noise
 $(call add_test,pu_recover,kp_channel,$(PU_TB),,1)
 pu_recover.rtl := $(CHANNEL_RTL)
 pu_recover.args := +profile=recover
+$(call add_test,pu_fit,kp_channel,$(PU_TB),,1)
+pu_fit.rtl := $(CHANNEL_RTL)
+pu_fit.args := +profile=fit
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 

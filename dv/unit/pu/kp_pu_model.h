@@ -16,6 +16,10 @@ struct PileupSettings {
   unsigned post_window = 0;
   unsigned threshold = 0;  // PU_THR, LSB
   unsigned shift_limit = 0;
+  // The fit window of the bank the trigger latched, when its fit is on
+  bool fit_on = false;
+  int fit_start = 0;
+  int fit_end = 0;
 };
 
 struct PileupResult {
@@ -96,12 +100,15 @@ PileupResult judge_event(int64_t t, const PileupSettings& s, const EdgeDetector&
   PileupResult r;
   int first = 0;
   int last = 0;
-  for (int g = 0; g < 5; ++g) {
-    if (!s.gate_enabled[g]) continue;
-    if (!r.has_span || s.gate_start[g] < first) first = s.gate_start[g];
-    if (!r.has_span || s.gate_end[g] > last) last = s.gate_end[g];
+  auto join = [&](int start, int end) {
+    if (!r.has_span || start < first) first = start;
+    if (!r.has_span || end > last) last = end;
     r.has_span = true;
+  };
+  for (int g = 0; g < 5; ++g) {
+    if (s.gate_enabled[g]) join(s.gate_start[g], s.gate_end[g]);
   }
+  if (s.fit_on) join(s.fit_start, s.fit_end);
   if (!r.has_span) return r;
   r.span_first = first;
   r.span_last = last;

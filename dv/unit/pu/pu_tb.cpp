@@ -1,9 +1,11 @@
 // kp_channel's pile-up inspector against the reference of its section. The
 // trigger and conditioning models give y and the trigger samples; the slots
 // are released as the reorder buffer would, once every result is in.
-// +profile=windows|random|noise|recover picks the stimulus. The recover
+// +profile=windows|random|noise|recover|fit picks the stimulus. The recover
 // profile turns pile-up recovery on and also checks RECOVERED, GAP, OVERRANGE
-// and every feature against the reference of section Pile-up recovery.
+// and every feature against the reference of section Pile-up recovery. The
+// fit profile puts fit windows in the forest's banks and swaps them around
+// triggers, and checks the span, close and event end of section Template fit.
 #include <array>
 #include <functional>
 #include <string>
@@ -41,6 +43,8 @@ constexpr int kConfigWords = 20;
 constexpr int kMetaRecovered = 68;
 constexpr int kNumFeat = 12;
 constexpr int kSlotFeatW = kNumFeat * 32;
+constexpr int kTriggerToGateEnd = 66;
+constexpr int kGateEndToClose = 5;
 constexpr int kGateEndToShift = 17;
 constexpr int kGateEndToField = 18;
 
@@ -49,24 +53,60 @@ struct Reference {
   kp::PileupSettings settings;
   kp::PileupResult result;
   const kp::EdgeDetector* detector = nullptr;
+  int bank = 0;
   int eclose = 0;
+  int elast = 0;
+  bool gap = false;
+  bool overrange = false;
+  bool stuck = false;
 
   bool edge_at(int rel) const { return detector->edge(t + rel); }
   bool peak_at(int rel) const { return detector->peak(t + rel); }
 };
 
 // A directed event: the arm index of its main pulse and the corner it must reach
+// A corner without a trigger checks that its pulse found the channel inside the
+// event before it
 struct Corner {
   int64_t arm = 0;
   std::string label;
   std::function<bool(const Reference&)> reached;
+  bool triggers = true;
+};
+
+// A fit setting written to a bank, or a swap to it when swap is set, from
+// iteration at on
+struct BankStep {
+  int64_t at = 0;
+  int bank = 0;
+  bool swap = false;
+  uint32_t setting = 0;
 };
 
 struct Plan {
   std::vector<Sample> samples;
   std::vector<std::pair<int64_t, ChannelConfig>> commits;  // iteration of the COMMIT, new set
   std::vector<Corner> corners;
+  std::vector<BankStep> bank_steps;  // in iteration order
 };
+
+// Fit settings as the forest's banks hand them over: {FIT, FIT_LEN, FIT_START}
+constexpr int kFitSetW = 21;
+constexpr int kFitLenLsb = 12;
+constexpr int kFitEnable = 20;
+constexpr int kFitCloseLag = 24;
+constexpr int kHistoryW = 10;
+
+uint32_t fit_word(int start, int length) {
+  return (static_cast<uint32_t>(start) & 0xfffu) | (static_cast<uint32_t>(length) & 0xffu) << kFitLenLsb |
+         1u << kFitEnable;
+}
+
+void set_fit(kp::PileupSettings& s, uint32_t word) {
+  s.fit_on = ((word >> kFitEnable) & 1u) != 0;
+  s.fit_start = static_cast<int>(kp::sign_extend(word & 0xfffu, 12));
+  s.fit_end = s.fit_start + static_cast<int>((word >> kFitLenLsb) & 0xffu) - 1;
+}
 
 uint32_t pileup_word(unsigned pre, unsigned post, unsigned threshold) {
   return (pre & 0xffu) | (post & 0xffu) << 8 | (threshold & 0x3fffu) << 16;
@@ -128,6 +168,7 @@ class Canvas {
     for (int64_t n = first; n < first + length; ++n) at(n).x += level;
   }
   void gap(int64_t n) { at(n).valid = false; }
+  void overrange(int64_t n) { at(n).overrange = true; }
   std::vector<Sample> take() { return std::move(samples_); }
 
  private:
@@ -327,6 +368,198 @@ Plan windows_plan() {
       at += phase.spacing;
     }
   }
+  plan.samples = canvas.take();
+  return plan;
+}
+
+// Fit windows of the forest's banks in the span, the close and the event's
+// end. Each phase writes its settings to the bank that is not active, swaps to
+// it and then writes the other bank, so that both banks agree until the swap
+// cases. Those swap to the other bank at iteration t + 1 + delta, around the
+// edge at which sample t + 1 is taken, and back long after the event. A step
+// at cycle c lands at edge c, so the cycle before it still has the old value.
+Plan fit_plan() {
+  Plan plan;
+  struct Case {
+    std::string label;
+    std::function<void(Canvas&, int64_t t)> draw;
+    std::function<bool(const Reference&)> reached;
+    int swap_delta = 0;
+    bool swaps = false;
+    int start_bank = 0;
+    int second_arm = 0;  // a second main pulse, as an offset from t, or 0
+    bool second_triggers = false;
+  };
+  struct Phase {
+    ChannelConfig config;
+    uint32_t setting[2];
+    int spacing;
+    std::vector<Case> cases;
+  };
+  std::vector<Phase> phases;
+  auto small_at = [](int rel, int length) {
+    return [=](Canvas& canvas, int64_t t) { canvas.block(t + rel, length, kSmall); };
+  };
+  auto flags = [](bool pre, bool in, bool post) {
+    return [=](const Reference& r) {
+      return r.result.pu_pre == pre && r.result.pu_in == in && r.result.pu_post == post;
+    };
+  };
+
+  // Gates -8..99 and peak window -4..20 as in the windows profile, with a fit
+  // window of 40..139 past them: the span ends at 139, the close offset is
+  // 163 and the event ends at t + 228
+  const uint32_t past = fit_word(40, 100);
+  Phase late{directed_config(), {past, past}, 700, {}};
+  late.cases.push_back({"fit past the gates", [](Canvas&, int64_t) {}, [](const Reference& r) {
+                          return r.result.span_first == -8 && r.result.span_last == 139 && r.eclose == 163 &&
+                                 r.elast == 139 && !r.result.abstain && r.result.field == 0;
+                        }});
+  late.cases.push_back({"fit in 120", small_at(120, 3),
+                        [=](const Reference& r) { return r.edge_at(120) && flags(false, true, false)(r); }});
+  late.cases.push_back({"fit in 139 last", small_at(139, 1),
+                        [=](const Reference& r) { return r.edge_at(139) && flags(false, true, false)(r); }});
+  late.cases.push_back({"fit post 140 first", small_at(140, 1), [=](const Reference& r) {
+                          return r.edge_at(140) && flags(false, false, true)(r) && r.result.abstain;
+                        }});
+  late.cases.push_back({"fit post 179 last", small_at(179, 1),
+                        [=](const Reference& r) { return r.edge_at(179) && flags(false, false, true)(r); }});
+  late.cases.push_back({"fit post 180 outside", small_at(180, 1),
+                        [=](const Reference& r) { return r.edge_at(180) && flags(false, false, false)(r); }});
+  for (int level : {10, 11}) {
+    late.cases.push_back({"fit level " + std::to_string(level),
+                          [=](Canvas& canvas, int64_t t) { canvas.block(t + 140, 41, level); },
+                          [=](const Reference& r) { return !r.result.abstain && r.result.shift == (level == 11); }});
+  }
+  for (int rel : {130, 139, 140}) {
+    late.cases.push_back({"fit gap " + std::to_string(rel), [=](Canvas& canvas, int64_t t) { canvas.gap(t + rel); },
+                          [=](const Reference& r) { return r.gap == (rel <= 139) && r.result.abstain == (rel > 139); }});
+  }
+  // The flat level and the pulse top leave bits 0 to 2 and 4 at 0, and the
+  // pulse's fall of 1000 LSB sticks bit 10, so the span is STUCK unless a
+  // staircase from 2047 LSB down in it moves bits 0 to 10 without a fall of
+  // half of bit 11
+  for (int rel : {96, 136, 140}) {
+    late.cases.push_back({"fit stuck, staircase at " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) {
+                            const int steps[4] = {2047, 1500, 1000, 500};
+                            for (int i = 0; i < 4; ++i) canvas.block(t + rel + i, 1, steps[i]);
+                          },
+                          [=](const Reference& r) { return r.stuck == (rel > 136); }});
+  }
+  for (int rel : {100, 139, 140}) {
+    late.cases.push_back({"fit overrange " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) { canvas.overrange(t + rel); },
+                          [=](const Reference& r) { return r.overrange == (rel <= 139); }});
+  }
+  // A second pulse that starts at e + 1 finds the channel not yet re-armed,
+  // and one that starts at e + 2 arms it
+  for (int second : {229, 230}) {
+    Case c{"fit end, second pulse at " + std::to_string(second), [](Canvas&, int64_t) {},
+           [](const Reference& r) { return r.eclose == 163; }};
+    c.second_arm = second;
+    c.second_triggers = second == 230;
+    late.cases.push_back(c);
+  }
+  phases.push_back(late);
+
+  // Fit window -30..40 before the gates: span -30..99, pre-gate window -62..-31,
+  // and the gates keep the close at 99
+  const uint32_t early = fit_word(-30, 71);
+  Phase before{directed_config(), {early, early}, 600, {}};
+  before.cases.push_back({"fit before the gates", [](Canvas&, int64_t) {}, [](const Reference& r) {
+                            return r.result.span_first == -30 && r.result.span_last == 99 && r.eclose == 99 &&
+                                   r.elast == 99;
+                          }});
+  for (int rel : {-63, -62, -31}) {
+    before.cases.push_back({"fit pre " + std::to_string(rel), small_at(rel, 1), [=](const Reference& r) {
+                              return r.edge_at(rel) && r.result.pu_pre == (rel >= -62);
+                            }});
+  }
+  before.cases.push_back({"fit in -20, main edge after its peak", small_at(-20, 3),
+                          [=](const Reference& r) { return r.edge_at(-20) && flags(false, true, false)(r); }});
+  before.cases.push_back({"fit gap -25", [](Canvas& canvas, int64_t t) { canvas.gap(t - 25); },
+                          [](const Reference& r) { return r.gap; }});
+  phases.push_back(before);
+
+  // The fit window alone: no gate and no peak window, span 0..49, close 73
+  const uint32_t alone = fit_word(0, 50);
+  Phase only{directed_config(), {alone, alone}, 600, {}};
+  for (int w = 0; w < 6; ++w) only.config.gate_end[w] = only.config.gate_start[w] - 1;
+  only.cases.push_back({"fit alone", [](Canvas&, int64_t) {}, [](const Reference& r) {
+                          return r.result.has_span && r.result.span_first == 0 && r.result.span_last == 49 &&
+                                 r.eclose == 73 && r.elast == 49 && !r.result.abstain;
+                        }});
+  // The main pulse's own edge comes before the span and is PU_PRE
+  only.cases.push_back({"fit alone, in 30", small_at(30, 3),
+                        [=](const Reference& r) { return r.edge_at(30) && flags(true, true, false)(r); }});
+  phases.push_back(only);
+
+  // Swaps around the trigger between bank 0 with the window 40..139 and bank 1
+  // with the fit off. Under bank 0 a small pulse at 120 is PU_IN and a second
+  // main pulse at 170 falls inside the event; under bank 1 the event ends at
+  // t + 164, the small pulse is PU_POST and the second pulse triggers.
+  Phase swaps{directed_config(), {past, 0}, 800, {}};
+  for (int from = 0; from < 2; ++from) {
+    for (int delta = -3; delta <= 3; ++delta) {
+      // A swap at the trigger's own edge leaves it the old bank
+      const int bank = delta < 0 ? 1 - from : from;
+      Case c{"swap to bank " + std::to_string(1 - from) + " at edge t + 1 + " + std::to_string(delta), small_at(120, 3),
+             [=](const Reference& r) {
+               return r.bank == bank && r.result.pu_in == (bank == 0) && r.eclose == (bank == 0 ? 163 : 99);
+             }};
+      c.swaps = true;
+      c.swap_delta = delta;
+      c.start_bank = from;
+      c.second_arm = 170;
+      c.second_triggers = bank == 1;
+      swaps.cases.push_back(c);
+    }
+  }
+  phases.push_back(swaps);
+
+  // Lay out the phases, with a commit and the bank settings before each
+  int64_t length = 2000;
+  for (const Phase& phase : phases) length += 1000 + static_cast<int64_t>(phase.cases.size()) * phase.spacing;
+  Canvas canvas(length + 3000);
+  int64_t at = 200;
+  int active = 0;
+  for (const Phase& phase : phases) {
+    plan.commits.push_back({at, phase.config});
+    plan.bank_steps.push_back({at, 1 - active, false, phase.setting[1 - active]});
+    plan.bank_steps.push_back({at + 4, 1 - active, true, 0});
+    active = 1 - active;
+    plan.bank_steps.push_back({at + 100, 1 - active, false, phase.setting[1 - active]});
+    if (phase.setting[0] != phase.setting[1] && active != 0) {
+      plan.bank_steps.push_back({at + 200, 0, true, 0});
+      active = 0;
+    }
+    at += 800;
+    for (const Case& c : phase.cases) {
+      const int64_t arm = at + 100;
+      const int64_t t = arm + kTriggerAfterArm;
+      if (c.swaps && c.start_bank != active) {
+        plan.bank_steps.push_back({arm - 200, c.start_bank, true, 0});
+        active = c.start_bank;
+      }
+      canvas.block(arm, kMainLength, kMain);
+      c.draw(canvas, t);
+      plan.corners.push_back({arm, c.label, c.reached});
+      if (c.second_arm != 0) {
+        canvas.block(t + c.second_arm, kMainLength, kMain);
+        Corner second{t + c.second_arm, c.label + ", second pulse", [](const Reference&) { return true; }};
+        second.triggers = c.second_triggers;
+        plan.corners.push_back(second);
+      }
+      if (c.swaps) {
+        plan.bank_steps.push_back({t + 1 + c.swap_delta, 1 - active, true, 0});
+        plan.bank_steps.push_back({t + 500, active, true, 0});
+      }
+      at += phase.spacing;
+    }
+  }
+  std::stable_sort(plan.bank_steps.begin(), plan.bank_steps.end(),
+                   [](const BankStep& a, const BankStep& b) { return a.at < b.at; });
   plan.samples = canvas.take();
   return plan;
 }
@@ -651,7 +884,11 @@ int main(int argc, char** argv) {
     if (arg.rfind("+profile=", 0) == 0) profile = arg.substr(9);
   }
   const bool recovering = profile == "recover";
-  const int64_t length = profile == "windows" ? 0 : profile == "random" ? 200000 : recovering ? 360000 : 240000;
+  const bool fitting = profile == "fit";
+  const int64_t length = profile == "windows" || fitting ? 0
+                         : profile == "random"           ? 200000
+                         : recovering                    ? 360000
+                                                         : 240000;
   const std::string name = "pu_" + profile;
   kp::Bench<Vdut> bench(argc, argv, name.c_str(), 500000);
   std::mt19937_64 rng(bench.random());
@@ -661,8 +898,9 @@ int main(int argc, char** argv) {
   Plan plan = profile == "windows" ? windows_plan()
               : profile == "random" ? random_plan(rng, length)
               : recovering          ? recover_plan(rng, length)
+              : fitting             ? fit_plan()
                                     : noise_plan(rng, length, muons);
-  if (profile != "windows" && profile != "random" && profile != "noise" && !recovering) {
+  if (profile != "windows" && profile != "random" && profile != "noise" && !recovering && !fitting) {
     bench.fatal("no profile %s", profile.c_str());
   }
   const int64_t cycles = static_cast<int64_t>(plan.samples.size());
@@ -692,6 +930,17 @@ int main(int argc, char** argv) {
   uint32_t last_valid[2] = {0, 0};
   bool released_before[2] = {false, false};
 
+  // The forest's banks as kp_tree hands them over: settings, the active bank
+  // in each cycle, and the bank each open slot holds
+  uint32_t fit_words[2] = {0, 0};
+  int active = 0;
+  uint32_t history = 0;
+  size_t next_step = 0;
+  std::vector<uint8_t> active_in(static_cast<size_t>(cycles) + 2, 0);
+  std::vector<std::array<uint32_t, 2>> fit_in(static_cast<size_t>(cycles) + 2);
+  int64_t last_active[2] = {0, -1000};
+  int slot_bank[2] = {-1, -1};
+
   dut.rst_n = 1;
   for (int64_t k = 0; k < cycles; ++k) {
     const int64_t cycle = k - 1;
@@ -705,6 +954,30 @@ int main(int argc, char** argv) {
     for (int slot = 0; slot < 2; ++slot) {
       if (release_at[slot] == cycle) release |= 1u << slot;
     }
+    // A bank is written only while no slot holds it, and neither is it nor has
+    // it been active within the 32 cycles that follow a swap
+    while (next_step < plan.bank_steps.size() && plan.bank_steps[next_step].at <= cycle) {
+      const BankStep& step = plan.bank_steps[next_step++];
+      if (step.swap) {
+        active = step.bank;
+      } else {
+        const bool held = step.bank == active || cycle - last_active[step.bank] <= 40 ||
+                          slot_bank[0] == step.bank || slot_bank[1] == step.bank;
+        bench.check(!held, "testbench writes the held bank %d in cycle %" PRId64, step.bank, cycle);
+        fit_words[step.bank] = step.setting;
+      }
+    }
+    last_active[active] = cycle;
+    if (cycle >= 0) {
+      active_in[static_cast<size_t>(cycle)] = static_cast<uint8_t>(active);
+      fit_in[static_cast<size_t>(cycle)] = {fit_words[0], fit_words[1]};
+    }
+    dut.fit_setting = static_cast<uint64_t>(fit_words[1]) << kFitSetW | fit_words[0];
+    dut.bank_history = history;
+    for (int slot = 0; slot < 2; ++slot) {
+      if ((release >> slot) & 1u) slot_bank[slot] = -1;
+    }
+
     kp::put(dut.cfg_shadow, shadows.back().pack());
     dut.cfg_pending = pending;
     dut.run = 1;
@@ -724,6 +997,7 @@ int main(int argc, char** argv) {
     for (int slot = 0; slot < 2; ++slot) {
       const uint32_t bit = 1u << slot;
       if (dut.slot_trigger & bit) {
+        slot_bank[slot] = static_cast<int>((history >> (kHistoryW - 1)) & 1u);
         current[slot] = static_cast<int>(seen.size());
         Seen event;
         event.slot = slot;
@@ -783,10 +1057,22 @@ int main(int argc, char** argv) {
       ++next_commit;
     }
     bench.tick();
+    history = ((history << 1) | static_cast<uint32_t>(active)) & ((1u << kHistoryW) - 1u);
   }
 
-  // Reference: conditioning, triggers and the set each trigger latched
+  // Reference: conditioning, triggers and the set each trigger latched. The
+  // trigger for sample t latches the bank active at the edge of sample t + 1,
+  // which the cycle before that edge shows.
+  auto bank_of = [&](int64_t t) { return t >= 0 ? static_cast<int>(active_in[static_cast<size_t>(t)]) : 0; };
+  auto fit_setting_of = [&](int64_t t) {
+    return t >= 0 ? fit_in[static_cast<size_t>(t)][static_cast<size_t>(bank_of(t))] : 0u;
+  };
   kp::ChannelModel model(kp::reset_config());
+  model.set_fit_close([&](int64_t t) {
+    kp::PileupSettings fit;
+    set_fit(fit, fit_setting_of(t));
+    return fit.fit_on ? fit.fit_end + kFitCloseLag : -64;
+  });
   const int64_t last_index = cycles - kp::kLiveLag - 1;
   std::vector<unsigned> threshold_of(static_cast<size_t>(last_index) + 1, 0);
   std::vector<ChannelConfig> trigger_sets;
@@ -843,8 +1129,28 @@ int main(int argc, char** argv) {
     ref.t = trigger.t;
     ref.settings = settings_of(trigger_sets[i]);
     ref.detector = &detector;
+    ref.bank = bank_of(trigger.t);
+    set_fit(ref.settings, fit_setting_of(trigger.t));
     ref.eclose = trigger_sets[i].end_max();
+    ref.elast = ref.eclose;
+    if (ref.settings.fit_on) {
+      ref.eclose = std::max(ref.eclose, ref.settings.fit_end + kFitCloseLag);
+      ref.elast = std::max(ref.elast, ref.settings.fit_end);
+    }
     ref.result = kp::judge_event(trigger.t, ref.settings, detector, y_of, valid_of);
+    if (ref.result.has_span && fitting) {
+      const int64_t first = trigger.t + ref.result.span_first;
+      const int64_t last = trigger.t + ref.result.span_last;
+      for (int64_t k = first; k <= last; ++k) {
+        ref.gap = ref.gap || !valid_of(k);
+        ref.overrange = ref.overrange || (valid_of(k) && plan.samples[static_cast<size_t>(k)].overrange);
+      }
+      const ChannelConfig& set = trigger_sets[i];
+      const int pu_thr = static_cast<int>((set.other[kPileupWord] >> 16) & 0x3fffu);
+      const int noise_bits = static_cast<int>((set.other[kFaultWord] >> 24) & 3u);
+      ref.stuck = kp::span_stuck(plan.samples, y_of, first, last, pu_thr, last + 1).stuck ||
+                  kp::hold_stuck(plan.samples, first, last, noise_bits);
+    }
     references.push_back(ref);
     const int reach = ref.result.span_last + static_cast<int>(std::max(18u, ref.settings.post_window + 1)) + 100;
     if (trigger.t + reach > last_index || event.late_at < 0) break;
@@ -964,9 +1270,32 @@ int main(int argc, char** argv) {
     bench.check(event.field == want.field, "event %zu (t %" PRId64 "): SHIFT field %d, expected %d", i,
                 trigger.t, event.field, want.field);
 
-    // Verdict times from the gate end, which integrates sample t + Eclose
+    // The close comes a fixed time after sample t + Eclose is integrated, and
+    // the gate end integrates sample t + Elast
+    bench.check(event.close - event.trigger == kTriggerToGateEnd + kGateEndToClose + ref.eclose,
+                "event %zu (t %" PRId64 "): close %" PRId64 " cycles after the trigger, Eclose %d", i, trigger.t,
+                event.close - event.trigger, ref.eclose);
+    bench.check(event.gate_end - event.trigger == kTriggerToGateEnd + ref.elast,
+                "event %zu (t %" PRId64 "): gate end %" PRId64 " cycles after the trigger, Elast %d", i,
+                trigger.t, event.gate_end - event.trigger, ref.elast);
+
+    // GAP, OVERRANGE and STUCK over the span, which holds the fit window
+    if (fitting) {
+      const bool seen_gap = (event.reasons >> kReasonGap) & 1u;
+      const bool seen_overrange = (event.reasons >> kReasonOverrange) & 1u;
+      bench.check(seen_gap == ref.gap, "event %zu (t %" PRId64 "): GAP %d, expected %d", i, trigger.t, seen_gap,
+                  ref.gap);
+      bench.check(seen_overrange == ref.overrange, "event %zu (t %" PRId64 "): OVERRANGE %d, expected %d", i,
+                  trigger.t, seen_overrange, ref.overrange);
+      const bool seen_stuck = (event.reasons >> kReasonStuck) & 1u;
+      bench.check(seen_stuck == ref.stuck, "event %zu (t %" PRId64 "): STUCK %d, expected %d", i, trigger.t,
+                  seen_stuck, ref.stuck);
+      stuck_count += ref.stuck;
+    }
+
+    // Verdict times from the gate end
     if (want.has_span) {
-      const int64_t skew = want.span_last - ref.eclose;
+      const int64_t skew = want.span_last - ref.elast;
       const int64_t late = std::max<int64_t>(kGateEndToField, ref.settings.post_window + 1);
       bench.check(event.shift_at - event.gate_end == kGateEndToShift + skew,
                   "event %zu: shift verdict %" PRId64 " cycles after the gate end, expected %" PRId64, i,
@@ -990,18 +1319,26 @@ int main(int argc, char** argv) {
               model.triggers().size(), counts[0], counts[1], counts[2], counts[3], counts[4]);
 
   // Each directed event reached its corner
+  int triggering_corners = 0;
   for (const Corner& corner : plan.corners) {
     const Reference* found = nullptr;
     for (const Reference& ref : references) {
       if (ref.t == corner.arm + kTriggerAfterArm) found = &ref;
     }
+    if (!corner.triggers) {
+      bench.check(found == nullptr, "corner '%s': a trigger at %" PRId64 " inside the event before it",
+                  corner.label.c_str(), corner.arm + kTriggerAfterArm);
+      continue;
+    }
+    ++triggering_corners;
     bench.check(found != nullptr, "corner '%s': no trigger at %" PRId64, corner.label.c_str(),
                 corner.arm + kTriggerAfterArm);
     if (found != nullptr) bench.check(corner.reached(*found), "corner '%s' not reached", corner.label.c_str());
   }
-  if (profile == "windows") {
-    bench.check(compared == static_cast<int>(plan.corners.size()), "compared %d events of %zu corners", compared,
-                plan.corners.size());
+  if (profile == "windows" || fitting) {
+    bench.check(compared == triggering_corners, "compared %d events of %d corners", compared,
+                triggering_corners);
+    if (fitting) std::printf("STUCK %d\n", stuck_count);
   } else if (profile == "random") {
     for (int c = 0; c < 5; ++c) bench.check(counts[c] >= 5, "random run reached verdict kind %d only %d times", c,
                                             counts[c]);

@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <vector>
 
 #include "../fe/kp_fe_model.h"
@@ -57,6 +58,10 @@ struct IndexOutputs {
 class ChannelModel {
  public:
   explicit ChannelModel(const ChannelConfig& initial) : config_(initial) {}
+
+  // The fit window's close offset FIT_END + 24 of the bank that the trigger
+  // for sample t latches, or -64 when that bank has the fit off
+  void set_fit_close(std::function<int(int64_t t)> fit_close) { fit_close_ = std::move(fit_close); }
 
   // Exact crossing of the spec: the largest f with 64*s[t] + f*(s[t+1]-s[t]) < 0
   static int fine_time(int64_t before, int64_t after) {
@@ -158,7 +163,8 @@ class ChannelModel {
         trigger.arm = arm_;
         trigger.t = n - 1;
         const int64_t by_holdoff = trigger.t + cfg.holdoff;
-        const int64_t by_gates = trigger.t + cfg.end_max() + 65;
+        const int emax = fit_close_ ? std::max(cfg.end_max(), fit_close_(trigger.t)) : cfg.end_max();
+        const int64_t by_gates = trigger.t + emax + 65;
         trigger.end = by_holdoff > by_gates ? by_holdoff : by_gates;
         trigger.fine = fine_time(before, now);
         trigger.delay = cfg.cfd_delay();
@@ -199,6 +205,7 @@ class ChannelModel {
   enum class Phase { kIdle, kSearch, kEvent };
 
   ChannelConfig config_;
+  std::function<int(int64_t)> fit_close_;
   FeModel fe_;
   Phase phase_ = Phase::kIdle;
   int64_t arm_ = 0;
