@@ -120,7 +120,7 @@ SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
-    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit.v \
+    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit_mac.v rtl/kp_fit.v \
     rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
@@ -158,6 +158,9 @@ pu_noise.args := +profile=noise
 $(call add_test,pu_recover,kp_channel,$(PU_TB),,1)
 pu_recover.rtl := $(CHANNEL_RTL)
 pu_recover.args := +profile=recover
+$(call add_test,pu_fit,kp_channel,$(PU_TB),,1)
+pu_fit.rtl := $(CHANNEL_RTL)
+pu_fit.args := +profile=fit
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 
