@@ -57,6 +57,8 @@ $(call add_test,tree_latency,kp_tree,dv/unit/tree/tree_latency_tb.cpp $(TREE_MOD
 $(call add_test,tree_rate,kp_tree,dv/unit/tree/tree_rate_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_random,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_random_seed2,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,2)
+$(call add_test,tree_fit,kp_tree,dv/unit/tree/tree_fit_tb.cpp $(TREE_MODEL),ENABLE_FIT=1,1)
+$(call add_test,tree_fit_off,kp_tree,dv/unit/tree/tree_fit_tb.cpp $(TREE_MODEL),ENABLE_FIT=0,1)
 tree_load.rtl := $(TREE_RTL)
 tree_wake.rtl := $(TREE_RTL)
 tree_overrun.rtl := $(TREE_RTL)
@@ -64,6 +66,8 @@ tree_latency.rtl := $(TREE_RTL)
 tree_rate.rtl := $(TREE_RTL)
 tree_random.rtl := $(TREE_RTL)
 tree_random_seed2.rtl := $(TREE_RTL)
+tree_fit.rtl := $(TREE_RTL)
+tree_fit_off.rtl := $(TREE_RTL)
 SIM_TESTS += tree_load tree_wake
 
 # Channel conditioning and baseline restorer

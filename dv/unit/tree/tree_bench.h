@@ -298,7 +298,7 @@ class TreeBench {
     fit.reset();
     walking = false;
     cleared[0] = cleared[1] = false;
-    last_swap = 0;
+    swap_hold_end = 0;
     faults_min = faults_max = 0;
   }
 
@@ -316,7 +316,7 @@ class TreeBench {
   void release(int slot) { next_release |= 1u << slot; }
 
   bool held(int bank) const {
-    if (bank != active && bench.cycle() < last_swap + kSwapHold) return true;
+    if (bank != active && bench.cycle() < swap_hold_end) return true;
     for (const auto& slot : slots)
       if (slot.busy && slot.bank == bank) return true;
     return false;
@@ -526,7 +526,7 @@ class TreeBench {
                 expect_error);
     if (!result.error) {
       active ^= 1;
-      last_swap = bench.cycle();
+      swap_hold_end = bench.cycle() + kSwapHold;
     }
     return !result.error;
   }
@@ -638,7 +638,7 @@ class TreeBench {
 
   static constexpr uint64_t kHistory = 64;
   int active_before[kHistory] = {};
-  uint64_t last_swap = 0;
+  uint64_t swap_hold_end = 0;
   uint32_t next_trigger = 0;
   uint32_t next_close = 0;
   uint32_t next_cancel = 0;
