@@ -6,7 +6,9 @@
 // and every feature against the reference of section Pile-up recovery. The
 // fit profile puts fit windows in the forest's banks and swaps them around
 // triggers, and checks the span, close and event end of section Template fit.
+#include <algorithm>
 #include <array>
+#include <climits>
 #include <functional>
 #include <string>
 
@@ -100,6 +102,61 @@ constexpr int kHistoryW = 10;
 uint32_t fit_word(int start, int length) {
   return (static_cast<uint32_t>(start) & 0xfffu) | (static_cast<uint32_t>(length) & 0xffu) << kFitLenLsb |
          1u << kFitEnable;
+}
+
+// On a rectangular pulse the fine time is F - 1, so these fractions give the
+// fit phases 0 to 3
+constexpr unsigned kPhaseFraction[4] = {16, 24, 40, 56};
+
+// Weight words of every bank, phase and entry, {w2, w1}, written through the
+// channel's host port before the first event
+constexpr int kWeightWords = 2 * 512;
+
+uint32_t weight_word(int index) {
+  uint32_t x = static_cast<uint32_t>(index) * 2654435761u + 0x9e3779b9u;
+  x ^= x >> 15;
+  x *= 2246822519u;
+  x ^= x >> 13;
+  return x;
+}
+
+int64_t floor_shift(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : -((-value + (int64_t{1} << shift) - 1) >> shift);
+}
+
+int64_t clamp32(int64_t value) {
+  return std::max<int64_t>(INT32_MIN, std::min<int64_t>(INT32_MAX, value));
+}
+
+// FIT_A, FIT_B, FIT_ENERGY and FIT_RESIDUAL of section Template fit over the
+// stream y, for the window of s with the weights of bank and phase
+template <typename Y>
+std::array<int64_t, 4> fit_features(int64_t t, const kp::PileupSettings& s, int bank, int phase, Y y) {
+  std::array<int64_t, 4> f{};
+  if (!s.fit_on) return f;
+  int64_t c1 = 0;
+  int64_t c2 = 0;
+  int64_t energy = 0;
+  for (int i = 0; i <= s.fit_end - s.fit_start; ++i) {
+    const uint32_t word = weight_word(bank * 512 + phase * 128 + i);
+    const int64_t sample = y(t + s.fit_start + i);
+    c1 += sample * static_cast<int16_t>(word & 0xffffu);
+    c2 += sample * static_cast<int16_t>(word >> 16);
+    energy += sample * sample;
+  }
+  int shift = 0;
+  auto fits = [](int64_t value) { return value >= -(int64_t{1} << 25) && value < (int64_t{1} << 25); };
+  while (!fits(floor_shift(c1, shift)) || !fits(floor_shift(c2, shift))) ++shift;
+  const __int128 short1 = floor_shift(c1, shift);
+  const __int128 short2 = floor_shift(c2, shift);
+  const __int128 q = (short1 * short1 + short2 * short2) << (2 * shift);
+  const __int128 residual = static_cast<__int128>(energy) - (q >> 30);
+  f[0] = clamp32(floor_shift(c1, 8));
+  f[1] = clamp32(floor_shift(c2, 8));
+  f[2] = std::min<int64_t>(INT32_MAX, energy >> 16);
+  const __int128 scaled = residual >= 0 ? residual >> 16 : -((-residual + 65535) >> 16);
+  f[3] = static_cast<int64_t>(std::max<__int128>(INT32_MIN, std::min<__int128>(INT32_MAX, scaled)));
+  return f;
 }
 
 void set_fit(kp::PileupSettings& s, uint32_t word) {
@@ -411,6 +468,7 @@ Plan fit_plan() {
   // 163 and the event ends at t + 228
   const uint32_t past = fit_word(40, 100);
   Phase late{directed_config(), {past, past}, 700, {}};
+  late.config.cfd_fraction = kPhaseFraction[0];
   late.cases.push_back({"fit past the gates", [](Canvas&, int64_t) {}, [](const Reference& r) {
                           return r.result.span_first == -8 && r.result.span_last == 139 && r.eclose == 163 &&
                                  r.elast == 139 && !r.result.abstain && r.result.field == 0;
@@ -467,6 +525,7 @@ Plan fit_plan() {
   // and the gates keep the close at 99
   const uint32_t early = fit_word(-30, 71);
   Phase before{directed_config(), {early, early}, 600, {}};
+  before.config.cfd_fraction = kPhaseFraction[1];
   before.cases.push_back({"fit before the gates", [](Canvas&, int64_t) {}, [](const Reference& r) {
                             return r.result.span_first == -30 && r.result.span_last == 99 && r.eclose == 99 &&
                                    r.elast == 99;
@@ -485,6 +544,7 @@ Plan fit_plan() {
   // The fit window alone: no gate and no peak window, span 0..49, close 73
   const uint32_t alone = fit_word(0, 50);
   Phase only{directed_config(), {alone, alone}, 600, {}};
+  only.config.cfd_fraction = kPhaseFraction[2];
   for (int w = 0; w < 6; ++w) only.config.gate_end[w] = only.config.gate_start[w] - 1;
   only.cases.push_back({"fit alone", [](Canvas&, int64_t) {}, [](const Reference& r) {
                           return r.result.has_span && r.result.span_first == 0 && r.result.span_last == 49 &&
@@ -500,6 +560,7 @@ Plan fit_plan() {
   // main pulse at 170 falls inside the event; under bank 1 the event ends at
   // t + 164, the small pulse is PU_POST and the second pulse triggers.
   Phase swaps{directed_config(), {past, 0}, 800, {}};
+  swaps.config.cfd_fraction = kPhaseFraction[3];
   for (int from = 0; from < 2; ++from) {
     for (int delta = -3; delta <= 3; ++delta) {
       // A swap at the trigger's own edge leaves it the old bank
@@ -869,7 +930,7 @@ struct Seen {
   int64_t late_at = -1;
   unsigned reasons = 0;
   bool recovered = false;
-  std::array<int64_t, 8> features{};
+  std::array<int64_t, 12> features{};
   bool shift_reject = false;
   bool pu_post = false;
   int field = 0;
@@ -939,6 +1000,7 @@ int main(int argc, char** argv) {
   std::vector<uint8_t> active_in(static_cast<size_t>(cycles) + 2, 0);
   std::vector<std::array<uint32_t, 2>> fit_in(static_cast<size_t>(cycles) + 2);
   int64_t last_active[2] = {0, -1000};
+  int next_weight = 0;
   int slot_bank[2] = {-1, -1};
 
   dut.rst_n = 1;
@@ -974,6 +1036,12 @@ int main(int argc, char** argv) {
     }
     dut.fit_setting = static_cast<uint64_t>(fit_words[1]) << kFitSetW | fit_words[0];
     dut.bank_history = history;
+    const bool writing = fitting && next_weight < kWeightWords;
+    dut.host_valid = writing;
+    dut.host_write = writing;
+    dut.host_bank = static_cast<uint8_t>(next_weight >> 9);
+    dut.host_addr = static_cast<uint16_t>(next_weight & 511);
+    dut.host_wdata = weight_word(next_weight);
     for (int slot = 0; slot < 2; ++slot) {
       if ((release >> slot) & 1u) slot_bank[slot] = -1;
     }
@@ -984,6 +1052,7 @@ int main(int argc, char** argv) {
     dut.slot_release = release;
     dut.time_lagged = static_cast<uint64_t>(cycle + 1 - kp::kTimeLag) & kp::kTimeMask;
     bench.settle();
+    if (writing && dut.host_ready) ++next_weight;
     const bool take = dut.cfg_take;
     if (cycle >= 0) {
       Record& record = records[static_cast<size_t>(cycle)];
@@ -1014,7 +1083,7 @@ int main(int argc, char** argv) {
         event.reasons = static_cast<unsigned>(kp::meta_field(meta, slot, kp::kMetaReason, 12));
         event.recovered = kp::meta_field(meta, slot, kMetaRecovered, 1) != 0;
         const kp::Bits feat = kp::get(dut.slot_feat, 2 * kSlotFeatW);
-        for (int f = 0; f < 8; ++f) {
+        for (int f = 0; f < kNumFeat; ++f) {
           uint32_t word = feat[static_cast<size_t>(slot * kNumFeat + f)];
           event.features[static_cast<size_t>(f)] = static_cast<int32_t>(word);
         }
@@ -1121,6 +1190,8 @@ int main(int argc, char** argv) {
   int stuck_count = 0;
   int stuck_recovered_count = 0;
   int peak_boundary_count = 0;
+  int fit_events = 0;
+  unsigned phases_seen = 0;
   std::vector<Reference> references;
   for (size_t i = 0; i < model.triggers().size() && i < seen.size(); ++i) {
     const kp::TriggerEvent& trigger = model.triggers()[i];
@@ -1279,8 +1350,19 @@ int main(int argc, char** argv) {
                 "event %zu (t %" PRId64 "): gate end %" PRId64 " cycles after the trigger, Elast %d", i,
                 trigger.t, event.gate_end - event.trigger, ref.elast);
 
-    // GAP, OVERRANGE and STUCK over the span, which holds the fit window
+    // GAP, OVERRANGE and STUCK over the span, which holds the fit window, and
+    // the fit's features with the bank and phase of the trigger
     if (fitting) {
+      const int phase = trigger.fine >> 4;
+      const std::array<int64_t, 4> fit = fit_features(trigger.t, ref.settings, ref.bank, phase, y_of);
+      for (int f = 0; f < 4; ++f) {
+        bench.check(event.features[static_cast<size_t>(8 + f)] == fit[static_cast<size_t>(f)],
+                    "event %zu (t %" PRId64 ", bank %d, phase %d): fit feature %d is %" PRId64 ", expected %" PRId64,
+                    i, trigger.t, ref.bank, phase, 8 + f, event.features[static_cast<size_t>(8 + f)],
+                    fit[static_cast<size_t>(f)]);
+      }
+      fit_events += ref.settings.fit_on;
+      phases_seen |= ref.settings.fit_on ? 1u << phase : 0u;
       const bool seen_gap = (event.reasons >> kReasonGap) & 1u;
       const bool seen_overrange = (event.reasons >> kReasonOverrange) & 1u;
       bench.check(seen_gap == ref.gap, "event %zu (t %" PRId64 "): GAP %d, expected %d", i, trigger.t, seen_gap,
@@ -1338,7 +1420,10 @@ int main(int argc, char** argv) {
   if (profile == "windows" || fitting) {
     bench.check(compared == triggering_corners, "compared %d events of %d corners", compared,
                 triggering_corners);
-    if (fitting) std::printf("STUCK %d\n", stuck_count);
+    if (fitting) {
+      std::printf("STUCK %d, fitted %d, phases 0x%x\n", stuck_count, fit_events, phases_seen);
+      bench.check(fit_events > 20 && phases_seen == 0xfu, "too few fitted events or phases");
+    }
   } else if (profile == "random") {
     for (int c = 0; c < 5; ++c) bench.check(counts[c] >= 5, "random run reached verdict kind %d only %d times", c,
                                             counts[c]);
