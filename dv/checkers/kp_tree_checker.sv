@@ -3,7 +3,8 @@ module kp_tree_checker #(
     parameter NUM_SLOTS = 32,
     parameter NUM_EVAL  = 4,
     parameter SLOT_W    = 5,
-    parameter NUM_FEAT  = 8,
+    parameter NUM_FEAT  = 12,
+    parameter NUM_CH    = 16,
     parameter CLASS_W   = 2,
     // Close to done with at most 16 slots waiting: 180 cycles for 16 closes of
     // a forest with five tests after close, plus 25 for open-event contexts
@@ -26,7 +27,15 @@ module kp_tree_checker #(
     input logic [   NUM_EVAL*SLOT_W-1:0] issue_slot,
     input logic [          NUM_EVAL-1:0] fire_valid,
     input logic [   NUM_EVAL*SLOT_W-1:0] fire_slot,
-    input logic [ NUM_EVAL*NUM_FEAT-1:0] fire_need
+    input logic [ NUM_EVAL*NUM_FEAT-1:0] fire_need,
+    input logic                          active_bank,
+    input logic [                   1:0] bank_held,
+    input logic [            NUM_CH-1:0] fit_host_valid,
+    input logic                          fit_host_write,
+    input logic                          fit_host_clear,
+    input logic                          fit_host_bank,
+    input logic [                   8:0] fit_host_addr,
+    input logic [            NUM_CH-1:0] fit_host_ready
 );
 
   localparam COUNT_W = 10;
@@ -102,27 +111,67 @@ module kp_tree_checker #(
     end
   endgenerate
 
+  // Weight memory port. A write reaches one channel or all of them, and a
+  // walk write all of them; a read one channel.
+  logic fit_host_writing;
+  logic fit_host_reading;
+
+  assign fit_host_writing = (fit_host_valid != '0) && (fit_host_write || fit_host_clear);
+  assign fit_host_reading = (fit_host_valid != '0) && !fit_host_write && !fit_host_clear;
+
+  a_fit_host_shape :
+  assert property (fit_host_valid == '0 || fit_host_valid == '1 || $onehot(fit_host_valid));
+  a_fit_host_one_kind :
+  assert property (!(fit_host_write && fit_host_clear));
+  a_fit_walk_all :
+  assert property (fit_host_valid != '0 && fit_host_clear |-> fit_host_valid == '1);
+  a_fit_read_one :
+  assert property (fit_host_reading |-> $onehot(fit_host_valid));
+
+  // Writes never meet an engine: they go only to a bank that is neither
+  // active nor held, and every channel takes them in their first cycle
+  a_fit_write_free_bank :
+  assert property (fit_host_writing |-> fit_host_bank != active_bank && !bank_held[fit_host_bank]);
+  a_fit_write_taken :
+  assert property (fit_host_writing |-> (fit_host_valid & ~fit_host_ready) == '0);
+
+  // A read is held until its channel is ready
+  a_fit_read_held :
+  assert property (fit_host_reading && (fit_host_valid & fit_host_ready) == '0 |=>
+      fit_host_reading && $stable(
+      {fit_host_valid, fit_host_bank, fit_host_addr}
+  ));
+
 endmodule
 
 bind kp_tree kp_tree_checker #(
     .NUM_SLOTS(NUM_SLOTS),
     .NUM_EVAL (NUM_EVAL),
     .SLOT_W   (SLOT_W),
-    .NUM_FEAT (NUM_FEAT)
+    .NUM_FEAT (NUM_FEAT),
+    .NUM_CH   (NUM_CH)
 ) u_kp_tree_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .slot_close  (slot_close),
-    .slot_cancel (slot_cancel),
-    .slot_release(slot_release),
-    .slot_final  (slot_final),
-    .busy        (busy_reg),
-    .tree_done   (tree_done),
-    .tree_class  (tree_class),
-    .tree_reason (tree_reason),
-    .issue_valid (issue_valid),
-    .issue_slot  (issue_slot),
-    .fire_valid  (fire_valid),
-    .fire_slot   (fire_slot),
-    .fire_need   (fire_need)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .slot_close    (slot_close),
+    .slot_cancel   (slot_cancel),
+    .slot_release  (slot_release),
+    .slot_final    (slot_final),
+    .busy          (busy_reg),
+    .tree_done     (tree_done),
+    .tree_class    (tree_class),
+    .tree_reason   (tree_reason),
+    .issue_valid   (issue_valid),
+    .issue_slot    (issue_slot),
+    .fire_valid    (fire_valid),
+    .fire_slot     (fire_slot),
+    .fire_need     (fire_need),
+    .active_bank   (active_bank),
+    .bank_held     (bank_held),
+    .fit_host_valid(fit_host_valid),
+    .fit_host_write(fit_host_write),
+    .fit_host_clear(fit_host_clear),
+    .fit_host_bank (fit_host_bank),
+    .fit_host_addr (fit_host_addr),
+    .fit_host_ready(fit_host_ready)
 );
