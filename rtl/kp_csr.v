@@ -11,6 +11,7 @@ module kp_csr #(
     parameter ENABLE_WAVE    = 1,
     parameter ENABLE_PSD_MAP = 1,
     parameter ENABLE_COINC   = 1,
+    parameter ENABLE_FIT     = 1,
     parameter TIME_LAG       = 8,
     // Narrower counters only shorten saturation tests
     parameter COUNT_W        = 32
@@ -152,6 +153,8 @@ module kp_csr #(
   localparam [ADDR_W-1:0] BOUNDARY_END = BOUNDARY_BASE + 20'h04000;
   localparam [ADDR_W-1:0] TREE_BASE = `KP_ADDR_TREE;
   localparam [ADDR_W-1:0] TREE_END = TREE_BASE + 20'h03000;
+  localparam [ADDR_W-1:0] FIT_BASE = `KP_ADDR_FIT;
+  localparam [ADDR_W-1:0] FIT_END = FIT_BASE + 20'h20000;
   localparam [ADDR_W-1:0] HIST_WINDOW_BASE = `KP_ADDR_HIST_WINDOW;
 
   // Global register words
@@ -174,7 +177,13 @@ module kp_csr #(
   localparam [15:0] VERSION = 16'd1;
   localparam [7:0] CHANNELS = NUM_CH;
   localparam [31:0] BUILD_VALUE = {
-    VERSION, CHANNELS, 5'd0, ENABLE_COINC != 0, ENABLE_PSD_MAP != 0, ENABLE_WAVE != 0
+    VERSION,
+    CHANNELS,
+    4'd0,
+    ENABLE_FIT != 0,
+    ENABLE_COINC != 0,
+    ENABLE_PSD_MAP != 0,
+    ENABLE_WAVE != 0
   };
 
   reg     [          1:0] state_reg;
@@ -234,7 +243,9 @@ module kp_csr #(
   assign in_global = (s_apb_paddr < GLOBAL_END);
   assign in_channel = (s_apb_paddr >= CHANNEL_BASE) && (s_apb_paddr < CHANNEL_END);
   assign in_dma = (s_apb_paddr >= DMA_BASE) && (s_apb_paddr < DMA_END);
-  assign in_tree = (s_apb_paddr >= TREE_BASE) && (s_apb_paddr < TREE_END);
+  // The fit tables belong to the forest's banks, so the forest answers them
+  assign in_tree = ((s_apb_paddr >= TREE_BASE) && (s_apb_paddr < TREE_END)) ||
+      ((ENABLE_FIT != 0) && (s_apb_paddr >= FIT_BASE) && (s_apb_paddr < FIT_END));
 
   // Offsets 0x20 to 0x3C of each counter page hold our running counters, and
   // the rest of the counter region belongs to the rate unit.
@@ -369,7 +380,9 @@ module kp_csr #(
   );
 
   // Channel pages
-  kp_csr_channel u_channel (
+  kp_csr_channel #(
+      .ENABLE_FIT(ENABLE_FIT)
+  ) u_channel (
       .clk            (clk),
       .rst_n          (rst_n),
       .reg_write      (own_write && (page_reg == PAGE_CHANNEL)),

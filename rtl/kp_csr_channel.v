@@ -5,10 +5,13 @@
 // pending and a channel clears its own bit with ch_cfg_take. Bits that no field
 // names are not stored and read 0. A gate or peak window word with an offset
 // outside -64..1023, or enabled with end < start, is refused and not stored,
-// and so is a CH_RECOVER word with FIT_LOG2 above 4.
+// and so is a CH_RECOVER word with FIT_LOG2 above 4. Without the fit,
+// CH_CTRL.FIT_RECORD is not stored and reads 0.
 `include "kp_defs.vh"
 
-module kp_csr_channel (
+module kp_csr_channel #(
+    parameter ENABLE_FIT = 1
+) (
     input wire clk,
     input wire rst_n,
 
@@ -54,7 +57,8 @@ module kp_csr_channel (
   localparam [FIT_LOG2_W-1:0] FIT_LOG2_MAX = `KP_FIT_LOG2_MAX;
 
   // Stored bits of each shadow word
-  localparam [31:0] MASK_CTRL = 32'h03FF_03F7;
+  localparam [31:0] MASK_FIT_RECORD = (ENABLE_FIT != 0) ? 32'd1 << `KP_CFG_FIT_RECORD : 32'd0;
+  localparam [31:0] MASK_CTRL = 32'h03FF_03F7 | MASK_FIT_RECORD;
   localparam [31:0] MASK_ARM = 32'hCFFF_3FFF;
   localparam [31:0] MASK_CFD = 32'h0000_1F3F;
   localparam [31:0] MASK_TIMING = 32'h07FF_03FF;
