@@ -101,8 +101,8 @@ trig_step_arm.rtl := $(TRIG_RTL)
 # Register file, time base and interrupts
 CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v
 CSR_TB := dv/unit/csr/csr_tb.cpp
-$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 TIME_LAG=8,1)
-$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 TIME_LAG=1,2)
+$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 ENABLE_FIT=1 TIME_LAG=8,1)
+$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 ENABLE_FIT=0 TIME_LAG=1,2)
 $(call add_test,csr_narrow,kp_csr,$(CSR_TB),ENABLE_PSD_MAP=0 TIME_LAG=0 COUNT_W=5,3)
 csr_full.rtl := $(CSR_RTL)
 csr_minimal.rtl := $(CSR_RTL)

@@ -1,11 +1,12 @@
 // Bound checker for kp_csr: unit register ports, interrupt level and time base
 module kp_csr_checker #(
-    parameter ADDR_W   = 20,
-    parameter IRQ_W    = 12,
-    parameter NUM_CH   = 16,
-    parameter TIME_W   = 48,
-    parameter TIME_LAG = 8,
-    parameter UNITS    = 6
+    parameter ADDR_W     = 20,
+    parameter IRQ_W      = 12,
+    parameter NUM_CH     = 16,
+    parameter TIME_W     = 48,
+    parameter TIME_LAG   = 8,
+    parameter UNITS      = 6,
+    parameter ENABLE_FIT = 1
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -81,6 +82,10 @@ module kp_csr_checker #(
   assert property (dma_valid |-> pready == dma_ready && pslverr == (dma_ready && dma_error));
   a_tree_once :
   assert property (tree_valid && tree_ready |=> !tree_valid);
+  // The forest gets its tables, and the fit tables only in a build with the fit
+  a_tree_region :
+  assert property (tree_valid |-> (tree_addr >= 'h10000 && tree_addr < 'h13000) ||
+                   (ENABLE_FIT != 0 && tree_addr >= 'h20000 && tree_addr < 'h40000));
   a_dma_once :
   assert property (dma_valid && dma_ready |=> !dma_valid);
 
@@ -136,12 +141,13 @@ module kp_csr_checker #(
 endmodule
 
 bind kp_csr kp_csr_checker #(
-    .ADDR_W  ($bits(s_apb_paddr)),
-    .IRQ_W   ($bits(irq_set)),
-    .NUM_CH  ($bits(ch_cfg_pending)),
-    .TIME_W  ($bits(time_now)),
-    .TIME_LAG(TIME_LAG),
-    .UNITS   (NUM_UNITS)
+    .ADDR_W    ($bits(s_apb_paddr)),
+    .IRQ_W     ($bits(irq_set)),
+    .NUM_CH    ($bits(ch_cfg_pending)),
+    .TIME_W    ($bits(time_now)),
+    .TIME_LAG  (TIME_LAG),
+    .UNITS     (NUM_UNITS),
+    .ENABLE_FIT(ENABLE_FIT)
 ) u_kp_csr_checker (
     .clk          (clk),
     .rst_n        (rst_n),

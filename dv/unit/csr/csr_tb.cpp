@@ -17,6 +17,9 @@
 #ifndef TB_ENABLE_COINC
 #define TB_ENABLE_COINC 1
 #endif
+#ifndef TB_ENABLE_FIT
+#define TB_ENABLE_FIT 1
+#endif
 #ifndef TB_TIME_LAG
 #define TB_TIME_LAG 8
 #endif
@@ -41,6 +44,7 @@ constexpr uint64_t kMaxCycles = 3000000;
 constexpr uint32_t kGlobalSize = 0x1000u;
 constexpr uint32_t kDmaSize = 0x100u;
 constexpr uint32_t kTreeSize = 0x3000u;
+constexpr uint32_t kFitSize = 0x20000u;
 constexpr uint32_t kCounterSplit = KP_CNT_TRIGGERS;
 constexpr uint32_t kWaveSize = 0x1000u;
 constexpr uint32_t kRateSize = 0x1000u;
@@ -53,7 +57,8 @@ constexpr uint32_t kHistWindowSize = 0x80000u;
 constexpr uint32_t kGateFields = KP_GATE(0xFFF, 0xFFF);
 constexpr std::array<uint32_t, kCfgWords> kCfgFields = {
     KP_CH_CTRL_ENABLE | KP_CH_CTRL_PADDLE | KP_CH_CTRL_CAPTURE | KP_CH_CTRL_BL_LOG2(0xF) |
-        KP_CH_CTRL_TAIL_SEL(3) | KP_CH_CTRL_TAIL_GUARD(0x3FF),
+        KP_CH_CTRL_TAIL_SEL(3) | (TB_ENABLE_FIT ? KP_CH_CTRL_FIT_RECORD : 0u) |
+        KP_CH_CTRL_TAIL_GUARD(0x3FF),
     KP_CH_ARM_THR(0x3FFF) | KP_CH_ARM_FREEZE(0xFFF) | KP_CH_ARM_FREEZE_HALF | KP_CH_ARM_STEP,
     KP_CH_CFD_FRACTION(0x3F) | KP_CH_CFD_DELAY(0x20),
     KP_CH_TIMING_ARM_TMO(0x3FF) | KP_CH_TIMING_HOLDOFF(0x7FF),
@@ -80,7 +85,8 @@ constexpr uint32_t kLaneFields = KP_LANE_STUCK_MASK | KP_LANE_OVR_FAULT | KP_LAN
 constexpr uint32_t kBaselineFields = 0xFFFFFu;
 constexpr uint32_t kBuildValue = (TB_ENABLE_WAVE ? KP_BUILD_WAVE : 0u) |
                                  (TB_ENABLE_PSD_MAP ? KP_BUILD_PSD_MAP : 0u) |
-                                 (TB_ENABLE_COINC ? KP_BUILD_COINC : 0u) | (16u << 8) | (1u << 16);
+                                 (TB_ENABLE_COINC ? KP_BUILD_COINC : 0u) |
+                                 (TB_ENABLE_FIT ? KP_BUILD_FIT : 0u) | (16u << 8) | (1u << 16);
 
 // Spaces answered by kp_csr, then the forwarded ones in port order
 enum class Space { kGlobal, kChannel, kCounter, kTree, kDma, kWave, kRate, kCoinc, kHist, kNone };
@@ -103,6 +109,7 @@ Space space_of(uint32_t addr) {
     return Space::kCounter;
   if (in_range(addr, KP_COUNTER_BASE, kRateSize)) return Space::kRate;
   if (in_range(addr, KP_TREE_BASE, kTreeSize)) return Space::kTree;
+  if (in_range(addr, KP_FIT_BASE, kFitSize)) return TB_ENABLE_FIT ? Space::kTree : Space::kNone;
   if (in_range(addr, KP_WAVE_BASE, kWaveSize)) return TB_ENABLE_WAVE ? Space::kWave : Space::kNone;
   if (in_range(addr, KP_COINC_BASE, kCoincSize))
     return TB_ENABLE_COINC ? Space::kCoinc : Space::kNone;
@@ -760,6 +767,8 @@ class CsrBench {
       case Space::kCounter:
         return KP_COUNTER_ADDR(bench_.below(kChannels), kCounterSplit + 4 * bench_.below(8));
       case Space::kTree:
+        if (TB_ENABLE_FIT && bench_.chance(30))
+          return KP_FIT_BASE + static_cast<uint32_t>(bench_.below(kFitSize / 4)) * 4;
         return KP_TREE_BASE + static_cast<uint32_t>(bench_.below(kTreeSize / 4)) * 4;
       case Space::kDma:
         return KP_DMA_BASE + static_cast<uint32_t>(bench_.below(kDmaSize / 4)) * 4;
@@ -1062,8 +1071,10 @@ class CsrBench {
     access(KP_TIME_CTRL, true, KP_TIME_CTRL_ARM, 0xB);
 
     // Spaces of units left out of this build, and addresses outside every region
-    std::vector<std::array<uint32_t, 2>> unbuilt = {
-        {0x01800, 0x800}, {0x02100, 0xF00}, {0x06000, 0x2000}, {0x13000, 0x6D000}};
+    std::vector<std::array<uint32_t, 2>> unbuilt = {{0x01800, 0x800}, {0x02100, 0xF00},
+                                                    {0x06000, 0x2000}, {0x13000, 0xD000},
+                                                    {0x40000, 0x40000}};
+    if (!TB_ENABLE_FIT) unbuilt.push_back({KP_FIT_BASE, kFitSize});
     if (!TB_ENABLE_WAVE) unbuilt.push_back({KP_WAVE_BASE, kWaveSize});
     if (!TB_ENABLE_COINC) unbuilt.push_back({KP_COINC_BASE, kCoincSize});
     if (!TB_ENABLE_PSD_MAP) unbuilt.push_back({KP_BOUNDARY_BASE, kBoundarySize});
@@ -1394,6 +1405,11 @@ class CsrBench {
       access(KP_TREE_BASE + (1u << bit), bench_.chance(50), static_cast<uint32_t>(bench_.random()));
     }
     access(KP_TREE_BASE + kTreeSize - 4, false, 0);
+    if (TB_ENABLE_FIT) {
+      for (int bit = 2; bit < 17; ++bit)
+        access(KP_FIT_BASE + (1u << bit), bench_.chance(50), static_cast<uint32_t>(bench_.random()));
+      access(KP_FIT_BASE + kFitSize - 4, false, 0);
+    }
     access(KP_DMA_BASE + kDmaSize - 4, true, 0x12345678u);
     access(KP_DMA_PROTOCOL_ERRORS, false, 0);
 
@@ -1418,6 +1434,10 @@ class CsrBench {
     if (TB_ENABLE_PSD_MAP) {
       bounds.push_back(KP_BOUNDARY_BASE);
       bounds.push_back(KP_BOUNDARY_BASE + kBoundarySize - 4);
+    }
+    if (TB_ENABLE_FIT) {
+      bounds.push_back(KP_FIT_BASE);
+      bounds.push_back(KP_FIT_BASE + kFitSize - 4);
     }
     for (uint32_t addr : bounds) {
       const uint64_t before = total_handshakes();
