@@ -391,11 +391,11 @@ module kp_channel #(
           end
         end
 
-        wire shown = slot_fit_on_reg[slot] && slot_started_reg[slot];
+        wire [NUM_FIT_FEAT-1:0] shown = engine_final[slot*NUM_FIT_FEAT+:NUM_FIT_FEAT] &
+            {NUM_FIT_FEAT{slot_started_reg[slot]}};
 
         assign fit_final[slot*NUM_FIT_FEAT+:NUM_FIT_FEAT] = {NUM_FIT_FEAT{slot_busy[slot]}} &
-            (slot_fit_on_reg[slot] ? engine_final[slot*NUM_FIT_FEAT+:NUM_FIT_FEAT] & {NUM_FIT_FEAT{shown}} :
-            {NUM_FIT_FEAT{1'b1}});
+            (slot_fit_on_reg[slot] ? shown : {NUM_FIT_FEAT{1'b1}});
         assign fit_feat[slot*FIT_FEAT_W+:FIT_FEAT_W] = {FIT_FEAT_W{slot_fit_on_reg[slot]}} &
             engine_feat[slot*FIT_FEAT_W+:FIT_FEAT_W];
       end
