@@ -127,6 +127,8 @@ $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
 $(call add_test,channel_commit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,,1)
 channel_commit.rtl := $(CHANNEL_RTL)
+$(call add_test,channel_commit_no_fit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,ENABLE_FIT=0,2)
+channel_commit_no_fit.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_stuck_span,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
 trig_stuck_span.rtl := $(CHANNEL_RTL)
 trig_stuck_span.args := +test=span

@@ -19,8 +19,13 @@ constexpr int kPaddleBit = 1;
 constexpr int kTailSelLsb = 8;
 constexpr int kFitRecordBit = 10;
 // No bank has the fit on here, so the four fit features are final from the
-// trigger like a disabled gate's
+// trigger like a disabled gate's. Without the fit FIT_RECORD reads 0.
 constexpr unsigned kFitFeatures = 0xf00u;
+#if defined(TB_ENABLE_FIT) && TB_ENABLE_FIT == 0
+constexpr bool kFitBuilt = false;
+#else
+constexpr bool kFitBuilt = true;
+#endif
 
 // Features that a set leaves disabled are final from the trigger
 unsigned disabled_features(const kp::ChannelConfig& config) {
@@ -148,7 +153,8 @@ int main(int argc, char** argv) {
                   (want_disabled & 1u) ? "off" : "on");
       bench.check(kp::meta_field(meta, slot, kMetaTailSel, 2) == ((ctrl >> kTailSelLsb) & 3u),
                   "TAIL_SEL of the trigger at sample %" PRId64, want.t);
-      bench.check(kp::meta_field(meta, slot, kMetaFitRecord, 1) == ((ctrl >> kFitRecordBit) & 1u),
+      const uint64_t want_record = kFitBuilt ? (ctrl >> kFitRecordBit) & 1u : 0u;
+      bench.check(kp::meta_field(meta, slot, kMetaFitRecord, 1) == want_record,
                   "FIT_RECORD of the trigger at sample %" PRId64, want.t);
       const unsigned slot_finals = (finals[static_cast<size_t>(cycle + 1)] >> (slot * kNumFeat)) & 0xfffu;
       bench.check(slot_finals == (want_disabled | kFitFeatures), "final bits 0x%03x after the trigger at sample %"
