@@ -491,7 +491,9 @@ Plan fit_plan() {
   }
   for (int rel : {130, 139, 140}) {
     late.cases.push_back({"fit gap " + std::to_string(rel), [=](Canvas& canvas, int64_t t) { canvas.gap(t + rel); },
-                          [=](const Reference& r) { return r.gap == (rel <= 139) && r.result.abstain == (rel > 139); }});
+                          [=](const Reference& r) {
+                            return r.gap == (rel <= 139) && r.result.abstain == (rel > 139);
+                          }});
   }
   // The flat level and the pulse top leave bits 0 to 2 and 4 at 0, and the
   // pulse's fall of 1000 LSB sticks bit 10, so the span is STUCK unless a
@@ -565,8 +567,9 @@ Plan fit_plan() {
     for (int delta = -3; delta <= 3; ++delta) {
       // A swap at the trigger's own edge leaves it the old bank
       const int bank = delta < 0 ? 1 - from : from;
-      Case c{"swap to bank " + std::to_string(1 - from) + " at edge t + 1 + " + std::to_string(delta), small_at(120, 3),
-             [=](const Reference& r) {
+      const std::string label = "swap to bank " + std::to_string(1 - from) + " at edge t + 1 + " +
+                                std::to_string(delta);
+      Case c{label, small_at(120, 3), [=](const Reference& r) {
                return r.bank == bank && r.result.pu_in == (bank == 0) && r.eclose == (bank == 0 ? 163 : 99);
              }};
       c.swaps = true;
