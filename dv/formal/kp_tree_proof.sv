@@ -71,11 +71,16 @@ module kp_tree_proof #(
         wire [`KP_NODE_CHILD_W-1:0] child_false = word[`KP_NODE_FALSE_LSB+:`KP_NODE_CHILD_W];
         wire [1:0] kind_true = child_true[`KP_NODE_CHILD_W-1-:2];
         wire [1:0] kind_false = child_false[`KP_NODE_CHILD_W-1-:2];
+        wire [`KP_FEAT_IDX_W-1:0] x_index = {word[`KP_NODE_X3], word[`KP_NODE_X_LSB+:3]};
+        wire [`KP_FEAT_IDX_W-1:0] y_index = {word[`KP_NODE_Y3], word[`KP_NODE_Y_LSB+:3]};
         always @(*) begin
           assume (node_type != 2'd3);
           assume (kind_true != 2'd3);
           assume (kind_false != 2'd3);
-          assume (word[55:52] == 4'd0);
+          // Tests name features up to 11, Y only for RATIO; the reserved
+          // bits and a LEAF word's indices stay free
+          if (node_type != `KP_NODE_LEAF) assume (x_index < NUM_FEAT);
+          if (node_type == `KP_NODE_RATIO) assume (y_index < NUM_FEAT);
           if (kind_true == `KP_CHILD_NODE) begin
             assume (node == 0);
             assume (child_true[7:0] > node);

@@ -21,6 +21,10 @@ function automatic [`KP_WALK_W-1:0] kp_tree_walk(
     input [`KP_TREE_NODES*`KP_NODE_W-1:0] tree, input [`KP_SLOT_FEAT_W-1:0] features);
   reg [`KP_NODE_W-1:0] word;
   reg [1:0] node_type;
+  reg [`KP_FEAT_IDX_W-1:0] x_index;
+  reg [`KP_FEAT_IDX_W-1:0] y_index;
+  // Indices past the last feature read 0; only a LEAF word may hold one
+  reg [(1<<`KP_FEAT_IDX_W)*`KP_FEAT_W-1:0] all_features;
   reg [`KP_NODE_CHILD_W-1:0] child;
   reg signed [`KP_FEAT_W-1:0] x;
   reg signed [`KP_FEAT_W-1:0] y;
@@ -40,12 +44,15 @@ function automatic [`KP_WALK_W-1:0] kp_tree_walk(
     reject = 1'b0;
     fault = 1'b0;
     score = 0;
+    all_features = {{((1 << `KP_FEAT_IDX_W) * `KP_FEAT_W - `KP_SLOT_FEAT_W) {1'b0}}, features};
     for (step = 0; step < `KP_WALK_STEPS; step = step + 1) begin
       if (!ended) begin
         word = tree[node*`KP_NODE_W+:`KP_NODE_W];
         node_type = word[`KP_NODE_TYPE_LSB+:2];
-        x = features[word[`KP_NODE_X_LSB+:`KP_FEAT_IDX_W]*`KP_FEAT_W+:`KP_FEAT_W];
-        y = features[word[`KP_NODE_Y_LSB+:`KP_FEAT_IDX_W]*`KP_FEAT_W+:`KP_FEAT_W];
+        x_index = {word[`KP_NODE_X3], word[`KP_NODE_X_LSB+:`KP_FEAT_IDX_W-1]};
+        y_index = {word[`KP_NODE_Y3], word[`KP_NODE_Y_LSB+:`KP_FEAT_IDX_W-1]};
+        x = all_features[x_index*`KP_FEAT_W+:`KP_FEAT_W];
+        y = all_features[y_index*`KP_FEAT_W+:`KP_FEAT_W];
         visits = visits + 1'b1;
         if (node_type == `KP_NODE_LEAF) begin
           child = word[`KP_NODE_TRUE_LSB+:`KP_NODE_CHILD_W];
