@@ -193,7 +193,7 @@ module kp_tree_fit #(
 
   assign weight_rdata = rdata_reg;
 
-  assign fit_host_valid = walk_reg || (write_reg && access_all) ? {NUM_CH{1'b1}} :
+  assign fit_host_valid = (walk_reg || (write_reg && access_all)) ? {NUM_CH{1'b1}} :
       channel_select & {NUM_CH{write_reg | weight_read}};
   assign fit_host_write = write_reg;
   assign fit_host_clear = walk_reg;
