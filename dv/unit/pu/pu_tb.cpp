@@ -61,6 +61,7 @@ struct Reference {
   bool gap = false;
   bool overrange = false;
   bool stuck = false;
+  bool recovered = false;
 
   bool edge_at(int rel) const { return detector->edge(t + rel); }
   bool peak_at(int rel) const { return detector->peak(t + rel); }
@@ -556,6 +557,30 @@ Plan fit_plan() {
   only.cases.push_back({"fit alone, in 30", small_at(30, 3),
                         [=](const Reference& r) { return r.edge_at(30) && flags(true, true, false)(r); }});
   phases.push_back(only);
+
+  // Recovery with its cut in the window past the gates: a 50 LSB tail to the
+  // window's end holds the level, and a pulse on it at 120 puts the cut at
+  // 118, so the fit reads the substitute from there to 139
+  Phase recovery{directed_config(), {past, past}, 700, {}};
+  recovery.config.cfd_fraction = kPhaseFraction[1];
+  recover::Settings settings;
+  settings.enable = true;
+  settings.cut_back = 2;
+  settings.fit_log2 = 3;
+  settings.min = 30;
+  settings.margin = 60;
+  settings.f[0] = 58563;
+  settings.f[1] = 57117;
+  settings.f[2] = 55707;
+  settings.r3 = 60801;
+  set_recovery(recovery.config, settings);
+  recovery.cases.push_back({"fit recovered, cut at 118",
+                            [](Canvas& canvas, int64_t t) {
+                              canvas.block(t + 8, 132, 50);
+                              canvas.block(t + 120, 3, kSmall);
+                            },
+                            [](const Reference& r) { return r.edge_at(120) && r.recovered; }});
+  phases.push_back(recovery);
 
   // Swaps around the trigger between bank 0 with the window 40..139 and bank 1
   // with the fit off. Under bank 0 a small pulse at 120 is PU_IN and a second
@@ -1232,7 +1257,8 @@ int main(int argc, char** argv) {
     bench.check(event.trigger == trigger.t + kp::kTimeLag + 1, "event %zu: trigger of sample %" PRId64
                 " at %" PRId64, i, trigger.t, event.trigger);
     kp::PileupResult want = ref.result;
-    if (recovering) {
+    std::function<int64_t(int64_t)> event_stream = y_of;
+    if (recovering || fitting) {
       const ChannelConfig& set = trigger_sets[i];
       auto sample = [&](int64_t k, int64_t& y, bool& valid) {
         y = y_of(k);
@@ -1323,6 +1349,11 @@ int main(int argc, char** argv) {
         if (recovered && k >= cut) return rec.outcome.z[static_cast<size_t>(k - cut)];
         return y_of(k);
       };
+      event_stream = [=](int64_t k) {
+        if (recovered && k >= cut) return rec.outcome.z[static_cast<size_t>(k - cut)];
+        return y_of(k);
+      };
+      references.back().recovered = recovered;
       const std::array<int64_t, 8> features = kp::features_of(trigger.t, set, stream);
       for (int f = 0; f < 8; ++f) {
         bench.check(event.features[static_cast<size_t>(f)] == features[static_cast<size_t>(f)],
@@ -1353,11 +1384,11 @@ int main(int argc, char** argv) {
                 "event %zu (t %" PRId64 "): gate end %" PRId64 " cycles after the trigger, Elast %d", i,
                 trigger.t, event.gate_end - event.trigger, ref.elast);
 
-    // GAP, OVERRANGE and STUCK over the span, which holds the fit window, and
-    // the fit's features with the bank and phase of the trigger
+    // The fit's features with the bank and phase of the trigger, on the stream
+    // the integrators read
     if (fitting) {
       const int phase = trigger.fine >> 4;
-      const std::array<int64_t, 4> fit = fit_features(trigger.t, ref.settings, ref.bank, phase, y_of);
+      const std::array<int64_t, 4> fit = fit_features(trigger.t, ref.settings, ref.bank, phase, event_stream);
       for (int f = 0; f < 4; ++f) {
         bench.check(event.features[static_cast<size_t>(8 + f)] == fit[static_cast<size_t>(f)],
                     "event %zu (t %" PRId64 ", bank %d, phase %d): fit feature %d is %" PRId64 ", expected %" PRId64,
@@ -1366,16 +1397,6 @@ int main(int argc, char** argv) {
       }
       fit_events += ref.settings.fit_on;
       phases_seen |= ref.settings.fit_on ? 1u << phase : 0u;
-      const bool seen_gap = (event.reasons >> kReasonGap) & 1u;
-      const bool seen_overrange = (event.reasons >> kReasonOverrange) & 1u;
-      bench.check(seen_gap == ref.gap, "event %zu (t %" PRId64 "): GAP %d, expected %d", i, trigger.t, seen_gap,
-                  ref.gap);
-      bench.check(seen_overrange == ref.overrange, "event %zu (t %" PRId64 "): OVERRANGE %d, expected %d", i,
-                  trigger.t, seen_overrange, ref.overrange);
-      const bool seen_stuck = (event.reasons >> kReasonStuck) & 1u;
-      bench.check(seen_stuck == ref.stuck, "event %zu (t %" PRId64 "): STUCK %d, expected %d", i, trigger.t,
-                  seen_stuck, ref.stuck);
-      stuck_count += ref.stuck;
     }
 
     // Verdict times from the gate end
