@@ -71,7 +71,7 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB_DIR)/,$(SYNTH_CELL_LIBS) $(addsuffix .lib,$
 SYNTH_DIR = $(BUILD_DIR)/synth/$(1)$(if $(filter-out kp_top,$(TOP)),_$(TOP))$(UNIT_SUFFIX)
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_GOAL ?= balanced
-SYNTH_EFFORT ?= 2
+SYNTH_EFFORT ?= 3
 SYNTH_AIM ?= 0.9
 SYNTH_SDC ?= syn/synth.sdc
 
