@@ -48,7 +48,7 @@ SIM_TESTS += rob_burst rob_small
 
 # Decision forest
 TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_eval.v \
-    rtl/kp_tree.v
+    rtl/kp_tree_fit.v rtl/kp_tree.v
 TREE_MODEL := dv/model/kp_forest.cpp
 $(call add_test,tree_load,kp_tree,dv/unit/tree/tree_load_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_wake,kp_tree,dv/unit/tree/tree_wake_tb.cpp $(TREE_MODEL),,1)
@@ -57,6 +57,8 @@ $(call add_test,tree_latency,kp_tree,dv/unit/tree/tree_latency_tb.cpp $(TREE_MOD
 $(call add_test,tree_rate,kp_tree,dv/unit/tree/tree_rate_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_random,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_random_seed2,kp_tree,dv/unit/tree/tree_random_tb.cpp $(TREE_MODEL),,2)
+$(call add_test,tree_fit,kp_tree,dv/unit/tree/tree_fit_tb.cpp $(TREE_MODEL),ENABLE_FIT=1,1)
+$(call add_test,tree_fit_off,kp_tree,dv/unit/tree/tree_fit_tb.cpp $(TREE_MODEL),ENABLE_FIT=0,1)
 tree_load.rtl := $(TREE_RTL)
 tree_wake.rtl := $(TREE_RTL)
 tree_overrun.rtl := $(TREE_RTL)
@@ -64,6 +66,8 @@ tree_latency.rtl := $(TREE_RTL)
 tree_rate.rtl := $(TREE_RTL)
 tree_random.rtl := $(TREE_RTL)
 tree_random_seed2.rtl := $(TREE_RTL)
+tree_fit.rtl := $(TREE_RTL)
+tree_fit_off.rtl := $(TREE_RTL)
 SIM_TESTS += tree_load tree_wake
 
 # Channel conditioning and baseline restorer
@@ -97,8 +101,8 @@ trig_step_arm.rtl := $(TRIG_RTL)
 # Register file, time base and interrupts
 CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v
 CSR_TB := dv/unit/csr/csr_tb.cpp
-$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 TIME_LAG=8,1)
-$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 TIME_LAG=1,2)
+$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 ENABLE_FIT=1 TIME_LAG=8,1)
+$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 ENABLE_FIT=0 TIME_LAG=1,2)
 $(call add_test,csr_narrow,kp_csr,$(CSR_TB),ENABLE_PSD_MAP=0 TIME_LAG=0 COUNT_W=5,3)
 csr_full.rtl := $(CSR_RTL)
 csr_minimal.rtl := $(CSR_RTL)
@@ -120,12 +124,15 @@ SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
-    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_channel.v
+    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit_mac.v rtl/kp_fit.v \
+    rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
 $(call add_test,channel_commit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,,1)
 channel_commit.rtl := $(CHANNEL_RTL)
+$(call add_test,channel_commit_no_fit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,ENABLE_FIT=0,2)
+channel_commit_no_fit.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_stuck_span,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
 trig_stuck_span.rtl := $(CHANNEL_RTL)
 trig_stuck_span.args := +test=span
@@ -157,6 +164,9 @@ pu_noise.args := +profile=noise
 $(call add_test,pu_recover,kp_channel,$(PU_TB),,1)
 pu_recover.rtl := $(CHANNEL_RTL)
 pu_recover.args := +profile=recover
+$(call add_test,pu_fit,kp_channel,$(PU_TB),,1)
+pu_fit.rtl := $(CHANNEL_RTL)
+pu_fit.args := +profile=fit
 SIM_TESTS += pu_windows pu_noise
 SIM_TESTS += trig_events fe_freeze channel_random
 
