@@ -10,14 +10,14 @@ struct TreeResult {
     bool table_fault = false;
     int score = 0;
     int tests = 0;
-    uint8_t needed = 0;
+    uint16_t needed = 0;
 };
 
 unsigned field(uint64_t word, int lsb, int width) {
     return static_cast<unsigned>((word >> lsb) & ((uint64_t{1} << width) - 1));
 }
 
-TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
+TreeResult walk_tree(const uint64_t* nodes, const int32_t features[kNumFeatures]) {
     TreeResult result;
     int index = 0;
 
@@ -25,19 +25,23 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
     for (int visited = 1;; visited++) {
         const uint64_t word = nodes[index];
         const unsigned type = field(word, 62, 2);
-        const unsigned x = field(word, 59, 3);
-        const unsigned y = field(word, 56, 3);
+        const int x = node_x(word);
+        const int y = node_y(word);
         bool taken = true;
 
-        // Test
+        // Test; loading refuses an index above 11, so only a unit test names one
         if (type == kThreshold || type == kRatio) {
             result.tests++;
-            result.needed |= uint8_t(1u << x);
+            if (x >= kNumFeatures || (type == kRatio && y >= kNumFeatures)) {
+                result.reject = true;
+                return result;
+            }
+            result.needed |= uint16_t(1u << x);
 
             if (type == kThreshold) {
                 taken = features[x] >= static_cast<int32_t>(field(word, 0, 32));
             } else {
-                result.needed |= uint8_t(1u << y);
+                result.needed |= uint16_t(1u << y);
                 if (features[y] <= 0) {
                     result.reject = true;
                     return result;
@@ -84,7 +88,7 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[8]) {
 
 }  // namespace
 
-ForestResult forest_eval(const ForestBank& bank, const int32_t features[8]) {
+ForestResult forest_eval(const ForestBank& bank, const int32_t features[kNumFeatures]) {
     ForestResult result{};
     const int trees = bank.trees < 0 ? 0 : (bank.trees > kNumTrees ? kNumTrees : bank.trees);
 
@@ -109,6 +113,10 @@ ForestResult forest_eval(const ForestBank& bank, const int32_t features[8]) {
     return result;
 }
 
+int node_x(uint64_t word) { return int(field(word, 55, 1) << 3 | field(word, 59, 3)); }
+
+int node_y(uint64_t word) { return int(field(word, 54, 1) << 3 | field(word, 56, 3)); }
+
 uint16_t child_node(int index) { return uint16_t(kChildNode << 8 | (index & 0x1F)); }
 
 uint16_t child_leaf(int score) { return uint16_t(kChildLeaf << 8 | (score & 0xFF)); }
@@ -116,13 +124,13 @@ uint16_t child_leaf(int score) { return uint16_t(kChildLeaf << 8 | (score & 0xFF
 uint16_t child_reject() { return uint16_t(kChildReject << 8); }
 
 uint64_t node_threshold(int x, int32_t threshold, uint16_t if_true, uint16_t if_false) {
-    return uint64_t(kThreshold) << 62 | uint64_t(x & 7) << 59 | uint64_t(if_true & 0x3FF) << 42 |
+    return uint64_t(kThreshold) << 62 | uint64_t(x & 7) << 59 | uint64_t(x >> 3 & 1) << 55 | uint64_t(if_true & 0x3FF) << 42 |
            uint64_t(if_false & 0x3FF) << 32 | uint32_t(threshold);
 }
 
 uint64_t node_ratio(int x, int y, uint16_t a, uint16_t b, uint16_t if_true, uint16_t if_false) {
-    return uint64_t(kRatio) << 62 | uint64_t(x & 7) << 59 | uint64_t(y & 7) << 56 |
-           uint64_t(if_true & 0x3FF) << 42 | uint64_t(if_false & 0x3FF) << 32 | uint64_t(a) << 16 | b;
+    return uint64_t(kRatio) << 62 | uint64_t(x & 7) << 59 | uint64_t(y & 7) << 56 | uint64_t(x >> 3 & 1) << 55 |
+           uint64_t(y >> 3 & 1) << 54 | uint64_t(if_true & 0x3FF) << 42 | uint64_t(if_false & 0x3FF) << 32 | uint64_t(a) << 16 | b;
 }
 
 uint64_t node_leaf(uint16_t child) {

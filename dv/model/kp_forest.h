@@ -8,7 +8,7 @@ namespace kp {
 constexpr int kNumTrees = 8;
 constexpr int kTreeNodes = 31;
 constexpr int kMaxTests = 5;
-constexpr int kNumFeatures = 8;
+constexpr int kNumFeatures = 12;
 
 enum Class { kGamma = 0, kNeutron = 1, kAmbiguous = 2, kReject = 3 };
 
@@ -30,10 +30,14 @@ struct ForestResult {
     int table_fault_trees;
     int score_sum;
     int tests[8];
-    uint8_t needed[8];
+    uint16_t needed[8];
 };
 
-ForestResult forest_eval(const ForestBank& bank, const int32_t features[8]);
+ForestResult forest_eval(const ForestBank& bank, const int32_t features[kNumFeatures]);
+
+// X and Y of a node word, four bits each
+int node_x(uint64_t word);
+int node_y(uint64_t word);
 
 // Node word assembly
 uint16_t child_node(int index);

@@ -9,6 +9,8 @@ using namespace kp;
 
 namespace {
 
+constexpr int kFitB = 9, kFitEnergy = 10, kFitResidual = 11;
+
 ForestBank empty_bank(int trees, int neutron_thr, int gamma_thr) {
     ForestBank bank;
     std::memset(&bank, 0, sizeof bank);
@@ -27,7 +29,7 @@ void shape_tree(uint64_t* nodes) {
 void single_leaf() {
     ForestBank bank = empty_bank(1, 5, -5);
     bank.node[0][0] = node_leaf(child_leaf(5));
-    const int32_t features[8] = {};
+    const int32_t features[kNumFeatures] = {};
     ForestResult r = forest_eval(bank, features);
     expect(r.cls == kNeutron && r.score_sum == 5, "single_leaf", "class or sum");
     expect(r.tests[0] == 0 && r.needed[0] == 0, "single_leaf", "a leaf root takes no test");
@@ -38,7 +40,7 @@ void ratio_path() {
     shape_tree(bank.node[0]);
 
     // 4*600 = 2400 >= 2000
-    int32_t features[8] = {2000, 0, 600};
+    int32_t features[kNumFeatures] = {2000, 0, 600};
     ForestResult r = forest_eval(bank, features);
     expect(r.cls == kNeutron && r.score_sum == 10, "ratio_path", "neutron branch");
     expect(r.tests[0] == 2 && r.needed[0] == 0x05, "ratio_path", "tests or needed mask");
@@ -65,7 +67,7 @@ void nonpositive_denominator() {
     ForestBank bank = empty_bank(2, 1, -1);
     bank.node[0][0] = node_leaf(child_leaf(20));
     bank.node[1][0] = node_ratio(3, 0, 1, 1, child_leaf(1), child_leaf(1));
-    int32_t features[8] = {0, 0, 0, 50};
+    int32_t features[kNumFeatures] = {0, 0, 0, 50};
     ForestResult r = forest_eval(bank, features);
     expect(r.cls == kReject && r.forest_reject && !r.table_fault, "nonpositive_denominator", "zero total");
     expect(r.needed[1] == 0x09, "nonpositive_denominator", "needed mask");
@@ -86,7 +88,7 @@ void depth_limit() {
     for (int i = 0; i < 4; i++)
         bank.node[0][i] = node_threshold(5, i, child_node(i + 1), child_leaf(-1));
     bank.node[0][4] = node_threshold(5, 4, child_leaf(7), child_leaf(-1));
-    int32_t features[8] = {0, 0, 0, 0, 0, 100};
+    int32_t features[kNumFeatures] = {0, 0, 0, 0, 0, 100};
     ForestResult r = forest_eval(bank, features);
     expect(r.cls == kNeutron && r.tests[0] == 5 && !r.table_fault, "depth_limit", "five tests");
 
@@ -122,7 +124,7 @@ void wide_products() {
     // 65535 * (2^31 - 1) needs 48 bits; equal products take the true child
     ForestBank bank = empty_bank(1, 1, -1);
     bank.node[0][0] = node_ratio(1, 0, 0xFFFF, 0xFFFF, child_leaf(2), child_leaf(-2));
-    int32_t features[8] = {INT32_MAX, INT32_MAX};
+    int32_t features[kNumFeatures] = {INT32_MAX, INT32_MAX};
     ForestResult r = forest_eval(bank, features);
     expect(r.cls == kNeutron, "wide_products", "equal products");
 
@@ -146,7 +148,7 @@ void eight_trees() {
     ForestBank bank = empty_bank(8, 40, -40);
     for (int t = 0; t < 8; t++)
         shape_tree(bank.node[t]);
-    int32_t features[8] = {2000, 0, 600};
+    int32_t features[kNumFeatures] = {2000, 0, 600};
     ForestResult r = forest_eval(bank, features);
     expect(r.cls == kNeutron && r.score_sum == 80, "eight_trees", "sum of eight leaves");
 
@@ -161,6 +163,38 @@ void eight_trees() {
     expect(r.cls == kNeutron && r.score_sum == 70 && r.tests[7] == 0, "eight_trees", "tree count");
 }
 
+// Residual against energy, the fit's reject test: 16*FIT_RESIDUAL >= FIT_ENERGY is a reject. The
+// indices 10 and 11 put bit 3 of X and Y in bits 55 and 54.
+void fit_features() {
+    ForestBank bank = empty_bank(1, 4, -4);
+    bank.node[0][0] = node_ratio(kFitResidual, kFitEnergy, 16, 1, child_reject(), child_node(1));
+    bank.node[0][1] = node_threshold(kFitB, 500, child_leaf(5), child_leaf(-5));
+    expect(bank.node[0][0] >> 54 == (uint64_t(kRatio) << 8 | 3u << 5 | 2u << 2 | 3u), "fit_features",
+           "X and Y of 11 and 10 in bits 61 to 54");
+    expect(node_x(bank.node[0][0]) == 11 && node_y(bank.node[0][0]) == 10 && node_x(bank.node[0][1]) == 9,
+           "fit_features", "indices read back");
+
+    int32_t features[kNumFeatures] = {};
+    features[kFitB] = 500;
+    features[kFitEnergy] = 1600;
+    features[kFitResidual] = 99;
+    ForestResult r = forest_eval(bank, features);
+    expect(r.cls == kNeutron && r.tests[0] == 2 && r.needed[0] == 0xE00, "fit_features", "in the plane, neutron side");
+    features[kFitResidual] = 100;
+    r = forest_eval(bank, features);
+    expect(r.cls == kReject && r.forest_reject && r.needed[0] == 0xC00, "fit_features", "residual reject");
+
+    // Features 8 to 11 read 0 without the fit, so the RATIO node sees Y = 0 and rejects
+    features[kFitEnergy] = features[kFitResidual] = features[kFitB] = 0;
+    r = forest_eval(bank, features);
+    expect(r.cls == kReject && r.tests[0] == 1, "fit_features", "no fit: Y of 0 rejects");
+
+    // An index above 11 cannot be loaded, and the model rejects it
+    bank.node[0][0] = node_threshold(12, 0, child_leaf(5), child_leaf(5));
+    r = forest_eval(bank, features);
+    expect(r.cls == kReject, "fit_features", "index 12 rejects");
+}
+
 }  // namespace
 
 int main() {
@@ -170,5 +204,6 @@ int main() {
     depth_limit();
     wide_products();
     eight_trees();
+    fit_features();
     return hand_verdict("forest_model");
 }
