@@ -24,6 +24,8 @@ int64_t floor_shift(int64_t value, int shift) {
     return value >= 0 ? value >> shift : -((-value + (int64_t{1} << shift) - 1) >> shift);
 }
 
+int32_t clamp32(int64_t value) { return int32_t(std::clamp<int64_t>(value, INT32_MIN, INT32_MAX)); }
+
 }  // namespace
 
 // Configuration
@@ -70,7 +72,18 @@ ChannelConfig ChannelConfig::decode(const uint32_t words[kConfigWords]) {
     config.decay3 = bits(words[19], 16, 16);
     config.check_margin = int(bits(words[20], 0, 14));
     config.decay32 = bits(words[20], 16, 16);
+    config.fit_record = (words[0] >> kFitRecordBit) & 1;
     return config;
+}
+
+FitSetting FitSetting::decode(uint32_t word) {
+    return FitSetting{(word >> 31) != 0, sign_extend(word, 12), int(bits(word, 16, 8))};
+}
+
+bool FitSetting::accepted(uint32_t word) {
+    const FitSetting fit = decode(word);
+    if (fit.start < -64 || fit.start > 1023 || fit.length > kFitEntries) return false;
+    return !fit.on || (fit.length > 0 && fit.end() <= 1023);
 }
 
 // Offsets in -64..1023, and an enabled window must not end before it starts
@@ -85,12 +98,38 @@ int ChannelConfig::close_offset() const {
     for (const Gate& g : gate)
         if (g.enabled()) end = std::max(end, g.end);
     if (peak.enabled()) end = std::max(end, peak.end);
+    if (fit.on) end = std::max(end, fit.end() + kFitCloseLag);
     return end == INT_MIN ? 0 : end;
 }
 
-int ChannelConfig::span_length() const {
+int ChannelConfig::end_offset() const {
+    const bool any = last_gate_end() != INT_MIN || peak.enabled() || fit.on;
+    return any ? close_offset() : -64;
+}
+
+// Without the fit Elast is Eclose; with it the window's end counts without the 24 samples
+int ChannelConfig::last_offset() const {
+    if (!fit.on) return close_offset();
+    int end = fit.end();
+    for (const Gate& g : gate)
+        if (g.enabled()) end = std::max(end, g.end);
+    if (peak.enabled()) end = std::max(end, peak.end);
+    return end;
+}
+
+int ChannelConfig::span_first() const {
+    const int start = first_gate_start();
+    return fit.on ? std::min(start, fit.start) : start;
+}
+
+int ChannelConfig::span_last() const {
     const int end = last_gate_end();
-    return end == INT_MIN ? 0 : end - first_gate_start() + 1;
+    return fit.on ? std::max(end, fit.end()) : end;
+}
+
+int ChannelConfig::span_length() const {
+    const int end = span_last();
+    return end == INT_MIN ? 0 : end - span_first() + 1;
 }
 
 int ChannelConfig::last_gate_end() const {
@@ -139,22 +178,51 @@ std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3]
     return z;
 }
 
+// Template fit
+
+FitResult fit_window(const int32_t* samples, const uint32_t* words, int length) {
+    FitResult fit;
+    for (int i = 0; i < length; i++) {
+        const int64_t y = samples[i];
+        fit.c1 += y * int16_t(words[i] & 0xFFFF);
+        fit.c2 += y * int16_t(words[i] >> 16);
+        fit.energy += y * y;
+    }
+
+    // One shift for both sums, so that each fits 26 bits
+    auto fits = [](int64_t value) { return value >= -(int64_t{1} << 25) && value < (int64_t{1} << 25); };
+    while (!fits(floor_shift(fit.c1, fit.shift)) || !fits(floor_shift(fit.c2, fit.shift)))
+        fit.shift++;
+    const __int128 c1 = floor_shift(fit.c1, fit.shift);
+    const __int128 c2 = floor_shift(fit.c2, fit.shift);
+    const __int128 projected = ((c1 * c1 + c2 * c2) << (2 * fit.shift)) >> 30;
+    fit.residual = int64_t(__int128(fit.energy) - projected);
+
+    fit.feature[0] = clamp32(floor_shift(fit.c1, 8));
+    fit.feature[1] = clamp32(floor_shift(fit.c2, 8));
+    fit.feature[2] = clamp32(fit.energy >> 16);
+    fit.feature[3] = clamp32(floor_shift(fit.residual, 16));
+    return fit;
+}
+
 // Record
 
 void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
-    const int32_t tail = feature[2 + std::min(tail_sel, 2)];
+    const int32_t short_field = fit_record ? feature[8] : feature[1];
+    const int32_t tail = fit_record ? feature[9] : feature[2 + std::min(tail_sel, 2)];
     const uint64_t stamp = timestamp & ((uint64_t{1} << 48) - 1);
     record[0] = uint32_t(stamp);
     record[1] = uint32_t(stamp >> 32) | uint32_t(fine & 0x3F) << 16 | uint32_t(channel & 0xF) << 22 |
                 uint32_t(cls & 3) << 26 | uint32_t(bank & 1) << 28 | uint32_t(captured) << 29 |
                 uint32_t(veto) << 30 | uint32_t(pu_post) << 31;
     record[2] = uint32_t(feature[0]);
-    record[3] = uint32_t(feature[1]);
+    record[3] = uint32_t(short_field);
     record[4] = uint32_t(tail);
     record[5] = (uint32_t(feature[5]) & 0x1FFFFF) | (uint32_t(feature[6]) & 0x7FF) << 21;
     record[6] = (uint32_t(feature[7]) & 0x7FF) | uint32_t(mult & 0x1F) << 11 | uint32_t(reasons & 0xFFF) << 16 |
                 (uint32_t(shift) & 0xF) << 28;
-    record[7] = (uint32_t(shift) >> 4 & 0xFFF) | uint32_t(recovered()) << 12 | (sequence & 0xFFFF) << 16;
+    record[7] = (uint32_t(shift) >> 4 & 0xFFF) | uint32_t(recovered()) << 12 | uint32_t(fit_record) << 13 |
+                (sequence & 0xFFFF) << 16;
 }
 
 // Channel
@@ -250,7 +318,7 @@ void ChannelModel::lane_detectors(int64_t n, const LaneSample& lane, bool over) 
 }
 
 // Change of B over its last eight updates in effect at index t, scaled to the span
-bool ChannelModel::drift_slope_exceeded(int64_t t) const {
+bool ChannelModel::drift_slope_exceeded(int64_t t, const ChannelConfig& latched) const {
     if (config.drift_slope == 0) return false;
     int last = -1;
     for (int i = 0; i < int(updates_.size()); i++)
@@ -258,7 +326,7 @@ bool ChannelModel::drift_slope_exceeded(int64_t t) const {
     const int count = update_count_ - (int(updates_.size()) - 1 - last);
     if (count < 8 || last < 8) return false;
     const int64_t change = std::llabs(int64_t(updates_[size_t(last)].second) - updates_[size_t(last - 8)].second);
-    const int64_t scaled = change * config.span_length() >> (config.window_log2() + 3);
+    const int64_t scaled = change * latched.span_length() >> (config.window_log2() + 3);
     return scaled > config.drift_slope;
 }
 
@@ -297,8 +365,8 @@ bool ChannelModel::slot_free(int64_t n, bool& uncertain) const {
     return false;
 }
 
-void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_bank,
-                        const ForestBank* const banks[2], uint64_t previous_time, std::vector<Event>& done) {
+void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_bank, const BankView banks[2],
+                        uint64_t previous_time, std::vector<Event>& done) {
     // Commit at the first index outside any event
     bool inside = armed_ || n <= event_end_;
     const bool trigger_travels = n >= last_t_ + 2 && n <= last_t_ + 8;
@@ -379,6 +447,14 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
             }
         if (free_slot == nullptr) free_slot = &slot[0];
 
+        // The fit window comes with the bank the trigger latches, and only from a valid bank
+        const BankView& bank = banks[active_bank];
+        ChannelConfig latched = config;
+        if (build_.fit && bank.valid && bank.fit != nullptr) {
+            const FitSetting fit = FitSetting::decode(bank.fit->setting);
+            if (fit.on) latched.fit = fit;
+        }
+
         Event event;
         event.channel = channel_;
         event.arm = arm_index_;
@@ -386,14 +462,17 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.trigger_edge = n;
         event.t = n - 1;
         event.timestamp = previous_time;
-        event.close = event.t + config.close_offset();
+        event.close = event.t + latched.close_offset();
         event.bank = active_bank;
         event.tail_sel = config.tail_sel;
+        event.fit_record = config.fit_record;
+        event.fit = latched.fit;
+        event.last_offset = latched.last_offset();
         // Drift is judged on the B in effect for the trigger index t + 1
         event.baseline = baseline;
         const int32_t reference = config.bl_ref_capture ? captured_baseline_ : config.bl_ref;
         event.drift_distance = config.drift_dist != 0 && std::llabs(int64_t(baseline) - reference) > config.drift_dist;
-        event.drift_slope = drift_slope_exceeded(n);
+        event.drift_slope = drift_slope_exceeded(n, latched);
         for (int bit = 0; bit <= 12; bit++)
             if (status_first_[bit] <= n) event.reasons |= 1u << kStuck;
         const int64_t s0 = cfd(event.t);
@@ -408,15 +487,24 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
             if (j >= 0) event.frozen_before_arm |= at(j).busy;
         const int late = std::max({kShiftSamples + kShiftGuard, config.pu_post,
                                    build_.stuck_hold && config.noise_bits ? kHoldWindow - 1 : 0});
-        const int late_end = config.last_gate_end() == INT_MIN ? 0 : config.last_gate_end() + late;
-        open_.push_back(Open{event, config, false, event.t + std::max(config.close_offset(), late_end)});
+        const int late_end = latched.span_last() == INT_MIN ? 0 : latched.span_last() + late;
+        open_.push_back(Open{event, latched, false, event.t + std::max(latched.close_offset(), late_end), {}});
+
+        // Weights of the event's phase, which cannot change while the slot holds the bank
+        if (latched.fit.on) {
+            const int phase = event.fine >> 4;
+            std::vector<uint32_t>& weights = open_.back().weights;
+            for (int i = 0; i < latched.fit.length; i++) {
+                weights.push_back(bank.fit->weight[phase][i]);
+                open_.back().event.fit_unknown |= !bank.fit->known[phase][i];
+            }
+        }
 
         free_slot->used = true;
         free_slot->bank = active_bank;
         free_slot->held_until = event.close;
         free_slot->maybe_until = event.close + slot_release_bound(config, build_);
-        const bool any_gate = config.last_gate_end() != INT_MIN || config.peak.enabled();
-        end_event(std::max(event.t + config.holdoff, event.t + (any_gate ? config.close_offset() : -64) + 65));
+        end_event(std::max(event.t + config.holdoff, event.t + latched.end_offset() + 65));
         last_trigger_edge = n;
         last_t_ = event.t;
         triggers++;
@@ -446,7 +534,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     // Close and late fields
     for (Open& entry : open_)
         if (!entry.closed && n >= entry.event.close) {
-            close_event(entry.event, entry.config, banks);
+            close_event(entry.event, entry.config, entry.weights, banks);
             entry.closed = true;
         }
     for (size_t i = 0; i < open_.size();) {
@@ -461,7 +549,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
     }
 }
 
-void ChannelModel::close_event(Event& event, const ChannelConfig& config, const ForestBank* const banks[2]) {
+void ChannelModel::close_event(Event& event, const ChannelConfig& config, const std::vector<uint32_t>& weights,
+                               const BankView banks[2]) {
     const int64_t t = event.t;
     uint16_t reasons = 0;
 
@@ -489,6 +578,15 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
             if (sample(j) >= 64 * config.tot_thr) tot++;
     event.feature[7] = tot;
 
+    // Fit over the window on the same stream
+    if (config.fit.on) {
+        std::vector<int32_t> window(size_t(config.fit.length));
+        for (int i = 0; i < config.fit.length; i++)
+            window[size_t(i)] = sample(t + config.fit.start + i);
+        event.fit_result = fit_window(window.data(), weights.data(), config.fit.length);
+        std::copy(std::begin(event.fit_result.feature), std::end(event.fit_result.feature), event.feature + 8);
+    }
+
     // Peak and rise over the last 32 samples of the window
     if (config.peak.enabled()) {
         const int64_t first = t + std::max(config.peak.start, config.peak.end - 31);
@@ -514,8 +612,8 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     }
 
     // Input faults over the span, or its indices before the cut; indices before 0 count as not valid
-    const int first_start = config.first_gate_start();
-    const int last_end = config.last_gate_end();
+    const int first_start = config.span_first();
+    const int last_end = config.span_last();
     const int64_t judged = last_end == INT_MIN ? INT64_MIN : std::min(t + last_end, cut - 1);
     if (last_end != INT_MIN)
         for (int64_t j = t + first_start; j <= judged; j++) {
@@ -533,7 +631,7 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     event.reasons = reasons;
 
     // Forest on the bank latched at the trigger
-    event.forest = forest_eval(*banks[event.bank], event.feature);
+    event.forest = forest_eval(*banks[event.bank].forest, event.feature);
     if (!(reasons & kCancelReasons)) {
         if (event.forest.forest_reject) event.reasons |= 1u << kForest;
         if (event.forest.table_fault) event.reasons |= 1u << kTable;
@@ -543,12 +641,12 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
 // Bits with one value over the valid raw samples of the span up to last while the range or a higher bit says
 // they should move
 uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, int64_t last) const {
-    if (config.last_gate_end() == INT_MIN) return 0;
+    if (config.span_last() == INT_MIN) return 0;
     uint32_t ones = 0, zeros = 0;
     int low = INT_MAX, high = INT_MIN;
     int fold_rise = INT_MIN;
     int fall = INT_MIN;
-    const int64_t first = std::max<int64_t>(0, t + config.first_gate_start());
+    const int64_t first = std::max<int64_t>(0, t + config.span_first());
     for (int64_t j = first; j <= last; j++) {
         const Past& p = at(j);
         if (!p.valid) continue;
@@ -582,11 +680,11 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, i
 // Low bits held over 32 valid samples without over-range while a higher bit moves, in a window that
 // ends from the span's first index to 31 past its last
 uint16_t ChannelModel::stuck_hold_window(const ChannelConfig& config, int64_t t) const {
-    const int last_end = config.last_gate_end();
+    const int last_end = config.span_last();
     if (!build_.stuck_hold || config.noise_bits == 0 || last_end == INT_MIN) return 0;
     auto raw = [this](int64_t j) { return uint32_t(uint16_t(at(j).x)) & 0x3FFF; };
     uint16_t stuck = 0;
-    const int64_t first = std::max<int64_t>(kHoldWindow - 1, t + config.first_gate_start());
+    const int64_t first = std::max<int64_t>(kHoldWindow - 1, t + config.span_first());
     for (int64_t m = first; m <= t + last_end + kHoldWindow - 1; m++) {
         bool counts = true;
         for (int64_t j = m - kHoldWindow + 1; j <= m && counts; j++)
@@ -640,9 +738,9 @@ void ChannelModel::pileup_detector(int64_t n, const Past& now) {
 // PU_PRE, PU_IN, PU_POST and the shift test over the windows latched at the trigger
 void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) const {
     event.shift = kShiftAbstain;
-    const int last_end = config.last_gate_end();
+    const int last_end = config.span_last();
     if (last_end == INT_MIN) return;
-    const int64_t first = event.t + config.first_gate_start();
+    const int64_t first = event.t + config.span_first();
     const int64_t last = event.t + last_end;
     auto edge = [this](int64_t j) { return (pileup_at(j) & kPileupEdge) != 0; };
 
@@ -674,10 +772,10 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
 // c = n - CUT_BACK and the level A over the L samples before it
 RecoveryResult ChannelModel::recover_event(const ChannelConfig& config, int64_t t) const {
     RecoveryResult result;
-    const int last_end = config.last_gate_end();
+    const int last_end = config.span_last();
     if (last_end == INT_MIN) return result;
-    const int64_t first = t + config.first_gate_start();
-    for (int64_t j = t + std::min(config.first_gate_start(), 0); j <= t + last_end; j++) {
+    const int64_t first = t + config.span_first();
+    for (int64_t j = t + std::min(config.span_first(), 0); j <= t + last_end; j++) {
         if (j >= first && (pileup_at(j) & kPileupEdge) && result.peak >= 0) {
             result.edge = j;
             break;
@@ -743,6 +841,18 @@ void BlockModel::reset() {
         channel_[c].reset(c, build);
     tree_[0] = TreeBank();
     tree_[1] = TreeBank();
+
+    // Settings are registers and clear. Weights are RAM and stay, except in a bank whose walk the reset cuts.
+    const bool walk_cut = walk_edge_ >= 0 && index_ - 1 < walk_end();
+    for (int b = 0; b < 2; b++)
+        for (FitTable& table : fit_[b]) {
+            table.setting = 0;
+            if (walk_cut && b == walk_bank_)
+                for (auto& phase : table.known)
+                    std::fill(std::begin(phase), std::end(phase), false);
+        }
+    walk_edge_ = INT64_MIN / 2;
+    cleared_from_[0] = cleared_from_[1] = INT64_MAX;
     active_bank_ = 0;
     run_ = false;
     index_ = 0;
@@ -769,10 +879,12 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     pps_[1] = pps_[2];
     pps_[2] = pps;
 
-    const ForestBank* const banks[2] = {&tree_[0].table, &tree_[1].table};
     const size_t before = done_.size();
-    for (int c = 0; c < kNumChannels; c++)
+    for (int c = 0; c < kNumChannels; c++) {
+        const BankView banks[2] = {{&tree_[0].table, &fit_[0][c], tree_[0].valid},
+                                   {&tree_[1].table, &fit_[1][c], tree_[1].valid}};
         channel_[c].step(index_, lanes[c], run_, active_bank_, banks, previous_time_, done_);
+    }
     previous_time_ = time_;
 
     // Late fields of the events that just finished
@@ -846,6 +958,7 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
     if (address >= 0x01000 && address < 0x01800) {
         const int c = int((address - 0x01000) >> 7);
         const uint32_t offset = address & 0x7F;
+        if (offset == 0x00 && !build.fit) data &= ~(1u << kFitRecordBit);
         if (offset >= 0x10 && offset <= 0x24 && !ChannelConfig::gate_word_accepted(data)) return false;
         if (offset == 0x40 && !ChannelConfig::recover_word_accepted(data)) return false;
         if (offset <= 0x50) {
@@ -863,6 +976,7 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
     if (address >= 0x10000 && address < 0x12000) return tree_write(address, data);
     if (address == 0x12000) return tree_command(data);
     if (address >= 0x12010 && address < 0x12030 && (address & 0xF) <= 8) return tree_write(address, data);
+    if (address >= 0x20000 && address < 0x40000) return build.fit && fit_write(address, data);
     return true;
 }
 
@@ -909,6 +1023,8 @@ bool BlockModel::tree_write(uint32_t address, uint32_t data) {
     if ((word >> 62) == 3) return refuse();
     uint32_t children = 0;
     const bool leaf_word = (word >> 62) == kLeaf;
+    const bool ratio_word = (word >> 62) == kRatio;
+    if (!leaf_word && (node_x(word) >= kNumFeatures || (ratio_word && node_y(word) >= kNumFeatures))) return refuse();
     for (int lsb : {42, 32}) {
         if (leaf_word && lsb == 32) break;
         const unsigned child = unsigned(word >> lsb) & 0x3FF;
@@ -948,15 +1064,106 @@ bool BlockModel::tree_command(uint32_t data) {
     if (bank == active_bank_ || bank_held(bank) != 0) return false;
     if (command == 3) {
         clear_bank(bank);
+        if (build.fit) {
+            for (FitTable& table : fit_[bank]) {
+                table = FitTable();
+                for (auto& phase : table.known)
+                    std::fill(std::begin(phase), std::end(phase), true);
+            }
+            walk_edge_ = index_ - 1;
+            walk_bank_ = bank;
+            cleared_from_[bank] = walk_end() + 1;
+        }
         return true;
     }
     TreeBank& b = tree_[bank];
     bool complete = !b.failed;
     for (int tree = 0; tree < b.table.trees; tree++)
         complete = complete && (b.written[tree] & 1) && (b.referenced[tree] & ~b.written[tree]) == 0;
+
+    // No event may read weights from before the reset
+    if (build.fit && cleared_from_[bank] > index_ - 1)
+        for (const FitTable& table : fit_[bank])
+            complete = complete && !FitSetting::decode(table.setting).on;
     if (!complete) return false;
     b.valid = true;
     return true;
+}
+
+// Weight words, broadcast weights and settings. The rest of the region answers PSLVERR.
+bool BlockModel::fit_write(uint32_t address, uint32_t data) {
+    if (address < 0x30000) {
+        const int bank = int((address >> 15) & 1);
+        if (!writable(bank)) return false;
+        const int c = int((address >> 11) & 0xF);
+        const int phase = int((address >> 9) & 3);
+        const int entry = int((address >> 2) & 0x7F);
+        fit_[bank][c].weight[phase][entry] = data;
+        fit_[bank][c].known[phase][entry] = true;
+        tree_[bank].valid = false;
+        return true;
+    }
+    if (address < 0x32000) {
+        if ((address & 0xFFF) >= 0x800) return false;
+        const int bank = int((address >> 12) & 1);
+        if (!writable(bank)) return false;
+        const int phase = int((address >> 9) & 3);
+        const int entry = int((address >> 2) & 0x7F);
+        for (FitTable& table : fit_[bank]) {
+            table.weight[phase][entry] = data;
+            table.known[phase][entry] = true;
+        }
+        tree_[bank].valid = false;
+        return true;
+    }
+    const uint32_t offset = address & 0xFF;
+    if (address >= 0x32200 || offset > 0x40) return false;
+    const int bank = int((address >> 8) & 1);
+    if (!writable(bank)) return false;
+    if (!FitSetting::accepted(data)) {
+        tree_[bank].failed = true;
+        return false;
+    }
+    for (int c = 0; c < kNumChannels; c++)
+        if (offset == 0x40 || int(offset >> 2) == c) fit_[bank][c].setting = data & FitSetting::kFields;
+    tree_[bank].valid = false;
+    return true;
+}
+
+bool BlockModel::fit_read(uint32_t address, uint32_t& data, bool& known) const {
+    data = 0;
+    known = true;
+    if (!build.fit || address < 0x20000 || address >= 0x40000) return false;
+    if (address < 0x30000) {
+        const FitTable& table = fit_[(address >> 15) & 1][(address >> 11) & 0xF];
+        const int phase = int((address >> 9) & 3);
+        const int entry = int((address >> 2) & 0x7F);
+        data = table.weight[phase][entry];
+        known = table.known[phase][entry];
+        return true;
+    }
+    if (address < 0x32000) return (address & 0xFFF) < 0x800;
+    const uint32_t offset = address & 0xFF;
+    if (address >= 0x32200 || offset > 0x40) return false;
+    if (offset < 0x40) data = fit_[(address >> 8) & 1][offset >> 2].setting;
+    return true;
+}
+
+// Named fit registers, VALIDATE and CLEAR
+bool BlockModel::waits_for_walk(uint32_t address, bool write, uint32_t data) const {
+    if (!build.fit) return false;
+    if (write && address == 0x12000) return (data & 3) >= 2;
+    if (address >= 0x20000 && address < 0x30000) return true;
+    if (address >= 0x30000 && address < 0x32000) return (address & 0xFFF) < 0x800;
+    return address >= 0x32000 && address < 0x32200 && (address & 0xFF) <= 0x40;
+}
+
+uint32_t BlockModel::tree_status_fit(int64_t edge) const {
+    if (!build.fit) return 0;
+    uint32_t status = walk_running(edge) ? 1u << 9 : 0u;
+    for (int b = 0; b < 2; b++)
+        if (cleared_from_[b] <= edge) status |= 1u << (7 + b);
+    return status;
 }
 
 }  // namespace kp

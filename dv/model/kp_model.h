@@ -24,6 +24,11 @@ constexpr int kFreezeHalfBit = 30;
 constexpr int kHoldWindow = 32;
 constexpr int kConfigWords = 21;
 constexpr int kFitLog2Max = 4;
+constexpr int kFitRecordBit = 10;
+constexpr int kFitPhases = 4;
+constexpr int kFitEntries = 128;
+constexpr int kFitCloseLag = 24;
+constexpr int kFitWalkCycles = 256;
 
 enum Reason {
     kStuck = 0,
@@ -53,6 +58,19 @@ struct Gate {
     int end = 0;
     bool on = false;
     bool enabled() const { return on; }
+};
+
+// A fit setting of one channel in one bank: FIT_START [11:0], FIT_LEN [23:16] and FIT [31]
+struct FitSetting {
+    bool on = false;
+    int start = 0;
+    int length = 0;
+    int end() const { return start + length - 1; }
+
+    static constexpr uint32_t kFields = 0x80FF0FFFu;
+    static FitSetting decode(uint32_t word);
+    // FIT_START in -64..1023, FIT_LEN at most 128, and an enabled window of 1 to 128 samples ending by 1023
+    static bool accepted(uint32_t word);
 };
 
 struct ChannelConfig {
@@ -95,6 +113,10 @@ struct ChannelConfig {
     uint32_t decay3 = 0;
     int check_margin = 0;
     uint32_t decay32 = 0;
+    bool fit_record = false;
+
+    // The fit window an event latched with its bank; the channel's own set never holds one
+    FitSetting fit;
 
     static ChannelConfig decode(const uint32_t words[kConfigWords]);
     static bool gate_word_accepted(uint32_t word);
@@ -102,7 +124,13 @@ struct ChannelConfig {
     int arm_threshold() const { return arm_thr == 0 ? 1 : arm_thr; }
     int arm_level() const { return 64 * arm_threshold(); }
     int window_log2() const { return bl_log2 < 4 ? 4 : (bl_log2 > 10 ? 10 : bl_log2); }
+    // Eclose, Emax (-64 when nothing is enabled) and Elast
     int close_offset() const;
+    int end_offset() const;
+    int last_offset() const;
+    // The span over the enabled gates and the fit window, with span_last() INT_MIN when there is none
+    int span_first() const;
+    int span_last() const;
     int span_length() const;
     int last_gate_end() const;
     int first_gate_start() const;
@@ -158,6 +186,35 @@ int32_t predicted_level(int32_t check_level, uint32_t decay32);
 // z[c] to z[c + count - 1] from the level A and the latched fractions
 std::vector<int32_t> substitute_stream(int32_t level, const uint32_t fraction[3], uint32_t decay3, int64_t count);
 
+// C1, C2, E, the shift s and the residual R of a fit, with the four features they give
+struct FitResult {
+    int64_t c1 = 0;
+    int64_t c2 = 0;
+    int64_t energy = 0;
+    int shift = 0;
+    int64_t residual = 0;
+    int32_t feature[4] = {};
+};
+
+// The fit of one window: samples[i] is the stream at t + FIT_START + i and words[i] the weight word
+// {w2, w1} of the event's phase
+FitResult fit_window(const int32_t* samples, const uint32_t* words, int length);
+
+// Fit setting and weights of one channel in one bank. RAM is not reset, so each word is known only
+// once it has been written or cleared.
+struct FitTable {
+    uint32_t setting = 0;
+    uint32_t weight[kFitPhases][kFitEntries] = {};
+    bool known[kFitPhases][kFitEntries] = {};
+};
+
+// What a trigger of one channel latches from a table bank
+struct BankView {
+    const ForestBank* forest = nullptr;
+    const FitTable* fit = nullptr;
+    bool valid = false;
+};
+
 struct LaneSample {
     int16_t x = 0;
     bool valid = false;
@@ -175,7 +232,7 @@ struct Event {
     int bank = 0;
     int tail_sel = 0;
     int32_t baseline = 0;
-    int32_t feature[8] = {};
+    int32_t feature[kNumFeatures] = {};
     uint16_t reasons = 0;
     int cls = 0;
     int shift = 0;
@@ -186,6 +243,14 @@ struct Event {
     bool drift_distance = false;
     bool drift_slope = false;
     bool pu_off = false;
+    bool fit_record = false;
+    // The window latched with the bank, off when FIT was clear or the bank not valid
+    FitSetting fit{};
+    FitResult fit_result{};
+    // The fit read a weight word that was never written or cleared
+    bool fit_unknown = false;
+    // Offset of the last sample, t + Elast, from which CLASS_LATENCY_MAX counts
+    int last_offset = 0;
     RecoveryResult recovery{};
     bool recovered() const { return recovery.verdict == kRecovered; }
     // Armed by the step rule at an index where the level rule would not have armed
@@ -217,6 +282,8 @@ struct BuildOptions {
     bool step_cfd = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
     bool stuck_hold = true;
+    // ENABLE_FIT: fit tables, features 8 to 11, CH_CTRL.FIT_RECORD and the CLEAR walk
+    bool fit = true;
 };
 
 // Pile-up detector marks per index
@@ -249,7 +316,7 @@ int slot_release_bound(const ChannelConfig& config, const BuildOptions& build);
 class ChannelModel {
   public:
     void reset(int channel, const BuildOptions& build);
-    void step(int64_t n, const LaneSample& lane, bool run, int active_bank, const ForestBank* const banks[2],
+    void step(int64_t n, const LaneSample& lane, bool run, int active_bank, const BankView banks[2],
               uint64_t previous_time, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
@@ -312,11 +379,12 @@ class ChannelModel {
     void take_config(int64_t n);
     void lane_detectors(int64_t n, const LaneSample& lane, bool over);
     void set_lane_status(int bit, int64_t n);
-    bool drift_slope_exceeded(int64_t t) const;
+    bool drift_slope_exceeded(int64_t t, const ChannelConfig& latched) const;
     void pileup_detector(int64_t n, const Past& now);
     uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t, int64_t last) const;
     uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
-    void close_event(Event& event, const ChannelConfig& latched, const ForestBank* const banks[2]);
+    void close_event(Event& event, const ChannelConfig& latched, const std::vector<uint32_t>& weights,
+                     const BankView banks[2]);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;
     RecoveryResult recover_event(const ChannelConfig& latched, int64_t t) const;
 
@@ -379,6 +447,8 @@ class ChannelModel {
         ChannelConfig config;
         bool closed = false;
         int64_t emit = 0;
+        // The weight words of the event's phase over its window
+        std::vector<uint32_t> weights;
     };
     std::vector<Open> open_;
 };
@@ -398,6 +468,18 @@ class BlockModel {
     bool bank_failed(int bank) const { return tree_[bank].failed; }
     int bank_held(int bank) const;
     const ChannelModel& channel(int c) const { return channel_[c]; }
+
+    // Template fit. CLEAR of a bank at edge w walks at edges w + 1 to w + 256, and a fit access,
+    // VALIDATE or CLEAR that waits_for_walk() must not complete at one of them. fit_read() gives what
+    // a read of the fit region returns, and false where it answers PSLVERR. known is false for a
+    // weight word that was never written or cleared, whose value no test may expect.
+    const FitTable& fit_table(int bank, int c) const { return fit_[bank][c]; }
+    bool fit_read(uint32_t address, uint32_t& data, bool& known) const;
+    bool waits_for_walk(uint32_t address, bool write, uint32_t data) const;
+    bool walk_running(int64_t edge) const { return edge > walk_edge_ && edge <= walk_edge_ + kFitWalkCycles; }
+    int64_t walk_end() const { return walk_edge_ + kFitWalkCycles; }
+    // TREE_STATUS bits 7 to 9 (CLEARED and WALK) of a read that completes at an edge
+    uint32_t tree_status_fit(int64_t edge) const;
 
     // Every trigger so far, in close order once sorted
     std::vector<Event> events() const;
@@ -427,10 +509,18 @@ class BlockModel {
     bool tree_write(uint32_t address, uint32_t data);
     bool tree_command(uint32_t data);
     void clear_bank(int bank);
+    bool fit_write(uint32_t address, uint32_t data);
+    bool writable(int bank) const { return bank != active_bank_ && bank_held(bank) == 0; }
     int64_t swap_edge_ = INT64_MIN / 2;
 
     ChannelModel channel_[kNumChannels];
     TreeBank tree_[2];
+
+    // Fit tables outlive a reset, as RAM does, but a walk that a reset cuts leaves its bank unknown
+    FitTable fit_[2][kNumChannels];
+    int64_t walk_edge_ = INT64_MIN / 2;
+    int walk_bank_ = 0;
+    int64_t cleared_from_[2] = {INT64_MAX, INT64_MAX};
     int active_bank_ = 0;
     bool run_ = false;
     int64_t index_ = 0;
