@@ -1,7 +1,10 @@
-// Failure count and check of the hand-worked model cases
+// Failure count, checks and lanes of the hand-worked model cases
 #pragma once
 
 #include <cstdio>
+#include <functional>
+
+#include "kp_model.h"
 
 namespace kp {
 
@@ -11,6 +14,16 @@ inline void expect(bool condition, const char* name, const char* what) {
     if (!condition) {
         std::printf("  %s: %s\n", name, what);
         hand_failures++;
+    }
+}
+
+// Lanes from the model's index to end, with a sample each for up to 16 channels
+inline void run_lanes(BlockModel& model, int64_t end, const std::function<LaneSample(int, int64_t)>& lane) {
+    while (model.index() < end) {
+        LaneSample lanes[kNumChannels];
+        for (int c = 0; c < kNumChannels; c++)
+            lanes[c] = lane(c, model.index());
+        model.step(lanes);
     }
 }
 

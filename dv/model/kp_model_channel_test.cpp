@@ -343,16 +343,6 @@ void configure_recovery(BlockModel& model, int channel, const Recovery& r, const
     model.apb_write(channel_address(channel, 0x50), uint32_t(r.check_margin) | r.decay32 << 16);
 }
 
-// Lanes from index 0 to end, with a sample each for up to 16 channels
-void run_lanes(BlockModel& model, int64_t end, const std::function<LaneSample(int, int64_t)>& lane) {
-    while (model.index() < end) {
-        LaneSample lanes[kNumChannels];
-        for (int c = 0; c < kNumChannels; c++)
-            lanes[c] = lane(c, model.index());
-        model.step(lanes);
-    }
-}
-
 std::vector<Event> by_channel(const BlockModel& model, int channels) {
     std::vector<Event> first(static_cast<size_t>(channels));
     std::vector<bool> seen(static_cast<size_t>(channels), false);

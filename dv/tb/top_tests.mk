@@ -25,6 +25,8 @@ $(call add_test,count_model,kp_sync,dv/model/kp_model_count_test.cpp dv/model/kp
     dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_hist.cpp dv/model/kp_model_rate.cpp,WIDTH=1,1)
 $(call add_test,channel_model,kp_sync,dv/model/kp_model_channel_test.cpp dv/model/kp_forest.cpp \
     dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp,WIDTH=1,1)
+$(call add_test,fit_model,kp_sync,dv/model/kp_model_fit_test.cpp dv/model/kp_forest.cpp \
+    dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/tb/kp_stimulus.cpp,WIDTH=1,1)
 
 # name:seed. Every test runs on the full build, the product, and on the minimal
 # build, which adds the refusals of the units it leaves out.
