@@ -19,6 +19,8 @@
 #include <utility>
 #include <vector>
 
+#include "kp_fit_monitor.h"
+
 namespace kp {
 
 // A value of any width as 32-bit words, least significant first
