@@ -7,10 +7,12 @@ namespace kp {
 
 namespace {
 
-constexpr int kFields = 20;
-const char* const kFieldNames[kFields] = {"TIMESTAMP", "FINE",     "CHANNEL", "CLASS",   "BANK",     "CAPTURED", "VETO",
-                                          "PU_POST",   "TOTAL",    "SHORT",   "TAIL",    "PEAK",     "RISE",     "TOT",
-                                          "MULT",      "REASONS",  "SEQUENCE", "SHIFT",  "RECOVERED", "reserved"};
+constexpr int kFields = 21;
+const char* const kFieldNames[kFields] = {"TIMESTAMP", "FINE",     "CHANNEL",   "CLASS",     "BANK",     "CAPTURED",
+                                          "VETO",      "PU_POST",  "TOTAL",     "SHORT",     "TAIL",     "PEAK",
+                                          "RISE",      "TOT",      "MULT",      "REASONS",   "SEQUENCE", "SHIFT",
+                                          "RECOVERED", "reserved", "FIT_RECORD"};
+const char* const kFitFeatureNames[4] = {"FIT_A", "FIT_B", "FIT_ENERGY", "FIT_RESIDUAL"};
 
 void record_fields(const uint32_t* w, long long field[kFields]) {
     field[0] = (long long)KP_REC_TIMESTAMP(w);
@@ -32,8 +34,11 @@ void record_fields(const uint32_t* w, long long field[kFields]) {
     field[16] = KP_REC_SEQUENCE(w);
     field[17] = (w[6] >> 28) | (w[7] & 0xFFF) << 4;
     field[18] = KP_REC_RECOVERED(w);
-    field[19] = (w[7] >> 13) & 7;
+    field[19] = (w[7] >> 14) & 3;
+    field[20] = KP_REC_FIT_RECORD(w);
 }
+
+bool in_fit_region(uint32_t address) { return address >= KP_FIT_BASE && address < 0x40000u; }
 
 }  // namespace
 
@@ -107,8 +112,10 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     seed = bench.random();
     axi = AxiSlave(named_seed("axi", seed));
     build.coinc = TB_ENABLE_COINC;
+    build.fit = TB_ENABLE_FIT;
     model = BlockModel(build);
     seed_lanes(seed);
+    fit_monitor_sink = [this](const SlotReport& report) { closes.push_back(report); };
 }
 
 void Harness::seed_lanes(uint64_t lane_seed) {
@@ -221,7 +228,11 @@ void Harness::observe_and_clock() {
         a.rdata = prdata;
         a.slverr = pslverr;
         a.index = model.index() - 1;
+        check_fit_access(a);
         if (a.write && !run_write) a.model_accepts = model.apb_write(a.address, a.data);
+        if (a.write && in_fit_region(a.address))
+            bench.check(a.slverr != a.model_accepts, "fit write 0x%05x <- 0x%08x %s, model %s", a.address, a.data,
+                        a.slverr ? "refused" : "accepted", a.model_accepts ? "accepts" : "refuses");
         apb_current_.reset();
         apb_access_phase_ = false;
     } else if (apb_current_) {
@@ -253,6 +264,7 @@ void Harness::reset(int cycles, bool with_fabric) {
         cycle();
     rst_n_ = true;
     model.reset();
+    closes.clear();
     if (with_fabric) axi.reset();
     ring_size = 0;
     ring_tail = 0;
@@ -295,12 +307,35 @@ void Harness::expect_write(uint32_t address, uint32_t data, bool refused, const 
                 a.slverr ? "refused" : "accepted", refused ? "refused" : "accepted");
 }
 
-// The model decides whether the write is refused
+// The model decides whether the write is refused. A write to the fit region is checked as it completes.
 bool Harness::model_write(uint32_t address, uint32_t data, const char* what) {
     const ApbAccess a = write(address, data);
-    bench.check(a.slverr != a.model_accepts, "%s: write 0x%05x <- 0x%08x %s, model %s", what, address, data,
-                a.slverr ? "refused" : "accepted", a.model_accepts ? "accepts" : "refuses");
+    bench.check(in_fit_region(address) || a.slverr != a.model_accepts, "%s: write 0x%05x <- 0x%08x %s, model %s", what,
+                address, data, a.slverr ? "refused" : "accepted", a.model_accepts ? "accepts" : "refuses");
     return a.model_accepts;
+}
+
+// Before the model takes the access: the CLEAR walk holds back what must wait for it, TREE_STATUS
+// shows CLEARED and WALK, and a fit read returns the model's word
+void Harness::check_fit_access(const ApbAccess& a) {
+    bench.check(!model.waits_for_walk(a.address, a.write, a.data) || !model.walk_running(a.index),
+                "%s 0x%05x completed at edge %lld inside the CLEAR walk, which ends at %lld", a.write ? "write" : "read",
+                a.address, (long long)a.index, (long long)model.walk_end());
+    if (a.write) return;
+    if (a.address == KP_TREE_STATUS) {
+        const uint32_t seen = a.rdata & (KP_TREE_STATUS_CLEARED(0) | KP_TREE_STATUS_CLEARED(1) | KP_TREE_STATUS_WALK);
+        const uint32_t want = model.tree_status_fit(a.index);
+        bench.check(seen == want, "TREE_STATUS CLEARED and WALK 0x%03x at edge %lld, model 0x%03x", seen,
+                    (long long)a.index, want);
+    }
+    if (!in_fit_region(a.address)) return;
+    uint32_t want = 0;
+    bool known = true;
+    const bool answered = model.fit_read(a.address, want, known);
+    bench.check(a.slverr != answered, "fit read 0x%05x %s, model %s", a.address, a.slverr ? "refused" : "answered",
+                answered ? "answers" : "refuses");
+    bench.check(known, "fit read 0x%05x of a weight word that was never written or cleared", a.address);
+    bench.check(!known || a.rdata == want, "fit read 0x%05x returned 0x%08x, model 0x%08x", a.address, a.rdata, want);
 }
 
 // Set-up
@@ -325,6 +360,33 @@ void Harness::load_bank(int bank, const ForestBank& forest) {
             expect_write(KP_TREE_NODE_HI(bank, t, n), uint32_t(word >> 32), false, "node high word");
         }
     expect_write(KP_TREE_CTRL, KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(bank), false, "validate");
+}
+
+bool Harness::write_fit_setting(int bank, int channel, uint32_t word) {
+    const uint32_t b = uint32_t(bank);
+    return write(channel < 0 ? KP_FIT_SETTING_ALL(b) : KP_FIT_SETTING(b, uint32_t(channel)), word).model_accepts;
+}
+
+bool Harness::write_fit_weight(int bank, int channel, int phase, int entry, uint32_t word) {
+    const uint32_t b = uint32_t(bank), p = uint32_t(phase), i = uint32_t(entry);
+    return write(channel < 0 ? KP_FIT_WEIGHT_ALL(b, p, i) : KP_FIT_WEIGHT(b, uint32_t(channel), p, i), word).model_accepts;
+}
+
+void Harness::load_fit(int bank, int channel, uint32_t setting, const FitWeights& weights) {
+    bench.check(write_fit_setting(bank, channel, setting), "fit setting 0x%08x of bank %d channel %d refused", setting,
+                bank, channel);
+    bool accepted = true;
+    for (int p = 0; p < kFitPhases; p++)
+        for (int i = 0; i < weights.length; i++)
+            accepted = write_fit_weight(bank, channel, p, i, weights.word[p][i]) && accepted;
+    bench.check(accepted, "fit weights of bank %d channel %d refused", bank, channel);
+}
+
+bool Harness::clear_bank(int bank) {
+    const bool accepted = model_write(KP_TREE_CTRL, KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(uint32_t(bank)), "CLEAR");
+    while (model.walk_running(model.index()))
+        cycle();
+    return accepted;
 }
 
 // With gap set, every lane is invalid from before the COMMIT write until two edges after it. The
@@ -474,6 +536,51 @@ void Harness::check_records(const CheckOptions& options) {
     if (options.expect_no_drops)
         bench.check(received.size() == expected.size(), "%zu records for %zu triggers of the model",
                     received.size(), expected.size());
+    check_fit_features(options);
+}
+
+// Closes of one channel come in the order of t + Eclose, which is the model's close order. A check
+// while events are still open (expect_no_drops clear) compares the events both sides have so far.
+void Harness::check_fit_features(const CheckOptions& options) {
+    bench.check(fit_monitor_attached || !options.fit_features, "no fit monitor bound to compare features with");
+    if (!fit_monitor_attached) return;
+    std::vector<const Event*> expected[kNumChannels];
+    const std::vector<Event> events = model.events();
+    for (const Event& event : events)
+        expected[event.channel].push_back(&event);
+
+    size_t next[kNumChannels] = {};
+    uint64_t differ[4] = {};
+    uint64_t checked = 0, not_final = 0, unknown = 0;
+    int reported = 0;
+    for (const SlotReport& report : closes) {
+        const int c = report.slot / 2;
+        if (next[c] == expected[c].size()) {
+            bench.check(!options.expect_no_drops, "slot %d closed with no event of the model left on channel %d",
+                        report.slot, c);
+            continue;
+        }
+        const Event& event = *expected[c][next[c]++];
+        not_final += report.final_bits != (1u << kNumFeatures) - 1;
+        unknown += event.fit_unknown;
+        for (int f = 0; f < 4; f++) {
+            if (report.feature[8 + f] == event.feature[8 + f]) continue;
+            differ[f]++;
+            if (reported++ < 20)
+                std::printf("  channel %d t %lld %s: expected %d, seen %d\n", c, (long long)event.t,
+                            kFitFeatureNames[f], event.feature[8 + f], report.feature[8 + f]);
+        }
+        checked++;
+    }
+    fit_events_checked = checked;
+    for (int f = 0; f < 4; f++)
+        bench.check(differ[f] == 0, "%s differs in %llu events", kFitFeatureNames[f], (unsigned long long)differ[f]);
+    bench.check(not_final == 0, "%llu slots closed before all twelve features were final", (unsigned long long)not_final);
+    bench.check(unknown == 0, "%llu events fitted with weight words never written or cleared",
+                (unsigned long long)unknown);
+    for (int c = 0; c < kNumChannels && options.expect_no_drops; c++)
+        bench.check(next[c] == expected[c].size(), "channel %d: %zu slot closes for %zu events of the model", c,
+                    next[c], expected[c].size());
 }
 
 // Every trigger yields exactly one record or one counted drop
@@ -517,8 +624,9 @@ std::map<std::string, TopTest>& extra_top_tests() {
 int Harness::finish() {
     for (const std::string& v : axi.violations)
         bench.check(false, "AXI: %s", v.c_str());
-    std::printf("%s: %llu records checked, %llu triggers\n", "kp_top", (unsigned long long)records_checked,
-                (unsigned long long)model.triggers());
+    std::printf("%s: %llu records checked, %llu triggers, %llu fits checked\n", "kp_top",
+                (unsigned long long)records_checked, (unsigned long long)model.triggers(),
+                (unsigned long long)fit_events_checked);
     return bench.finish();
 }
 

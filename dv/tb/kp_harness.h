@@ -19,6 +19,7 @@
 #include "kp_axi_slave.h"
 #include "../model/kp_model.h"
 #include "../../include/kp_regs.h"
+#include "kp_fit_weights.h"
 #include "kp_stimulus.h"
 #include "kp_tb.h"
 
@@ -30,6 +31,9 @@
 #endif
 #ifndef TB_ENABLE_PSD_MAP
 #define TB_ENABLE_PSD_MAP 1
+#endif
+#ifndef TB_ENABLE_FIT
+#define TB_ENABLE_FIT 1
 #endif
 
 namespace kp {
@@ -67,6 +71,8 @@ struct CheckOptions {
     bool expect_no_drops = true;
     bool allow_ambiguous = false;
     bool rob_drops = false;
+    // Fail when the fit monitor is not bound, as in a run on a netlist
+    bool fit_features = false;
 };
 
 class Harness {
@@ -88,6 +94,15 @@ class Harness {
     // Set-up
     void configure_channel(int channel, const ChannelSetup& setup);
     void load_bank(int bank, const ForestBank& forest);
+
+    // Template fit. Channel -1 writes every channel through FIT_SETTING_ALL and FIT_WEIGHT_ALL. The
+    // model decides each write and gives the result, and the design must agree. load_fit() expects the
+    // setting and the window's weight words of every phase to be accepted. clear_bank() returns once
+    // the walk has ended.
+    bool write_fit_setting(int bank, int channel, uint32_t word);
+    bool write_fit_weight(int bank, int channel, int phase, int entry, uint32_t word);
+    void load_fit(int bank, int channel, uint32_t setting, const FitWeights& weights);
+    bool clear_bank(int bank);
     void standard_setup(int offset_lsb, uint32_t channel_mask = 0xFFFF, bool gap_commit = true);
     void commit(bool gap = true);
     void start_ring(uint32_t size_bytes, bool enable = true, uint32_t flush_timeout = 64);
@@ -100,6 +115,9 @@ class Harness {
     RingCounters ring_counters();
     void check_records(const CheckOptions& options);
     void check_counters(const CheckOptions& options);
+    // Features 8 to 11 of every closing slot against the model's events of its channel in close order,
+    // and every feature final at close; check_records() runs it too
+    void check_fit_features(const CheckOptions& options);
     int finish();
 
     Bench<Vdut> bench;
@@ -123,8 +141,12 @@ class Harness {
     // Called after every edge out of reset, once the model has taken it
     std::vector<std::function<void()>> after_edge;
 
+    // Features and final bits of every slot at its close, from the fit monitor
+    std::vector<SlotReport> closes;
+
     // Measured figures
     uint64_t records_checked = 0;
+    uint64_t fit_events_checked = 0;
     bool rst_n() const { return rst_n_; }
     const LaneSample& lane_sample(int channel) const { return lane_now_[channel]; }
 
@@ -132,6 +154,7 @@ class Harness {
     void drive();
     void observe_and_clock();
     void poll_ring();
+    void check_fit_access(const ApbAccess& access);
 
     bool rst_n_ = false;
     bool reset_fabric_ = true;
