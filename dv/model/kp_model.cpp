@@ -208,16 +208,14 @@ FitResult fit_window(const int32_t* samples, const uint32_t* words, int length) 
 // Record
 
 void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
-    const int32_t short_field = fit_record ? feature[8] : feature[1];
-    const int32_t tail = fit_record ? feature[9] : feature[2 + std::min(tail_sel, 2)];
     const uint64_t stamp = timestamp & ((uint64_t{1} << 48) - 1);
     record[0] = uint32_t(stamp);
     record[1] = uint32_t(stamp >> 32) | uint32_t(fine & 0x3F) << 16 | uint32_t(channel & 0xF) << 22 |
                 uint32_t(cls & 3) << 26 | uint32_t(bank & 1) << 28 | uint32_t(captured) << 29 |
                 uint32_t(veto) << 30 | uint32_t(pu_post) << 31;
     record[2] = uint32_t(feature[0]);
-    record[3] = uint32_t(short_field);
-    record[4] = uint32_t(tail);
+    record[3] = uint32_t(short_field());
+    record[4] = uint32_t(tail_field());
     record[5] = (uint32_t(feature[5]) & 0x1FFFFF) | (uint32_t(feature[6]) & 0x7FF) << 21;
     record[6] = (uint32_t(feature[7]) & 0x7FF) | uint32_t(mult & 0x1F) << 11 | uint32_t(reasons & 0xFFF) << 16 |
                 (uint32_t(shift) & 0xF) << 28;

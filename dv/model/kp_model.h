@@ -258,6 +258,10 @@ struct Event {
     uint8_t frozen_before_arm = 0;
     ForestResult forest{};
 
+    // SHORT and TAIL of the record, which hold FIT_A and FIT_B with FIT_RECORD
+    int32_t short_field() const { return fit_record ? feature[8] : feature[1]; }
+    int32_t tail_field() const { return fit_record ? feature[9] : feature[2 + (tail_sel < 2 ? tail_sel : 2)]; }
+
     bool before(const Event& other) const {
         return close != other.close ? close < other.close : channel < other.channel;
     }

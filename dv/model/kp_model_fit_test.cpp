@@ -519,6 +519,7 @@ void record_select() {
     events[0].encode(words, 0);
     expect(int32_t(words[3]) == 2293737 && int32_t(words[4]) == 524562 && KP_REC_FIT_RECORD(words) == 1, name,
            "SHORT holds FIT_A, TAIL holds FIT_B, bit 237 set");
+    expect(events[0].tail_field() == 524562, name, "the PSD map bins FIT_B as the tail");
     events[1].encode(words, 1);
     expect(int32_t(words[3]) == events[1].feature[1] && int32_t(words[4]) == events[1].feature[2] &&
                KP_REC_FIT_RECORD(words) == 0 && events[1].feature[8] == 2293737,

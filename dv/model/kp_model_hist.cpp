@@ -28,7 +28,7 @@ void HistModel::count(const Event& event, uint64_t number) {
         if (bin != 0xFFFFFFFFu) bin++;
     };
     const int32_t total = event.feature[0];
-    const int32_t tail = event.feature[2 + std::min(event.tail_sel, 2)];
+    const int32_t tail = event.tail_field();
     const int bin = spectrum_bin(total, shift_[event.channel]);
     bump(bank.spectrum[HistBank::spectrum_index(event.channel, event.cls, bin)]);
     if (!with_map_) return;
