@@ -616,6 +616,12 @@ void Harness::check_counters(const CheckOptions& options) {
     bench.check(model.triggers() > 0, "no trigger at all");
 }
 
+uint32_t Harness::build_register() {
+    return (TB_ENABLE_WAVE ? KP_BUILD_WAVE : 0u) | (TB_ENABLE_PSD_MAP ? KP_BUILD_PSD_MAP : 0u) |
+           (TB_ENABLE_COINC ? KP_BUILD_COINC : 0u) | (TB_ENABLE_FIT ? KP_BUILD_FIT : 0u) | uint32_t(kNumChannels) << 8 |
+           1u << 16;
+}
+
 std::map<std::string, TopTest>& extra_top_tests() {
     static std::map<std::string, TopTest> table;
     return table;

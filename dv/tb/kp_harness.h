@@ -144,6 +144,9 @@ class Harness {
     // Features and final bits of every slot at its close, from the fit monitor
     std::vector<SlotReport> closes;
 
+    // BUILD of this build
+    static uint32_t build_register();
+
     // Measured figures
     uint64_t records_checked = 0;
     uint64_t fit_events_checked = 0;
