@@ -29,7 +29,7 @@ TreeResult walk_tree(const uint64_t* nodes, const int32_t features[kNumFeatures]
         const int y = node_y(word);
         bool taken = true;
 
-        // Test; loading refuses an index above 11, so only a unit test names one
+        // Test. Loading refuses an index above 11, so only a unit test names one.
         if (type == kThreshold || type == kRatio) {
             result.tests++;
             if (x >= kNumFeatures || (type == kRatio && y >= kNumFeatures)) {

@@ -107,7 +107,7 @@ int ChannelConfig::end_offset() const {
     return any ? close_offset() : -64;
 }
 
-// Without the fit Elast is Eclose; with it the window's end counts without the 24 samples
+// Elast is Eclose without the fit. With it, the window's end counts without the 24 samples.
 int ChannelConfig::last_offset() const {
     if (!fit.on) return close_offset();
     int end = fit.end();

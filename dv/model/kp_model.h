@@ -115,7 +115,7 @@ struct ChannelConfig {
     uint32_t decay32 = 0;
     bool fit_record = false;
 
-    // The fit window an event latched with its bank; the channel's own set never holds one
+    // The fit window an event latched with its bank, which the channel's own set never holds
     FitSetting fit;
 
     static ChannelConfig decode(const uint32_t words[kConfigWords]);

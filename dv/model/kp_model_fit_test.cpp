@@ -206,7 +206,7 @@ void setting_words() {
     bool known = false;
     expect(model.fit_read(address, data, known) && data == 0x8001'003Fu && known, name, "setting read back");
 
-    // The active bank refuses without a failed flag; a refused broadcast changes no channel
+    // Refusals of the active bank set no failed flag, and a refused broadcast changes no channel
     expect(!model.apb_write(KP_FIT_SETTING(0, 5), 0) && !model.bank_failed(0), name,
            "bank 0 active after reset: refused, no failed flag");
     expect(!model.apb_write(KP_FIT_WEIGHT(0, 0, 0, 0), 1) && !model.bank_failed(0), name,
@@ -346,7 +346,7 @@ void clamps() {
     expect(fit.shift == 17 && fit.feature[2] == int32_t(fit.energy >> 16) && fit.feature[2] < INT32_MAX, name,
            "s = 17, and E below 2^47 needs no clamp");
 
-    // Just inside the clamp: C1 / 2^8 of 2^31 - 1 and -2^31
+    // Small sums
     y.assign(1, 1);
     words.assign(1, fit_word(0, 0));
     fit = fit_window(y.data(), words.data(), 1);

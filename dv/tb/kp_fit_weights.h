@@ -15,7 +15,7 @@ namespace kp {
 // A template as a function of the time in samples after its own CFD crossing
 using FitTemplate = std::function<double(double)>;
 
-// Weight words {w2, w1} of every phase; entries from length on are not used
+// Weight words {w2, w1} of every phase, of which entries from length on are not used
 struct FitWeights {
     int start = 0;
     int length = 0;
@@ -75,7 +75,7 @@ inline double cfd_crossing(const PulseShape& shape, int fraction, int delay) {
     };
     if (fraction == 0) return delay;
 
-    // The signal is negative until the delayed pulse arrives; find the first step that crosses, then halve it
+    // The signal is negative until the delayed pulse arrives. Step to the first crossing, then halve the step.
     double low = 1.0 / 64;
     double high = low;
     while (cfd(high) < 0 && high < 1024)

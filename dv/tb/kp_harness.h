@@ -116,7 +116,7 @@ class Harness {
     void check_records(const CheckOptions& options);
     void check_counters(const CheckOptions& options);
     // Features 8 to 11 of every closing slot against the model's events of its channel in close order,
-    // and every feature final at close; check_records() runs it too
+    // with every feature final at close. check_records() runs it too.
     void check_fit_features(const CheckOptions& options);
     int finish();
 
