@@ -173,6 +173,15 @@ $(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).rtl := $(RECOVER_RT
 $(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).args := +test=$(test)))
 SIM_TESTS += recover_directed recover_reset
 
+# Template fit engine
+FIT_RTL := rtl/kp_mul32x16.v rtl/kp_ram_sp.v rtl/kp_fit.v
+FIT_TB := dv/unit/fit/fit_tb.cpp
+FIT_TESTS := random extremes edges back_to_back clear timing residual host reset
+$(foreach test,$(FIT_TESTS),$(call add_test,fit_$(test),kp_fit,$(FIT_TB),,1))
+$(foreach test,$(FIT_TESTS),$(eval fit_$(test).rtl := $(FIT_RTL)))
+$(foreach test,$(FIT_TESTS),$(eval fit_$(test).args := +test=$(test)))
+SIM_TESTS += fit_edges fit_host
+
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
 
