@@ -174,7 +174,7 @@ $(foreach test,$(RECOVER_TESTS),$(eval recover_short_$(test).args := +test=$(tes
 SIM_TESTS += recover_directed recover_reset
 
 # Template fit engine
-FIT_RTL := rtl/kp_mul32x16.v rtl/kp_ram_sp.v rtl/kp_fit.v
+FIT_RTL := rtl/kp_mul32x16.v rtl/kp_ram_sp.v rtl/kp_fit_mac.v rtl/kp_fit.v
 FIT_TB := dv/unit/fit/fit_tb.cpp
 FIT_TESTS := random extremes edges back_to_back clear timing residual host reset
 $(foreach test,$(FIT_TESTS),$(call add_test,fit_$(test),kp_fit,$(FIT_TB),,1))

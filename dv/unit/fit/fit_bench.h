@@ -76,7 +76,7 @@ struct HostOp {
   int address = 0;
   uint32_t data = 0;
   int64_t at = 0;
-  bool scramble = false;  // walk with random host_addr[8] and host_wdata
+  bool scramble = false;  // walk with random host_write, host_addr[8] and host_wdata
 };
 
 struct Reset {
@@ -375,7 +375,10 @@ class FitBench {
       op_active_ = true;
       op_first_ = cycle_;
       walk_step_ = 0;
-      if (op_.kind == HostOp::kRead) op_read_kind_ = read_kind(op_.bank, cycle_);
+      if (op_.kind == HostOp::kRead) {
+        op_read_kind_ = read_kind(op_.bank, cycle_);
+        op_.data = static_cast<uint32_t>(bench_.random());
+      }
       if (op_.kind == HostOp::kWalk) {
         std::fill(known_[op_.bank].begin(), known_[op_.bank].end(), false);
       }
@@ -397,11 +400,11 @@ class FitBench {
         dut_.host_write = 0;
         dut_.host_clear = 0;
         dut_.host_addr = static_cast<uint32_t>(op_.address);
-        dut_.host_wdata = static_cast<uint32_t>(bench_.random());
+        dut_.host_wdata = op_.data;
         break;
       case HostOp::kWalk: {
         const uint32_t high = op_.scramble ? static_cast<uint32_t>(bench_.random() & 1) << 8 : 0;
-        dut_.host_write = 1;
+        dut_.host_write = op_.scramble ? bench_.random() & 1 : 1;
         dut_.host_clear = 1;
         dut_.host_addr = high | static_cast<uint32_t>(walk_step_);
         dut_.host_wdata = op_.scramble ? static_cast<uint32_t>(bench_.random()) : 0;

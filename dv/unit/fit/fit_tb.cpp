@@ -650,7 +650,7 @@ class FitTests {
     }
     read_all();
     harness_.drain();
-    bench_.check(harness_.held_wait.count >= 200 && harness_.free_read.count >= 60 &&
+    bench_.check(harness_.held_wait.count >= 150 && harness_.free_read.count >= 100 &&
                      harness_.reads_checked >= 5000,
                  "too few reads of each kind: %" PRId64 " of a held bank, %" PRId64
                  " of the other bank in a window, %" PRId64 " in all",
