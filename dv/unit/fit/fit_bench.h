@@ -1,4 +1,4 @@
-// Driver and checker of kp_fit: the integrators' stream, the events and the host port
+// Stimulus and checks of the kp_fit unit testbench
 #pragma once
 
 #include <algorithm>
@@ -26,7 +26,10 @@ constexpr int kResidualDeadline = 24;
 constexpr int kCloseLag = 5;
 constexpr int kEndGap = 65;             // e = t + Emax + 65
 constexpr int kTriggerSpacing = 8;      // no arm at t + 2 to t + 8
-constexpr int kSlotRelease = 16;
+constexpr int kSlotRelease = 16;      // from close to the slot's next trigger
+
+// A slot holds its bank from the trigger, a few cycles before s_start, so no
+// write reaches the bank from this many cycles before s_start
 constexpr int kHoldLead = 8;
 constexpr int kReadWaitMax = 160;
 constexpr int kWalkWords = 256;
@@ -40,7 +43,6 @@ struct Event {
   Setting setting;
   double amplitude = -1.0;  // LSB of a template pulse, for the residual figures
 
-  bool started = false;
   int64_t killed_at = -1;
   Sums sums;
   Features expected;
@@ -104,7 +106,6 @@ class FitBench {
   }
 
   kp::Bench<Vdut>& bench() { return bench_; }
-  int64_t now() const { return cycle_; }
 
   // Stimulus
 
@@ -129,7 +130,7 @@ class FitBench {
     return std::max(at, slot_free_[slot]);
   }
 
-  Event& add_event(const Event& planned) {
+  Event add_event(const Event& planned) {
     Event e = planned;
     bench_.check(e.start >= earliest_start(e.slot), "plan: event at %" PRId64 " before %" PRId64,
                  e.start, earliest_start(e.slot));
@@ -176,11 +177,6 @@ class FitBench {
     while (cycle_ < end || !ops_.empty() || op_active_) step();
   }
 
-  void run_for(int64_t cycles) {
-    const int64_t end = cycle_ + cycles;
-    while (cycle_ < end) step();
-  }
-
   // Figures
 
   Figure plane_latency;
@@ -196,12 +192,12 @@ class FitBench {
 
   std::string note() const {
     std::string text = ", " + std::to_string(events_checked) + " events (" +
-                       std::to_string(fitted) + " fitted), latest A/B/energy " +
+                       std::to_string(fitted) + " fitted), largest latency of A, B and energy " +
                        plane_latency.text() + ", residual " + residual_latency.text() +
-                       ", cleared " + clear_latency.text() + " cycles, " +
-                       std::to_string(reads_checked) + " reads checked (held bank wait " +
+                       ", FIT clear " + clear_latency.text() + " cycles, " +
+                       std::to_string(reads_checked) + " reads checked (held bank wait up to " +
                        held_wait.text() + ", idle " + idle_read.text() +
-                       ", other bank in a window " + free_read.text() + ")";
+                       ", other bank during a window " + free_read.text() + ")";
     static const char* kNames[kFeatures] = {"A", "B", "energy", "residual"};
     text += ", clamps";
     for (int f = 0; f < kFeatures; ++f) {
@@ -272,7 +268,6 @@ class FitBench {
 
   void start_event(size_t index) {
     Event& e = events_[index];
-    e.started = true;
     ++events_checked;
     if (!e.setting.enable) return;
     ++fitted;

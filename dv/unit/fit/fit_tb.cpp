@@ -376,8 +376,8 @@ class FitTests {
     exact_event(bank, top, slot);
     harness_.drain();
 
-    // Within |y| < 2^20 the energy stays below 2^31 - 4095 after its shift, and
-    // R below E, so these five are the clamps that can be reached
+    // Within |y| < 2^20 the energy is at most 2^31 - 4096 after its shift, and R
+    // stays below E, so these five are the clamps that can be reached
     const auto& hits = harness_.clamp_hits;
     bench_.check(hits[fit::kFitA][0] > 0 && hits[fit::kFitA][1] > 0 && hits[fit::kFitB][0] > 0 &&
                      hits[fit::kFitB][1] > 0 && hits[fit::kFitResidual][0] > 0,
@@ -436,7 +436,7 @@ class FitTests {
       if (s.enable && bench_.chance(40)) s.length = std::min(s.length, 1 + pick(8));
       Event e = event_at(slot, any_phase(), bank, s);
       if (s.enable) fill_window(e);
-      const Event& added = harness_.add_event(e);
+      const Event added = harness_.add_event(e);
       if (s.enable && bench_.chance(30)) window_reads(added);
       if (bench_.chance(10)) random_host_traffic(added, 1);
     }
@@ -622,7 +622,7 @@ class FitTests {
         Setting s = random_window();
         if (n % 3 == 0) s = Setting{true, kStartMin + pick(64), kLengthMax};
         slot = next_slot(slot);
-        const Event& e = harness_.add_event(event_at(slot, any_phase(), busy, s, pick(50)));
+        const Event e = harness_.add_event(event_at(slot, any_phase(), busy, s, pick(50)));
         const int64_t first = e.window_cycle(0);
         const int length = e.setting.length;
 
@@ -671,7 +671,7 @@ class FitTests {
       slot = next_slot(slot);
       Event e = event_at(slot, any_phase(), bank, s);
       fill_window(e);
-      const Event& added = harness_.add_event(e);
+      const Event added = harness_.add_event(e);
       const int64_t first = added.window_cycle(0);
 
       // In the window, in the residual, just after s_start, while a read of
