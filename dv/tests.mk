@@ -180,6 +180,9 @@ FIT_TESTS := random extremes edges back_to_back clear timing residual host reset
 $(foreach test,$(FIT_TESTS),$(call add_test,fit_$(test),kp_fit,$(FIT_TB),,1))
 $(foreach test,$(FIT_TESTS),$(eval fit_$(test).rtl := $(FIT_RTL)))
 $(foreach test,$(FIT_TESTS),$(eval fit_$(test).args := +test=$(test)))
+$(call add_test,fit_random_seed2,kp_fit,$(FIT_TB),,2)
+fit_random_seed2.rtl := $(FIT_RTL)
+fit_random_seed2.args := +test=random
 SIM_TESTS += fit_edges fit_host
 
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
