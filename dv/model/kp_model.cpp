@@ -127,9 +127,10 @@ int ChannelConfig::span_last() const {
     return fit.on ? std::max(end, fit.end()) : end;
 }
 
-int ChannelConfig::span_length() const {
-    const int end = span_last();
-    return end == INT_MIN ? 0 : end - span_first() + 1;
+// The drift slope scales with the gates' span alone, whatever the fit window
+int ChannelConfig::gate_span_length() const {
+    const int end = last_gate_end();
+    return end == INT_MIN ? 0 : end - first_gate_start() + 1;
 }
 
 int ChannelConfig::last_gate_end() const {
@@ -324,7 +325,7 @@ bool ChannelModel::drift_slope_exceeded(int64_t t, const ChannelConfig& latched)
     const int count = update_count_ - (int(updates_.size()) - 1 - last);
     if (count < 8 || last < 8) return false;
     const int64_t change = std::llabs(int64_t(updates_[size_t(last)].second) - updates_[size_t(last - 8)].second);
-    const int64_t scaled = change * latched.span_length() >> (config.window_log2() + 3);
+    const int64_t scaled = change * latched.gate_span_length() >> (config.window_log2() + 3);
     return scaled > config.drift_slope;
 }
 

@@ -131,7 +131,7 @@ struct ChannelConfig {
     // The span over the enabled gates and the fit window, with span_last() INT_MIN when there is none
     int span_first() const;
     int span_last() const;
-    int span_length() const;
+    int gate_span_length() const;
     int last_gate_end() const;
     int first_gate_start() const;
 };

@@ -648,7 +648,7 @@ void register_reset(Harness& h) {
     h.bench.check(first->rdata == KP_ID_VALUE && !first->slverr, "ID 0x%08x", first->rdata);
 
     const uint32_t build = (TB_ENABLE_WAVE ? 1u : 0u) | (TB_ENABLE_PSD_MAP ? 2u : 0u) | (TB_ENABLE_COINC ? 4u : 0u) |
-                           16u << 8 | 1u << 16;
+                           (TB_ENABLE_FIT ? 8u : 0u) | 16u << 8 | 1u << 16;
     struct Expect {
         uint32_t address;
         uint32_t value;
