@@ -565,6 +565,77 @@ One engine serves both slots. The next trigger reaches the channel at least
 one cycle after the previous event's last sample stood in stage 0, which is
 when the engine stops, and a bound checker holds that.
 
+Template fit
+------------
+
+The fit needs every sample of its window and a weight word for each, so it
+reads the same stream as the integrators, after the substitute of a recovered
+event, and follows the integrators by a few cycles. ``kp_gate`` hands it the
+sample it integrates in each cycle and a start pulse in the cycle that sample
+is ``y[t-64]``, two cycles after the slot trigger. With it come the slot, the
+phase ``FINE[5:4]`` and the bank and fit setting that the trigger latched.
+
+``kp_fit`` runs ``LAG`` = 3 cycles behind the integrators. At the start it
+loads the window's offset, so that the read address walks through the window
+one entry a cycle, and the weight word of a sample is read two cycles before
+the sample reaches the products. That is why the lag cannot be shorter: with
+``FIT_START = -64`` the first read comes in the cycle after the start, and the
+word has to be out of the one-port memory and registered when ``y[t-64]``
+arrives. Three multiply-accumulate lanes (``kp_fit_mac``) form ``C1``, ``C2``
+and ``E``. Each reduces its product to a sum word and a carry word through a
+tree of carry-save adders in one stage, and adds both into the running sum in
+the next. ``FIT_A``, ``FIT_B`` and
+``FIT_ENERGY`` are written to the slot 6 cycles after the window's last
+sample is integrated.
+
+The residual then walks a chain of 12 steps on one ``kp_mul32x16`` of its own.
+It finds the shift ``s`` from the first bit below the sign that differs from
+it in either sum, shifts both sums and takes their magnitudes, and issues four
+passes, ``|c1|`` and ``|c2|`` times their low and high 16-bit slices. The
+passes accumulate ``Q`` as they come out, ``Q * 2^4`` is shifted right by
+``34 - 2s``, and ``E`` minus that gives ``R``. A scaled ``Q`` of 2^48 or more
+can only mean ``R`` below -2^47, so the feature clamps at once and the subtract
+stays 49 bits wide. ``FIT_RESIDUAL`` is written 18 cycles after the last
+sample, well inside the 24 samples that ``Eclose`` adds after the window, so
+the slot's final mask is complete at close as before.
+
+Each channel keeps its weights in four 256 x 32 memories (fakeram7_256x32),
+one per bank and pair of phases, addressed ``{phase[0], entry}``. The engine
+reads only the memory of its event's bank and phase pair, and only during the
+window. The host writes only to a bank no slot holds, so a write never meets an
+engine read, and a host read of a held bank simply waits for a cycle in which
+the engine does not read that memory, at most a window and the read
+pipeline (130 cycles). Two windows of a channel never touch, because the next
+event starts after ``Eclose``, which lies 24 samples past the window.
+
+The fit settings of both banks sit in flops in ``kp_tree_fit``, inside the
+table unit, which decides every fit access under the table rules and sends
+the channels an accepted weight write as a one-cycle pulse in the cycle after
+the register write completes. A CLEAR zeroes the bank's settings at once and
+then drives the walk, all channels at once, writing 0 at one address a cycle
+through both memories of the bank. Every channel gets the settings of both
+banks, with ``FIT`` already cleared for a bank that is not valid, and the
+active-bank history of the forest, in which bit ``k`` is the bank ``k + 1``
+edges ago. A trigger latches the bank that was active at its edge, so each
+unit of the channel reads the history at the depth that matches its own lag
+from that edge: the slot trigger reads bit 9, as the forest does, the trigger
+unit bit 1 when it loads the event's length, and the pile-up inspector bit 6
+when its span bounds join the window three cycles before the slot trigger. A
+setting cannot change from the trigger's edge until the slot is released,
+because the bank is active or held all that time, so these taps read the same
+value.
+
+The window joins the event in three places. The trigger unit adds
+``FIT_END + 24`` to the ends it takes the maximum of for the event's length,
+``kp_gate`` closes five cycles after it integrates sample ``t + Eclose`` with
+the same term, and the span of ``kp_gate``, ``kp_gate_stuck`` and ``kp_pu``
+takes in ``FIT_START`` and ``FIT_END``. The latency count starts at
+``t + Elast``, the last sample any feature reads. An event with the fit off
+shows its four features as 0 and final from the trigger, because the engine
+would set them only after its start and a short event can close before that.
+In the reorder buffer's admission the event's FIT_RECORD bit selects features
+8 and 9 for the SHORT and TAIL fields and sets record bit 237.
+
 Tables and bank swaps
 ---------------------
 
@@ -752,6 +823,9 @@ Memories
    * - Capture history
      - 128 x 256, 1R1W
      - 4 x fakeregfile_128x64
+   * - Fit weights
+     - per channel 2 banks x 2 x 256 x 32, one port
+     - 64 x fakeram7_256x32 (none without the fit)
 
 Arrays of at most 4,096 bits are flops. All memories sit behind the wrappers
 ``kp_ram_sp`` and ``kp_ram_1r1w``.
@@ -759,7 +833,9 @@ Arrays of at most 4,096 bits are flops. All memories sit behind the wrappers
 Build options
 -------------
 
-``ENABLE_WAVE``, ``ENABLE_PSD_MAP`` and ``ENABLE_COINC`` remove waveform
-capture, the PSD map and coincidence. The minimal build sets all three to 0.
-A removed unit's register space answers with PSLVERR and its record fields read
-as ready with no flag.
+``ENABLE_WAVE``, ``ENABLE_PSD_MAP``, ``ENABLE_COINC`` and ``ENABLE_FIT``
+remove waveform capture, the PSD map, coincidence and the template fit. The
+minimal build sets all four to 0. A removed unit's register space answers with
+PSLVERR and its record fields read as ready with no flag. Without the fit the
+channels build no engine or weight memory and hand the forest features 8 to 11
+as 0 and final, and the table unit keeps no fit settings.
