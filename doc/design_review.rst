@@ -574,3 +574,98 @@ found later by the use-case-2 run with recovery on, and is listed with them.
        both sides, ramps with a second pulse, gaps and the peak at the check
        window), ``top_use_case_faults_recover`` (every ramp event REJECT),
        the ``recover_*`` unit tests.
+
+Template fit
+------------
+
+The template-fit second discriminant (section Template fit of the
+specification) was reviewed the same way before it was built. The memory
+sizes, the feature widths (``C1`` and ``C2`` 43 bits, ``E`` 48), the two spare
+bits of the node word and the ways of keeping closes in order held. Five
+faults were found and one latency claim was wrong (TF1 to TF6).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - TF1
+     - high
+     - The window and enable were channel shadows taken at a commit and the
+       weights a bank taken at a swap. Software sets ``FIT_LEN`` 96 and
+       commits at edge ``w``, then swaps at ``w + 2`` to a bank with
+       96-sample weights. A channel armed at ``w - 1`` keeps its old
+       64-sample window but triggers after the swap and latches the new
+       bank, so it is fitted over 64 samples with the first 64 entries of
+       96-sample weights, and the new trees classify on wrong features.
+     - ``FIT``, ``FIT_START`` and ``FIT_LEN`` of every channel live in the
+       bank with the weights and trees, are written under the table rules
+       and latched with the bank at the trigger. The span and the event's
+       end come from the latched bank.
+     - ``top_fit_swap_edges`` (swaps in the cycle an event starts and in the
+       cycles around its arm), ``top_reconfigure_fit`` (windows, weights and
+       trees changed by swaps mid-run, every event's four fit features equal
+       to the model's for its latched bank), ``pu_fit`` (bank swaps at edges
+       ``t - 2`` to ``t + 4``).
+   * - TF2
+     - medium
+     - RAM is not reset and weights have no written mask. Software loads new
+       trees into a bank whose weights were never written and swaps, and
+       every event is fitted with power-up contents. Events before the first
+       swap read bank 0, which was never written.
+     - CLEAR of a bank also zeroes its fit settings and, by a 256-cycle walk,
+       its weights in every channel. VALIDATE of a bank with ``FIT`` set in
+       some channel is refused until a CLEAR of that bank has completed since
+       reset. A bank whose settings all have ``FIT`` clear validates as
+       before, so that a table without the fit loads as it always did. An
+       event whose latched bank is not valid has its fit features 0.
+     - ``top_fit_load_rules`` (VALIDATE refused before a CLEAR since reset,
+       writes to the active and a held bank refused), ``top_fit_first_swap``
+       (events before the first swap), ``top_fit_clear_walk`` (accesses
+       during the walk), ``tree_fit`` (the walk's edges, WALK and CLEARED).
+   * - TF3
+     - medium
+     - The residual formed from 16-bit operands drops 27 bits. A clean
+       100 LSB gamma then reads a residual of 18% of its energy, up to 56%
+       near some amplitudes, so the residual reject would reject clean pulses.
+     - ``C1`` and ``C2`` are shortened by one shift per event to 26 bits, and
+       each square takes two passes of the 32 x 16 product.
+     - ``fit_residual`` (the design equal to the formula over 640 template
+       pulses from 40 to 8,191 LSB; the shortening error at most 0.108 of a
+       quarter of the noise energy up to 6,000 LSB and 0.0084 of 2^-16 of
+       ``E``), the clean-pulse reject rate of ``make top-psd-fit``.
+   * - TF4
+     - medium
+     - The trigger with its bank and fine time reaches the integrators in the
+       same cycle as sample ``t - 64``. The fit must already have read
+       ``w[phase][0]`` from a synchronous memory a cycle or two earlier, so
+       with ``FIT_START = -64`` the first products use a stale word.
+     - ``kp_fit`` reads the integrators' stream three cycles after
+       ``kp_gate`` and reads each weight two cycles ahead of its sample.
+     - ``top_fit_start_edges`` (``FIT_START`` -64, -63, -62 and a window
+       ending at 1023, each phase), ``fit_edges``.
+   * - TF5
+     - low
+     - The record select was a shadow bit taken at each channel's own idle
+       cycle. Around a commit, records carry SHORT and TAIL or the fit's
+       values with nothing to tell them apart.
+     - The select is latched at the trigger, and record bit 237 is set when
+       SHORT and TAIL carry ``FIT_A`` and ``FIT_B``.
+     - ``top_fit_record_select`` (the select changed by a commit mid-run,
+       every record's bit 237 and fields equal to the model's).
+   * - TF6
+     - low
+     - The plan said a residual final within the SHIFT wait costs no class
+       latency. Two residual tests after a residual final about 12 cycles
+       after the window put an event alone at about 26 cycles, not 17.
+     - The residual tests sit in a tree of their own with at most two tests
+       after the residual. A window that ends at least 24 samples before the
+       last gate costs no latency, and one that ends last is classed within
+       ``29 + 5r`` cycles of its last sample.
+     - ``top_fit_latency`` (the window ending last with the residual tree),
+       ``top_use_case_rate_fit_short`` and ``make top-long-fit`` (use case 1
+       with the fit and the residual tree, ``CLASS_LATENCY_MAX`` read).
