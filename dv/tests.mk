@@ -48,7 +48,7 @@ SIM_TESTS += rob_burst rob_small
 
 # Decision forest
 TREE_RTL := rtl/kp_ram_1r1w.v rtl/kp_mul32x16.v rtl/kp_tree_table.v rtl/kp_tree_eval.v \
-    rtl/kp_tree.v
+    rtl/kp_tree_fit.v rtl/kp_tree.v
 TREE_MODEL := dv/model/kp_forest.cpp
 $(call add_test,tree_load,kp_tree,dv/unit/tree/tree_load_tb.cpp $(TREE_MODEL),,1)
 $(call add_test,tree_wake,kp_tree,dv/unit/tree/tree_wake_tb.cpp $(TREE_MODEL),,1)
@@ -120,7 +120,8 @@ SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
-    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_channel.v
+    rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit.v \
+    rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
