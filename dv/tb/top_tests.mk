@@ -79,6 +79,14 @@ TOP_TB += dv/tb/kp_top_tests_recover_smoke.cpp
 TOP_FULL += recover_smoke:99 recover_random:98
 TOP_MINIMAL += recover_smoke:99 recover_random:98
 
+# Template fit: windows, phases, span, bank use and load rules, record select, reset and the use cases.
+# The minimal build has no fit, and fit_minimal checks what it does instead.
+TOP_TB += dv/tb/kp_top_tests_fit.cpp
+TOP_FULL += fit_start_edges:101 fit_lengths:102 fit_phase_boundaries:103 fit_span_faults:104 fit_clear:105 \
+    fit_swap_edges:106 fit_load_rules:107 fit_first_swap:108 fit_clear_walk:109 fit_held_read:110 \
+    fit_record_select:111 fit_close_together:112 fit_reset:113 fit_latency:115 use_case_rate_fit_short:116
+TOP_MINIMAL += fit_minimal:114
+
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
 $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$(TOP_TB),,$(call top_seed,$(test))))
@@ -155,3 +163,11 @@ $(foreach test,$(TOP_LONG_RECOVER),$(eval $(call TEST_RULES,$(test),$(call model
 .PHONY: top-long-recover
 top-long-recover: $(foreach test,$(TOP_LONG_RECOVER),$(BUILD_DIR)/$(test)/status)
 	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TOP_LONG_RECOVER)
+
+# Use case 1 with the fit on the full build, outside CI
+$(eval $(call TOP_LONG_ENTRY,top_use_case_rate_fit,,21,$(RTL_LIST.full)))
+$(eval $(call TEST_RULES,top_use_case_rate_fit,$(call model_dir,top_use_case_rate_fit)))
+
+.PHONY: top-long-fit
+top-long-fit: $(BUILD_DIR)/top_use_case_rate_fit/status
+	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) top_use_case_rate_fit

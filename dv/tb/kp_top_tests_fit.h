@@ -1,0 +1,51 @@
+// Fit tables and forests of the template-fit tests
+#pragma once
+
+#include <functional>
+
+#include "kp_top_tests.h"
+
+namespace kp {
+
+// The setting and weights a channel takes in a bank
+struct FitPlan {
+    uint32_t setting = 0;
+    FitWeights weights;
+};
+
+uint32_t fit_setting_word(bool on, int start, int length);
+
+// The use cases' gamma and neutron shapes as templates for the standard CFD, fit enabled
+FitPlan use_case_fit(int start, int length);
+
+// THRESHOLD on FIT_RESIDUAL against the noise floor, then RATIO of FIT_RESIDUAL against FIT_ENERGY
+// into a reject leaf, as tree `tree` of a bank
+struct ResidualCut {
+    int32_t floor = 0;
+    uint16_t a = 0;
+    uint16_t b = 0;
+};
+ResidualCut residual_cut(int length);
+void add_residual_tree(ForestBank& bank, int tree, int length);
+
+// Seven trees of the shape forest and the residual tree
+ForestBank use_case_fit_forest(int length);
+
+// The residual tree of a bank alone on an event's features
+bool residual_rejects(const Event& event, const ForestBank& bank, int tree);
+
+// CLEAR of the bank, its fit tables, then its trees and VALIDATE. One plan for every channel goes
+// by broadcast.
+void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const std::function<FitPlan(int)>& plan);
+void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const FitPlan& every_channel);
+
+// Channel sets and a commit, then bank 1 with its fit tables, the swap to it, the ring and RUN
+void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
+               const std::function<FitPlan(int)>& plan, uint32_t ring_bytes = 16384);
+void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
+               const FitPlan& every_channel, uint32_t ring_bytes = 16384);
+
+// The record checks with the fit monitor required
+void finish_fit_checks(Harness& h, CheckOptions options = {});
+
+}  // namespace kp
