@@ -97,6 +97,17 @@ void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change
     start_on_bank_0(h, change, ring_bytes, [&]() { load_fit_bank(h, 0, forest, every_channel); });
 }
 
+int events_off_their_bank(const Harness& h, const std::vector<BankLoad>& loads) {
+    int wrong = 0;
+    for (const Event& event : h.model.events()) {
+        const BankLoad* held = nullptr;
+        for (const BankLoad& load : loads)
+            if (load.bank == event.bank && load.edge < event.trigger_edge) held = &load;
+        wrong += held == nullptr || !event.fit.on || event.fit.start != held->start || event.fit.length != held->length;
+    }
+    return wrong;
+}
+
 void finish_fit_checks(Harness& h, CheckOptions options) {
     options.fit_features = true;
     finish_checks(h, options);
@@ -464,26 +475,6 @@ void fit_clear(Harness& h) {
 
 // Bank use
 
-// The window each event latched must be the one its bank held at the trigger
-struct BankLoad {
-    int64_t edge;
-    int bank;
-    Window window;
-};
-
-int latched_elsewhere(const Harness& h, const std::vector<BankLoad>& loads) {
-    int wrong = 0;
-    for (const Event& event : h.model.events()) {
-        const BankLoad* held = nullptr;
-        for (const BankLoad& load : loads)
-            if (load.bank == event.bank && load.edge < event.trigger_edge) held = &load;
-        if (held == nullptr || event.fit.start != held->window.start || event.fit.length != held->window.length ||
-            !event.fit.on)
-            wrong++;
-    }
-    return wrong;
-}
-
 // TF1: SWAP against events that arm and trigger around it, with other windows, weights and trees in the
 // two banks, then windows and weights changed by swaps under Poisson pulses
 void fit_swap_edges(Harness& h) {
@@ -493,12 +484,12 @@ void fit_swap_edges(Harness& h) {
     std::vector<BankLoad> loads;
     start_fit(h, [](int, ChannelSetup&) {}, fit_test_forest(false),
               [&h](int c) { return random_plan(h, c, kFirst[0].start, kFirst[0].length, "bank0"); });
-    loads.push_back(BankLoad{h.model.index() - 1, 0, kFirst[0]});
+    loads.push_back(BankLoad{h.model.index() - 1, 0, kFirst[0].start, kFirst[0].length});
     while (h.model.bank_held(1) != 0)
         h.cycle();
     load_fit_bank(h, 1, fit_test_forest(true),
                   [&h](int c) { return random_plan(h, c, kFirst[1].start, kFirst[1].length, "bank1"); });
-    loads.push_back(BankLoad{h.model.index() - 1, 1, kFirst[1]});
+    loads.push_back(BankLoad{h.model.index() - 1, 1, kFirst[1].start, kFirst[1].length});
 
     // Channels start one sample apart, so that arms and triggers fall on consecutive edges around the swap
     std::vector<std::pair<int64_t, int>> swaps;
@@ -528,7 +519,7 @@ void fit_swap_edges(Harness& h) {
         const std::string name = "later" + std::to_string(change);
         load_fit_bank(h, idle, fit_test_forest(change & 1),
                       [&](int c) { return random_plan(h, c, window.start, window.length, name.c_str()); });
-        loads.push_back(BankLoad{h.model.index() - 1, idle, window});
+        loads.push_back(BankLoad{h.model.index() - 1, idle, window.start, window.length});
         h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
     }
     h.run(4000);
@@ -550,7 +541,7 @@ void fit_swap_edges(Harness& h) {
             const int want = trigger <= 0 ? swap.second : 1 - swap.second;
             if (found == records.end() || int(KP_REC_BANK(found->second.data())) != want) wrong_bank++;
         }
-    const int wrong_window = latched_elsewhere(h, loads);
+    const int wrong_window = events_off_their_bank(h, loads);
     std::printf("arms at swap edge -2 to +2: %d %d %d %d %d, triggers at -1 to +1: %d %d %d\n", arms[0], arms[1],
                 arms[2], arms[3], arms[4], triggers[0], triggers[1], triggers[2]);
     h.bench.check(wrong_bank == 0, "%d events near a swap latched the other bank", wrong_bank);

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <functional>
+#include <vector>
 
 #include "kp_top_tests.h"
 
@@ -44,6 +45,16 @@ void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change
                const std::function<FitPlan(int)>& plan, uint32_t ring_bytes = 16384);
 void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
                const FitPlan& every_channel, uint32_t ring_bytes = 16384);
+
+// A window loaded into a bank at an edge. Each event must have latched the window its bank held at the
+// trigger, and the result counts those that did not.
+struct BankLoad {
+    int64_t edge = 0;
+    int bank = 0;
+    int start = 0;
+    int length = 0;
+};
+int events_off_their_bank(const Harness& h, const std::vector<BankLoad>& loads);
 
 // The record checks with the fit monitor required
 void finish_fit_checks(Harness& h, CheckOptions options = {});

@@ -6,7 +6,7 @@
 #include <fstream>
 
 #include "kp_count_host.h"
-#include "kp_top_tests.h"
+#include "kp_top_tests_fit.h"
 
 namespace kp {
 
@@ -186,6 +186,21 @@ std::string test_folder(Harness& h) {
     return match.empty() ? "." : match.substr(5);
 }
 
+// Node words as a JSON list of lists of hex strings, one tree a line
+void write_trees(std::ostream& out, const ForestBank& forest, const std::string& indent) {
+    out << "[\n";
+    for (int t = 0; t < forest.trees; t++) {
+        out << indent << "  [";
+        for (int n = 0; n < kTreeNodes; n++) {
+            char word[24];
+            std::snprintf(word, sizeof word, "\"0x%016" PRIx64 "\"", forest.node[t][n]);
+            out << (n ? ", " : "") << word;
+        }
+        out << (t + 1 < forest.trees ? "],\n" : "]\n");
+    }
+    out << indent << "]";
+}
+
 void write_settings(const std::string& folder, const ChannelConfig& config, const ForestBank& forest, uint64_t seed,
                     int pulses) {
     std::ofstream out(folder + "/settings.json");
@@ -204,17 +219,9 @@ void write_settings(const std::string& folder, const ChannelConfig& config, cons
         << config.fraction[1] << ", " << config.fraction[2] << ", " << config.decay3 << "],\n";
     out << "  \"check_margin\": " << config.check_margin << ",\n  \"r32\": " << config.decay32 << ",\n";
     out << "  \"neutron_thr\": " << forest.neutron_thr << ",\n  \"gamma_thr\": " << forest.gamma_thr << ",\n";
-    out << "  \"trees\": [\n";
-    for (int t = 0; t < forest.trees; t++) {
-        out << "    [";
-        for (int n = 0; n < kTreeNodes; n++) {
-            char word[24];
-            std::snprintf(word, sizeof word, "\"0x%016" PRIx64 "\"", forest.node[t][n]);
-            out << (n ? ", " : "") << word;
-        }
-        out << (t + 1 < forest.trees ? "],\n" : "]\n");
-    }
-    out << "  ]\n}\n";
+    out << "  \"trees\": ";
+    write_trees(out, forest, "  ");
+    out << "\n}\n";
 }
 
 // Second pulses in the tail gate of some first pulses, with recovery on
@@ -223,8 +230,127 @@ struct PairOptions {
     double neutron_share = 0.4;
 };
 
+// Use case 3 with the fit. Its templates are the two populations' shapes, sampled over -8 to 119 for the
+// standard CFD. Bank 1 holds a forest on the fit features alone and bank 0 the combined forest, whose
+// first four trees are those of psd_forest(), with the same window and weights. The run swaps them every
+// 50,000 cycles, and every record tells by its BANK which forest classed it.
+class PsdFit {
+  public:
+    static constexpr int kStart = -8;
+    static constexpr int kLength = 128;
+    static constexpr int kResidualTree = 7;
+
+    PsdFit() {
+        const ChannelConfig config = ChannelConfig::decode(psd_channel(0).word);
+        const FitTemplate gamma = use_case_template(psd_gamma(), config.cfd_fraction, config.cfd_delay);
+        const FitTemplate neutron = use_case_template(psd_neutron(), config.cfd_fraction, config.cfd_delay);
+        plan_ = FitPlan{fit_setting_word(true, kStart, kLength), fit_weights(gamma, neutron, kStart, kLength)};
+
+        // FIT_A of a gamma of 1 LSB and FIT_B / FIT_A of a neutron, at the centre of phase 0
+        double gamma_a = 0, neutron_a = 0, neutron_b = 0;
+        for (int i = 0; i < kLength; i++) {
+            const double x = kStart + i - 1.0 / 8;
+            const uint32_t word = plan_.weights.word[0][i];
+            gamma_a += 64 * gamma(x) * int16_t(word & 0xFFFF) / 256;
+            neutron_a += neutron(x) * int16_t(word & 0xFFFF);
+            neutron_b += neutron(x) * int16_t(word >> 16);
+        }
+
+        // Seven trees split two energy bands at 250 to 490 LSB, then test FIT_B against FIT_A halfway
+        // between the populations, a little towards the neutrons in the lower band where noise widens
+        // both; the residual tree comes last
+        fit_ = ForestBank{};
+        fit_.trees = 8;
+        fit_.neutron_thr = 6;
+        fit_.gamma_thr = -6;
+        for (int t = 0; t < 7; t++)
+            fit_tree(fit_, t, t, gamma_a, neutron_b / neutron_a);
+        add_residual_tree(fit_, kResidualTree, kLength);
+        combined_ = psd_forest();
+        for (int t = 4; t < 7; t++)
+            fit_tree(combined_, t, t - 4, gamma_a, neutron_b / neutron_a);
+        add_residual_tree(combined_, kResidualTree, kLength);
+    }
+
+    const ForestBank& fit_forest() const { return fit_; }
+    void load(Harness& h) const { load_fit_bank(h, 1, fit_, plan_); }
+
+    // Called before every 10,000 cycles of the run: bank 0 is loaded first, then the banks swap
+    void step(Harness& h, int count) const {
+        if (count == 0) {
+            while (h.model.bank_held(0) != 0)
+                h.cycle();
+            load_fit_bank(h, 0, combined_, plan_);
+        } else if (count % 5 == 0) {
+            h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap of the forests");
+        }
+    }
+
+    // The residual tree may reject at most 1 % of the clean pulses, all of which stand above the arm
+    // threshold. fit.json gives the reference the window, templates, weights and both forests.
+    void finish(Harness& h, const std::string& folder) const {
+        uint64_t events = 0, rejected = 0, per_bank[2] = {};
+        for (const Event& event : h.model.events()) {
+            events++;
+            per_bank[event.bank]++;
+            rejected += residual_rejects(event, event.bank == 1 ? fit_ : combined_, kResidualTree);
+        }
+        const double share = 100.0 * double(rejected) / double(std::max<uint64_t>(events, 1));
+        std::printf("residual tree rejects %llu of %llu events (%.3f %%), %llu on the fit forest, %llu combined\n",
+                    (unsigned long long)rejected, (unsigned long long)events, share, (unsigned long long)per_bank[1],
+                    (unsigned long long)per_bank[0]);
+        h.bench.check(share <= 1.0, "the residual tree rejects %.3f %% of the clean pulses", share);
+        expect_corner(h, per_bank[0] > 0 && per_bank[1] > 0, "events on both forests");
+
+        std::ofstream out(folder + "/fit.json");
+        auto shape = [](const PulseShape& s) {
+            return "{\"rise\": " + std::to_string(s.rise) + ", \"fast\": " + std::to_string(s.fast) +
+                   ", \"slow\": " + std::to_string(s.slow) + ", \"slow_fraction\": " + std::to_string(s.slow_fraction) +
+                   "}";
+        };
+        out << "{\n  \"fit_start\": " << kStart << ",\n  \"fit_len\": " << kLength << ",\n";
+        out << "  \"gamma_template\": " << shape(psd_gamma()) << ",\n";
+        out << "  \"neutron_template\": " << shape(psd_neutron()) << ",\n  \"weights\": [";
+        for (int phase = 0; phase < kFitPhases; phase++)
+            for (int half = 0; half < 2; half++)
+                for (int i = 0; i < kLength; i++)
+                    out << (phase + half + i ? ", " : "") << int16_t(plan_.weights.word[phase][i] >> (16 * half));
+        out << "],\n  \"forests\": {\n";
+        const char* descriptions[2] = {"both discriminants", "the fit features"};
+        for (int bank = 1; bank >= 0; bank--) {
+            const ForestBank& forest = bank == 1 ? fit_ : combined_;
+            out << "    \"" << (bank == 1 ? "fit" : "combined") << "\": {\"bank\": " << bank << ", \"description\": \""
+                << descriptions[bank] << "\", \"residual_tree\": " << kResidualTree
+                << ", \"neutron_thr\": " << forest.neutron_thr << ", \"gamma_thr\": " << forest.gamma_thr
+                << ", \"trees\": ";
+            write_trees(out, forest, "    ");
+            out << (bank == 1 ? "},\n" : "}\n");
+        }
+        out << "  }\n}\n";
+        h.bench.check(bool(out), "cannot write %s/fit.json", folder.c_str());
+    }
+
+  private:
+    static void fit_tree(ForestBank& bank, int tree, int variant, double gamma_a, double neutron_ratio) {
+        const uint16_t a = 10000;
+        const int cut = int(std::lround(5000 * neutron_ratio)) + 40 * (variant % 4) - 60;
+        std::fill(std::begin(bank.node[tree]), std::end(bank.node[tree]), 0);
+        bank.node[tree][0] =
+            node_threshold(KP_FEAT_FIT_A, int32_t(gamma_a * (250 + 40 * variant)), child_node(1), child_node(2));
+        bank.node[tree][1] =
+            node_ratio(KP_FEAT_FIT_B, KP_FEAT_FIT_A, a, uint16_t(cut), child_leaf(2), child_leaf(-2));
+        bank.node[tree][2] =
+            node_ratio(KP_FEAT_FIT_B, KP_FEAT_FIT_A, a, uint16_t(cut + 200), child_leaf(2), child_leaf(-2));
+    }
+
+    FitPlan plan_;
+    ForestBank fit_{};
+    ForestBank combined_{};
+};
+
 // Use case 3: the samples and records for the floating-point reference, and every record against the model
-void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pairs = {}) {
+void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pairs = {},
+                      const PsdFit* fit = nullptr) {
     const std::string folder = test_folder(h);
     const bool recover = pairs.share > 0;
     auto channel_setup = [recover](int offset) { return recover ? psd_recovery_channel(offset) : psd_channel(offset); };
@@ -232,8 +358,11 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
     for (int c = 0; c < kNumChannels; c++)
         h.configure_channel(c, channel_setup(h.lanes[c].offset()));
     h.commit();
-    const ForestBank forest = psd_forest();
-    h.load_bank(1, forest);
+    const ForestBank forest = fit ? fit->fit_forest() : psd_forest();
+    if (fit)
+        fit->load(h);
+    else
+        h.load_bank(1, forest);
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
     h.start_ring(65536);
     h.set_run(true);
@@ -286,11 +415,15 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
     }
     write_settings(folder, config, forest, h.seed, pulses_per_channel * kNumChannels);
 
-    while (h.model.index() < last + SampleTap::kAfter + 100)
+    for (int step = 0; h.model.index() < last + SampleTap::kAfter + 100; step++) {
+        if (fit) fit->step(h, step);
         h.run(10000);
+    }
     h.drain();
-    h.check_records(CheckOptions{});
-    h.check_counters(CheckOptions{});
+    CheckOptions options;
+    options.fit_features = fit != nullptr;
+    h.check_records(options);
+    h.check_counters(options);
 
     std::ofstream records(folder + "/records.bin", std::ios::binary);
     for (const auto& record : h.received)
@@ -299,6 +432,7 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
     std::printf("use case 3: %llu pulse windows, %zu records, files in %s\n", (unsigned long long)tap.written(),
                 h.received.size(), folder.c_str());
     h.bench.check(tap.written() == uint64_t(pulses_per_channel) * kNumChannels, "pulse windows missing");
+    if (fit) fit->finish(h, folder);
     if (!recover) return;
 
     // Recovered events come only from pairs, and the lane copies kept step with the port
@@ -324,6 +458,17 @@ void use_case_psd_short(Harness& h) { use_case_psd_run(h, 120); }
 // populations for the recovered-pair figures
 void use_case_psd_recover(Harness& h) { use_case_psd_run(h, 6500, PairOptions{0.5, 0.4}); }
 void recover_pairs(Harness& h) { use_case_psd_run(h, 3400, PairOptions{1.0, 0.5}); }
+
+// Use case 3 with the fit, for the floating-point fit of dv/uc3/fit_reference.py
+void use_case_psd_fit(Harness& h) {
+    const PsdFit fit;
+    use_case_psd_run(h, 6500, PairOptions{}, &fit);
+}
+
+void use_case_psd_fit_short(Harness& h) {
+    const PsdFit fit;
+    use_case_psd_run(h, 150, PairOptions{}, &fit);
+}
 
 // Corner tests
 
@@ -455,11 +600,33 @@ void wait_bank_free(Harness& h, int bank) {
 
 // With counters, the boundary banks also swap mid-run, PPS latches fall among the changes, and the
 // histograms and latched sets are checked against their models at the end
-void reconfigure_run(Harness& h, bool counters, int64_t length) {
+// Windows that the fit banks take in turn, the last one ending after the gates
+const int kFitWindows[5][2] = {{-8, 128}, {0, 64}, {-20, 100}, {30, 128}, {100, 128}};
+
+ForestBank variant_fit_forest(int variant) {
+    ForestBank bank = variant_forest(variant);
+    add_residual_tree(bank, std::min(bank.trees, 7), kFitWindows[variant % 5][1]);
+    return bank;
+}
+
+// The variant's forest with the residual tree, and its window with the use cases' templates
+BankLoad load_fit_variant(Harness& h, int bank, int variant) {
+    const int* window = kFitWindows[variant % 5];
+    load_fit_bank(h, bank, variant_fit_forest(variant), use_case_fit(window[0], window[1]));
+    return BankLoad{h.model.index() - 1, bank, window[0], window[1]};
+}
+
+void reconfigure_run(Harness& h, bool counters, int64_t length, bool fit = false) {
     h.reset();
     HistHost hist(h);
     RateHost rate(h);
     h.standard_setup(0);
+    std::vector<BankLoad> loads;
+    if (fit) {
+        wait_bank_free(h, 0);
+        loads.push_back(load_fit_variant(h, 0, 0));
+        h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
+    }
     if (counters) {
         hist.set_shifts();
         if (TB_ENABLE_PSD_MAP) {
@@ -487,7 +654,10 @@ void reconfigure_run(Harness& h, bool counters, int64_t length) {
         if (h.model.index() >= next_swap) {
             const int idle = 1 - h.model.active_bank();
             wait_bank_free(h, idle);
-            h.load_bank(idle, variant_forest(variant++));
+            if (fit)
+                loads.push_back(load_fit_variant(h, idle, variant++));
+            else
+                h.load_bank(idle, variant_forest(variant++));
             h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
             swaps++;
             next_swap += 9000;
@@ -512,7 +682,10 @@ void reconfigure_run(Harness& h, bool counters, int64_t length) {
         }
     }
     h.run(500);
-    finish_checks(h);
+    if (fit)
+        finish_fit_checks(h);
+    else
+        finish_checks(h);
     h.bench.check((h.read(KP_COMMIT) & 0xFFFF) == 0, "channels still pending a set after the run");
 
     // Histograms of the whole run and a last latched set
@@ -547,19 +720,38 @@ void reconfigure_run(Harness& h, bool counters, int64_t length) {
                       "boundary swaps and PPS latches among the changes");
         expect_corner(h, hist.counted() > 1000, "records counted in the histograms");
     }
+    if (!fit) return;
+
+    // Every event fitted with the window of the bank it latched, and every window in use
+    const int wrong = events_off_their_bank(h, loads);
+    h.bench.check(wrong == 0, "%d events took a window their bank did not hold", wrong);
+    int per_window[5] = {};
+    for (const Event& event : h.model.events())
+        for (int w = 0; w < 5; w++)
+            per_window[w] += event.fit.start == kFitWindows[w][0] && event.fit.length == kFitWindows[w][1];
+    std::printf("events per window: %d %d %d %d %d\n", per_window[0], per_window[1], per_window[2], per_window[3],
+                per_window[4]);
+    for (int count : per_window)
+        expect_corner(h, count >= 300, "events on every window");
 }
 
 // The minimal build has no map, and its run stays without the histogram and rate units until they are built
 void reconfigure(Harness& h) { reconfigure_run(h, kFullBuild, kFullBuild ? 150000 : 240000); }
+
+// Use case 4 with fit windows, weights and residual trees changed by the swaps
+void reconfigure_fit(Harness& h) { reconfigure_run(h, true, 150000, true); }
 
 const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},
     {"use_case_psd_short", use_case_psd_short, 400000},
     {"use_case_psd_recover", use_case_psd_recover, 8000000},
     {"recover_pairs", recover_pairs, 5000000},
+    {"use_case_psd_fit", use_case_psd_fit, 8000000},
+    {"use_case_psd_fit_short", use_case_psd_fit_short, 400000},
     {"bank_swap_edges", bank_swap_edges, 300000},
     {"close_order", close_order, 200000},
     {"reconfigure", reconfigure, 1500000},
+    {"reconfigure_fit", reconfigure_fit, 1500000},
 };
 
 }  // namespace

@@ -87,6 +87,11 @@ TOP_FULL += fit_start_edges:101 fit_lengths:102 fit_phase_boundaries:103 fit_spa
     fit_record_select:111 fit_close_together:112 fit_reset:113 fit_latency:115 use_case_rate_fit_short:116
 TOP_MINIMAL += fit_minimal:114
 
+# Use cases 3 and 4 with the fit. "make top-psd-fit" runs use case 3 on the full model with the forest on
+# the fit features and the combined forest, then the floating-point fit of dv/uc3/fit_reference.py.
+TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118
+top_use_case_psd_fit_short.args := +out=$(BUILD_DIR)/top_use_case_psd_fit_short
+
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
 $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$(TOP_TB),,$(call top_seed,$(test))))
@@ -137,11 +142,12 @@ SIM_TESTS += top_single_pulse_min top_close_two_min
 top_use_case_psd_short_min.args := +out=$(BUILD_DIR)/top_use_case_psd_short_min
 PSD_MODEL = $(call model_dir,top_use_case_psd_short_min)
 
+# A sixth argument names the CI test whose model runs, the minimal one by default
 define PSD_RULE
 .PHONY: $(1)
-$(1): build-top_use_case_psd_short_min
+$(1): build-$(or $(6),top_use_case_psd_short_min)
 	@mkdir -p $(BUILD_DIR)/$(2)
-	@ln -sfn $$(abspath $$(PSD_MODEL))/obj $(BUILD_DIR)/$(2)/obj
+	@ln -sfn $$(abspath $$(if $(6),$$(call model_dir,$(6)),$$(PSD_MODEL)))/obj $(BUILD_DIR)/$(2)/obj
 	mk/run_test.sh 7200 $(BUILD_DIR)/$(2) $(BUILD_DIR)/$(2)/obj/Vdut +test=$(3) +seed=23 +out=$(BUILD_DIR)/$(2)
 	@tail -n 3 $(BUILD_DIR)/$(2)/run.log
 	@test "$$$$(cat $(BUILD_DIR)/$(2)/status)" = pass
@@ -153,6 +159,8 @@ $(eval $(call PSD_RULE,top-psd-recover,top_use_case_psd_recover_min,use_case_psd
     --mode mixed --gamma-limit 0.1 --min-pulses 100000))
 $(eval $(call PSD_RULE,recover-pairs,top_recover_pairs_min,recover_pairs,recovery_reference.py,\
     --mode pairs --gamma-limit 0.5 --neutron-limit 5 --min-recovered 20000))
+$(eval $(call PSD_RULE,top-psd-fit,top_use_case_psd_fit,use_case_psd_fit,fit_reference.py,\
+    --min-pulses 50000,top_use_case_psd_fit_short))
 
 # Use case 1 with recovery on both builds, outside CI
 $(eval $(call TOP_LONG_ENTRY,top_use_case_rate_recover_min,$(TOP_MIN_PARAMS),21,$(RTL_LIST.minimal)))
