@@ -4,7 +4,7 @@
 #include <cmath>
 #include <random>
 
-#include "kp_top_tests.h"
+#include "kp_top_tests_fit.h"
 
 using namespace kp;
 
@@ -699,11 +699,14 @@ void check_recovery(Harness& h, const RecoverySettings& settings, const std::vec
 }
 
 // Use case 2 acceptance: the six faults mixed into Poisson pulses at 1 Mcps on every channel. With recovery,
-// ramps after the trigger are added on the channels that have no fault of their own.
-void use_case_faults(Harness& h, int64_t cycles, bool recover = false) {
+// ramps after the trigger are added on the channels that have no fault of their own. With the fit, the
+// use-case table takes the residual tree over a window from -8 to 119.
+void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit = false) {
     const RecoverySettings settings;
+    const ForestBank fit_forest = use_case_fit_forest(128);
     h.reset();
     start_use_case(h, 16384, recover ? &settings : nullptr);
+    if (fit) swap_to_fit_bank(h, fit_forest, use_case_fit(-8, 128));
     const int64_t first = h.model.index() + 300;
     const int64_t last = first + cycles;
     std::mt19937_64 random(named_seed("faults", h.seed));
@@ -744,10 +747,25 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false) {
     const std::vector<RampCase> ramps = recover ? ramps_after_trigger(h, first, last, settings) : std::vector<RampCase>();
 
     h.run(uint64_t(cycles) + 500);
-    finish_checks(h);
+    if (fit)
+        finish_fit_checks(h);
+    else
+        finish_checks(h);
     const HarmCount count = check_harm(h, false);
     check_reason_counts(h);
     if (recover) check_recovery(h, settings, ramps);
+    if (fit) {
+        int residual = 0, harmed = 0, only = 0;
+        for (const Event& event : h.model.events()) {
+            if (!residual_rejects(event, fit_forest, 7)) continue;
+            residual++;
+            harmed += harm(h, event) != 0;
+            only += event.reasons == KP_REASON_FOREST;
+        }
+        std::printf("residual tree rejects %d events, %d of them harmed, %d with no other reason\n", residual, harmed,
+                    only);
+        expect_corner(h, only > 0, "events that only the residual tree rejects");
+    }
 
     uint64_t reasons[12] = {};
     for (const Event& event : h.model.events())
@@ -974,6 +992,7 @@ const TopTestEntry kTests[] = {
     {"clean_use_case", clean_use_case, 300000},
     {"use_case_faults", [](Harness& h) { use_case_faults(h, 200000); }, 800000},
     {"use_case_faults_recover", [](Harness& h) { use_case_faults(h, 200000, true); }, 800000},
+    {"use_case_faults_fit", [](Harness& h) { use_case_faults(h, 200000, true, true); }, 800000},
     {"fault_undershoot", fault_undershoot, 300000},
     {"fault_stuck_bit", fault_stuck_bit, 200000},
     {"fault_overrange_run", fault_overrange_run, 200000},

@@ -74,27 +74,26 @@ void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const FitPlan
 
 // start_with() leaves bank 1 active with the shape forest and no fit, so the fit goes to bank 0 once the
 // swap's hold has passed
-namespace {
-
-void start_on_bank_0(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes,
-                     const std::function<void()>& load) {
+void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
+               const std::function<FitPlan(int)>& plan, uint32_t ring_bytes) {
     start_with(h, change, ring_bytes);
     while (h.model.bank_held(0) != 0)
         h.cycle();
-    load();
+    load_fit_bank(h, 0, forest, plan);
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
-}
-
-}  // namespace
-
-void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
-               const std::function<FitPlan(int)>& plan, uint32_t ring_bytes) {
-    start_on_bank_0(h, change, ring_bytes, [&]() { load_fit_bank(h, 0, forest, plan); });
 }
 
 void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
                const FitPlan& every_channel, uint32_t ring_bytes) {
-    start_on_bank_0(h, change, ring_bytes, [&]() { load_fit_bank(h, 0, forest, every_channel); });
+    start_with(h, change, ring_bytes);
+    swap_to_fit_bank(h, forest, every_channel);
+}
+
+void swap_to_fit_bank(Harness& h, const ForestBank& forest, const FitPlan& every_channel) {
+    while (h.model.bank_held(0) != 0)
+        h.cycle();
+    load_fit_bank(h, 0, forest, every_channel);
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
 }
 
 int events_off_their_bank(const Harness& h, const std::vector<BankLoad>& loads) {

@@ -40,6 +40,9 @@ bool residual_rejects(const Event& event, const ForestBank& bank, int tree);
 void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const std::function<FitPlan(int)>& plan);
 void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const FitPlan& every_channel);
 
+// Bank 0 with its fit tables and the swap to it, once the swap that made bank 1 active has left it
+void swap_to_fit_bank(Harness& h, const ForestBank& forest, const FitPlan& every_channel);
+
 // Channel sets and a commit, then bank 1 with its fit tables, the swap to it, the ring and RUN
 void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
                const std::function<FitPlan(int)>& plan, uint32_t ring_bytes = 16384);

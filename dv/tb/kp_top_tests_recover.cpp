@@ -7,7 +7,7 @@
 #include <random>
 
 #include "kp_count_host.h"
-#include "kp_top_tests.h"
+#include "kp_top_tests_fit.h"
 
 using namespace kp;
 
@@ -1324,11 +1324,74 @@ void recover_check(Harness& h) {
     expect_corner(h, tally.kinds.size() == 5 && tally.checked == 5 * kNumChannels, "every event of five rounds");
 }
 
+// The fit reads the substitute from the cut on. The even channels fit -8 to 119 and the odd ones 60 to
+// 187, and a 400 LSB pulse in the tail gate gives edges from t + 35 to t + 189, so cuts fall before,
+// inside and after each window.
+void recover_fit(Harness& h) {
+    constexpr int64_t kSpacing = 1200;
+    constexpr int kRounds = 8;
+    static const FitPlan kPlans[2] = {use_case_fit(-8, 128), use_case_fit(60, 128)};
+    const Recover r;
+    h.reset();
+    quiet_lanes(h);
+    Recorder log(h);
+    const int64_t from = start_recovery(h, [](int) { return Recover(); });
+    while (h.model.bank_held(0) != 0)
+        h.cycle();
+    load_fit_bank(h, 0, shape_forest(8, false), [](int c) { return kPlans[c & 1]; });
+    h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
+
+    const int64_t base = h.model.index() + 400;
+    std::vector<Planned> plans;
+    for (int k = 0; k < kRounds; k++)
+        for (int c = 0; c < kNumChannels; c++) {
+            Stimulus s;
+            s.neutron = (k + c) & 1;
+            s.later.push_back(pulse_at(35 + (16 * k + 5 * c) % 155));
+            plans.push_back(plan_event(h, c, base + kSpacing * k + 23 * c, s, r, kEither, INT_MIN, k));
+        }
+    h.run(uint64_t(kSpacing) * kRounds + 1000);
+    finish_fit_checks(h);
+    check_planned(h, log, plans, from);
+
+    // The four features from the samples, with z from the cut on, against the model's
+    int wrong = 0, past_cut = 0, substitute_counts = 0;
+    for (const Planned& plan : plans) {
+        const Event* event = nullptr;
+        for (const Event& e : h.model.events())
+            if (e.channel == plan.channel && std::llabs(e.t - plan.t) <= 3) event = &e;
+        if (event == nullptr) continue;
+        const Trace& trace = log.trace(plan.channel);
+        const Outcome o = judge(trace, detect(trace, from), event->t, r);
+        const FitPlan& fit = kPlans[plan.channel & 1];
+        std::vector<int32_t> stream, raw;
+        for (int i = 0; i < fit.weights.length; i++) {
+            const int64_t k = event->t + fit.weights.start + i;
+            raw.push_back(trace[size_t(k)].y);
+            stream.push_back(o.recovered && k >= o.cut_index ? int32_t(o.z[size_t(k - o.cut_index)]) : raw.back());
+        }
+        const uint32_t* words = fit.weights.word[event->fine >> 4];
+        const FitResult want = fit_window(stream.data(), words, fit.weights.length);
+        const FitResult unrecovered = fit_window(raw.data(), words, fit.weights.length);
+        const bool read_past = o.recovered && o.cut_index <= event->t + fit.weights.start + fit.weights.length - 1;
+        past_cut += read_past;
+        substitute_counts += read_past && unrecovered.feature[0] != want.feature[0];
+        if (!std::equal(want.feature, want.feature + 4, event->feature + 8) && wrong++ < 10)
+            std::printf("  channel %d t %lld: FIT_A %d, the samples give %d\n", event->channel, (long long)event->t,
+                        event->feature[8], want.feature[0]);
+    }
+    std::printf("%d recovered events whose window reaches past the cut, %d where the substitute moves FIT_A\n",
+                past_cut, substitute_counts);
+    h.bench.check(wrong == 0, "%d events whose fit features differ from the samples'", wrong);
+    expect_corner(h, substitute_counts >= 20, "windows that read the substitute");
+}
+
 const TopTestEntry kTests[] = {
     {"recover_cut", recover_cut, 200000},         {"recover_faults", recover_faults, 100000},
     {"recover_stuck", recover_stuck, 100000},     {"recover_margin", recover_margin, 100000},
     {"recover_ramp", recover_ramp, 100000},       {"recover_meets", recover_meets, 200000},
     {"recover_registers", recover_registers, 100000}, {"recover_check", recover_check, 100000},
+    {"recover_fit", recover_fit, 200000},
 };
 
 }  // namespace

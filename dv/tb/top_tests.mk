@@ -89,7 +89,7 @@ TOP_MINIMAL += fit_minimal:114
 
 # Use cases 3 and 4 with the fit. "make top-psd-fit" runs use case 3 on the full model with the forest on
 # the fit features and the combined forest, then the floating-point fit of dv/uc3/fit_reference.py.
-TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118
+TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118 use_case_faults_fit:26 recover_fit:119
 top_use_case_psd_fit_short.args := +out=$(BUILD_DIR)/top_use_case_psd_fit_short
 
 top_test = $(word 1,$(subst :, ,$(1)))
