@@ -101,8 +101,8 @@ trig_step_arm.rtl := $(TRIG_RTL)
 # Register file, time base and interrupts
 CSR_RTL := rtl/kp_sync.v rtl/kp_csr_time.v rtl/kp_csr_channel.v rtl/kp_csr_count.v rtl/kp_csr.v
 CSR_TB := dv/unit/csr/csr_tb.cpp
-$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 TIME_LAG=8,1)
-$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 TIME_LAG=1,2)
+$(call add_test,csr_full,kp_csr,$(CSR_TB),ENABLE_WAVE=1 ENABLE_PSD_MAP=1 ENABLE_COINC=1 ENABLE_FIT=1 TIME_LAG=8,1)
+$(call add_test,csr_minimal,kp_csr,$(CSR_TB),ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 ENABLE_FIT=0 TIME_LAG=1,2)
 $(call add_test,csr_narrow,kp_csr,$(CSR_TB),ENABLE_PSD_MAP=0 TIME_LAG=0 COUNT_W=5,3)
 csr_full.rtl := $(CSR_RTL)
 csr_minimal.rtl := $(CSR_RTL)
@@ -131,6 +131,8 @@ $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
 $(call add_test,channel_commit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,,1)
 channel_commit.rtl := $(CHANNEL_RTL)
+$(call add_test,channel_commit_no_fit,kp_channel,dv/unit/trig/channel_commit_tb.cpp,ENABLE_FIT=0,2)
+channel_commit_no_fit.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_stuck_span,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
 trig_stuck_span.rtl := $(CHANNEL_RTL)
 trig_stuck_span.args := +test=span
