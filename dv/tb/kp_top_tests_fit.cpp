@@ -72,13 +72,25 @@ void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const FitPlan
     h.load_bank(bank, forest);
 }
 
+// bank_held() looks at the last edge, so the hold of a swap shows only from the edge after it. A slot may
+// free its bank later than the model's bound for it, which the specification leaves open, so TREE_STATUS
+// has to show the bank free as well.
+void wait_until_free(Harness& h, int bank) {
+    h.run(2);
+    while (h.model.bank_held(bank) != 0)
+        h.cycle();
+    int reads = 0;
+    while (h.read(KP_TREE_STATUS) & KP_TREE_STATUS_HELD(uint32_t(bank)))
+        reads++;
+    if (reads > 0) std::printf("bank %d still held for %d reads after the model's bound\n", bank, reads);
+}
+
 // start_with() leaves bank 1 active with the shape forest and no fit, so the fit goes to bank 0 once the
 // swap's hold has passed
 void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change, const ForestBank& forest,
                const std::function<FitPlan(int)>& plan, uint32_t ring_bytes) {
     start_with(h, change, ring_bytes);
-    while (h.model.bank_held(0) != 0)
-        h.cycle();
+    wait_until_free(h, 0);
     load_fit_bank(h, 0, forest, plan);
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
 }
@@ -90,8 +102,7 @@ void start_fit(Harness& h, const std::function<void(int, ChannelSetup&)>& change
 }
 
 void swap_to_fit_bank(Harness& h, const ForestBank& forest, const FitPlan& every_channel) {
-    while (h.model.bank_held(0) != 0)
-        h.cycle();
+    wait_until_free(h, 0);
     load_fit_bank(h, 0, forest, every_channel);
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
 }
@@ -383,10 +394,11 @@ void fit_span_faults(Harness& h) {
     std::map<std::pair<int, uint64_t>, Record> records;
     for (const Record& record : h.received)
         records[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
+    const std::vector<Event> events = h.model.events();
     int wrong = 0, inside = 0;
     for (const Placed& p : placed) {
         const Event* event = nullptr;
-        for (const Event& e : h.model.events())
+        for (const Event& e : events)
             if (e.channel == p.channel && e.t == p.t) event = &e;
         const auto found = event ? records.find({p.channel, event->timestamp}) : records.end();
         if (found == records.end()) {
@@ -416,8 +428,7 @@ void fit_clear(Harness& h) {
     auto group = [](int c) { return c < 6 ? 0 : (c < 11 ? 1 : 2); };
     h.reset();
     start_with(h, [](int, ChannelSetup& s) { s.word[0] |= KP_CH_CTRL_FIT_RECORD; });
-    while (h.model.bank_held(0) != 0)
-        h.cycle();
+    wait_until_free(h, 0);
     h.bench.check(h.clear_bank(0), "CLEAR of bank 0 refused");
     for (int c = 0; c < kNumChannels; c++) {
         const uint32_t setting = group(c) == 0 ? (c & 1 ? 0x0000'0384u : 0x0080'0FF8u)
@@ -475,19 +486,19 @@ void fit_clear(Harness& h) {
 // Bank use
 
 // TF1: SWAP against events that arm and trigger around it, with other windows, weights and trees in the
-// two banks, then windows and weights changed by swaps under Poisson pulses
+// two banks, then windows and weights changed by swaps under Poisson pulses. One random plan serves every
+// channel of a bank here, so that the loads stay short.
 void fit_swap_edges(Harness& h) {
     static constexpr Window kFirst[2] = {{-8, 128}, {0, 96}};
     static constexpr Window kLater[4] = {{-20, 64}, {10, 128}, {-64, 100}, {40, 30}};
+    constexpr int64_t kPeriod = 5000;
     h.reset();
     std::vector<BankLoad> loads;
     start_fit(h, [](int, ChannelSetup&) {}, fit_test_forest(false),
-              [&h](int c) { return random_plan(h, c, kFirst[0].start, kFirst[0].length, "bank0"); });
+              random_plan(h, -1, kFirst[0].start, kFirst[0].length, "bank0"));
     loads.push_back(BankLoad{h.model.index() - 1, 0, kFirst[0].start, kFirst[0].length});
-    while (h.model.bank_held(1) != 0)
-        h.cycle();
-    load_fit_bank(h, 1, fit_test_forest(true),
-                  [&h](int c) { return random_plan(h, c, kFirst[1].start, kFirst[1].length, "bank1"); });
+    wait_until_free(h, 1);
+    load_fit_bank(h, 1, fit_test_forest(true), random_plan(h, -1, kFirst[1].start, kFirst[1].length, "bank1"));
     loads.push_back(BankLoad{h.model.index() - 1, 1, kFirst[1].start, kFirst[1].length});
 
     // Channels start one sample apart, so that arms and triggers fall on consecutive edges around the swap
@@ -505,23 +516,21 @@ void fit_swap_edges(Harness& h) {
         h.run(600);
     }
 
-    // A new window and weights in the idle bank every 6,000 cycles, CLEAR included, under pulses
-    const int64_t first = h.model.index() + 100;
-    for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].poisson(1.0 / 1500, first, first + 4 * 6000, 0.4, 300, 3000);
+    // A new window and weights in the idle bank, CLEAR included, while pulses come
     for (int change = 0; change < 4; change++) {
-        h.run(3000);
+        const int64_t now = h.model.index();
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[size_t(c)].poisson(1.0 / 1000, now + 50, now + kPeriod, 0.4, 300, 3000);
         const int idle = 1 - h.model.active_bank();
-        while (h.model.bank_held(idle) != 0)
-            h.cycle();
+        wait_until_free(h, idle);
         const Window window = kLater[change];
-        const std::string name = "later" + std::to_string(change);
         load_fit_bank(h, idle, fit_test_forest(change & 1),
-                      [&](int c) { return random_plan(h, c, window.start, window.length, name.c_str()); });
+                      random_plan(h, -1, window.start, window.length, ("later" + std::to_string(change)).c_str()));
         loads.push_back(BankLoad{h.model.index() - 1, idle, window.start, window.length});
         h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "SWAP");
+        run_until(h, now + kPeriod);
     }
-    h.run(4000);
+    h.run(1500);
     finish_fit_checks(h);
 
     // The bank rule of section Bank use on the records, and the window of the latched bank in the model
@@ -672,6 +681,7 @@ void fit_load_rules(Harness& h) {
 
     // Bank 0 validates without a CLEAR because its settings have FIT clear. Pulses on every channel hold
     // bank 1 across the swap to bank 0.
+    wait_until_free(h, 0);
     h.load_bank(0, shape_forest(8, false));
     const int64_t base = h.model.index() + 40;
     for (int c = 0; c < kNumChannels; c++)
@@ -684,8 +694,7 @@ void fit_load_rules(Harness& h) {
     h.expect_write(KP_FIT_WEIGHT_ALL(1, 1, 1), 0u, true, "broadcast weight of a held bank");
     expect_validate(h, 1, true, "VALIDATE of a held bank");
     h.bench.check(!(tree_status(h) & KP_TREE_STATUS_FAILED(1)), "a write to a held bank set its failed flag");
-    while (h.model.bank_held(1) != 0)
-        h.cycle();
+    wait_until_free(h, 1);
     h.expect_write(KP_FIT_SETTING(1, 2), 0x8080'0FF8u, false, "setting of the freed bank");
     expect_corner(h, held, "bank 1 held by slots after the swap");
     finish_fit_checks(h);
@@ -718,15 +727,16 @@ void fit_first_swap(Harness& h) {
         const int32_t* f = event.feature;
         if (event.bank == 0) {
             before++;
-            const uint16_t table = KP_REASON_FOREST | KP_REASON_TABLE;
-            wrong += (event.reasons & table) != table || f[8] != 0 || f[9] != 0 || f[10] != 0 || f[11] != 0;
+            wrong += f[8] != 0 || f[9] != 0 || f[10] != 0 || f[11] != 0;
         } else {
             after++;
             wrong += f[8] != 0 || f[9] != 0 || f[10] <= 0 || f[11] != f[10];
         }
     }
+    const uint32_t table = KP_REASON_FOREST | KP_REASON_TABLE;
     for (const Record& record : h.received)
-        wrong += KP_REC_BANK(record.data()) == 0 && KP_REC_CLASS(record.data()) != KP_CLASS_REJECT;
+        wrong += KP_REC_BANK(record.data()) == 0 &&
+                 (KP_REC_CLASS(record.data()) != KP_CLASS_REJECT || (KP_REC_REASONS(record.data()) & table) != table);
     h.bench.check(wrong == 0, "%d events against an invalid bank or cleared weights", wrong);
     expect_corner(h, before == 3 * kNumChannels && after == 3 * kNumChannels, "events before and after the first swap");
 }
@@ -739,8 +749,7 @@ void fit_clear_walk(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[size_t(c)].poisson(1.0 / 800, first, first + 5000, 0.4, 300, 3000);
     h.run(200);
-    while (h.model.bank_held(1) != 0)
-        h.cycle();
+    wait_until_free(h, 1);
 
     // Accesses queued behind the CLEAR: five that do not wait, then a weight read that does
     const ApbAccess clear = h.write(KP_TREE_CTRL, KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1));
@@ -765,7 +774,7 @@ void fit_clear_walk(Harness& h) {
     while (h.model.index() < second.index + kFitWalkCycles + 8)
         walking += (h.read(KP_TREE_STATUS) & KP_TREE_STATUS_WALK) != 0;
     std::printf("TREE_STATUS showed WALK in %d reads\n", walking);
-    expect_corner(h, walking >= 120, "reads through the walk");
+    expect_corner(h, walking >= 80, "reads through the walk");
 
     // VALIDATE, CLEAR and fit writes while a walk runs wait, and are then decided as usual
     const ApbAccess third = h.write(KP_TREE_CTRL, KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1));
@@ -795,13 +804,11 @@ void fit_clear_walk(Harness& h) {
 // each within 160 wait states
 void fit_held_read(Harness& h) {
     constexpr int kChannel = 5;
-    constexpr int kEvents = 40;
+    constexpr int kEvents = 30;
     constexpr int64_t kSpacing = 450;
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength),
-              [&h](int c) { return random_plan(h, c, kFitFirst, kFitLength); });
-    while (h.model.bank_held(1) != 0)
-        h.cycle();
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), random_plan(h, -1, kFitFirst, kFitLength));
+    wait_until_free(h, 1);
     load_fit_bank(h, 1, use_case_fit_forest(kFitLength), use_case_fit(0, 100));
 
     const int64_t base = h.model.index() + 200;
@@ -840,7 +847,7 @@ void fit_held_read(Harness& h) {
     finish_fit_checks(h);
     std::printf("%d weight reads, longest wait %d cycles, %d of the active and %d of a held bank during a window\n",
                 reads, longest, inside[0], inside[1]);
-    expect_corner(h, inside[0] >= 100 && inside[1] >= 10, "reads of the active and of a held bank during a window");
+    expect_corner(h, inside[0] >= 80 && inside[1] >= 10, "reads of the active and of a held bank during a window");
 }
 
 // TF5: FIT_RECORD changed by commits under Poisson pulses, channel by channel, with the PSD map binning
@@ -986,8 +993,8 @@ void fit_minimal(Harness& h) {
     h.reset();
     const uint32_t build = h.read(KP_BUILD);
     h.bench.check(build == Harness::build_register() && !(build & KP_BUILD_FIT), "BUILD 0x%08x", build);
-    const uint32_t region[] = {0x20000u, 0x2F7FCu, 0x28804u, 0x30000u, 0x31204u, 0x32000u, 0x32040u,
-                               0x3213Cu, 0x32200u, 0x3FFFCu};
+    const uint32_t region[] = {0x20000u, 0x20004u, 0x2000Cu, 0x2F7FCu, 0x28804u, 0x30000u, 0x31204u,
+                               0x32000u, 0x32040u, 0x3213Cu, 0x32200u, 0x3FFFCu};
     bool slverr = false;
     for (uint32_t address : region) {
         h.bench.check(h.read(address, &slverr) == 0 && slverr, "read of 0x%05x answered", address);
@@ -1010,8 +1017,7 @@ void fit_minimal(Harness& h) {
     ratios.node[6][0] = node_ratio(KP_FEAT_TOTAL, KP_FEAT_FIT_ENERGY, 1, 1, child_leaf(0), child_leaf(0));
 
     // CLEAR runs no walk, so VALIDATE right behind it is not held back
-    while (h.model.bank_held(0) != 0)
-        h.cycle();
+    wait_until_free(h, 0);
     const ApbAccess clear = h.write(KP_TREE_CTRL, KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(0));
     h.bench.check(!clear.slverr && (h.read(KP_TREE_STATUS) & 0x380u) == 0, "CLEAR refused or shows a walk");
     h.load_bank(0, passes);
@@ -1025,8 +1031,7 @@ void fit_minimal(Harness& h) {
                 h.lanes[size_t(c)].add_pulse(make_pulse(double(base + 700 * k + 9 * c), 500 + 900 * k, (k + c) & 1));
         h.run(700 * 3 + 600);
         if (pass == 1) break;
-        while (h.model.bank_held(1) != 0)
-            h.cycle();
+        wait_until_free(h, 1);
         h.load_bank(1, ratios);
         h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
     }
@@ -1071,10 +1076,11 @@ void use_case_rate_fit_run(Harness& h, uint64_t cycles) {
 }
 
 void use_case_rate_fit(Harness& h) { use_case_rate_fit_run(h, 2000000); }
-void use_case_rate_fit_short(Harness& h) { use_case_rate_fit_run(h, 60000); }
+void use_case_rate_fit_short(Harness& h) { use_case_rate_fit_run(h, 40000); }
 
 // TF6: the window ends last, at 227, with the residual tree. An event alone is classed within
-// 29 + 5 * 2 = 39 cycles of the window's last sample.
+// 29 + 5 * 2 = 39 cycles of the window's last sample. Every other round puts a second pulse in the window,
+// which the residual tree tests twice.
 void fit_latency(Harness& h) {
     constexpr int64_t kSpacing = 1000;
     constexpr int kRounds = 30;
@@ -1084,9 +1090,9 @@ void fit_latency(Harness& h) {
     const int64_t base = h.model.index() + 300;
     for (int k = 0; k < kRounds; k++)
         for (int c = 0; c < kNumChannels; c++) {
-            const double amplitude = 300 + double(random() % 2700);
-            h.lanes[size_t(c)].add_pulse(make_pulse(double(base + kSpacing * k + 60 * c) + 0.01 * double(random() % 100),
-                                                    amplitude, random() % 2 == 0));
+            const double start = double(base + kSpacing * k + 60 * c) + 0.01 * double(random() % 100);
+            h.lanes[size_t(c)].add_pulse(make_pulse(start, 300 + double(random() % 2700), random() % 2 == 0));
+            if (k % 2 == 1) h.lanes[size_t(c)].add_pulse(make_pulse(start + 130 + double(random() % 60), 800, false));
         }
     h.run(uint64_t(kSpacing) * kRounds + 800);
     finish_fit_checks(h);

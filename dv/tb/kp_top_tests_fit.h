@@ -40,6 +40,9 @@ bool residual_rejects(const Event& event, const ForestBank& bank, int tree);
 void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const std::function<FitPlan(int)>& plan);
 void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const FitPlan& every_channel);
 
+// Until neither the model nor TREE_STATUS shows the bank held
+void wait_until_free(Harness& h, int bank);
+
 // Bank 0 with its fit tables and the swap to it, once the swap that made bank 1 active has left it
 void swap_to_fit_bank(Harness& h, const ForestBank& forest, const FitPlan& every_channel);
 

@@ -1336,8 +1336,7 @@ void recover_fit(Harness& h) {
     quiet_lanes(h);
     Recorder log(h);
     const int64_t from = start_recovery(h, [](int) { return Recover(); });
-    while (h.model.bank_held(0) != 0)
-        h.cycle();
+    wait_until_free(h, 0);
     load_fit_bank(h, 0, shape_forest(8, false), [](int c) { return kPlans[c & 1]; });
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
 
@@ -1355,10 +1354,11 @@ void recover_fit(Harness& h) {
     check_planned(h, log, plans, from);
 
     // The four features from the samples, with z from the cut on, against the model's
+    const std::vector<Event> events = h.model.events();
     int wrong = 0, past_cut = 0, substitute_counts = 0;
     for (const Planned& plan : plans) {
         const Event* event = nullptr;
-        for (const Event& e : h.model.events())
+        for (const Event& e : events)
             if (e.channel == plan.channel && std::llabs(e.t - plan.t) <= 3) event = &e;
         if (event == nullptr) continue;
         const Trace& trace = log.trace(plan.channel);

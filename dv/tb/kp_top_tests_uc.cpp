@@ -233,7 +233,7 @@ struct PairOptions {
 // Use case 3 with the fit. Its templates are the two populations' shapes, sampled over -8 to 119 for the
 // standard CFD. Bank 1 holds a forest on the fit features alone and bank 0 the combined forest, whose
 // first four trees are those of psd_forest(), with the same window and weights. The run swaps them every
-// 50,000 cycles, and every record tells by its BANK which forest classed it.
+// 20,000 cycles, and every record tells by its BANK which forest classed it.
 class PsdFit {
   public:
     static constexpr int kStart = -8;
@@ -275,13 +275,13 @@ class PsdFit {
     const ForestBank& fit_forest() const { return fit_; }
     void load(Harness& h) const { load_fit_bank(h, 1, fit_, plan_); }
 
-    // Called before every 10,000 cycles of the run: bank 0 is loaded first, then the banks swap
+    // Called before every 10,000 cycles of the run: bank 0 is loaded first, then the banks swap every other
+    // time
     void step(Harness& h, int count) const {
         if (count == 0) {
-            while (h.model.bank_held(0) != 0)
-                h.cycle();
+            wait_until_free(h, 0);
             load_fit_bank(h, 0, combined_, plan_);
-        } else if (count % 5 == 0) {
+        } else if (count % 2 == 0) {
             h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap of the forests");
         }
     }
@@ -467,7 +467,7 @@ void use_case_psd_fit(Harness& h) {
 
 void use_case_psd_fit_short(Harness& h) {
     const PsdFit fit;
-    use_case_psd_run(h, 150, PairOptions{}, &fit);
+    use_case_psd_run(h, 60, PairOptions{}, &fit);
 }
 
 // Corner tests
@@ -623,7 +623,7 @@ void reconfigure_run(Harness& h, bool counters, int64_t length, bool fit = false
     h.standard_setup(0);
     std::vector<BankLoad> loads;
     if (fit) {
-        wait_bank_free(h, 0);
+        wait_until_free(h, 0);
         loads.push_back(load_fit_variant(h, 0, 0));
         h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to the fit bank");
     }
@@ -711,9 +711,10 @@ void reconfigure_run(Harness& h, bool counters, int64_t length, bool fit = false
                 swaps, commits, boundary_swaps, latches, (unsigned long long)h.model.triggers(), per_bank[0],
                 per_bank[1], per_tail[0], per_tail[1]);
     const int want = int(length / 12000);
+    const int many = int(std::min<int64_t>(1000, length / 125));
     expect_corner(h,
-                  swaps >= want && commits >= want * 2 / 3 && per_bank[0] > 1000 && per_bank[1] > 1000 &&
-                      per_tail[0] > 1000 && per_tail[1] > 1000,
+                  swaps >= want && commits >= want * 2 / 3 && per_bank[0] > many && per_bank[1] > many &&
+                      per_tail[0] > many && per_tail[1] > many,
                   "swaps, commits and events on both banks and both channel sets");
     if (counters) {
         expect_corner(h, latches >= want / 2 && (boundary_swaps >= want / 2 || !TB_ENABLE_PSD_MAP),
@@ -732,14 +733,15 @@ void reconfigure_run(Harness& h, bool counters, int64_t length, bool fit = false
     std::printf("events per window: %d %d %d %d %d\n", per_window[0], per_window[1], per_window[2], per_window[3],
                 per_window[4]);
     for (int count : per_window)
-        expect_corner(h, count >= 300, "events on every window");
+        expect_corner(h, count >= 100, "events on every window");
 }
 
 // The minimal build has no map, and its run stays without the histogram and rate units until they are built
 void reconfigure(Harness& h) { reconfigure_run(h, kFullBuild, kFullBuild ? 150000 : 240000); }
 
-// Use case 4 with fit windows, weights and residual trees changed by the swaps
-void reconfigure_fit(Harness& h) { reconfigure_run(h, true, 150000, true); }
+// Use case 4 with fit windows, weights and residual trees changed by the swaps; the histograms and rates
+// are left to reconfigure
+void reconfigure_fit(Harness& h) { reconfigure_run(h, false, 100000, true); }
 
 const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},

@@ -89,7 +89,7 @@ TOP_MINIMAL += fit_minimal:114
 
 # Use cases 3 and 4 with the fit. "make top-psd-fit" runs use case 3 on the full model with the forest on
 # the fit features and the combined forest, then the floating-point fit of dv/uc3/fit_reference.py.
-TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118 use_case_faults_fit:26 recover_fit:119
+TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118 recover_fit:119
 top_use_case_psd_fit_short.args := +out=$(BUILD_DIR)/top_use_case_psd_fit_short
 
 top_test = $(word 1,$(subst :, ,$(1)))
@@ -172,10 +172,13 @@ $(foreach test,$(TOP_LONG_RECOVER),$(eval $(call TEST_RULES,$(test),$(call model
 top-long-recover: $(foreach test,$(TOP_LONG_RECOVER),$(BUILD_DIR)/$(test)/status)
 	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TOP_LONG_RECOVER)
 
-# Use case 1 with the fit on the full build, outside CI
+# Use cases 1 and 2 with the fit on the full build, outside CI. Use case 2 takes the seed of
+# use_case_faults_recover, so that both runs see the same pulses.
 $(eval $(call TOP_LONG_ENTRY,top_use_case_rate_fit,,21,$(RTL_LIST.full)))
-$(eval $(call TEST_RULES,top_use_case_rate_fit,$(call model_dir,top_use_case_rate_fit)))
+$(eval $(call TOP_LONG_ENTRY,top_use_case_faults_fit,,26,$(RTL_LIST.full)))
+TOP_LONG_FIT := top_use_case_rate_fit top_use_case_faults_fit
+$(foreach test,$(TOP_LONG_FIT),$(eval $(call TEST_RULES,$(test),$(call model_dir,$(test)))))
 
 .PHONY: top-long-fit
-top-long-fit: $(BUILD_DIR)/top_use_case_rate_fit/status
-	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) top_use_case_rate_fit
+top-long-fit: $(foreach test,$(TOP_LONG_FIT),$(BUILD_DIR)/$(test)/status)
+	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TOP_LONG_FIT)
