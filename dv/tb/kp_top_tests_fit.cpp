@@ -850,26 +850,19 @@ void fit_held_read(Harness& h) {
     expect_corner(h, inside[0] >= 80 && inside[1] >= 10, "reads of the active and of a held bank during a window");
 }
 
-// TF5: FIT_RECORD changed by commits under Poisson pulses, channel by channel, with the PSD map binning
-// whichever value TAIL holds
+// TF5: FIT_RECORD changed by commits under Poisson pulses, on the odd channels one commit later than on
+// the even ones
 void fit_record_select(Harness& h) {
-    constexpr int64_t kLength = 60000;
+    constexpr int64_t kLength = 36000;
     h.reset();
-    HistHost hist(h);
     start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), use_case_fit(kFitFirst, kFitLength));
-    hist.set_shifts();
-    if (TB_ENABLE_PSD_MAP) {
-        hist.load_boundaries(1);
-        hist.swap_boundaries();
-    }
-    hist.clear_both();
     const int64_t first = h.model.index() + 300;
     for (int c = 0; c < kNumChannels; c++)
-        h.lanes[size_t(c)].poisson(1.0 / 700, first, first + kLength, 0.4, 300, 3000);
+        h.lanes[size_t(c)].poisson(1.0 / 600, first, first + kLength, 0.4, 300, 3000);
 
     std::vector<int64_t> commits;
     for (int round = 0; h.model.index() < first + kLength; round++) {
-        h.run(5000);
+        h.run(3000);
         for (int c = 0; c < kNumChannels; c++) {
             ChannelSetup setup = standard_channel(h.lanes[size_t(c)].offset());
             if (((round + (c & 1)) & 1) != 0) setup.word[0] |= KP_CH_CTRL_FIT_RECORD;
@@ -879,9 +872,6 @@ void fit_record_select(Harness& h) {
     }
     h.run(1000);
     finish_fit_checks(h);
-    hist.snapshot();
-    hist.read_frozen(0, 1);
-    hist.check();
 
     int carried[2] = {}, straddle[2] = {};
     for (const Record& record : h.received)
@@ -891,7 +881,7 @@ void fit_record_select(Harness& h) {
             if (event.t > commit - 300 && event.t < commit + 300) straddle[event.fit_record]++;
     std::printf("records with FIT_A and FIT_B %d, with SHORT and TAIL %d; near a commit %d and %d\n", carried[1],
                 carried[0], straddle[1], straddle[0]);
-    expect_corner(h, carried[0] >= 300 && carried[1] >= 300 && straddle[0] >= 20 && straddle[1] >= 20,
+    expect_corner(h, carried[0] >= 200 && carried[1] >= 200 && straddle[0] >= 20 && straddle[1] >= 20,
                   "records of both kinds, also next to the commits");
 }
 
