@@ -746,7 +746,7 @@ void reconfigure(Harness& h) { reconfigure_run(h, kFullBuild, kFullBuild ? 15000
 
 // Use case 4 with fit windows, weights and residual trees changed by the swaps; the histograms and rates
 // are left to reconfigure
-void reconfigure_fit(Harness& h) { reconfigure_run(h, false, 100000, true); }
+void reconfigure_fit(Harness& h) { reconfigure_run(h, false, 80000, true); }
 
 const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},
