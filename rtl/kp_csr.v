@@ -502,7 +502,9 @@ module kp_csr #(
   assign s_apb_pready = rst_n && ((state_reg == STATE_RESPOND) ||
       ((state_reg == STATE_FORWARD) && forward_ready));
 
-  assign s_apb_prdata = (state_reg == STATE_FORWARD) ? forward_rdata : own_rdata;
+  // A refused read returns 0, whatever the page decode of its address holds
+  assign s_apb_prdata = (state_reg == STATE_FORWARD) ? forward_rdata :
+      (error_reg ? 32'd0 : own_rdata);
 
   assign s_apb_pslverr = s_apb_pready && ((state_reg == STATE_FORWARD) ? forward_error :
       (error_reg || channel_refused));
