@@ -463,6 +463,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.timestamp = previous_time;
         event.close = event.t + latched.close_offset();
         event.bank = active_bank;
+        event.bank_valid = bank.valid;
         event.tail_sel = config.tail_sel;
         event.fit_record = config.fit_record;
         event.fit = latched.fit;
@@ -631,6 +632,12 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
 
     // Forest on the bank latched at the trigger
     event.forest = forest_eval(*banks[event.bank].forest, event.feature);
+    if (!event.bank_valid) {
+        // An invalid bank is not evaluated: reject with FOREST and TABLE, and no tree counts a fault
+        event.forest.forest_reject = true;
+        event.forest.table_fault = true;
+        event.forest.table_fault_trees = 0;
+    }
     if (!(reasons & kCancelReasons)) {
         if (event.forest.forest_reject) event.reasons |= 1u << kForest;
         if (event.forest.table_fault) event.reasons |= 1u << kTable;
@@ -1071,7 +1078,7 @@ bool BlockModel::tree_command(uint32_t data) {
             }
             walk_edge_ = index_ - 1;
             walk_bank_ = bank;
-            cleared_from_[bank] = walk_end() + 1;
+            cleared_from_[bank] = std::min(cleared_from_[bank], walk_end() + 1);
         }
         return true;
     }

@@ -230,6 +230,8 @@ struct Event {
     int64_t close = 0;
     int fine = 0;
     int bank = 0;
+    // Before the first SWAP after reset the latched bank is not valid
+    bool bank_valid = true;
     int tail_sel = 0;
     int32_t baseline = 0;
     int32_t feature[kNumFeatures] = {};
