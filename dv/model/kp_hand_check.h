@@ -27,6 +27,17 @@ inline void run_lanes(BlockModel& model, int64_t end, const std::function<LaneSa
     }
 }
 
+// A one-leaf forest in bank 1, validated and made active, so that events latch a valid bank and the
+// forest adds no reason of its own
+inline void load_leaf_bank(BlockModel& model) {
+    const uint64_t leaf = uint64_t{2} << 62 | uint64_t{0x100} << 42;
+    model.apb_write(0x12020, 1);
+    model.apb_write(0x11000, uint32_t(leaf));
+    model.apb_write(0x11004, uint32_t(leaf >> 32));
+    model.apb_write(0x12000, 2u | 1u << 4);
+    model.apb_write(0x12000, 1u);
+}
+
 // Prints the verdict line and gives the exit code
 inline int hand_verdict(const char* test) {
     std::printf("%s %s\n", hand_failures ? "FAIL" : "PASS", test);

@@ -54,6 +54,7 @@ void step(BlockModel& model, const std::vector<int>& x) {
 void tail_hold(bool enabled) {
     const char* name = enabled ? "tail_hold" : "tail_hold_off";
     BlockModel model(rules(enabled, false));
+    load_leaf_bank(model);
     for (int c = 0; c < 3; c++)
         configure(model, c, 1024, 0, c == 2 ? 0 : 128);
     model.apb_write(0x00C, 1);
@@ -80,6 +81,7 @@ void tail_hold(bool enabled) {
 // A take ends the hold at its own index, and no hold follows until the next event ends
 void tail_hold_take() {
     BlockModel model(rules(true, false));
+    load_leaf_bank(model);
     configure(model, 0, 1024, 0, 128);
     model.apb_write(0x00C, 1);
     model.apb_write(0x008, 1);
@@ -99,6 +101,7 @@ void tail_hold_take() {
 void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>& folded,
                 const std::vector<int>& clean) {
     BlockModel model(rules(false, enabled));
+    load_leaf_bank(model);
     for (int c = 0; c < 2; c++)
         configure(model, c, 0, 40, 0);
     model.apb_write(0x00C, 1);
@@ -150,6 +153,7 @@ void step_arm(bool enabled) {
     BuildOptions build;
     build.step_arm = enabled;
     BlockModel model(build);
+    load_leaf_bank(model);
     for (int c = 0; c < 3; c++)
         configure(model, c, c == 2 ? 100 : 1024, 0, c == 2 ? 128 : 0);
     model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
@@ -213,6 +217,7 @@ void stuck_hold(bool enabled) {
     BuildOptions build;
     build.stuck_hold = enabled;
     BlockModel model(build);
+    load_leaf_bank(model);
     for (int c = 0; c < 3; c++) {
         configure(model, c, 0, 0, 0);
         model.apb_write(channel_address(c, 0x3C), uint32_t(c == 2 ? 2 : 3) << 24);
@@ -248,6 +253,7 @@ void step_cfd(bool enabled) {
     build.step_arm = true;
     build.step_cfd = enabled;
     BlockModel model(build);
+    load_leaf_bank(model);
     configure(model, 0, 1024, 0, 0);
     model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kStepArmBit);
     model.apb_write(channel_address(0, 0x08), 16u | 2u << 8);
@@ -279,6 +285,7 @@ void freeze_half(bool enabled) {
     BuildOptions build;
     build.freeze_half = enabled;
     BlockModel model(build);
+    load_leaf_bank(model);
     for (int c = 0; c < 2; c++)
         configure(model, c, 1024, 0, 0);
     model.apb_write(channel_address(0, 0x04), 40u | 1024u << 16 | 1u << kFreezeHalfBit);
@@ -365,6 +372,8 @@ void recovery_registers() {
            "R32 of a 1000-sample decay is 63472, and clamped to 65535");
 
     BlockModel model;
+
+    load_leaf_bank(model);
     for (int word = 16; word < kConfigWords; word++)
         expect(model.channel(3).shadow[word] == 0, name, "recovery words 0 after reset");
     expect(model.apb_write(channel_address(3, 0x40), 0x0000'0401u), name, "FIT_LOG2 4 accepted");
@@ -431,6 +440,7 @@ int example_lane(int64_t n) {
 void recovery_example() {
     const char* name = "recovery_example";
     BlockModel model;
+    load_leaf_bank(model);
     const uint32_t peak = gate(90, 120);
     Recovery settings[10];
     settings[1].on = false;
@@ -523,6 +533,7 @@ void recovery_example() {
 void recovery_peak_window() {
     const char* name = "recovery_peak_window";
     BlockModel model;
+    load_leaf_bank(model);
     Recovery settings[2];
     for (int c = 0; c < 2; c++) {
         settings[c].fit_log2 = 2;
@@ -571,6 +582,7 @@ void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
 void recovery_negative_level() {
     const char* name = "recovery_negative_level";
     BlockModel model;
+    load_leaf_bank(model);
     const int tails[3] = {100, 101, 106};
     Recovery settings[3];
     for (int c = 0; c < 3; c++) {
@@ -609,6 +621,7 @@ void recovery_negative_level() {
 void recovery_higher_bit() {
     const char* name = "recovery_higher_bit";
     BlockModel model;
+    load_leaf_bank(model);
     Recovery settings[2];
     for (int c = 0; c < 2; c++) {
         settings[c].cut_back = 0;
@@ -635,6 +648,7 @@ void recovery_higher_bit() {
 void recovery_hold_window() {
     const char* name = "recovery_hold_window";
     BlockModel model;
+    load_leaf_bank(model);
     Recovery settings;
     settings.cut_back = 0;
     settings.minimum = 0;
@@ -673,6 +687,7 @@ int check_lane(int64_t n) {
 void recovery_decay_example() {
     const char* name = "recovery_decay_example";
     BlockModel model;
+    load_leaf_bank(model);
     Recovery settings[14];
     const int margins[6] = {4, 3, 4, 4, 4, 4};
     const uint32_t decays[6] = {29447, 29447, 27493, 27489, 29590, 29594};
@@ -750,6 +765,7 @@ void recovery_decay_example() {
 void recovery_decay_peak() {
     const char* name = "recovery_decay_peak";
     BlockModel model;
+    load_leaf_bank(model);
     Recovery settings[3];
     for (int c = 0; c < 3; c++) {
         settings[c].minimum = 0;
@@ -782,6 +798,7 @@ void recovery_decay_peak() {
 void recovery_decay_negative() {
     const char* name = "recovery_decay_negative";
     BlockModel model;
+    load_leaf_bank(model);
     Recovery settings[3];
     const int margins[3] = {17, 16, 1};
     for (int c = 0; c < 3; c++) {
