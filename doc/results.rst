@@ -597,6 +597,30 @@ with the load of the machine.
      - ``make pnr-full TOP=kp_tree OR_SEED=2``, ``make equiv-full
        TOP=kp_tree``, ``make reset-x-full TOP=kp_tree`` (also
        ``NETLIST=synth``)
+   * - ``kp_channel`` with the fit
+     - 47,214 / 73,074
+     - 10,186
+     - 287 / 0
+     - 6.8 / 0
+     - 0, 0
+     - 4.3 min
+     - pass, 57 s
+     - pass / pass
+     - cd95e96
+     - ``make pnr-full TOP=kp_channel``, ``make equiv-full TOP=kp_channel``,
+       ``make reset-x-full TOP=kp_channel`` (also ``NETLIST=synth``)
+   * - ``kp_tree`` with the fit
+     - 104,779 / 155,285
+     - 17,902
+     - 342 / 0
+     - 6.0 / 0
+     - 0, 0
+     - 9.1 min
+     - pass, 143 s
+     - pass / pass
+     - cd95e96
+     - ``make pnr-full TOP=kp_tree``, ``make equiv-full TOP=kp_tree``, ``make
+       reset-x-full TOP=kp_tree`` (also ``NETLIST=synth``)
 
 The cell counts and areas after layout include the memory macros of
 ``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8) and ``kp_hist`` (128). Every
@@ -610,7 +634,12 @@ is the same at the commit of its row as in the release, so every row is a
 layout of the released unit. The rows of ``kp_channel``, ``kp_csr``,
 ``kp_dma`` and ``kp_wave`` were run again for the release, because their RTL
 had changed since their earlier rows. The layout of ``kp_channel`` with
-pile-up recovery is in section Pile-up recovery.
+pile-up recovery is in section Pile-up recovery. The last two rows hold the
+template fit: ``kp_channel`` with its four weight memories, and ``kp_tree``
+with twelve features and the fit tables, which routed clean with the router's
+default seed. Their counts and areas include the four macros of each, and the
+weight read data of the channel and the weight address of the tree are left
+unknown by reset behind their qualifiers, like the AXI write data.
 
 ``kp_top`` was not laid out as one, for its size. The unit layouts stand in
 for it, with the paths between units budgeted by the port delays of the
@@ -934,6 +963,108 @@ sizes with recovery given in section Unit sizes.
      - ``bash .ci/run``
      - 0011072
 
+Template fit
+------------
+
+The template-fit second discriminant, the second feature of the later work,
+was built after pile-up recovery (interface specification, section Template
+fit, and design description, section Template fit). It is in the full build
+only. With ``FIT`` clear in every fit setting, as after reset, every event is
+judged as before, and every earlier test passes unchanged. The RTL of the
+figures below is that of commit 4c8773a, apart from ``kp_csr``, whose refused
+reads return 0 from 8e4f9f9 on. The tests ran on main at 5963809 and later,
+with that RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 32 14 16 8
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+     - Commit
+   * - Directed top-level fit tests on the full build: window edges and
+       lengths, phase boundaries, faults in the window past the gates, FIT
+       clear, swaps around events, load rules, events before the first swap,
+       CLEAR walks, held-bank reads, the record select, closes together, reset
+       in mid-window, the latency with the window ending last, a recovered
+       event's fit, use case 4 with fit swaps; the build without the fit
+     - 18 tests on the full build and ``fit_minimal`` on the minimal build
+       pass, every event's four fit features, reasons, class and record equal
+       to the model's
+     - every event equal to the model
+     - ``make test-top_fit_*``, ``make test-top_reconfigure_fit``, ``make
+       test-top_recover_fit``, ``make test-top_fit_minimal_min``
+     - 600b5d9
+   * - ``kp_fit`` alone against the testbench's own reference: random and
+       extreme windows, weights and samples, edges, back-to-back events, FIT
+       clear, timing, host port and walks, reset
+     - 10 runs pass; ``FIT_A``, ``FIT_B`` and ``FIT_ENERGY`` final 6 cycles and
+       ``FIT_RESIDUAL`` 18 cycles after the window's last sample, a held-bank
+       read waits at most 130 cycles
+     - exact; 8 and 24 cycles; 160 cycles
+     - ``make test-fit_random`` and the other ``fit_*`` tests
+     - 5963809
+   * - Residual against an exact wide reference, 640 template pulses of 40 to
+       8,191 LSB with 3 LSB noise, windows of 64 and 128 samples (review TF3)
+     - equal to the specification's formula; the shortening error at most
+       0.108 of a quarter of the window's noise energy up to 6,000 LSB and
+       0.0084 of 2^-16 of ``E``
+     - below 1 of each
+     - ``make test-fit_residual``
+     - 5963809
+   * - Use case 1 with the fit and the residual tree on the full build (window
+       -8 to 119, same stimulus as ``make top-long``)
+     - 41,405 records checked field by field with their fit features, 0
+       reorder-buffer or ring drops, ``CLASS_LATENCY_MAX`` 19 cycles, 7,152
+       events rejected by the residual tree
+     - 0 drops, 40 cycles
+     - ``make top-long-fit``
+     - 5963809
+   * - Use case 3 with the fit, short run of 960 clean pulses
+     - none rejected by the residual tree; the largest share of
+       ``FIT_ENERGY`` left in a residual above the floor 10.11%
+     - at most 1% rejected
+     - ``make test-top_use_case_psd_fit_short``
+     - 5963809
+   * - Use case 2 with the residual tree in the use-case table and pile-up
+       recovery on, same pulses as ``top_use_case_faults_recover``
+     - 4,213 records equal to the model's; the residual tree rejects 1,029
+       events, 1,028 of them harmed; but 3 of 1,609 harmed events are
+       classified and 1 of them NEUTRON, each harmed by a baseline ramp alone
+       and without a reason in the model either
+     - every harmed event REJECT, none NEUTRON
+     - ``make top-long-fit`` (failing, section Known issues)
+     - 5963809
+   * - Synthesis of the full build with the fit, slow corner
+     - met with 113 ps to spare (1,061,506 cells, 208 macros) at effort 3;
+       at effort 2 it missed by 44 ps on a 26-bit increment of the fit engine
+     - 0 ps or better
+     - ``make synth-full``
+     - 54ac600
+   * - Synthesis of the minimal build, the same
+     - met with 117 ps to spare (821,176 cells, 104 macros)
+     - 0 ps or better
+     - ``make synth-minimal``
+     - 54ac600
+   * - Timing margins built for speed: ``kp_channel`` with the fit,
+       ``kp_tree``, ``kp_csr``, ``kp_fit`` alone
+     - worst slack 530 ps, 420 ps, 480 ps and 879 ps, no endpoint under 200 ps
+     - 200 ps on every endpoint
+     - ``make margin TOP=unit``
+     - 4c8773a
+   * - Mutant rows on the new lines (M051 to M056)
+     - 5 killed; M053 survived (section Known issues)
+     - every row killed or proved
+     - ``make mutants``
+     - affcaab
+
+The fit costs about 9,800 cells a channel (``kp_channel`` grows from 38,020 to
+47,826 cells in the full build's synthesis) and 16,000 in ``kp_tree`` (85,279 to
+101,297), most of them the three multiply-accumulate lanes and the twelve-way
+feature select. The 64 weight memories add 64 fakeram7_256x32 macros.
+
 Known issues
 ------------
 
@@ -946,6 +1077,42 @@ in ``dv/known_issues.txt``.
 
    * - Item
      - Reason
+   * - Use case 2 with the fit
+     - With the residual tree in the use-case table and pile-up recovery on,
+       3 of 1,609 harmed events of the use-case-2 mix are still classified,
+       two GAMMA and one NEUTRON (``top_use_case_faults_fit`` of ``make
+       top-long-fit``, a known failure). The residual tree rejects 1,028
+       harmed events, and the close pairs that the recovery run left
+       classified are now REJECT. The three left are harmed by a baseline
+       level alone: one by a ramp of +0.5 LSB a sample after the trigger with
+       no second pulse, and two by the mix's other baseline ramps. The
+       residual tree does not reject them, and no close-time reason sees the
+       ramp, in the design or in the model. This is the first run of the
+       target.
+   * - Mutant row M053
+     - The row drops the top bit of the scaled ``Q`` from the residual's
+       clamp test in ``kp_fit``. That bit can only be set when ``c1`` and
+       ``c2`` are both -2^25, which needs a sample of -2^20, and the
+       conditioner never produces one (its samples lie above -2^20). No test
+       can reach it, and no proof of the row has been run.
+   * - Synthesis effort
+     - The full build with the fit meets 2,000 ps at the synthesis effort of 3
+       (113 ps to spare) and misses by 44 ps at effort 2, on a 26-bit
+       increment of the fit engine that the area-saving goal left slow. Built
+       for speed the channel keeps 530 ps, so effort 3 is now the default,
+       and the figures of the earlier sections were measured at effort 2.
+   * - Residual of clean pulses
+     - Each phase's templates are sampled at the centre of its quarter
+       sample, so a clean pulse leaves up to about 10% of its energy off the
+       plane (``top_use_case_psd_fit_short``). The use-case residual tree
+       rejects from an eighth of ``FIT_ENERGY`` on, which leaves little room
+       above that.
+   * - Model refusals of VALIDATE
+     - The reference model accepts a VALIDATE of a bank whose tree count is 0,
+       which the specification refuses. The design refuses it and the load
+       rule tests of the forest unit check it, but the top-level model does
+       not, so a top-level test of that case would be decided by the wrong
+       expectation.
    * - Use case 2 with pile-up recovery
      - With recovery and its decay test on, 3 of 1,606 harmed events of the
        use-case-2 mix are classified, two GAMMA and one NEUTRON (``make
