@@ -29,9 +29,9 @@ The RTL is Verilog-2005 in `rtl/`, the testbenches are C++ on Verilator in
 
 Two builds are shipped, and both are linted, tested, synthesized and timed.
 The full build is `kp_top` with its default parameters. The minimal build sets
-`ENABLE_WAVE`, `ENABLE_PSD_MAP` and `ENABLE_COINC` to 0, which leaves out
-waveform capture (`kp_wave`), the PSD map of `kp_hist` and coincidence
-(`kp_coinc`). The register space of a unit that is left out answers with
+`ENABLE_WAVE`, `ENABLE_PSD_MAP`, `ENABLE_COINC` and `ENABLE_FIT` to 0, which
+leaves out waveform capture (`kp_wave`), the PSD map of `kp_hist`,
+coincidence (`kp_coinc`) and the template fit (`kp_fit`). The register space of a unit that is left out answers with
 PSLVERR, and its record fields read as ready with no flag. Pile-up recovery is
 in both builds.
 
@@ -118,6 +118,11 @@ added; `make sim` is not part of CI).
 - Pile-up recovery (`kp_recover`), added after release 1.0 and off after reset,
   which keeps an event with a second pulse in its tail by extrapolating its own
   tail from a cut before that pulse, and marks it RECOVERED.
+- Template fit (`kp_fit` in every channel), added after pile-up recovery and
+  off after reset, which fits up to 128 samples of each pulse by least squares
+  to a gamma and a neutron template held per channel and bank, and gives the
+  forest four more features: the pulse's two coordinates in that plane, its
+  energy and its residual. In the full build only.
 
 ## Results
 
