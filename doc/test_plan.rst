@@ -1892,6 +1892,183 @@ keeps the falling-tail test out of the way. The decay test is off
        18 events planned to fail it were recovered, the neutron ramps
        NEUTRON, and CH_RECOVER_CHECK read 0)
 
+Template fit
+------------
+
+These tests are in ``dv/tb/kp_top_tests_fit.cpp``. They load fit settings and
+weights through the harness, which has the model decide every fit write and
+read, checks that nothing that must wait for a CLEAR walk completes inside
+it, and compares TREE_STATUS bits 7 to 9 with the model. A monitor bound into
+``kp_tree`` reports the twelve features of every closing slot, and the harness
+compares the four fit features of every event with the model's, besides its
+record (bit 237 and SHORT and TAIL carrying ``FIT_A`` and ``FIT_B`` with
+FIT_RECORD set). The weights come from the recipe of section Template fit,
+applied to the use cases' gamma and neutron shapes through their CFD crossing
+(``dv/tb/kp_fit_weights.h``), or are random words where a test needs every
+product to count. Unless a row says otherwise the window is ``FIT_START`` -8
+with ``FIT_LEN`` 128, inside the standard gates.
+
+The use-case residual tree is a tree of its own: a THRESHOLD node on
+``FIT_RESIDUAL`` against twice the noise energy of the window (3 LSB rms is
+0.5625 a sample at the features' scale, 72 over 128 samples) and a RATIO node
+that rejects a residual of an eighth of ``FIT_ENERGY`` or more, with at most
+two tests after the residual.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``fit_start_edges``
+     - full
+     - ``FIT_START`` -64, -63 and -62 and a window ending at 1023, four
+       channels each, every window seeing a gamma and a neutron aimed at the
+       middle of each phase.
+     - Template fit, TF4
+     - passing
+   * - ``fit_lengths``
+     - full
+     - One-sample and 128-sample windows at either end of the offsets and a
+       few lengths between, and weights at their top under saturated muons,
+       which clamp ``FIT_A``, ``FIT_B`` and ``FIT_RESIDUAL``.
+     - Template fit
+     - passing
+   * - ``fit_phase_boundaries``
+     - full
+     - Fine times on each side of each phase boundary on noise-free lanes with
+       random weights, so that a wrong phase changes every feature.
+     - Template fit
+     - passing
+   * - ``fit_span_faults``
+     - full
+     - A window of 150 to 277 past the gates' end at 199, with a gap, an
+       over-range sample or a pile-up edge at 200, 240 or 277 (in the span
+       with the fit on, outside it without) and at 279 (outside both).
+     - Template fit, Close-time flags, Pile-up inspector
+     - passing
+   * - ``fit_clear``
+     - full
+     - FIT clear with a window written (features 0), FIT set over weights that
+       only the CLEAR wrote, and FIT set with weights, with the records
+       carrying ``FIT_A`` and ``FIT_B``, and a gap that lies in the span of the
+       last group only.
+     - Template fit, Load rules, TF2
+     - passing
+   * - ``fit_swap_edges``
+     - full
+     - SWAP against events that arm and trigger in the cycles around it, with
+       other windows, weights and trees in the two banks, then windows and
+       weights changed by swaps under Poisson pulses.
+     - Bank use, TF1
+     - passing
+   * - ``fit_load_rules``
+     - full
+     - The write rules with the examples of section Fit registers, addresses
+       of the region that name no register, broadcasts, VALIDATE with and
+       without FIT before a CLEAR since reset, and writes to the active bank
+       and to a bank that slots hold.
+     - Load rules, Fit registers, Error outcomes, TF2
+     - passing
+   * - ``fit_first_swap``
+     - full
+     - Events before the first swap latch an invalid bank (features 0, REJECT
+       with FOREST and TABLE), and a bank whose weights only the CLEAR wrote
+       fits with ``w1 = w2 = 0``.
+     - Evaluation, Template fit, TF2
+     - passing (it found the model classifying events of an invalid bank,
+       since fixed in the model)
+   * - ``fit_clear_walk``
+     - full
+     - CLEAR walks with accesses during them: node, count, status, ID and SWAP
+       complete inside the walk, a weight read, VALIDATE, CLEAR and fit writes
+       after it, and TREE_STATUS read back to back through a walk.
+     - Load rules, Requests that meet
+     - passing (it found the model clearing CLEARED at a second CLEAR, since
+       fixed in the model)
+   * - ``fit_held_read``
+     - full
+     - Host reads of the bank a channel fits with, active or held after a
+       swap in the middle of a window, each within 160 cycles.
+     - Load rules, Requests that meet
+     - passing
+   * - ``fit_record_select``
+     - full
+     - FIT_RECORD changed by commits under Poisson pulses, on the odd channels
+       one commit later than on the even ones.
+     - List-mode record, TF5
+     - passing
+   * - ``fit_close_together``
+     - full
+     - Pairs of channels with the same noise-free pulse, one closing by its
+       window and one by its gates at the same offset, and every channel at
+       once.
+     - Gates and features, Event order and drops
+     - passing
+   * - ``fit_reset``
+     - full
+     - A reset in the middle of the windows with fit accesses from the first
+       cycle after it, and a CLEAR walk cut by a reset.
+     - Reset, Load rules
+     - passing
+   * - ``fit_latency``
+     - full
+     - The window ending last with the residual tree and every other round a
+       second pulse in the window, so that events take both residual tests,
+       ``CLASS_LATENCY_MAX`` at most 39 cycles (``29 + 5r`` for ``r = 2``).
+     - Evaluation, TF6
+     - passing: 33 cycles, 240 events with both residual tests
+   * - ``use_case_rate_fit_short``
+     - full
+     - A short run of use case 1 with the fit and the residual tree.
+     - TF6
+     - passing: ``CLASS_LATENCY_MAX`` 19, 844 records
+   * - ``reconfigure_fit``
+     - full
+     - Use case 4 with fit windows, weights and trees changed by swaps over
+       80,000 cycles, every event fitted and classified by its latched bank.
+     - Bank use, TF1
+     - passing
+   * - ``use_case_psd_fit_short``
+     - full
+     - A short run of use case 3 with the fit, the residual tree and the
+       forests on the fit features and on both discriminants, whose files
+       ``make top-psd-fit`` reads.
+     - Template fit, TF3
+     - passing: none of 960 clean pulses rejected by the residual tree
+   * - ``recover_fit``
+     - full
+     - A recovered event's fit on its substitute. The even channels fit -8
+       to 119 and the odd ones 60 to 187, and a second pulse in the tail gate
+       puts cuts before, inside and after each window.
+     - Pile-up recovery, Template fit
+     - passing
+   * - ``fit_minimal``
+     - minimal
+     - The fit region refused (reads 0), FIT_RECORD reading 0, nodes on
+       features 8 to 11 reading 0, and CLEAR running no walk.
+     - Build without the fit
+     - passing (it found refused reads of the register block's own pages
+       returning the page decode's word, since fixed in ``kp_csr``)
+   * - ``use_case_rate_fit``, ``use_case_faults_fit``
+     - full
+     - Use cases 1 and 2 with the fit, outside CI (``make top-long-fit``).
+     - TF6, Template fit
+     - ``use_case_rate_fit`` passing (41,405 records, 0 drops, 19 cycles);
+       ``use_case_faults_fit`` failing, a known issue
+
+The unit tests of ``kp_fit`` (``fit_random``, ``fit_random_seed2``,
+``fit_extremes``, ``fit_edges``, ``fit_timing``, ``fit_back_to_back``,
+``fit_clear``, ``fit_residual``, ``fit_host`` and ``fit_reset``) drive the
+engine as the channel and the table unit would and compare it with a reference
+of their own in ``dv/unit/fit/fit_model.h``, written with 128-bit integers.
+The forest's unit tests ``tree_fit`` and ``tree_fit_off`` check the fit
+tables' rules and walk against the forest bench's model, and ``pu_fit`` the
+window in the channel's span, close and event end.
+
 Coverage
 --------
 

@@ -72,6 +72,8 @@ make top-psd               # use case 3 against the floating-point reference in 
 make top-psd-recover       # the same with pile-up recovery and a second pulse on half the pulses
 make recover-pairs         # recovered pile-up pairs of use case 3 against the same reference
 make top-long-recover      # use case 1 with pile-up recovery on both builds
+make top-psd-fit           # use case 3 with the template fit against the NumPy fit in dv/uc3
+make top-long-fit          # use cases 1 and 2 with the template fit and its residual tree
 make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
 make live-time-step-long   # the same with STEP_ARM set
 make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
@@ -126,7 +128,8 @@ added; `make sim` is not part of CI).
 
 ## Results
 
-Each row is one target of the requirements or of pile-up recovery. Where a
+Each row is one target of the requirements, of pile-up recovery or of the
+template fit. Where a
 target has several figures, the row gives the one nearest its target on the
 newest RTL it was measured on. `doc/results.rst` has every figure, and the
 commit 42f3e41 is the release RTL.
@@ -157,6 +160,12 @@ commit 42f3e41 is the release RTL.
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 3 of 1,606 harmed events classified and 1 of them NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | d824bc9 |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack | `make pnr-full TOP=kp_channel` | d824bc9 |
+| Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 directed tests and use case 4 with fit swaps pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
+| Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 0 of 960 in the short run | `make test-top_use_case_psd_fit_short` | 5963809 |
+| Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | missed, 3 of 1,609 harmed events classified and 1 of them NEUTRON, each harmed by a baseline ramp alone (see Known issues) | `make top-long-fit` | 5963809 |
+| Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 5963809 |
+| Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 113 ps (full) and 117 ps (minimal) at effort 3 | `make synth-full`, `make synth-minimal` | 54ac600 |
+| Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
 
 ## Release 1.0
 
@@ -172,6 +181,11 @@ four runs with the level re-arm alone stay in the suite as known failures.
 Each line links to its full text in `doc/results.rst`, section Known issues.
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
+- [Use case 2 with the fit](doc/results.rst#known-issues). Three of 1,609 harmed events are classified, one NEUTRON, each harmed by a baseline ramp alone, so `top_use_case_faults_fit` of `make top-long-fit` fails.
+- [Mutant row M053](doc/results.rst#known-issues). It changes a bit of the residual's clamp that only a sample of -2^20 could set, so no test kills it, and it is not proved.
+- [Synthesis effort](doc/results.rst#known-issues). The full build with the fit meets 2,000 ps at effort 3 and misses by 44 ps at effort 2.
+- [Residual of clean pulses](doc/results.rst#known-issues). Templates sampled at the centre of each phase leave up to about 10% of a clean pulse's energy in its residual.
+- [Model refusals of VALIDATE](doc/results.rst#known-issues). The top-level model accepts a VALIDATE with a tree count of 0, which the design refuses.
 - [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail.
 - [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% by up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
 - [Shift test and slow tails](doc/results.rst#known-issues). A ramp that adds less than the tail of the largest clean pulse (about 10 LSB) by the end of the gate passes unflagged.
