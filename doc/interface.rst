@@ -3009,3 +3009,14 @@ The use cases differ from it as follows.
        ``CH_RECOVER_FIT23`` ``0xED81_C4E5`` (the fractions of a 40-sample
        decay) and ``CH_RECOVER_CHECK`` ``0x7307_0004`` (``CHECK_MARGIN`` 4
        LSB, ``R32`` 29447).
+   * - 1 to 4 with the template fit
+     - The use case's set, and in the bank of its forest the fit setting
+       ``0x8080_0FF8`` (``FIT``, ``FIT_LEN`` 128, ``FIT_START`` -8) on every
+       channel, with weights made by the recipe of section Template fit from
+       the use cases' gamma and neutron shapes, taken through their CFD
+       crossing with fraction 16/64 and delay 3. The forest's last tree is the
+       residual tree: a THRESHOLD node ``FIT_RESIDUAL >= 144``, twice the
+       noise energy of the window at 3 LSB rms, whose TRUE child is a RATIO
+       node ``8*FIT_RESIDUAL >= 1*FIT_ENERGY`` leading to a reject leaf, and
+       every other child a leaf of score 0. Use case 2 adds pile-up recovery
+       with the settings above.
