@@ -1048,6 +1048,14 @@ with that RTL.
      - 0 ps or better
      - ``make synth-minimal``
      - 54ac600
+   * - Synthesis of both builds after the register block's refused reads
+       return 0, the whole block aimed at 0.85 of the period
+     - full build met with 143 ps to spare (1,062,956 cells), minimal build
+       with 124 ps (831,120 cells); at aim 0.9 the same RTL missed by 34 ps
+       and 84 ps (section Known issues)
+     - 0 ps or better
+     - ``make synth-full``, ``make synth-minimal``
+     - f95bb2b
    * - Timing margins built for speed: ``kp_channel`` with the fit,
        ``kp_tree``, ``kp_csr``, ``kp_fit`` alone
      - worst slack 530 ps, 420 ps, 480 ps and 879 ps, no endpoint under 200 ps
@@ -1095,12 +1103,22 @@ in ``dv/known_issues.txt``.
        ``c2`` are both -2^25, which needs a sample of -2^20, and the
        conditioner never produces one (its samples lie above -2^20). No test
        can reach it, and no proof of the row has been run.
-   * - Synthesis effort
+   * - Synthesis effort and aim
      - The full build with the fit meets 2,000 ps at the synthesis effort of 3
        (113 ps to spare) and misses by 44 ps at effort 2, on a 26-bit
        increment of the fit engine that the area-saving goal left slow. Built
        for speed the channel keeps 530 ps, so effort 3 is now the default,
        and the figures of the earlier sections were measured at effort 2.
+       The estimate of the whole block also swings by about 100 ps between
+       small changes of the RTL. After a one-line change of the register
+       block's read data, both builds missed at the aim of 0.9 (full by 34
+       ps, minimal by 84 ps, each on a counter of ``kp_rate``, which did not
+       change), the minimal build missed by 93 ps at 0.8, and both met at
+       0.85 (143 ps and 124 ps). The whole block is therefore synthesized at
+       0.85 and a unit alone at 0.9, as its layout was made. The next change
+       of the RTL can move either build out of the clock again, and the
+       margin of each unit built for speed (``make margin TOP=unit``) is the
+       steadier figure.
    * - Residual of clean pulses
      - Each phase's templates are sampled at the centre of its quarter
        sample, so a clean pulse leaves up to about 10% of its energy off the

@@ -164,7 +164,7 @@ commit 42f3e41 is the release RTL.
 | Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 0 of 960 in the short run | `make test-top_use_case_psd_fit_short` | 5963809 |
 | Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | missed, 3 of 1,609 harmed events classified and 1 of them NEUTRON, each harmed by a baseline ramp alone (see Known issues) | `make top-long-fit` | 5963809 |
 | Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 5963809 |
-| Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 113 ps (full) and 117 ps (minimal) at effort 3 | `make synth-full`, `make synth-minimal` | 54ac600 |
+| Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 143 ps (full) and 124 ps (minimal) at effort 3, the whole block aimed at 0.85 of the period | `make synth-full`, `make synth-minimal` | f95bb2b |
 | Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
 
 ## Release 1.0
@@ -183,7 +183,7 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
 - [Use case 2 with the fit](doc/results.rst#known-issues). Three of 1,609 harmed events are classified, one NEUTRON, each harmed by a baseline ramp alone, so `top_use_case_faults_fit` of `make top-long-fit` fails.
 - [Mutant row M053](doc/results.rst#known-issues). It changes a bit of the residual's clamp that only a sample of -2^20 could set, so no test kills it, and it is not proved.
-- [Synthesis effort](doc/results.rst#known-issues). The full build with the fit meets 2,000 ps at effort 3 and misses by 44 ps at effort 2.
+- [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by about 100 ps between small changes of the RTL, so that both builds missed at the aim of 0.9 and met at 0.85.
 - [Residual of clean pulses](doc/results.rst#known-issues). Templates sampled at the centre of each phase leave up to about 10% of a clean pulse's energy in its residual.
 - [Model refusals of VALIDATE](doc/results.rst#known-issues). The top-level model accepts a VALIDATE with a tree count of 0, which the design refuses.
 - [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail.
