@@ -1082,8 +1082,10 @@ bool BlockModel::tree_command(uint32_t data) {
         }
         return true;
     }
+    // VALIDATE is refused while the tree count is 0, its reset value, and with the failed flag set.
+    // A refused VALIDATE leaves the bank as it was: valid or loading, failed flag and masks kept.
     TreeBank& b = tree_[bank];
-    bool complete = !b.failed;
+    bool complete = b.table.trees != 0 && !b.failed;
     for (int tree = 0; tree < b.table.trees; tree++)
         complete = complete && (b.written[tree] & 1) && (b.referenced[tree] & ~b.written[tree]) == 0;
 

@@ -526,6 +526,149 @@ void record_select() {
            name, "SHORT and TAIL hold short and tail1, bit 237 clear, FIT_A still formed");
 }
 
+// Every refusal of VALIDATE, on both builds. VALIDATE is refused while the tree count is 0 (its
+// reset value), with the failed flag set, with a root or a referenced node not written, of the
+// active or a held bank, and with the fit, with FIT set before a CLEAR since reset. A refused
+// VALIDATE answers PSLVERR and leaves the bank as it was: valid or loading, failed flag and masks
+// kept. A bank that meets every condition validates, a valid one included: the specification names
+// the failed flag as what refuses VALIDATE of a valid bank.
+void validate_rules() {
+    for (const bool fit : {true, false}) {
+        const char* name = fit ? "validate_rules" : "validate_rules_no_fit";
+        BuildOptions build;
+        build.fit = fit;
+        BlockModel model(build);
+        start(model, 1);
+        idle(model, 10);
+        auto validate = [&](int bank) {
+            return model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(uint32_t(bank)));
+        };
+        auto state = [&](int bank, bool valid, bool failed) {
+            return model.bank_valid(bank) == valid && model.bank_failed(bank) == failed;
+        };
+        auto node = [&](int bank, int tree, int index, uint64_t word) {
+            return model.apb_write(KP_TREE_NODE_LO(bank, tree, index), uint32_t(word)) &&
+                   model.apb_write(KP_TREE_NODE_HI(bank, tree, index), uint32_t(word >> 32));
+        };
+
+        // Bank 1 from reset: count 0, nothing written. The count alone refuses it, since no tree
+        // lies below a count of 0.
+        expect(!validate(1) && state(1, false, false), name, "VALIDATE with count 0 from reset refused, bank loading");
+        expect(!model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP) && model.active_bank() == 0, name,
+               "SWAP to the loading bank refused");
+
+        // Thresholds and the root of tree 0, still with count 0
+        expect(model.apb_write(KP_TREE_BANK_NEUTRON(1), 3) && model.apb_write(KP_TREE_BANK_GAMMA(1), 0xFFFD) &&
+                   node(1, 0, 0, node_leaf(child_leaf(3))),
+               name, "thresholds and root written with count 0");
+        expect(!validate(1) && state(1, false, false), name,
+               "VALIDATE with count 0 and tree 0 complete refused, failed flag clear");
+
+        // An event before any swap latches bank 0, which is not valid
+        const int64_t first = model.index() + 100;
+        run_lanes(model, first + 300, [first](int c, int64_t k) {
+            return LaneSample{int16_t(c == 0 ? worked_lane(k, first) : 0), true, false};
+        });
+        const std::vector<Event> events = events_of(model, 0);
+        expect(events.size() == 1 && events[0].bank == 0 && !events[0].bank_valid && events[0].cls == kReject &&
+                   (events[0].reasons & (1u << kForest)) && (events[0].reasons & (1u << kTable)),
+               name, "the event latched bank 0, not valid: REJECT with FOREST and TABLE");
+
+        // The refused VALIDATE kept the written root, so the count alone completes the bank
+        expect(model.apb_write(KP_TREE_BANK_TREES(1), 1) && validate(1) && state(1, true, false), name,
+               "count 1, then VALIDATE accepted without writing the root again");
+        expect(validate(1) && state(1, true, false), name, "VALIDATE of a valid complete bank accepted, bank valid");
+
+        // The active bank, and the old bank for 32 cycles after the swap
+        expect(model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP) && model.active_bank() == 1, name, "SWAP to bank 1");
+        const int64_t swapped = model.index() - 1;
+        idle(model, 1);
+        expect(!validate(1) && state(1, true, false), name, "VALIDATE of the active bank refused, bank valid");
+        expect(model.bank_held(0) == 1 && !validate(0) && state(0, false, false), name,
+               "VALIDATE of the held bank 0 refused");
+        idle(model, swapped + 33 - (model.index() - 1));
+        expect(model.bank_held(0) == 0 && !validate(0) && state(0, false, false), name,
+               "VALIDATE of bank 0 after the hold refused by its count 0");
+
+        // A root missing, then a referenced node missing
+        expect(model.apb_write(KP_TREE_BANK_TREES(0), 2) && node(0, 0, 0, node_leaf(child_leaf(-3))), name,
+               "bank 0 count 2 and root of tree 0");
+        expect(!validate(0) && state(0, false, false), name, "VALIDATE with the root of tree 1 missing refused");
+        expect(node(0, 1, 0, node_threshold(0, 100, child_node(4), child_leaf(0))), name, "root of tree 1");
+        expect(!validate(0) && state(0, false, false), name, "VALIDATE with node 4 of tree 1 missing refused");
+        expect(node(0, 1, 4, node_leaf(child_leaf(0))) && validate(0) && state(0, true, false), name,
+               "node 4 written, VALIDATE accepted");
+
+        // Bank 1 held after the swap back, though valid and complete
+        expect(model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP) && model.active_bank() == 0, name, "SWAP to bank 0");
+        const int64_t back = model.index() - 1;
+        idle(model, 1);
+        expect(!validate(1) && state(1, true, false), name, "VALIDATE of the held valid bank 1 refused, bank valid");
+        idle(model, back + 33 - (model.index() - 1));
+        expect(validate(1) && state(1, true, false), name, "VALIDATE of bank 1 accepted after the hold");
+
+        // A refused write sets the failed flag of a valid bank and leaves it valid, and the VALIDATE
+        // that the flag refuses leaves it valid too
+        expect(!model.apb_write(KP_TREE_BANK_TREES(1), 9) && state(1, true, true), name,
+               "count 9 refused: bank 1 valid with the failed flag");
+        expect(!validate(1) && state(1, true, true), name, "VALIDATE with the failed flag refused, bank still valid");
+
+        // CLEAR keeps the count, so VALIDATE after it waits only for the root
+        expect(model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_CLEAR | KP_TREE_CMD_BANK(1)) && state(1, false, false), name,
+               "CLEAR: bank 1 loading, failed flag clear");
+        if (fit) idle(model, kFitWalkCycles + 1);
+        expect(!validate(1) && state(1, false, false), name, "VALIDATE after CLEAR with no root refused");
+        expect(node(1, 0, 0, node_leaf(child_leaf(3))) && validate(1) && state(1, true, false), name,
+               "root written, VALIDATE accepted with the count kept through CLEAR");
+
+        // With the fit, FIT set in a channel refuses VALIDATE until a CLEAR of the bank has completed
+        // since reset: bank 1 has had one above, and has none after a reset
+        if (fit) {
+            expect(model.apb_write(KP_FIT_SETTING(1, 5), setting(true, 0, 4)) && state(1, false, false) &&
+                       validate(1) && state(1, true, false),
+                   name, "FIT set after a CLEAR since reset: VALIDATE accepted");
+            model.reset();
+            idle(model, 10);
+            expect(model.apb_write(KP_TREE_BANK_TREES(1), 1) && node(1, 0, 0, node_leaf(child_leaf(3))) &&
+                       model.apb_write(KP_FIT_SETTING(1, 5), setting(true, 0, 4)),
+                   name, "after reset: count, root and FIT set");
+            expect(!validate(1) && state(1, false, false), name,
+                   "VALIDATE with FIT set before a CLEAR since reset refused, failed flag clear");
+            expect(model.apb_write(KP_FIT_SETTING(1, 5), setting(false, 0, 4)) && validate(1) && state(1, true, false),
+                   name, "FIT clear again: VALIDATE accepted");
+        } else {
+            expect(!model.apb_write(KP_FIT_SETTING(1, 5), setting(true, 0, 4)) && !model.bank_failed(1) && validate(1),
+                   name, "no fit condition: the setting refused, VALIDATE accepted");
+        }
+    }
+
+    // Events after a swap to a bank validated once its count was written are classified by it
+    const char* name = "validate_then_swap";
+    BlockModel model;
+    start(model, 1);
+    idle(model, 10);
+    const uint64_t root = node_threshold(KP_FEAT_TOTAL, 100, child_leaf(3), child_leaf(-3));
+    model.apb_write(KP_TREE_BANK_NEUTRON(1), 3);
+    model.apb_write(KP_TREE_BANK_GAMMA(1), 0xFFFD);
+    model.apb_write(KP_TREE_NODE_LO(1, 0, 0), uint32_t(root));
+    model.apb_write(KP_TREE_NODE_HI(1, 0, 0), uint32_t(root >> 32));
+    expect(!model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1)) &&
+               !model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP),
+           name, "VALIDATE with count 0 and SWAP refused");
+    expect(model.apb_write(KP_TREE_BANK_TREES(1), 1) &&
+               model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1)) &&
+               model.apb_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP),
+           name, "count 1, VALIDATE and SWAP accepted");
+    const int64_t at = model.index() + 100;
+    run_lanes(model, at + 300, [at](int c, int64_t k) {
+        return LaneSample{int16_t(c == 0 ? worked_lane(k, at) : 0), true, false};
+    });
+    const std::vector<Event> events = events_of(model, 0);
+    expect(events.size() == 1 && events[0].bank == 1 && events[0].bank_valid && events[0].cls == kNeutron &&
+               events[0].reasons == 0,
+           name, "the event latched bank 1 and its root: TOTAL >= 100, score 3, NEUTRON");
+}
+
 // A build without the fit
 void no_fit_build() {
     const char* name = "no_fit_build";
@@ -630,6 +773,7 @@ int main() {
     clamps();
     recovered_window();
     clear_walk();
+    validate_rules();
     record_select();
     no_fit_build();
     use_case_weights_shape();
