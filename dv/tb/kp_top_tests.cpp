@@ -511,19 +511,22 @@ void time_load(Harness& h) {
     expect_corner(h, before && after, "triggers on both sides of the load");
 }
 
+// TREE_STATUS bits 0 to 6 against the model: active bank, valid, held and failed
+void check_tree_status(Harness& h, const char* when) {
+    const uint32_t seen = h.read(KP_TREE_STATUS) & 0x7F;
+    uint32_t want = uint32_t(h.model.active_bank());
+    for (int b = 0; b < 2; b++) {
+        want |= h.model.bank_valid(b) ? KP_TREE_STATUS_VALID(b) : 0;
+        want |= h.model.bank_held(b) ? KP_TREE_STATUS_HELD(b) : 0;
+        want |= h.model.bank_failed(b) ? KP_TREE_STATUS_FAILED(b) : 0;
+    }
+    h.bench.check(seen == want, "%s: TREE_STATUS 0x%02x, model 0x%02x", when, seen, want);
+}
+
 // Table load rules: refused writes, the failed flag, VALIDATE, CLEAR and SWAP
 void tree_load_rules(Harness& h) {
     h.reset();
-    auto status = [&](const char* when) {
-        const uint32_t seen = h.read(KP_TREE_STATUS) & 0x7F;
-        uint32_t want = uint32_t(h.model.active_bank());
-        for (int b = 0; b < 2; b++) {
-            want |= h.model.bank_valid(b) ? KP_TREE_STATUS_VALID(b) : 0;
-            want |= h.model.bank_held(b) ? KP_TREE_STATUS_HELD(b) : 0;
-            want |= h.model.bank_failed(b) ? KP_TREE_STATUS_FAILED(b) : 0;
-        }
-        h.bench.check(seen == want, "%s: TREE_STATUS 0x%02x, model 0x%02x", when, seen, want);
-    };
+    auto status = [&](const char* when) { check_tree_status(h, when); };
     auto node = [&](int bank, int tree, int index, uint64_t word, bool accepted, const char* what) {
         h.write(KP_TREE_NODE_LO(bank, tree, index), uint32_t(word));
         const bool model = h.model_write(KP_TREE_NODE_HI(bank, tree, index), uint32_t(word >> 32), what);
@@ -598,6 +601,83 @@ void tree_load_rules(Harness& h) {
     h.model_write(KP_TREE_BANK_GAMMA(0), 0, "threshold of a valid bank");
     status("bank 0 loading again");
     command(KP_TREE_CMD_SWAP, false, "SWAP after the bank became loading");
+}
+
+// VALIDATE while a bank's tree count is still 0, its reset value, is refused with PSLVERR and leaves
+// the bank as it was, loading with its failed flag clear and its written nodes kept. The count alone
+// then completes the bank, which validates, and the events after the swap are classified by it. The
+// model decides every command and TREE_STATUS after each step.
+void tree_validate_count(Harness& h) {
+    h.reset();
+    for (int c = 0; c < kNumChannels; c++)
+        h.configure_channel(c, standard_channel(h.lanes[c].offset()));
+    h.commit();
+    h.start_ring(16384);
+    h.set_run(true);
+    check_tree_status(h, "after reset");
+    auto command = [&](uint32_t value, bool accepted, const char* what) {
+        const bool model = h.model_write(KP_TREE_CTRL, value, what);
+        h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
+    };
+    auto write = [&](uint32_t address, uint32_t data, const char* what) {
+        h.bench.check(h.model_write(address, data, what), "%s: model refuses", what);
+    };
+    auto pulses = [&](bool neutron_odd) {
+        const double base = double(h.model.index()) + 200;
+        for (int c = 0; c < kNumChannels; c++)
+            h.lanes[c].add_pulse(make_pulse(base + 300.0 * c, 1200 + 100 * (c % 3), (c & 1) == neutron_odd));
+        h.run(300 * kNumChannels + 1500);
+    };
+
+    // Bank 1 with nothing written
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE of bank 1 with count 0 from reset");
+    check_tree_status(h, "after VALIDATE with count 0");
+    command(KP_TREE_CMD_SWAP, false, "SWAP to bank 1 after the refused VALIDATE");
+
+    // Every node and both thresholds of an eight-tree forest, but not the count
+    const ForestBank forest = shape_forest(8, false);
+    write(KP_TREE_BANK_NEUTRON(1), uint16_t(forest.neutron_thr), "neutron threshold");
+    write(KP_TREE_BANK_GAMMA(1), uint16_t(forest.gamma_thr), "gamma threshold");
+    for (int t = 0; t < forest.trees; t++)
+        for (int n = 0; n < 3; n++) {
+            h.write(KP_TREE_NODE_LO(1, t, n), uint32_t(forest.node[t][n]));
+            write(KP_TREE_NODE_HI(1, t, n), uint32_t(forest.node[t][n] >> 32), "node high word");
+        }
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), false, "VALIDATE of bank 1 with its nodes and count 0");
+    check_tree_status(h, "after VALIDATE with every node and count 0");
+    command(KP_TREE_CMD_SWAP, false, "SWAP to bank 1 with count 0");
+
+    // Events before any swap latch bank 0, which is not valid: REJECT with FOREST and TABLE
+    pulses(true);
+    check_tree_status(h, "after the events of bank 0");
+
+    // The count completes the bank without its nodes written again
+    write(KP_TREE_BANK_TREES(1), uint32_t(forest.trees), "tree count 8");
+    check_tree_status(h, "after the count");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(1), true, "VALIDATE of bank 1 with count 8");
+    check_tree_status(h, "bank 1 valid");
+    command(KP_TREE_CMD_SWAP, true, "SWAP to bank 1");
+    const int64_t swapped = h.model.index() - 1;
+    pulses(false);
+
+    // Bank 0, past its hold, still has the count of reset
+    h.bench.check(h.model.index() - 1 > swapped + 32, "bank 0 still inside the hold");
+    check_tree_status(h, "bank 1 active");
+    command(KP_TREE_CMD_VALIDATE | KP_TREE_CMD_BANK(0), false, "VALIDATE of bank 0 with count 0 from reset");
+    check_tree_status(h, "after VALIDATE of bank 0 with count 0");
+    h.load_bank(0, shape_forest(5, true));
+    check_tree_status(h, "bank 0 valid");
+    command(KP_TREE_CMD_SWAP, true, "SWAP to bank 0");
+    pulses(true);
+    finish_checks(h);
+
+    int invalid = 0, of_bank[2] = {};
+    for (const Event& event : h.model.events()) {
+        if (!event.bank_valid) invalid++;
+        else of_bank[event.bank]++;
+    }
+    expect_corner(h, invalid == kNumChannels && of_bank[1] == kNumChannels && of_bank[0] == kNumChannels,
+                  "one event per channel before the first swap, on bank 1 and on bank 0");
 }
 
 // CH_BASELINE against the restorer of the model, read back to back through commits and pulses
@@ -781,6 +861,7 @@ const std::map<std::string, std::pair<std::function<void(Harness&)>, uint64_t>>&
         {"register_reset", {register_reset, 100000}},
         {"baseline_commit", {baseline_commit, 100000}},
         {"tree_load_rules", {tree_load_rules, 100000}},
+        {"tree_validate_count", {tree_validate_count, 100000}},
         {"time_load", {time_load, 100000}},
         {"minimal_refused", {minimal_refused, 50000}},
     };

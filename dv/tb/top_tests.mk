@@ -33,7 +33,7 @@ $(call add_test,fit_model,kp_sync,dv/model/kp_model_fit_test.cpp dv/model/kp_for
 TOP_TESTS := single_pulse:1 register_reset:1 baseline_commit:1 poisson:2 close_two:3 \
     close_six:3 close_all:3 pulse_pairs:4 axi_backpressure:8 ring_full:9 ring_disabled:10 \
     axi_slverr:5 axi_decerr:11 stray_response:12 reset_mid_traffic:6 drain_then_reset:13 \
-    bank_swap:7 tree_load_rules:1 time_load:15 close_reasons:27 zero_total:28 \
+    bank_swap:7 tree_load_rules:1 tree_validate_count:1 time_load:15 close_reasons:27 zero_total:28 \
     trigger_in_freeze:29 fault_undershoot:14 fault_stuck_bit:16 fault_overrange_run:17 \
     fault_drift:18 fault_baseline_ramp_after_trigger:19 fault_gap:20 fault_muon:22 \
     fault_stuck_rate:25 fault_pileup_tail:23 clean_use_case:24 use_case_faults:26 use_case_faults_recover:26 \
