@@ -1107,12 +1107,6 @@ in ``dv/known_issues.txt``.
        plane (``top_use_case_psd_fit_short``). The use-case residual tree
        rejects from an eighth of ``FIT_ENERGY`` on, which leaves little room
        above that.
-   * - Model refusals of VALIDATE
-     - The reference model accepts a VALIDATE of a bank whose tree count is 0,
-       which the specification refuses. The design refuses it and the load
-       rule tests of the forest unit check it, but the top-level model does
-       not, so a top-level test of that case would be decided by the wrong
-       expectation.
    * - Use case 2 with pile-up recovery
      - With recovery and its decay test on, 3 of 1,606 harmed events of the
        use-case-2 mix are classified, two GAMMA and one NEUTRON (``make

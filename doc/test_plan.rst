@@ -830,6 +830,22 @@ The build column gives the shipped builds a test runs on.
        making a valid bank loading again; TREE_STATUS after each step.
      - Load rules, Bank use
      - passing
+   * - ``tree_validate_count``
+     - both
+     - VALIDATE while a bank's tree count is still 0 from reset, with nothing
+       written and then with every node and both thresholds written, refused
+       with PSLVERR and leaving the bank loading with its failed flag clear;
+       SWAP to it refused, and events before any swap REJECT with FOREST and
+       TABLE. The count alone then completes the bank, VALIDATE and SWAP are
+       accepted and the events after the swap are classified by it; bank 0,
+       past its hold, is refused for its count 0, then loaded, validated and
+       made active for a third set of events. The model decides every
+       command, TREE_STATUS after each step. The model's own hand-worked
+       case, ``validate_rules`` in ``fit_model``, walks every refusal of
+       VALIDATE on both builds.
+     - Load rules, Bank use
+     - passing (the model fails it from before it refused VALIDATE with
+       count 0)
    * - ``time_load``
      - both
      - TIME_LOAD taken two edges after a PPS edge, timestamps of triggers on

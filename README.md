@@ -185,7 +185,6 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 - [Mutant row M053](doc/results.rst#known-issues). It changes a bit of the residual's clamp that only a sample of -2^20 could set, so no test kills it, and it is not proved.
 - [Synthesis effort](doc/results.rst#known-issues). The full build with the fit meets 2,000 ps at effort 3 and misses by 44 ps at effort 2.
 - [Residual of clean pulses](doc/results.rst#known-issues). Templates sampled at the centre of each phase leave up to about 10% of a clean pulse's energy in its residual.
-- [Model refusals of VALIDATE](doc/results.rst#known-issues). The top-level model accepts a VALIDATE with a tree count of 0, which the design refuses.
 - [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail.
 - [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% by up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
 - [Shift test and slow tails](doc/results.rst#known-issues). A ramp that adds less than the tail of the largest clean pulse (about 10 LSB) by the end of the gate passes unflagged.
