@@ -1150,7 +1150,8 @@ counts as a table write, so it makes a valid bank loading. VALIDATE is refused
 while the tree count is 0, its reset value. VALIDATE makes a loading bank valid
 when its failed flag is clear and, for every
 tree below the tree count, the root is written and every referenced node is
-written. Otherwise VALIDATE is refused with PSLVERR and the bank keeps its state (a
+written. A VALIDATE of a bank that is already valid is judged by the same
+conditions, and the bank stays valid when it is accepted. Otherwise VALIDATE is refused with PSLVERR and the bank keeps its state (a
 valid bank whose failed flag was set by a refused write stays valid, because
 that write changed nothing).
 A CLEAR or VALIDATE of the active bank or a held bank is refused.
