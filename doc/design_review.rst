@@ -637,7 +637,9 @@ faults were found and one latency claim was wrong (TF1 to TF6).
      - ``fit_residual`` (the design equal to the formula over 640 template
        pulses from 40 to 8,191 LSB; the shortening error at most 0.108 of a
        quarter of the noise energy up to 6,000 LSB and 0.0084 of 2^-16 of
-       ``E``), the clean-pulse reject rate of ``make top-psd-fit``.
+       ``E``), the clean-pulse reject rate of
+       ``top_use_case_psd_fit_short`` and of its full run, ``make
+       top-psd-fit``.
    * - TF4
      - medium
      - The trigger with its bank and fine time reaches the integrators in the

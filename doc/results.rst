@@ -6,9 +6,9 @@ target, and each figure below names that target and the commit it ran on.
 Release 1.0 is the RTL of commit 42f3e41. A release figure that names another
 commit was measured where the RTL of that unit was already the same as in the
 release. The figures with pile-up recovery are collected in section Pile-up
-recovery. The channel settings of each use case are given in the interface
-specification, section Use-case settings, and the test plan describes every
-test named here.
+recovery, and those of the template fit in section Template fit. The channel
+settings of each use case are given in the interface specification, section
+Use-case settings, and the test plan describes every test named here.
 
 Rate and latency
 ----------------

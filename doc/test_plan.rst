@@ -474,9 +474,9 @@ falling-tail margin of 6 LSB instead of 12 still left 18 and 7.
 Running the tests
 -----------------
 
-``make test`` runs every test below except ``use_case_rate`` and
-``forest_rate``, which ``make top-long`` runs on the same models. The tests of
-one build share a model. A test is registered as ``top_NAME`` on the full
+``make test`` runs every test below but those marked as not in CI, which
+their own make targets run on the same models. The tests of one build share a
+model. A test is registered as ``top_NAME`` on the full
 build and ``top_NAME_min`` on the minimal build, takes its name from its
 folder, and has a fixed seed in the registry. It prints the seed, ``PASS`` or
 ``FAIL``, and exits non-zero on failure. The full build is the product, so
@@ -503,6 +503,8 @@ release RTL (42f3e41) the three took 16 minutes of wall time together on a
 loaded machine.
 ``make top-long-recover`` runs use case 1 with recovery on both builds, in 9
 minutes on the minimal build and 10 on the full build, one core each.
+``make top-long-fit`` runs use cases 1 and 2 with the fit on the full build
+(section Template fit).
 
 .. list-table::
    :header-rows: 1
@@ -2035,8 +2037,8 @@ two tests after the residual.
    * - ``use_case_psd_fit_short``
      - full
      - A short run of use case 3 with the fit, the residual tree and the
-       forests on the fit features and on both discriminants, whose files
-       ``make top-psd-fit`` reads.
+       forests on the fit features and on both discriminants. ``make
+       top-psd-fit`` runs the full use case on its model.
      - Template fit, TF3
      - passing: none of 960 clean pulses rejected by the residual tree
    * - ``recover_fit``
@@ -2053,6 +2055,18 @@ two tests after the residual.
      - Build without the fit
      - passing (it found refused reads of the register block's own pages
        returning the page decode's word, since fixed in ``kp_csr``)
+   * - ``fit_model``
+     - none
+     - Hand-worked cases of the fit on the model: the worked example from the
+       recipe to the features, with a channel that has FIT clear, setting
+       words and their refusals, the map of the fit region, feature indices
+       8 to 15 in the node word, a window ending after the last gate and one
+       from -64, the features' clamps and rounding, a recovered event's
+       window, CLEAR walks and VALIDATE with FIT set, a reset during a walk,
+       FIT_RECORD latched at each trigger, the build without the fit, and the
+       use-case weights' shape.
+     - Template fit, Load rules, Fit registers
+     - passing
    * - ``use_case_rate_fit``, ``use_case_faults_fit``
      - full
      - Use cases 1 and 2 with the fit, outside CI (``make top-long-fit``).
@@ -2086,9 +2100,10 @@ has no figure. The macro models and the bound checkers are left out.
 ``make coverage-annotate`` writes the sources with their counts to
 ``build/coverage/annotated``.
 
-Four tests do not count. ``forest_model``, ``count_model`` and
-``channel_model`` never run their design model, and ``gate_checker`` drives
-``kp_gate`` outside its legal use to show that its checker catches it.
+Five tests do not count. ``forest_model``, ``count_model``,
+``channel_model`` and ``fit_model`` never run their design model, and
+``gate_checker`` drives ``kp_gate`` outside its legal use to show that its
+checker catches it.
 
 The coverage build costs little. Instrumenting the models added about 22% to
 the build of a top-level model (188 against 153 CPU seconds) and 15% to 36%

@@ -160,7 +160,7 @@ commit 42f3e41 is the release RTL.
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 3 of 1,606 harmed events classified and 1 of them NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | d824bc9 |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack | `make pnr-full TOP=kp_channel` | d824bc9 |
-| Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 directed tests and use case 4 with fit swaps pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
+| Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 top-level tests on the full build, use case 4 with fit swaps among them, pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
 | Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 0 of 960 in the short run | `make test-top_use_case_psd_fit_short` | 5963809 |
 | Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | missed, 3 of 1,609 harmed events classified and 1 of them NEUTRON, each harmed by a baseline ramp alone (see Known issues) | `make top-long-fit` | 5963809 |
 | Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 5963809 |
@@ -187,7 +187,7 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 - [Residual of clean pulses](doc/results.rst#known-issues). Templates sampled at the centre of each phase leave up to about 10% of a clean pulse's energy in its residual.
 - [Model refusals of VALIDATE](doc/results.rst#known-issues). The top-level model accepts a VALIDATE with a tree count of 0, which the design refuses.
 - [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail.
-- [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% by up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
+- [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% with errors of up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
 - [Shift test and slow tails](doc/results.rst#known-issues). A ramp that adds less than the tail of the largest clean pulse (about 10 LSB) by the end of the gate passes unflagged.
 - [Pulses under the arm threshold](doc/results.rst#known-issues). A pulse that stays below the freeze level is averaged into the baseline.
 - [Small pile-up](doc/results.rst#known-issues). A pulse that never stands `PU_THR` above the tail it rides on sets no pile-up reason.
