@@ -171,7 +171,7 @@ commit 42f3e41 is the release RTL.
 
 Release 1.0 (`v1.0`) is the RTL of commit 42f3e41. It contains every unit of
 the requirements in its final microarchitecture on both builds, with every
-feature above but pile-up recovery. Its figures were measured on that RTL or on
+feature above but pile-up recovery and the template fit. Its figures were measured on that RTL or on
 a commit whose RTL of the unit is the same. The block was laid out unit by
 unit, not as one. Use case 3's live time holds with `STEP_ARM` set, and the
 four runs with the level re-arm alone stay in the suite as known failures.
