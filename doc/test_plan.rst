@@ -1051,7 +1051,8 @@ The build column gives the shipped builds a test runs on.
        its cut, every event with a PU_IN edge REJECT or RECOVERED, and none
        whose cut falls before ``RECOVER_MIN`` classified.
      - Pile-up recovery; use case 2
-     - failing (known issue): 32 harmed events not REJECT, 15 NEUTRON
+     - failing (known issue): 3 of 1,606 harmed events classified, 1
+       NEUTRON; before the decay test 32 not REJECT, 15 NEUTRON
    * - ``forest_rate``
      - full
      - Poisson pulses offered at 2 Mcps on each channel with a 100-sample
@@ -1074,14 +1075,16 @@ The build column gives the shipped builds a test runs on.
        against the reference on the first pulses alone. Not in CI
        (``make top-psd-recover``).
      - Pile-up recovery; use case 3
-     - passing, 0.263 % against 0.330 %
+     - passing, 0.275 % against 0.328 %; before the decay test 0.263 %
+       against 0.330 %
    * - ``recover_pairs``
      - minimal
      - Recovered pairs of use case 3 against the reference on the first
        pulses alone. Not in CI (``make recover-pairs``).
      - Pile-up recovery
-     - passing, gammas 0.212 % against 0.257 %, neutrons 97.09 % against
-       96.82 %
+     - passing, gammas 0.187 % against 0.290 %, neutrons 96.59 % against
+       96.64 %; before the decay test the figures of section Pile-up
+       recovery runs
    * - ``bank_swap_edges``
      - both
      - Six SWAPs, each among noise-free pulses on all sixteen channels one
