@@ -756,14 +756,20 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
     if (recover) check_recovery(h, settings, ramps);
     if (fit) {
         int residual = 0, harmed = 0, only = 0;
+        double largest = 0;
         for (const Event& event : h.model.events()) {
+            const int32_t energy = event.feature[KP_FEAT_FIT_ENERGY];
+            if (harm(h, event) == 0 && quiet(h, event) && energy > 0 &&
+                event.feature[KP_FEAT_FIT_RESIDUAL] >= residual_cut(128).floor)
+                largest = std::max(largest, double(event.feature[KP_FEAT_FIT_RESIDUAL]) / energy);
             if (!residual_rejects(event, fit_forest, 7)) continue;
             residual++;
             harmed += harm(h, event) != 0;
             only += event.reasons == KP_REASON_FOREST;
         }
-        std::printf("residual tree rejects %d events, %d of them harmed, %d with no other reason\n", residual, harmed,
-                    only);
+        std::printf("residual tree rejects %d events, %d of them harmed, %d with no other reason; largest residual "
+                    "share of a good event %.2f %%\n",
+                    residual, harmed, only, 100 * largest);
         expect_corner(h, only > 0, "events that only the residual tree rejects");
     }
 
