@@ -757,11 +757,24 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
     if (fit) {
         int residual = 0, harmed = 0, only = 0;
         double largest = 0;
+        size_t good = 0;
+        std::vector<double> shares;
         for (const Event& event : h.model.events()) {
             const int32_t energy = event.feature[KP_FEAT_FIT_ENERGY];
-            if (harm(h, event) == 0 && quiet(h, event) && energy > 0 &&
-                event.feature[KP_FEAT_FIT_RESIDUAL] >= residual_cut(128).floor)
-                largest = std::max(largest, double(event.feature[KP_FEAT_FIT_RESIDUAL]) / energy);
+            const int32_t left = event.feature[KP_FEAT_FIT_RESIDUAL];
+            const double share = energy > 0 ? double(left) / energy : 0;
+            const int damage = harm(h, event);
+            if (damage == 0 && quiet(h, event)) {
+                good++;
+                if (energy > 0 && left >= residual_cut(128).floor) {
+                    largest = std::max(largest, share);
+                    shares.push_back(share);
+                }
+            }
+            if (damage != 0 && event.cls != kReject)
+                std::printf("  channel %d t %lld harmed (0x%x) and class %d: FIT_RESIDUAL %d, FIT_ENERGY %d, %.2f %% of "
+                            "it\n",
+                            event.channel, (long long)event.t, damage, event.cls, left, energy, 100 * share);
             if (!residual_rejects(event, fit_forest, 7)) continue;
             residual++;
             harmed += harm(h, event) != 0;
@@ -770,6 +783,7 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
         std::printf("residual tree rejects %d events, %d of them harmed, %d with no other reason; largest residual "
                     "share of a good event %.2f %%\n",
                     residual, harmed, only, 100 * largest);
+        print_residual_shares("good events", shares, good);
         expect_corner(h, only > 0, "events that only the residual tree rejects");
     }
 

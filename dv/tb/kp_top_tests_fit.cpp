@@ -57,6 +57,16 @@ bool residual_rejects(const Event& event, const ForestBank& bank, int tree) {
     return forest_eval(alone, event.feature).forest_reject;
 }
 
+void print_residual_shares(const char* what, std::vector<double> shares, size_t events) {
+    std::sort(shares.begin(), shares.end());
+    auto at = [&shares](double q) { return shares.empty() ? 0.0 : 100 * shares[size_t(q * double(shares.size() - 1))]; };
+    const size_t large = size_t(shares.end() - std::lower_bound(shares.begin(), shares.end(), 0.01));
+    std::printf("%s: %zu of %zu above the residual floor, leaving of FIT_ENERGY %.2f %% at the median, %.2f %% at the "
+                "99th and %.2f %% at the 99.9th percentile, at most %.2f %%; %zu (%.2f %% of all) leave 1 %% or more\n",
+                what, shares.size(), events, at(0.5), at(0.99), at(0.999), shares.empty() ? 0.0 : 100 * shares.back(),
+                large, 100.0 * double(large) / double(std::max<size_t>(events, 1)));
+}
+
 void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const std::function<FitPlan(int)>& plan) {
     h.bench.check(h.clear_bank(bank), "CLEAR of bank %d refused", bank);
     for (int c = 0; c < kNumChannels; c++) {

@@ -35,6 +35,10 @@ ForestBank use_case_fit_forest(int length);
 // The residual tree of a bank alone on an event's features
 bool residual_rejects(const Event& event, const ForestBank& bank, int tree);
 
+// How much of FIT_ENERGY the residuals above the floor leave, of `events` events: the median, 99th and
+// 99.9th percentile and largest share, and how many leave 1 % or more
+void print_residual_shares(const char* what, std::vector<double> shares, size_t events);
+
 // CLEAR of the bank, its fit tables, then its trees and VALIDATE. One plan for every channel goes
 // by broadcast.
 void load_fit_bank(Harness& h, int bank, const ForestBank& forest, const std::function<FitPlan(int)>& plan);
