@@ -3011,12 +3011,17 @@ The use cases differ from it as follows.
        LSB, ``R32`` 29447).
    * - 1 to 4 with the template fit
      - The use case's set, and in the bank of its forest the fit setting
-       ``0x8080_0FF8`` (``FIT``, ``FIT_LEN`` 128, ``FIT_START`` -8) on every
+       ``0x8080_0000`` (``FIT``, ``FIT_LEN`` 128, ``FIT_START`` 0) on every
        channel, with weights made by the recipe of section Template fit from
        the use cases' gamma and neutron shapes, taken through their CFD
-       crossing with fraction 16/64 and delay 3. The forest's last tree is the
+       crossing with fraction 16/64 and delay 3. The window opens at the
+       trigger sample, which lies past the rise of the use cases' pulses.
+       From there a clean pulse is a sum of the two exponentials that the
+       templates hold, so an error of its timing moves it within the plane,
+       not off it; a window that holds the rise leaves up to about 10% of a
+       clean pulse's energy off the plane. The forest's last tree is the
        residual tree: a THRESHOLD node ``FIT_RESIDUAL >= 144``, twice the
        noise energy of the window at 3 LSB rms, whose TRUE child is a RATIO
-       node ``8*FIT_RESIDUAL >= 1*FIT_ENERGY`` leading to a reject leaf, and
+       node ``128*FIT_RESIDUAL >= 1*FIT_ENERGY`` leading to a reject leaf, and
        every other child a leaf of score 0. Use case 2 adds pile-up recovery
        with the settings above.

@@ -1906,13 +1906,17 @@ FIT_RECORD set). The weights come from the recipe of section Template fit,
 applied to the use cases' gamma and neutron shapes through their CFD crossing
 (``dv/tb/kp_fit_weights.h``), or are random words where a test needs every
 product to count. Unless a row says otherwise the window is ``FIT_START`` -8
-with ``FIT_LEN`` 128, inside the standard gates.
+with ``FIT_LEN`` 128, inside the standard gates. The use-case runs take the
+window of the use-case table, ``FIT_START`` 0 with ``FIT_LEN`` 128.
 
 The use-case residual tree is a tree of its own: a THRESHOLD node on
 ``FIT_RESIDUAL`` against twice the noise energy of the window (3 LSB rms is
-0.5625 a sample at the features' scale, 72 over 128 samples) and a RATIO node
-that rejects a residual of an eighth of ``FIT_ENERGY`` or more, with at most
-two tests after the residual.
+0.5625 a sample at the features' scale, 72 over 128 samples) and a RATIO node,
+with at most two tests after the residual. The RATIO node rejects a residual of
+1/128 of ``FIT_ENERGY`` or more when the window starts at the trigger sample or
+later, as in the use cases, and of an eighth or more when it starts before,
+where the window holds the pulse's rise and a clean pulse leaves up to about
+10% of its energy off the plane.
 
 .. list-table::
    :header-rows: 1

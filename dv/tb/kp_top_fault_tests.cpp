@@ -700,13 +700,13 @@ void check_recovery(Harness& h, const RecoverySettings& settings, const std::vec
 
 // Use case 2 acceptance: the six faults mixed into Poisson pulses at 1 Mcps on every channel. With recovery,
 // ramps after the trigger are added on the channels that have no fault of their own. With the fit, the
-// use-case table takes the residual tree over a window from -8 to 119.
+// use-case table takes the residual tree over a window from 0 to 127.
 void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit = false) {
     const RecoverySettings settings;
-    const ForestBank fit_forest = use_case_fit_forest(128);
+    const ForestBank fit_forest = use_case_fit_forest(kUseCaseFitStart, kUseCaseFitLength);
     h.reset();
     start_use_case(h, 16384, recover ? &settings : nullptr);
-    if (fit) swap_to_fit_bank(h, fit_forest, use_case_fit(-8, 128));
+    if (fit) swap_to_fit_bank(h, fit_forest, use_case_fit(kUseCaseFitStart, kUseCaseFitLength));
     const int64_t first = h.model.index() + 300;
     const int64_t last = first + cycles;
     std::mt19937_64 random(named_seed("faults", h.seed));
@@ -766,14 +766,14 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
             const int damage = harm(h, event);
             if (damage == 0 && quiet(h, event)) {
                 good++;
-                if (energy > 0 && left >= residual_cut(128).floor) {
+                if (energy > 0 && left >= residual_cut(kUseCaseFitStart, kUseCaseFitLength).floor) {
                     largest = std::max(largest, share);
                     shares.push_back(share);
                 }
             }
             if (damage != 0 && event.cls != kReject)
-                std::printf("  channel %d t %lld harmed (0x%x) and class %d: FIT_RESIDUAL %d, FIT_ENERGY %d, %.2f %% of "
-                            "it\n",
+                std::printf("  channel %d t %lld harmed (0x%x) and class %d: FIT_RESIDUAL %d, FIT_ENERGY %d, %.2f "
+                            "%% of it\n",
                             event.channel, (long long)event.t, damage, event.cls, left, energy, 100 * share);
             if (!residual_rejects(event, fit_forest, 7)) continue;
             residual++;

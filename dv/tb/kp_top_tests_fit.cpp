@@ -24,17 +24,24 @@ FitPlan use_case_fit(int start, int length) {
 // Noise of 3 LSB rms puts 9 * 64^2 = 36,864 in y^2 units on every sample, 0.5625 at the features'
 // scale of 2^-16, so a 128-sample window holds a noise energy of 72. With two of its dimensions fitted
 // away the residual of noise alone is about 71 with a spread of 9, and the floor of twice the noise
-// energy stands eight spreads above it. A clean pulse leaves up to about 7 % of its energy off the plane
-// with the shapes of use cases 1 and 2, and up to about 10 % with those of use case 3, because each
-// phase's templates are sampled at the centre of its quarter sample. The ratio therefore rejects a
-// residual of an eighth of FIT_ENERGY or more.
-ResidualCut residual_cut(int length) {
+// energy stands eight spreads above it.
+//
+// The ratio depends on where the window starts. Before the trigger sample it holds the pulse's rise,
+// where a timing error of the templates against the pulse leaves up to about 7 % of a clean pulse's
+// energy off the plane with the shapes of use cases 1 and 2, and up to about 10 % with those of use
+// case 3, so such a window rejects a residual of an eighth of FIT_ENERGY or more. From the trigger sample
+// on, the pulse is past its rise: it is a sum of the two exponentials that the gamma and neutron
+// templates hold, a timing error only moves it within the plane, and a clean pulse leaves little more
+// than the noise, which the floor keeps out. Such a window, as the use cases take, rejects a residual of
+// 1/128 of FIT_ENERGY or more, below the 1.2 to 1.9 % that a pulse a few samples behind another or a
+// ramp after the trigger leaves in use case 2.
+ResidualCut residual_cut(int start, int length) {
     const int64_t noise_energy = int64_t(length) * 9 * 64 * 64;
-    return ResidualCut{int32_t((2 * noise_energy) >> 16), 8, 1};
+    return ResidualCut{int32_t((2 * noise_energy) >> 16), uint16_t(start >= 0 ? 128 : 8), 1};
 }
 
-void add_residual_tree(ForestBank& bank, int tree, int length) {
-    const ResidualCut cut = residual_cut(length);
+void add_residual_tree(ForestBank& bank, int tree, int start, int length) {
+    const ResidualCut cut = residual_cut(start, length);
     std::fill(std::begin(bank.node[tree]), std::end(bank.node[tree]), 0);
     bank.node[tree][0] = node_threshold(KP_FEAT_FIT_RESIDUAL, cut.floor, child_node(1), child_leaf(0));
     bank.node[tree][1] =
@@ -42,9 +49,9 @@ void add_residual_tree(ForestBank& bank, int tree, int length) {
     bank.trees = std::max(bank.trees, tree + 1);
 }
 
-ForestBank use_case_fit_forest(int length) {
+ForestBank use_case_fit_forest(int start, int length) {
     ForestBank bank = shape_forest(7, false);
-    add_residual_tree(bank, 7, length);
+    add_residual_tree(bank, 7, start, length);
     return bank;
 }
 
@@ -59,7 +66,9 @@ bool residual_rejects(const Event& event, const ForestBank& bank, int tree) {
 
 void print_residual_shares(const char* what, std::vector<double> shares, size_t events) {
     std::sort(shares.begin(), shares.end());
-    auto at = [&shares](double q) { return shares.empty() ? 0.0 : 100 * shares[size_t(q * double(shares.size() - 1))]; };
+    auto at = [&shares](double q) {
+        return shares.empty() ? 0.0 : 100 * shares[size_t(q * double(shares.size() - 1))];
+    };
     const size_t large = size_t(shares.end() - std::lower_bound(shares.begin(), shares.end(), 0.01));
     std::printf("%s: %zu of %zu above the residual floor, leaving of FIT_ENERGY %.2f %% at the median, %.2f %% at the "
                 "99th and %.2f %% at the 99.9th percentile, at most %.2f %%; %zu (%.2f %% of all) leave 1 %% or more\n",
@@ -626,7 +635,7 @@ void start_without_bank(Harness& h) {
 // Settings, weights and broadcasts against the write rules, VALIDATE with and without FIT before a CLEAR,
 // and writes to the active bank and to a bank that slots hold
 void fit_load_rules(Harness& h) {
-    const ForestBank forest = use_case_fit_forest(kFitLength);
+    const ForestBank forest = use_case_fit_forest(kFitFirst, kFitLength);
     start_without_bank(h);
 
     // VALIDATE with FIT set is refused before a CLEAR since reset, and accepted with FIT clear everywhere
@@ -723,7 +732,7 @@ void fit_first_swap(Harness& h) {
 
     h.bench.check(h.clear_bank(1), "CLEAR of bank 1 refused");
     h.expect_write(KP_FIT_SETTING_ALL(1), fit_setting_word(true, kFitFirst, kFitLength), false, "broadcast setting");
-    h.load_bank(1, use_case_fit_forest(kFitLength));
+    h.load_bank(1, use_case_fit_forest(kFitFirst, kFitLength));
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "first swap");
     base = h.model.index() + 300;
     for (int k = 0; k < 3; k++)
@@ -754,7 +763,8 @@ void fit_first_swap(Harness& h) {
 // CLEAR walks with accesses during them: those that wait complete after the walk, the others inside it
 void fit_clear_walk(Harness& h) {
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), use_case_fit(kFitFirst, kFitLength));
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength),
+              use_case_fit(kFitFirst, kFitLength));
     const int64_t first = h.model.index() + 100;
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[size_t(c)].poisson(1.0 / 800, first, first + 5000, 0.4, 300, 3000);
@@ -817,9 +827,10 @@ void fit_held_read(Harness& h) {
     constexpr int kEvents = 30;
     constexpr int64_t kSpacing = 450;
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), random_plan(h, -1, kFitFirst, kFitLength));
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength),
+              random_plan(h, -1, kFitFirst, kFitLength));
     wait_until_free(h, 1);
-    load_fit_bank(h, 1, use_case_fit_forest(kFitLength), use_case_fit(0, 100));
+    load_fit_bank(h, 1, use_case_fit_forest(kFitFirst, kFitLength), use_case_fit(0, 100));
 
     const int64_t base = h.model.index() + 200;
     for (int k = 0; k < kEvents; k++)
@@ -865,7 +876,8 @@ void fit_held_read(Harness& h) {
 void fit_record_select(Harness& h) {
     constexpr int64_t kLength = 36000;
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), use_case_fit(kFitFirst, kFitLength));
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength),
+              use_case_fit(kFitFirst, kFitLength));
     const int64_t first = h.model.index() + 300;
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[size_t(c)].poisson(1.0 / 600, first, first + kLength, 0.4, 300, 3000);
@@ -902,7 +914,7 @@ void fit_close_together(Harness& h) {
     static constexpr Window kEven{152, 24};
     h.reset();
     quiet_lanes(h);
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), [&h](int c) {
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength), [&h](int c) {
         if (c >= 12) return FitPlan{fit_setting_word(false, kFitFirst, kFitLength), FitWeights{}};
         const Window w = c < 8 ? kLate : kEven;
         return random_plan(h, c, w.start, w.length);
@@ -943,7 +955,7 @@ void fit_close_together(Harness& h) {
 void fit_reset(Harness& h) {
     const FitPlan plan = use_case_fit(kFitFirst, kFitLength);
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), plan);
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength), plan);
     const int64_t base = h.model.index() + 300;
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[size_t(c)].add_pulse(make_pulse(double(base + 5 * c), 1200, c & 1));
@@ -974,7 +986,7 @@ void fit_reset(Harness& h) {
     h.reset();
     h.bench.check(!(h.read(KP_TREE_STATUS) & (KP_TREE_STATUS_CLEARED(1) | KP_TREE_STATUS_WALK)),
                   "CLEARED or WALK after a reset inside the walk");
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), plan);
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength), plan);
     const int64_t again = h.model.index() + 300;
     for (int c = 0; c < kNumChannels; c++)
         h.lanes[size_t(c)].add_pulse(make_pulse(double(again + 5 * c), 1200, c & 1));
@@ -1052,12 +1064,12 @@ void fit_minimal(Harness& h) {
 
 // Use cases
 
-// Use case 1 with the fit: window -8 to 119 inside the gates, the residual tree, and the use case's
+// Use case 1 with the fit: window 0 to 127 inside the gates, the residual tree, and the use case's
 // back-pressure and coincidence window. No drop, and every class within 40 cycles.
 void use_case_rate_fit_run(Harness& h, uint64_t cycles) {
-    const ForestBank forest = use_case_fit_forest(kFitLength);
+    const ForestBank forest = use_case_fit_forest(kUseCaseFitStart, kUseCaseFitLength);
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, forest, use_case_fit(kFitFirst, kFitLength));
+    start_fit(h, [](int, ChannelSetup&) {}, forest, use_case_fit(kUseCaseFitStart, kUseCaseFitLength));
     h.axi.max_run = 1000;
     if (kFullBuild) h.expect_write(KP_COINC_WINDOW, KP_COINC_WINDOW_MAX, false, "coincidence window");
     const int64_t first = h.model.index() + 300;
@@ -1085,7 +1097,8 @@ void fit_latency(Harness& h) {
     constexpr int64_t kSpacing = 1000;
     constexpr int kRounds = 30;
     h.reset();
-    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitLength), use_case_fit(100, kFitLength));
+    start_fit(h, [](int, ChannelSetup&) {}, use_case_fit_forest(kFitFirst, kFitLength),
+              use_case_fit(100, kFitLength));
     std::mt19937_64 random(named_seed("latency", h.seed));
     const int64_t base = h.model.index() + 300;
     for (int k = 0; k < kRounds; k++)

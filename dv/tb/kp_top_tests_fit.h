@@ -19,18 +19,22 @@ uint32_t fit_setting_word(bool on, int start, int length);
 // The use cases' gamma and neutron shapes as templates for the standard CFD, fit enabled
 FitPlan use_case_fit(int start, int length);
 
+// The use cases' fit window: 128 samples from the trigger sample on
+constexpr int kUseCaseFitStart = 0;
+constexpr int kUseCaseFitLength = 128;
+
 // THRESHOLD on FIT_RESIDUAL against the noise floor, then RATIO of FIT_RESIDUAL against FIT_ENERGY
-// into a reject leaf, as tree `tree` of a bank
+// into a reject leaf, as tree `tree` of a bank, for a window of `length` samples from offset `start`
 struct ResidualCut {
     int32_t floor = 0;
     uint16_t a = 0;
     uint16_t b = 0;
 };
-ResidualCut residual_cut(int length);
-void add_residual_tree(ForestBank& bank, int tree, int length);
+ResidualCut residual_cut(int start, int length);
+void add_residual_tree(ForestBank& bank, int tree, int start, int length);
 
 // Seven trees of the shape forest and the residual tree
-ForestBank use_case_fit_forest(int length);
+ForestBank use_case_fit_forest(int start, int length);
 
 // The residual tree of a bank alone on an event's features
 bool residual_rejects(const Event& event, const ForestBank& bank, int tree);

@@ -230,14 +230,14 @@ struct PairOptions {
     double neutron_share = 0.4;
 };
 
-// Use case 3 with the fit. Its templates are the two populations' shapes, sampled over -8 to 119 for the
+// Use case 3 with the fit. Its templates are the two populations' shapes, sampled over 0 to 127 for the
 // standard CFD. Bank 1 holds a forest on the fit features alone and bank 0 the combined forest, whose
 // first four trees are those of psd_forest(), with the same window and weights. The run swaps them every
 // 20,000 cycles, and every record tells by its BANK which forest classed it.
 class PsdFit {
   public:
-    static constexpr int kStart = -8;
-    static constexpr int kLength = 128;
+    static constexpr int kStart = kUseCaseFitStart;
+    static constexpr int kLength = kUseCaseFitLength;
     static constexpr int kResidualTree = 7;
 
     PsdFit() {
@@ -265,11 +265,11 @@ class PsdFit {
         fit_.gamma_thr = -6;
         for (int t = 0; t < 7; t++)
             fit_tree(fit_, t, t, gamma_a, neutron_b / neutron_a);
-        add_residual_tree(fit_, kResidualTree, kLength);
+        add_residual_tree(fit_, kResidualTree, kStart, kLength);
         combined_ = psd_forest();
         for (int t = 4; t < 7; t++)
             fit_tree(combined_, t, t - 4, gamma_a, neutron_b / neutron_a);
-        add_residual_tree(combined_, kResidualTree, kLength);
+        add_residual_tree(combined_, kResidualTree, kStart, kLength);
     }
 
     const ForestBank& fit_forest() const { return fit_; }
@@ -292,7 +292,7 @@ class PsdFit {
         uint64_t events = 0, rejected = 0, per_bank[2] = {};
         double largest = 0;
         std::vector<double> shares;
-        const int32_t floor = residual_cut(kLength).floor;
+        const int32_t floor = residual_cut(kStart, kLength).floor;
         for (const Event& event : h.model.events()) {
             events++;
             per_bank[event.bank]++;
@@ -610,11 +610,11 @@ void wait_bank_free(Harness& h, int bank) {
 // With counters, the boundary banks also swap mid-run, PPS latches fall among the changes, and the
 // histograms and latched sets are checked against their models at the end
 // Windows that the fit banks take in turn, the last one ending after the gates
-const int kFitWindows[5][2] = {{-8, 128}, {0, 64}, {-20, 100}, {30, 128}, {100, 128}};
+const int kFitWindows[5][2] = {{kUseCaseFitStart, kUseCaseFitLength}, {0, 64}, {-20, 100}, {30, 128}, {100, 128}};
 
 ForestBank variant_fit_forest(int variant) {
     ForestBank bank = variant_forest(variant);
-    add_residual_tree(bank, std::min(bank.trees, 7), kFitWindows[variant % 5][1]);
+    add_residual_tree(bank, std::min(bank.trees, 7), kFitWindows[variant % 5][0], kFitWindows[variant % 5][1]);
     return bank;
 }
 
