@@ -777,8 +777,12 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
                             event.channel, (long long)event.t, damage, event.cls, left, energy, 100 * share);
             if (!residual_rejects(event, fit_forest, 7)) continue;
             residual++;
-            harmed += harm(h, event) != 0;
+            harmed += damage != 0;
             only += event.reasons == KP_REASON_FOREST;
+            if (damage != 0 && event.reasons == KP_REASON_FOREST)
+                std::printf("  channel %d t %lld harmed (0x%x) and rejected by the residual tree alone: FIT_RESIDUAL "
+                            "%d, FIT_ENERGY %d, %.2f %% of it\n",
+                            event.channel, (long long)event.t, damage, left, energy, 100 * share);
         }
         std::printf("residual tree rejects %d events, %d of them harmed, %d with no other reason; largest residual "
                     "share of a good event %.2f %%\n",
