@@ -3015,11 +3015,12 @@ The use cases differ from it as follows.
        channel, with weights made by the recipe of section Template fit from
        the use cases' gamma and neutron shapes, taken through their CFD
        crossing with fraction 16/64 and delay 3. The window opens at the
-       trigger sample, which lies past the rise of the use cases' pulses.
-       From there a clean pulse is a sum of the two exponentials that the
-       templates hold, so an error of its timing moves it within the plane,
-       not off it; a window that holds the rise leaves up to about 10% of a
-       clean pulse's energy off the plane. The forest's last tree is the
+       trigger sample, which with that CFD lies 2 to 3 samples after the
+       start of the use cases' pulses, past their rise and peak. From there a
+       clean pulse is a sum of the two exponentials that the templates hold,
+       so an error of its timing moves it within the plane, not off it; a
+       window that holds the rise leaves up to about 10% of a clean pulse's
+       energy off the plane. The forest's last tree is the
        residual tree: a THRESHOLD node ``FIT_RESIDUAL >= 144``, twice the
        noise energy of the window at 3 LSB rms, whose TRUE child is a RATIO
        node ``128*FIT_RESIDUAL >= 1*FIT_ENERGY`` leading to a reject leaf, and

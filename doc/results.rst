@@ -973,7 +973,9 @@ only. With ``FIT`` clear in every fit setting, as after reset, every event is
 judged as before, and every earlier test passes unchanged. The RTL of the
 figures below is that of commit 4c8773a, apart from ``kp_csr``, whose refused
 reads return 0 from 8e4f9f9 on. The tests ran on main at 5963809 and later,
-with that RTL.
+with that RTL. The use-case runs take the fit window and residual tree of the
+use-case table (interface specification, section Use-case settings), which
+opens the window at the trigger sample from 60c88f0 on and at -8 before it.
 
 .. list-table::
    :header-rows: 1
@@ -1014,29 +1016,46 @@ with that RTL.
      - below 1 of each
      - ``make test-fit_residual``
      - 5963809
-   * - Use case 1 with the fit and the residual tree on the full build (window
-       -8 to 119, same stimulus as ``make top-long``)
+   * - Use case 1 with the fit and the residual tree on the full build (the
+       window and residual tree of the use-case table, same stimulus as
+       ``make top-long``)
      - 41,405 records checked field by field with their fit features, 0
-       reorder-buffer or ring drops, ``CLASS_LATENCY_MAX`` 19 cycles, 7,152
+       reorder-buffer or ring drops, ``CLASS_LATENCY_MAX`` 19 cycles, 9,471
        events rejected by the residual tree
      - 0 drops, 40 cycles
      - ``make top-long-fit``
-     - 5963809
+     - 60c88f0
    * - Use case 3 with the fit, short run of 960 clean pulses
-     - none rejected by the residual tree; the largest share of
-       ``FIT_ENERGY`` left in a residual above the floor 10.11%
+     - none rejected by the residual tree, and none with a residual above
+       the floor
      - at most 1% rejected
      - ``make test-top_use_case_psd_fit_short``
-     - 5963809
+     - 60c88f0
+   * - Use case 3 with the fit, 104,000 clean pulses, half on the forest on
+       the fit features and half on the forest on both discriminants,
+       against the floating-point fit of ``dv/uc3/fit_reference.py``
+     - gammas classed NEUTRON 0.003% by the forest on the fit features
+       against 0.003% by the reference (52,020 pulses), and 0.000% by the
+       forest on both discriminants against 0.000% (51,980 pulses); the
+       residual tree rejects 2 of the 104,000 pulses (0.002%), the only two
+       with a residual above the floor. With the earlier window from -8 it
+       rejected 6 (0.006%), and 25.07% of the pulses left 1% of
+       ``FIT_ENERGY`` or more in a residual above the floor (9e202d1)
+     - at most 0.1 point above the reference; at most 1% rejected
+     - ``make top-psd-fit``
+     - 60c88f0
    * - Use case 2 with the residual tree in the use-case table and pile-up
        recovery on, same pulses as ``top_use_case_faults_recover``
-     - 4,213 records equal to the model's; the residual tree rejects 1,029
-       events, 1,028 of them harmed; but 3 of 1,609 harmed events are
-       classified and 1 of them NEUTRON, each harmed by a baseline ramp alone
-       and without a reason in the model either
+     - 4,213 records equal to the model's; all 1,609 harmed events REJECT,
+       none NEUTRON; the residual tree rejects 1,305 events, 1,287 of them
+       harmed, among them the three close pairs of
+       ``top_use_case_faults_recover`` and a ramp after the trigger that no
+       other reason rejects (section Known issues). With the earlier window
+       from -8 and a ratio of an eighth, 3 harmed events were classified and
+       1 of them NEUTRON (9e202d1)
      - every harmed event REJECT, none NEUTRON
-     - ``make top-long-fit`` (failing, section Known issues)
-     - 5963809
+     - ``make top-long-fit``
+     - f537a50
    * - Synthesis of the full build with the fit, slow corner
      - met with 113 ps to spare (1,061,506 cells, 208 macros) at effort 3;
        at effort 2 it missed by 44 ps on a 26-bit increment of the fit engine
@@ -1077,18 +1096,23 @@ in ``dv/known_issues.txt``.
 
    * - Item
      - Reason
-   * - Use case 2 with the fit
-     - With the residual tree in the use-case table and pile-up recovery on,
-       3 of 1,609 harmed events of the use-case-2 mix are still classified,
-       two GAMMA and one NEUTRON (``top_use_case_faults_fit`` of ``make
-       top-long-fit``, a known failure). The residual tree rejects 1,028
-       harmed events, and the close pairs that the recovery run left
-       classified are now REJECT. The three left are harmed by a baseline
-       level alone: one by a ramp of +0.5 LSB a sample after the trigger with
-       no second pulse, and two by the mix's other baseline ramps. The
-       residual tree does not reject them, and no close-time reason sees the
-       ramp, in the design or in the model. This is the first run of the
-       target.
+   * - Ramp after the trigger without the fit
+     - A baseline ramp that starts after the trigger can stay less than
+       ``PU_THR`` above the lowest point of the tail inside the span and give
+       its pile-up edge in the 18 samples after the last gate. PU_IN needs the
+       edge inside the span, the shift test takes the edge for a later pulse
+       and abstains, and DRIFT judges the baseline at the trigger, before the
+       ramp, so no close-time reason rejects the event, in the design or in
+       the model. In ``top_use_case_faults_fit`` a neutron of 2,084 LSB under
+       a ramp of +0.5 LSB a sample from 18 samples after its trigger is such
+       an event (channel 14, trigger at 175,878, SHIFT field ``0x8000``,
+       PU_POST set). The use-case residual tree rejects it, with 1.32% of
+       ``FIT_ENERGY`` in its residual (``make top-long-fit`` at f537a50). With
+       the earlier window from -8 it left 1.11%, far under that window's ratio
+       of an eighth, and the event was NEUTRON (9e202d1). In
+       ``top_use_case_faults_recover`` the same pulse and ramp come 1,997
+       samples earlier, on other noise, and give the edge later, so SHIFT
+       rejects the event there.
    * - Mutant row M053
      - The row drops the top bit of the scaled ``Q`` from the residual's
        clamp test in ``kp_fit``. That bit can only be set when ``c1`` and
@@ -1102,11 +1126,17 @@ in ``dv/known_issues.txt``.
        for speed the channel keeps 530 ps, so effort 3 is now the default,
        and the figures of the earlier sections were measured at effort 2.
    * - Residual of clean pulses
-     - Each phase's templates are sampled at the centre of its quarter
-       sample, so a clean pulse leaves up to about 10% of its energy off the
-       plane (``top_use_case_psd_fit_short``). The use-case residual tree
-       rejects from an eighth of ``FIT_ENERGY`` on, which leaves little room
-       above that.
+     - A fit window that opens before the trigger sample holds the pulse's
+       rise, where the templates, placed by the CFD crossing and the phase,
+       stand off the pulse by a fraction of a sample, so a clean pulse leaves
+       up to about 10% of its energy off the plane. With the window from -8,
+       99.9% of the 37,979 residuals above the floor in ``make top-psd-fit``
+       left up to 9.77% of ``FIT_ENERGY`` and the largest 48.66% (9e202d1). A
+       residual tree on such a window can reject from an eighth of
+       ``FIT_ENERGY`` on at best, which a small close pile-up or a ramp after
+       the trigger does not reach. The use cases open the window at the
+       trigger sample, where 2 of the 104,000 clean pulses have a residual
+       above the floor (60c88f0).
    * - Model refusals of VALIDATE
      - The reference model accepts a VALIDATE of a bank whose tree count is 0,
        which the specification refuses. The design refuses it and the load
@@ -1124,7 +1154,10 @@ in ``dv/known_issues.txt``.
        so the early pulse stays in the samples before the cut. No edge rule
        sees such a pair (review finding PR4), and without the later pulse the
        rules give the event no reason with recovery on or off. The model
-       predicts the same records. Every ramp after the trigger that harms an
+       predicts the same records. With the fit, the use-case residual tree
+       rejects all three (``make top-long-fit`` at f537a50): they leave 1.89%,
+       1.19% and 15.87% of ``FIT_ENERGY`` in their residuals, over its ratio
+       of 1/128. Every ramp after the trigger that harms an
        event is now REJECT: before the decay test, 28 such events and a slow
        ramp under ``DRIFT_SLOPE`` were classified, 15 of the 32 then NEUTRON.
    * - Live time of use case 3 with ``STEP_ARM`` clear

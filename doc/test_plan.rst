@@ -2062,7 +2062,8 @@ where the window holds the pulse's rise and a clean pulse leaves up to about
      - Use cases 1 and 2 with the fit, outside CI (``make top-long-fit``).
      - TF6, Template fit
      - ``use_case_rate_fit`` passing (41,405 records, 0 drops, 19 cycles);
-       ``use_case_faults_fit`` failing, a known issue
+       ``use_case_faults_fit`` passing (all 1,609 harmed events REJECT, none
+       NEUTRON)
 
 The unit tests of ``kp_fit`` (``fit_random``, ``fit_random_seed2``,
 ``fit_extremes``, ``fit_edges``, ``fit_timing``, ``fit_back_to_back``,

@@ -161,9 +161,10 @@ commit 42f3e41 is the release RTL.
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack | `make pnr-full TOP=kp_channel` | d824bc9 |
 | Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 directed tests and use case 4 with fit swaps pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
-| Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 0 of 960 in the short run | `make test-top_use_case_psd_fit_short` | 5963809 |
-| Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | missed, 3 of 1,609 harmed events classified and 1 of them NEUTRON, each harmed by a baseline ramp alone (see Known issues) | `make top-long-fit` | 5963809 |
-| Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 5963809 |
+| Fit, use case 3 gammas classed NEUTRON | at most 0.1 point above the NumPy fit | 0.003% against 0.003% on the forest on the fit features, 0.000% against 0.000% on the forest on both discriminants | `make top-psd-fit` | 60c88f0 |
+| Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 2 of 104,000 (0.002%), and 0 of 960 in the short run | `make top-psd-fit`, `make test-top_use_case_psd_fit_short` | 60c88f0 |
+| Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | all 1,609 harmed events REJECT, none NEUTRON | `make top-long-fit` | f537a50 |
+| Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 60c88f0 |
 | Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 113 ps (full) and 117 ps (minimal) at effort 3 | `make synth-full`, `make synth-minimal` | 54ac600 |
 | Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
 
@@ -181,12 +182,12 @@ four runs with the level re-arm alone stay in the suite as known failures.
 Each line links to its full text in `doc/results.rst`, section Known issues.
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
-- [Use case 2 with the fit](doc/results.rst#known-issues). Three of 1,609 harmed events are classified, one NEUTRON, each harmed by a baseline ramp alone, so `top_use_case_faults_fit` of `make top-long-fit` fails.
+- [Ramp after the trigger without the fit](doc/results.rst#known-issues). A ramp that gives its pile-up edge in the 18 samples after the last gate gets no close-time reason; in use case 2 only the fit's residual tree rejects such an event.
 - [Mutant row M053](doc/results.rst#known-issues). It changes a bit of the residual's clamp that only a sample of -2^20 could set, so no test kills it, and it is not proved.
 - [Synthesis effort](doc/results.rst#known-issues). The full build with the fit meets 2,000 ps at effort 3 and misses by 44 ps at effort 2.
-- [Residual of clean pulses](doc/results.rst#known-issues). Templates sampled at the centre of each phase leave up to about 10% of a clean pulse's energy in its residual.
+- [Residual of clean pulses](doc/results.rst#known-issues). A fit window that holds the pulse's rise leaves up to about 10% of a clean pulse's energy in its residual, so the use cases open it at the trigger sample.
 - [Model refusals of VALIDATE](doc/results.rst#known-issues). The top-level model accepts a VALIDATE with a tree count of 0, which the design refuses.
-- [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail.
+- [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail. With the fit, its residual tree rejects them.
 - [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% by up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
 - [Shift test and slow tails](doc/results.rst#known-issues). A ramp that adds less than the tail of the largest clean pulse (about 10 LSB) by the end of the gate passes unflagged.
 - [Pulses under the arm threshold](doc/results.rst#known-issues). A pulse that stays below the freeze level is averaged into the baseline.
