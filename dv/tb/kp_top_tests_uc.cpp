@@ -230,14 +230,14 @@ struct PairOptions {
     double neutron_share = 0.4;
 };
 
-// Use case 3 with the fit. Its templates are the two populations' shapes, sampled over -8 to 119 for the
+// Use case 3 with the fit. Its templates are the two populations' shapes, sampled over 0 to 127 for the
 // standard CFD. Bank 1 holds a forest on the fit features alone and bank 0 the combined forest, whose
 // first four trees are those of psd_forest(), with the same window and weights. The run swaps them every
 // 20,000 cycles, and every record tells by its BANK which forest classed it.
 class PsdFit {
   public:
-    static constexpr int kStart = -8;
-    static constexpr int kLength = 128;
+    static constexpr int kStart = kUseCaseFitStart;
+    static constexpr int kLength = kUseCaseFitLength;
     static constexpr int kResidualTree = 7;
 
     PsdFit() {
@@ -265,11 +265,11 @@ class PsdFit {
         fit_.gamma_thr = -6;
         for (int t = 0; t < 7; t++)
             fit_tree(fit_, t, t, gamma_a, neutron_b / neutron_a);
-        add_residual_tree(fit_, kResidualTree, kLength);
+        add_residual_tree(fit_, kResidualTree, kStart, kLength);
         combined_ = psd_forest();
         for (int t = 4; t < 7; t++)
             fit_tree(combined_, t, t - 4, gamma_a, neutron_b / neutron_a);
-        add_residual_tree(combined_, kResidualTree, kLength);
+        add_residual_tree(combined_, kResidualTree, kStart, kLength);
     }
 
     const ForestBank& fit_forest() const { return fit_; }
@@ -291,19 +291,23 @@ class PsdFit {
     void finish(Harness& h, const std::string& folder) const {
         uint64_t events = 0, rejected = 0, per_bank[2] = {};
         double largest = 0;
-        const int32_t floor = residual_cut(kLength).floor;
+        std::vector<double> shares;
+        const int32_t floor = residual_cut(kStart, kLength).floor;
         for (const Event& event : h.model.events()) {
             events++;
             per_bank[event.bank]++;
             rejected += residual_rejects(event, event.bank == 1 ? fit_ : combined_, kResidualTree);
-            if (event.feature[KP_FEAT_FIT_RESIDUAL] >= floor && event.feature[KP_FEAT_FIT_ENERGY] > 0)
-                largest = std::max(largest, double(event.feature[KP_FEAT_FIT_RESIDUAL]) / event.feature[KP_FEAT_FIT_ENERGY]);
+            if (event.feature[KP_FEAT_FIT_RESIDUAL] >= floor && event.feature[KP_FEAT_FIT_ENERGY] > 0) {
+                shares.push_back(double(event.feature[KP_FEAT_FIT_RESIDUAL]) / event.feature[KP_FEAT_FIT_ENERGY]);
+                largest = std::max(largest, shares.back());
+            }
         }
         const double share = 100.0 * double(rejected) / double(std::max<uint64_t>(events, 1));
         std::printf("residual tree rejects %llu of %llu events (%.3f %%), %llu on the fit forest, %llu combined; "
                     "largest share of FIT_ENERGY in a residual above the floor %.2f %%\n",
                     (unsigned long long)rejected, (unsigned long long)events, share, (unsigned long long)per_bank[1],
                     (unsigned long long)per_bank[0], 100 * largest);
+        print_residual_shares("clean pulses", shares, size_t(events));
         h.bench.check(share <= 1.0, "the residual tree rejects %.3f %% of the clean pulses", share);
         expect_corner(h, per_bank[0] > 0 && per_bank[1] > 0, "events on both forests");
 
@@ -606,11 +610,11 @@ void wait_bank_free(Harness& h, int bank) {
 // With counters, the boundary banks also swap mid-run, PPS latches fall among the changes, and the
 // histograms and latched sets are checked against their models at the end
 // Windows that the fit banks take in turn, the last one ending after the gates
-const int kFitWindows[5][2] = {{-8, 128}, {0, 64}, {-20, 100}, {30, 128}, {100, 128}};
+const int kFitWindows[5][2] = {{kUseCaseFitStart, kUseCaseFitLength}, {0, 64}, {-20, 100}, {30, 128}, {100, 128}};
 
 ForestBank variant_fit_forest(int variant) {
     ForestBank bank = variant_forest(variant);
-    add_residual_tree(bank, std::min(bank.trees, 7), kFitWindows[variant % 5][1]);
+    add_residual_tree(bank, std::min(bank.trees, 7), kFitWindows[variant % 5][0], kFitWindows[variant % 5][1]);
     return bank;
 }
 
