@@ -13,7 +13,10 @@ in which the matched signals agree, which includes every state after a reset.
 A row whose register is harmless only in states that a reset reaches is
 proved on a miter instead: both copies start in one power-up state, reset is
 asserted in the first cycle, and k-induction shows that the outputs agree in
-every cycle after it.
+every cycle after it. For a row listed in TIED, the registers outside the
+changed register's fan-out are tied rather than proved: their next-state logic
+is the same text in both copies and reads none of the fan-out, so from the
+shared power-up state they agree in every cycle by construction.
 """
 import argparse
 import json
@@ -64,11 +67,27 @@ MITERS = {
     "M049": ("kp_recover", ["rtl/kp_mul32x16.v", "rtl/kp_recover.v"],
              "dv/formal/kp_recover_miter.sv",
              {"margin_ok_reg": "(gold.tracking && gold.pos_reg == 8'd6)"}),
+    # M053 drops bit 55 of the scaled Q from the residual's clamp test. That
+    # bit is set only when c1 and c2 are both -2^25 with s = 17, which needs
+    # sums that wrap at 2^42, so the row holds only under the engine's input
+    # contract: the harness assumes it and carries the bound of the sums from
+    # the stream to the scaled Q in helper invariants. The clamp bit is loaded
+    # at step 10 even from the power-up state, so it only has to agree where
+    # it is read, at step 11, when the feature is written. The weight memories
+    # are the proof model that returns a free word on every read.
+    "M053": ("kp_fit", ["dv/formal/fakeram7_256x32.v", "rtl/kp_mul32x16.v", "rtl/kp_ram_sp.v",
+                        "rtl/kp_fit_mac.v", "rtl/kp_fit.v"],
+             "dv/formal/kp_fit_miter.sv",
+             {"residual_low_reg": "(gold.step_reg[11])"}),
 }
 # Induction depth of a miter row whose register must agree only some cycles
 # after it was loaded, if deeper than MITER_DEPTH
-MITER_DEPTHS = {"M049": 8}
+MITER_DEPTHS = {"M049": 8, "M053": 5}
 MITER_DEPTH = 3
+# Miter rows whose registers outside the changed register's fan-out are tied.
+# A solver asked to prove that two copies of a carry-save multiplier agree on
+# equal operands does not finish, and kp_fit holds four of them.
+TIED = {"M053"}
 MITER_COVER_DEPTH = 30
 FLOP_TYPES = {"$dff", "$adff", "$sdff", "$dffe", "$sdffe", "$adffe"}
 PROVEN = re.compile(r"Of those cells (\d+) are proven and 0 are unproven")
@@ -157,14 +176,48 @@ def list_state(top, files, folder):
     return sorted(registers), words
 
 
-def write_state(registers, words, relations, path):
-    """The miter's state list: equal at power-up, then equal or related."""
+def fanout(top, folder, registers, start):
+    """Registers and memories that the register start reaches, itself included."""
+    module = json.loads((folder / "state.json").read_text())["modules"][top]
+    readers = {}
+    for name, cell in module["cells"].items():
+        directions = cell.get("port_directions", {})
+        inputs = [bit for port, bits in cell["connections"].items()
+                  if directions.get(port) == "input" for bit in bits]
+        outputs = [bit for port, bits in cell["connections"].items()
+                   if directions.get(port) == "output" for bit in bits]
+        for bit in inputs:
+            readers.setdefault(bit, []).append((name, outputs))
+    reached = set(module["netnames"][start]["bits"])
+    cells = set()
+    pending = list(reached)
+    while pending:
+        for name, outputs in readers.get(pending.pop(), []):
+            cells.add(name)
+            for bit in outputs:
+                if bit not in reached:
+                    reached.add(bit)
+                    pending.append(bit)
+    names = {name for name in registers if set(module["netnames"][name]["bits"]) & reached}
+    names |= {cell["parameters"]["MEMID"].lstrip("\\") for name, cell in module["cells"].items()
+              if name in cells and cell["type"] == "$mem_v2"}
+    return names
+
+
+def write_state(registers, words, relations, path, tied=None):
+    """The miter's state list: equal at power-up, then equal or related.
+
+    With tied, a set of names, every register and memory word not in it is
+    assumed equal in every cycle instead of proved."""
     lines = ["// Written by dv/mutants/prove.py from the registers of the unit\n",
              "always @(*) begin\n", "  if (!started) begin\n"]
     lines += [f"    assume (gold.{name} == gate.{name});\n" for name in registers + words]
     lines.append("  end else begin\n")
     for name in registers + words:
-        if name in relations:
+        memory = name.rsplit("[", 1)[0] if name in words else name
+        if tied is not None and memory not in tied:
+            lines.append(f"    assume (gold.{name} == gate.{name});\n")
+        elif name in relations:
             # A relation is a register of gold, or an expression written
             # over gold's signals
             relation = relations[name]
@@ -195,7 +248,13 @@ def prove_miter(row, wall):
     missing = set(relations) - set(registers)
     if missing:
         return f"no register {', '.join(sorted(missing))}"
-    write_state(registers, words, relations, folder / "miter_state.svh")
+    tied = None
+    if row["id"] in TIED:
+        changed = re.match(r"\s*(\w+)", row["old"]).group(1)
+        if changed not in registers:
+            return f"no register {changed}"
+        tied = fanout(top, folder, registers, changed)
+    write_state(registers, words, relations, folder / "miter_state.svh", tied)
 
     name = pathlib.Path(harness).stem
     sources = [pathlib.Path(path).name for path in files]
@@ -218,6 +277,9 @@ def prove_miter(row, wall):
     (folder / "miter.txt").write_text(result.stdout)
     if result.returncode != 0:
         return "not proved: " + "; ".join(result.stdout.split("\n")[:2])
+    if tied is not None:
+        return (f"equivalent ({len(tied)} registers of the fan-out proved, the other "
+                f"{len(registers) + len(words) - len(tied)} tied, k-induction from reset)")
     return (f"equivalent ({len(registers)} registers and {len(words)} memory words matched, "
             f"k-induction from reset)")
 
