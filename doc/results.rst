@@ -1055,10 +1055,14 @@ with that RTL.
      - ``make margin TOP=unit``
      - 4c8773a
    * - Mutant rows on the new lines (M051 to M056)
-     - 5 killed; M053 survived (section Known issues)
+     - 5 killed; M053 proved equivalent on a miter of ``kp_fit`` under the
+       engine's input contract (``|y| < 2^20``, a legal window, an event only
+       when the engine is idle), assumed as the specification gives it and
+       asserted by ``kp_fit_checker`` in simulation, not proved upstream;
+       k-induction at depth 5, about 1.5 minutes with its cover task
      - every row killed or proved
-     - ``make mutants``
-     - affcaab
+     - ``make mutants``, ``make mutant-proofs``
+     - affcaab, M053 on 91e3d48
 
 The fit costs about 9,800 cells a channel (``kp_channel`` grows from 38,020 to
 47,826 cells in the full build's synthesis) and 16,000 in ``kp_tree`` (85,279 to
@@ -1089,12 +1093,6 @@ in ``dv/known_issues.txt``.
        residual tree does not reject them, and no close-time reason sees the
        ramp, in the design or in the model. This is the first run of the
        target.
-   * - Mutant row M053
-     - The row drops the top bit of the scaled ``Q`` from the residual's
-       clamp test in ``kp_fit``. That bit can only be set when ``c1`` and
-       ``c2`` are both -2^25, which needs a sample of -2^20, and the
-       conditioner never produces one (its samples lie above -2^20). No test
-       can reach it, and no proof of the row has been run.
    * - Synthesis effort
      - The full build with the fit meets 2,000 ps at the synthesis effort of 3
        (113 ps to spare) and misses by 44 ps at effort 2, on a 26-bit

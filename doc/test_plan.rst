@@ -2450,8 +2450,8 @@ because the counters lag their decisions by two edges.
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
 
-``make mutant-proofs`` proves the surviving rows M027, M032, M036 and M045 of
-the mutant table equivalent to the design. It applies each fault to a copy of
+``make mutant-proofs`` proves the surviving rows M027, M032, M036, M045, M049
+and M053 of the mutant table equivalent to the design. It applies each fault to a copy of
 ``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and proves
 the unit from ``rtl/`` against the unit from the copy in one of two ways.
 
@@ -2492,6 +2492,48 @@ lags), with the flag asserted equal only while ``sum_on_reg`` is set. The
 flag does differ after reset in the cover task. Setting the flag to 1 in
 every cycle after reset instead fails the induction within seconds.
 
+M053 drops bit 55 of the scaled ``Q`` from the residual's clamp test in
+``kp_fit`` (``|scaled_reg[SCALED_W-2:ENERGY_W]``). The bit is set only when
+``c1`` and ``c2`` are both -2^25 with ``s = 17``, that is when both sums have
+wrapped past 2^42, which takes a sample of -2^20 in every one of 128 window
+entries with both weights -2^15. The unit's contract rules that out: the
+interface bounds the stream by ``|y| < 2^20`` (section Gates and features, with
+the same bound for a recovered event's stream), and ``kp_fit_checker`` asserts
+it on every sample the products take, so no test may drive -2^20 and the unit
+bench does not. The row is therefore proved under that contract, on its own
+miter (``dv/formal/kp_fit_miter.sv``). It assumes the three input rules of the
+specification that the bound checker asserts in simulation: ``-2^20 < y <
+2^20`` on every sample, a legal window at a start with ``FIT`` set
+(``FIT_START`` -64 to 1023, ``FIT_LEN`` 1 to 128, ``FIT_END`` at most 1023),
+and a start only when the engine is idle (the next event starts after
+``Eclose``, 24 samples past the window). The constraints are assumed, not
+proved upstream: ``kp_fe`` cannot form -2^20 because its sample is a signed
+14-bit value times 64 and its baseline a signed 20-bit value, the recovery's
+substitute is a level times a fraction below one, and the register interface
+refuses an illegal window, but only the checker's assertions in the channel and
+top-level runs hold the design to them. Helper invariants on the design copy
+carry the bound from the stream to the residual: the stream delay never holds
+-2^20, a window reads entries 0 to ``FIT_LEN - 1`` in order with ghost indices
+along the pipeline, each product is within ``2^35 - 2^15`` and each sum within
+that many times its sample count (at most 128), the residual runs alone and one
+step at a time, with ``s = 17`` both magnitudes are below 2^25, ``Q`` stays at
+most ``(2^25 - 1)(2^16 - 1)``, ``(2^25 - 1)^2``, their sum and twice the square
+after its four passes, and so bit 55 of the scaled ``Q`` is clear at the
+subtract step. The clamp bit is asserted equal in both copies only where it is
+read, when the feature is written at step 11, because it is loaded from the
+power-up state in the reset cycle. The weight memories are a proof model
+(``dv/formal/fakeram7_256x32.v``) that returns a free word on every read, the
+same in both copies, which covers any weights and host data. The registers
+outside the clamp bit's fan-out (all but the clamp bit and ``feat_reg``) are
+tied equal rather than proved: their logic is the same text in both copies and
+reads nothing of the fan-out, and with every register proved the induction did
+not finish in 15 minutes (two copies of one carry-save lane alone, asked to
+agree on equal operands, did not finish in 5). k-induction at depth 5 proves
+the row in about 35 seconds, and the cover task shows the clamp bit differing
+after reset and the residual reached with a shift of 10 or more. Without the
+bound on ``y`` the base case fails at once, and dropping bit 48 instead (a
+fault that does change the clamp) fails the induction in about 20 seconds.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 14 46 30
@@ -2520,6 +2562,12 @@ every cycle after reset instead fails the induction within seconds.
      - ``sum_first_reg``, matched only while ``sum_on_reg`` is set
      - equivalent, 41 registers matched, k-induction from reset, about
        1 minute
+   * - M053
+     - ``kp_fit``
+     - ``residual_low_reg``, matched only at step 11, and ``feat_reg``;
+       under the input contract
+     - equivalent, 2 registers of the fan-out proved and 60 tied,
+       k-induction from reset, about 1.5 minutes with the cover task
 
 ``eqy`` was tried first. Its partition step had not finished on ``kp_hist``
 after eight minutes, so Yosys's equivalence passes are run directly from a

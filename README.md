@@ -146,7 +146,7 @@ commit 42f3e41 is the release RTL.
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
 | Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | 42f3e41 |
 | Coverage | 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branches, 36 of 36 points | `make coverage` | 0011072 |
-| Mutant rows | every row killed or proved, at most 2 waived | 46 rows, 39 killed, 5 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` | 0011072 |
+| Mutant rows | every row killed or proved, at most 2 waived | 52 rows, 44 killed, 6 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` | 0011072; M051 to M056 on affcaab, M053 proved on 91e3d48 |
 | CI from a clean clone | about 30 minutes | 1,951 s | `bash .ci/run` | 0011072 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 71 ps (minimal build with recovery) | `make synth-minimal` | d824bc9 |
@@ -182,7 +182,6 @@ Each line links to its full text in `doc/results.rst`, section Known issues.
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
 - [Use case 2 with the fit](doc/results.rst#known-issues). Three of 1,609 harmed events are classified, one NEUTRON, each harmed by a baseline ramp alone, so `top_use_case_faults_fit` of `make top-long-fit` fails.
-- [Mutant row M053](doc/results.rst#known-issues). It changes a bit of the residual's clamp that only a sample of -2^20 could set, so no test kills it, and it is not proved.
 - [Synthesis effort](doc/results.rst#known-issues). The full build with the fit meets 2,000 ps at effort 3 and misses by 44 ps at effort 2.
 - [Residual of clean pulses](doc/results.rst#known-issues). Templates sampled at the centre of each phase leave up to about 10% of a clean pulse's energy in its residual.
 - [Model refusals of VALIDATE](doc/results.rst#known-issues). The top-level model accepts a VALIDATE with a tree count of 0, which the design refuses.
