@@ -1081,6 +1081,17 @@ opens the window at the trigger sample from 60c88f0 on and at -8 before it.
      - 200 ps on every endpoint
      - ``make margin TOP=unit``
      - 4c8773a
+   * - CI from a clean clone with an empty HOME on commit f4922e1: lint,
+       elaboration, 310 tests with coverage (six known failures, the four
+       level-only live-time runs and use case 2 with recovery on both builds),
+       52 mutant rows, the proofs and their twins, on 8 cores
+     - 1,365 s; 304 passed, 0 failed; lines 100.0% (3,272 of 3,272), branches
+       99.9% (1,247 of 1,248), 40 of 40 cover points; 44 rows killed, 2 waived,
+       6 proved equivalent
+     - about 30 minutes; 90% of lines and branches; every row killed or proved,
+       at most 2 waived
+     - ``bash .ci/run``
+     - f4922e1
    * - Mutant rows on the new lines (M051 to M056)
      - 5 killed; M053 proved equivalent on a miter of ``kp_fit`` under the
        engine's input contract (``|y| < 2^20``, a legal window, an event only

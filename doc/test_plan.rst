@@ -2160,8 +2160,8 @@ reaches 0xFFFFFFFF in about a million cycles and must stay there.
 top-level test does, and ``tree_command_zero`` writes TREE_CTRL with command
 0.
 
-With every test merged, all 2,834 lines and 1,059 of 1,060 branches are
-reached. The missing branch is the saturation of TREE_FAULTS in
+With every test merged, all 3,272 lines and 1,247 of 1,248 branches are
+reached (``make coverage`` at f4922e1). The missing branch is the saturation of TREE_FAULTS in
 ``kp_tree_table.v``, which takes 2^32 table faults and so stays out of reach
 of simulation, although the chip can reach it.
 
