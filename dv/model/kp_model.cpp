@@ -633,7 +633,7 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     // Forest on the bank latched at the trigger
     event.forest = forest_eval(*banks[event.bank].forest, event.feature);
     if (!event.bank_valid) {
-        // An invalid bank is not evaluated: reject with FOREST and TABLE, and no tree counts a fault
+        // The design does not evaluate an invalid bank: reject with FOREST and TABLE, and no tree counts a fault
         event.forest.forest_reject = true;
         event.forest.table_fault = true;
         event.forest.table_fault_trees = 0;

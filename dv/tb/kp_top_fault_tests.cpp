@@ -756,9 +756,9 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
     if (recover) check_recovery(h, settings, ramps);
     if (fit) {
         int residual = 0, harmed = 0, only = 0;
-        double largest = 0;
         size_t good = 0;
         std::vector<double> shares;
+        const int32_t floor = residual_cut(kUseCaseFitStart, kUseCaseFitLength).floor;
         for (const Event& event : h.model.events()) {
             const int32_t energy = event.feature[KP_FEAT_FIT_ENERGY];
             const int32_t left = event.feature[KP_FEAT_FIT_RESIDUAL];
@@ -766,10 +766,7 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
             const int damage = harm(h, event);
             if (damage == 0 && quiet(h, event)) {
                 good++;
-                if (energy > 0 && left >= residual_cut(kUseCaseFitStart, kUseCaseFitLength).floor) {
-                    largest = std::max(largest, share);
-                    shares.push_back(share);
-                }
+                if (energy > 0 && left >= floor) shares.push_back(share);
             }
             if (damage != 0 && event.cls != kReject)
                 std::printf("  channel %d t %lld harmed (0x%x) and class %d: FIT_RESIDUAL %d, FIT_ENERGY %d, %.2f "
@@ -786,7 +783,8 @@ void use_case_faults(Harness& h, int64_t cycles, bool recover = false, bool fit 
         }
         std::printf("residual tree rejects %d events, %d of them harmed, %d with no other reason; largest residual "
                     "share of a good event %.2f %%\n",
-                    residual, harmed, only, 100 * largest);
+                    residual, harmed, only,
+                    shares.empty() ? 0.0 : 100 * *std::max_element(shares.begin(), shares.end()));
         print_residual_shares("good events", shares, good);
         expect_corner(h, only > 0, "events that only the residual tree rejects");
     }

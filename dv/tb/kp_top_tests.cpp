@@ -523,6 +523,12 @@ void check_tree_status(Harness& h, const char* when) {
     h.bench.check(seen == want, "%s: TREE_STATUS 0x%02x, model 0x%02x", when, seen, want);
 }
 
+// A TREE_CTRL command, which the model must accept or refuse as the test expects
+void tree_command(Harness& h, uint32_t value, bool accepted, const char* what) {
+    const bool model = h.model_write(KP_TREE_CTRL, value, what);
+    h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
+}
+
 // Table load rules: refused writes, the failed flag, VALIDATE, CLEAR and SWAP
 void tree_load_rules(Harness& h) {
     h.reset();
@@ -532,10 +538,7 @@ void tree_load_rules(Harness& h) {
         const bool model = h.model_write(KP_TREE_NODE_HI(bank, tree, index), uint32_t(word >> 32), what);
         h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
     };
-    auto command = [&](uint32_t value, bool accepted, const char* what) {
-        const bool model = h.model_write(KP_TREE_CTRL, value, what);
-        h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
-    };
+    auto command = [&](uint32_t value, bool accepted, const char* what) { tree_command(h, value, accepted, what); };
     const uint64_t root = node_threshold(5, 1000, child_node(1), child_leaf(-3));
     const uint64_t second = node_ratio(2, 0, 100, 45, child_leaf(4), child_leaf(-4));
     status("after reset");
@@ -615,10 +618,7 @@ void tree_validate_count(Harness& h) {
     h.start_ring(16384);
     h.set_run(true);
     check_tree_status(h, "after reset");
-    auto command = [&](uint32_t value, bool accepted, const char* what) {
-        const bool model = h.model_write(KP_TREE_CTRL, value, what);
-        h.bench.check(model == accepted, "%s: model %s", what, model ? "accepts" : "refuses");
-    };
+    auto command = [&](uint32_t value, bool accepted, const char* what) { tree_command(h, value, accepted, what); };
     auto write = [&](uint32_t address, uint32_t data, const char* what) {
         h.bench.check(h.model_write(address, data, what), "%s: model refuses", what);
     };

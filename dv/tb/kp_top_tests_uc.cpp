@@ -290,19 +290,17 @@ class PsdFit {
     // threshold. fit.json gives the reference the window, templates, weights and both forests.
     void finish(Harness& h, const std::string& folder) const {
         uint64_t events = 0, rejected = 0, per_bank[2] = {};
-        double largest = 0;
         std::vector<double> shares;
         const int32_t floor = residual_cut(kStart, kLength).floor;
         for (const Event& event : h.model.events()) {
             events++;
             per_bank[event.bank]++;
             rejected += residual_rejects(event, event.bank == 1 ? fit_ : combined_, kResidualTree);
-            if (event.feature[KP_FEAT_FIT_RESIDUAL] >= floor && event.feature[KP_FEAT_FIT_ENERGY] > 0) {
+            if (event.feature[KP_FEAT_FIT_RESIDUAL] >= floor && event.feature[KP_FEAT_FIT_ENERGY] > 0)
                 shares.push_back(double(event.feature[KP_FEAT_FIT_RESIDUAL]) / event.feature[KP_FEAT_FIT_ENERGY]);
-                largest = std::max(largest, shares.back());
-            }
         }
         const double share = 100.0 * double(rejected) / double(std::max<uint64_t>(events, 1));
+        const double largest = shares.empty() ? 0.0 : *std::max_element(shares.begin(), shares.end());
         std::printf("residual tree rejects %llu of %llu events (%.3f %%), %llu on the fit forest, %llu combined; "
                     "largest share of FIT_ENERGY in a residual above the floor %.2f %%\n",
                     (unsigned long long)rejected, (unsigned long long)events, share, (unsigned long long)per_bank[1],
