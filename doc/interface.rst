@@ -103,6 +103,11 @@ The top module is ``kp_top``. Every port is synchronous to ``clk`` except
      - out
      - 1
      - Interrupt, level, active high.
+   * - ``led_fire``
+     - out
+     - 1
+     - LED pulser trigger, high for ``LED_WIDTH`` cycles per fire, low while
+       ``rst_n`` is low (section LED pulser and gain tracking).
 
 The build parameters of ``kp_top`` are ``ENABLE_WAVE``, ``ENABLE_PSD_MAP``,
 ``ENABLE_COINC`` and ``ENABLE_FIT``, each 1 in the full build and 0 in the
@@ -1454,7 +1459,10 @@ lower address. Bytes are little endian.
      - FIT_RECORD
      - SHORT and TAIL hold ``FIT_A`` and ``FIT_B``, from ``CH_CTRL.FIT_RECORD``
        latched at the trigger (section Template fit).
-   * - ``[239:238]``
+   * - ``[238]``
+     - LED
+     - An LED event (section LED pulser and gain tracking).
+   * - ``[239]``
      - reserved
      - 0.
    * - ``[255:240]``
@@ -1892,6 +1900,209 @@ follows starts at edge 0. A reset in mid-interval loses that interval's counts,
 and the latched set reads 0 until the first PPS edge after reset. A rate
 register access may start in the first cycle after reset and reads 0.
 
+LED pulser and gain tracking
+----------------------------
+
+Detector gains drift with temperature and age, and every energy cut and
+spectrum drifts with them. The block fires an LED pulser through ``led_fire``,
+tags the triggers of each fire's window as LED events, measures each channel's
+mean LED response in blocks, and turns it into a per-channel gain that scales
+the amplitude features of every other event. An LED event is never a physics
+event: it is REJECT, marked in its record, counted, and left out of
+coincidence and live time. The unit is in both builds. After reset ``led_fire``
+is low, the pulser is disabled, tracking and scaling are off and every gain is
+1.0, so the block behaves as it does without it.
+
+In this section ``u`` is an edge, ``f`` the edge of a fire and ``t`` the
+trigger sample of an event, all counted as sample indices (section Time base:
+the sample taken at edge ``n`` has index ``n``).
+
+Fires
+~~~~~
+
+A fire at edge ``f`` sets ``led_fire`` at edge ``f``. It stays high for
+``LED_WIDTH`` cycles and falls at edge ``f + LED_WIDTH``, so it is sampled high
+at edges ``f + 1`` to ``f + LED_WIDTH``. There are two kinds of fire.
+
+* Periodic. While ``LED_CTRL.ENABLE`` is set, a fire happens at the first edge
+  ``u`` with ``u - p >= LED_PERIOD``, where ``p`` is the later of the last fire
+  and the edge of the ``LED_CTRL`` write that set ``ENABLE`` from 0.
+  ``LED_PERIOD`` is read as it stands at each edge.
+* Command. A write of 1 to ``LED_FIRE`` that completes at edge ``w`` fires at
+  ``w``, whether ``ENABLE`` is set or not. It is refused with PSLVERR, and
+  nothing fires, when a fire happened at an edge ``f`` with ``w - f < 8192``.
+  The window of a fire ends less than 8,192 edges after it, so a command is
+  always refused during a window (review LED5).
+
+Every fire restarts the period, so fires are always at least 8,192 edges
+apart. A periodic fire and a command at the same edge are one fire. Each fire
+latches the time counter ``C`` of its edge in ``LED_TIME`` and adds one to
+``LED_FIRES``.
+
+The fire takes ``LED_WIDTH``, ``LED_DELAY``, ``LED_WINDOW`` and ``LED_MASK`` as
+they stand after edge ``f - 1``. A write that completes at edge ``f`` or later
+applies to the next fire.
+
+Window and LED events
+~~~~~~~~~~~~~~~~~~~~~
+
+The window of a fire is the sample indices ``f + LED_DELAY`` to
+``f + LED_DELAY + LED_WINDOW - 1``. A trigger of a channel in the fire's
+``LED_MASK`` whose sample ``t`` lies in the window is an LED trigger, and its
+event is an LED event. The index judged is ``t`` itself, the sample of the CFD
+crossing that the record's ``TIMESTAMP`` gives. Windows of two fires never
+overlap, and the events of a fire have all been admitted long before the next
+window opens.
+
+An LED event:
+
+* latches gain 1.0 instead of the channel's gain, so its record carries raw
+  values;
+* is REJECT. Its forest work is cancelled at close like that of an event with a
+  close-time reason, so its REASONS bits 9 and 10 are clear. Its REASONS show
+  every other reason it has, SHIFT included;
+* sets record bit 238 (LED);
+* is counted by class (REJECT, or VETOED when a non-LED paddle trigger lies in
+  its window), by each of its reasons, and in its channel's ``LED`` count of
+  the rate unit;
+* takes no part in any slot's ``MULT`` or ``VETO``, its own included.
+
+For the coincidence unit an LED trigger does not exist, except that its own
+slot still gets a result at the usual time: its ``MULT`` counts the other
+channels' non-LED, non-paddle triggers within the window (and its own channel
+only through another trigger that is not LED), and its ``VETO`` is set by a
+non-LED paddle trigger. A paddle channel's LED event is REJECT with PADDLE and
+vetoes nothing.
+
+For a channel in the fire's mask, every index of the window counts as dead in
+the live and dead counts (section Rates and live time), whatever the channel
+did there, because a physics pulse there would be taken for LED. Indices of a
+window on a channel outside the mask count as before.
+
+Gain and scaling
+~~~~~~~~~~~~~~~~
+
+Each channel has ``GAIN``, 16 bits unsigned with 14 fraction bits, ``0x4000``
+(1.0) after reset. A slot latches its channel's ``GAIN`` at the trigger, as it
+stands after edge ``t + 10``, so a change of ``GAIN`` at edge ``u`` applies to
+the triggers with ``t + 10 >= u``. An LED event latches ``0x4000`` instead.
+
+While ``LED_CTRL.SCALE`` is set, every feature that is linear in the pulse's
+amplitude is scaled by the slot's gain ``G`` as it becomes final:
+
+``F' = floor(F * G / 2^14)``
+
+with ``F`` signed and the result saturated to the feature's range. The scaled
+features are TOTAL, SHORT, TAIL1 to TAIL3 and, with the fit, FIT_A and FIT_B,
+each saturated to -2^31..2^31-1, and PEAK, saturated to -2^20..2^20-1 so that
+the record's 21-bit field holds it. RISE and TOT (times), FIT_ENERGY and
+FIT_RESIDUAL (which are compared with each other and with a raw noise floor)
+stay raw, so a TOT cut is not corrected. The forest, the record, the spectra
+and the PSD map see the scaled values. NONPOS, NEG_TAIL and the other
+close-time rules judge the raw values, so an event with a positive raw TOTAL
+and a gain that scales it to 0 is not NONPOS.
+
+Scaling takes a fixed ``S = 14`` cycles, so while ``SCALE`` is set every event
+closes ``S`` cycles later than it would with ``SCALE`` clear, and events still
+close in the order of ``t + Eclose``. The latency figures of section
+Evaluation that are counted from close stand, and those counted from the last
+gate end grow by ``S``. An event alone with ``k = 2`` is classed within 31
+cycles of its last gate end and two closes together within 36, so use case 1
+stays within 40 unless three or more events close within a few cycles. With
+the fit on and its window ending last, an event alone with ``r`` residual tests
+is classed within ``29 + S + 5r`` cycles of the window's last sample.
+
+While ``SCALE`` is clear every feature is raw, whatever the gains, and the
+close lag is as in section Gates and features. A ``LED_CTRL`` write that
+changes ``SCALE`` is refused with PSLVERR while ``CTRL.RUN`` is set or any slot
+is held, so every event of a run is scaled or none is.
+
+Tracking
+~~~~~~~~
+
+The unit sees every event at its admission to the reorder buffer, in close
+order, whether it is admitted or dropped. The first LED event of a channel
+after a fire is the fire's LED event on that channel. It is good when its
+REASONS bits 0 to 7 are clear, it is not RECOVERED, and its TOTAL lies in
+``LED_LOW`` to ``LED_HIGH`` (signed, inclusive). One whose bits 0 to 7 are
+clear and that is not RECOVERED but lies outside the band adds one to the
+channel's ``LED_OUTLIER``. Later LED events of the same fire are counted by
+the rate unit only.
+
+A good event adds its TOTAL to the channel's sum and one to its block count,
+unless the channel's MISS alarm is set. A block starts with its first good
+event, which latches ``LED_AVG`` for the block (review LED3). When the count
+reaches ``2^LED_AVG`` (the latched value) the block ends: ``LED_MEAN`` takes
+``M = floor(sum / 2^LED_AVG)``, the sum and count restart, and the channel
+becomes pending when ``LED_CTRL.TRACK`` is set and its ``LED_REF`` is not 0.
+Every good event has TOTAL of at least 1, so ``M >= 1``.
+
+Updates are made by one engine for all channels. It starts an update at every
+edge ``s`` at which it is idle, some channel is pending and ``s >= f + 4096``
+for the last fire ``f``. It serves the lowest pending channel ``c``, clears its
+pending bit at ``s`` and takes, as they stand after edge ``s - 1``:
+``M = LED_MEAN[c]``, ``R = LED_REF[c]``, ``G = GAIN[c]``, ``LED_SMOOTH``,
+``GAIN_MIN`` and ``GAIN_MAX``. A write at edge ``s`` or later applies to the
+next update (review LED3). Then:
+
+* The target ``G_t`` is the largest ``g`` in 0..65535 with
+  ``M * g <= R * 2^14``, found by a 16-step bisection from the top bit, each
+  step one product. It equals ``min(floor(R * 2^14 / M), 65535)``.
+* With ``k = LED_SMOOTH`` and ``d = G_t - G``, the step is ``d`` for ``k = 0``
+  and ``floor((d + 2^(k-1)) / 2^k)`` otherwise (rounding half up).
+* The new gain is ``max(GAIN_MIN, min(G + step, GAIN_MAX))``, so ``GAIN_MIN``
+  wins when it lies above ``GAIN_MAX``.
+* ``RANGE`` of the channel is set when ``G_t < GAIN_MIN`` or
+  ``G_t > GAIN_MAX``.
+
+``GAIN[c]`` takes the new gain and ``RANGE`` is set at edge ``s + 96``. The
+engine is idle again from edge ``s + 97``, where the next pending channel may
+start, so 16 updates take 1,552 edges and all updates of a fire end before the
+next fire. The last admission of a fire's events comes well before
+``f + 4096``.
+
+While ``TRACK`` is set a host write to ``GAIN`` is refused with PSLVERR. A
+``LED_CTRL`` write that clears ``TRACK`` at edge ``w`` clears every pending bit
+and cancels the update in flight, so no ``GAIN`` or ``RANGE`` is written at
+``w`` or later by an update that started before ``w``. From ``w + 1`` on
+``GAIN`` is the host's alone (review LED3).
+
+Misses and alarms
+~~~~~~~~~~~~~~~~~
+
+At edge ``f + LED_DELAY + LED_WINDOW + 11``, after the window's last index
+reaches the slots, each channel of the fire's mask that had no LED trigger in
+the window is counted: in ``LED_BUSY`` when the channel was inside an event
+(section Events and live time) at some index of the window, else in
+``LED_MISS``.
+
+Each channel keeps a run of fires without a good LED event in ``LED_RUN``. The
+fire's LED event ends the run (sets it to 0) when it is good and extends it by
+one when it is not. A MISS fire extends the run, a BUSY fire leaves it as it
+is. When the run reaches ``LED_MISS_LIMIT`` (not 0) the channel's ``MISS``
+alarm is set, its sum and block count are discarded and its pending bit is
+cleared. While ``MISS`` is set its good events are not summed, so it completes
+no block and is never updated (review LED2). Writing 1 to a ``MISS`` bit clears
+the alarm and the run, and tracking restarts with a new block.
+
+``MISS`` and ``RANGE`` bits are sticky until written with 1.
+``IRQ_STATUS.LED`` (bit 12) is set in every cycle in which any of them is set.
+
+The limit is the host's to choose from the rate. At 2 Mcps on a channel with
+a 16-sample window the first LED event is good in roughly a third to a half
+of the fires, so a limit of 16 raises no alarm on a healthy channel, while a
+dark fibre, a dead lane or a dead photodetector reaches it within 16 fires
+plus the fires whose window holds a physics trigger.
+
+Reset
+~~~~~
+
+Reset sets every LED register to its reset value, clears the sums, counts,
+runs, pending bits, alarms and the time of the last fire, abandons a window and
+an update in flight, and holds ``led_fire`` low. A fire may happen, and a
+``LED_FIRE`` command is accepted, from the first cycle after reset. An access
+to the LED page may start in the first cycle after reset.
+
 Interrupts
 ----------
 
@@ -1943,6 +2154,9 @@ holds.
    * - 11
      - TIME_LOADED
      - The time counter took ``TIME_LOAD``.
+   * - 12
+     - LED
+     - An LED alarm is set (level, section LED pulser and gain tracking).
 
 Register map
 ------------
@@ -1981,6 +2195,9 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
    * - ``0x05000``
      - Coincidence
      - PSLVERR when ``ENABLE_COINC = 0``.
+   * - ``0x06000``
+     - LED pulser and gains
+     - Global page and one ``0x20``-byte page per channel up to ``0x062FF``.
    * - ``0x08000``
      - Histogram control
      -
@@ -2528,6 +2745,9 @@ value one edge before the read completes.
      - 0
      - Records of channel ``c`` (0 to 15) with ``RECOVERED`` set in the
        interval.
+   * - ``0x044C0 + 4*c``
+     - LED_c
+     - Records of channel ``c`` (0 to 15) with ``LED`` set in the interval.
 
 Coincidence registers
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2665,6 +2885,165 @@ Any other address of the region answers PSLVERR and reads 0. For example,
 window at 119, ``0x8080_0384`` (FIT_START 900, FIT_END 1027) is refused, and
 ``0x0000_0384`` is accepted, because a fit that is off may hold a window that
 would end past 1023.
+
+LED registers
+~~~~~~~~~~~~~
+
+The LED page runs from ``0x06000`` to ``0x062FF``: the global registers below
+from ``0x06000``, and the page of channel ``c`` at ``0x06100 + 0x20*c``. Any
+other address of the region up to ``0x06FFF`` answers PSLVERR. A refused write
+changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 12 50
+
+   * - Address
+     - Name
+     - Type
+     - Reset
+     - Fields
+   * - ``0x06000``
+     - LED_CTRL
+     - RW
+     - 0
+     - ``[0]`` ENABLE, ``[1]`` TRACK, ``[2]`` SCALE (section Gain and
+       scaling for its refusal).
+   * - ``0x06004``
+     - LED_FIRE
+     - CMD
+     - 0
+     - Write ``[0] = 1`` to fire. Reads 0.
+   * - ``0x06008``
+     - LED_PERIOD
+     - RW
+     - 8192
+     - Period in edges, 8,192 to 2^32-1. A smaller value is refused.
+   * - ``0x0600C``
+     - LED_WIDTH
+     - RW
+     - 1
+     - ``[7:0]`` pulse width, 1 to 255. 0 is refused.
+   * - ``0x06010``
+     - LED_DELAY
+     - RW
+     - 0
+     - ``[10:0]`` window start after the fire, 0 to 2,047.
+   * - ``0x06014``
+     - LED_WINDOW
+     - RW
+     - 1
+     - ``[7:0]`` window length, 1 to 255. 0 is refused.
+   * - ``0x06018``
+     - LED_MASK
+     - RW
+     - 0
+     - ``[15:0]`` channels lit by the LED.
+   * - ``0x0601C``
+     - LED_AVG
+     - RW
+     - 0
+     - ``[3:0]`` log2 of the block size, 0 to 10. A larger value is refused.
+   * - ``0x06020``
+     - LED_SMOOTH
+     - RW
+     - 0
+     - ``[2:0]`` log2 of the smoothing divisor.
+   * - ``0x06024``
+     - LED_LOW
+     - RW
+     - 0
+     - Lowest good TOTAL, signed.
+   * - ``0x06028``
+     - LED_HIGH
+     - RW
+     - ``0x7FFFFFFF``
+     - Highest good TOTAL, signed.
+   * - ``0x0602C``
+     - GAIN_MIN
+     - RW
+     - 0
+     - ``[15:0]`` lowest gain an update writes.
+   * - ``0x06030``
+     - GAIN_MAX
+     - RW
+     - ``0xFFFF``
+     - ``[15:0]`` highest gain an update writes.
+   * - ``0x06034``
+     - LED_MISS_LIMIT
+     - RW
+     - 0
+     - ``[15:0]`` run length that sets MISS. 0 turns MISS off.
+   * - ``0x06038``
+     - LED_FIRES
+     - RO
+     - 0
+     - Fires since reset, wrapping.
+   * - ``0x0603C``
+     - LED_TIME_LO
+     - RO
+     - 0
+     - ``C[31:0]`` of the last fire.
+   * - ``0x06040``
+     - LED_TIME_HI
+     - RO
+     - 0
+     - ``[15:0]`` ``C[47:32]`` of the last fire.
+   * - ``0x06044``
+     - LED_ALARM_MISS
+     - W1C
+     - 0
+     - ``[15:0]`` MISS of each channel.
+   * - ``0x06048``
+     - LED_ALARM_RANGE
+     - W1C
+     - 0
+     - ``[15:0]`` RANGE of each channel.
+   * - ``0x0604C``
+     - LED_STATUS
+     - RO
+     - 0
+     - ``[15:0]`` pending channels, ``[16]`` an update in flight.
+   * - ``0x06100 + 0x20*c``
+     - GAIN
+     - RW
+     - ``0x4000``
+     - ``[15:0]`` gain, 14 fraction bits. Refused while TRACK is set.
+   * - ``+ 0x04``
+     - LED_REF
+     - RW
+     - 0
+     - Reference mean, unsigned. 0 keeps the channel from being updated.
+   * - ``+ 0x08``
+     - LED_MEAN
+     - RO
+     - 0
+     - ``M`` of the last block.
+   * - ``+ 0x0C``
+     - LED_MISS
+     - RO
+     - 0
+     - ``[15:0]`` MISS fires, saturating.
+   * - ``+ 0x10``
+     - LED_BUSY
+     - RO
+     - 0
+     - ``[15:0]`` BUSY fires, saturating.
+   * - ``+ 0x14``
+     - LED_OUTLIER
+     - RO
+     - 0
+     - ``[15:0]`` LED events out of band, saturating.
+   * - ``+ 0x18``
+     - LED_RUN
+     - RO
+     - 0
+     - ``[15:0]`` current run, saturating.
+   * - ``+ 0x1C``
+     - LED_BLOCK
+     - RO
+     - 0
+     - ``[10:0]`` good events in the current block.
 
 Histogram registers
 ~~~~~~~~~~~~~~~~~~~
@@ -3027,3 +3406,25 @@ The use cases differ from it as follows.
        node ``128*FIT_RESIDUAL >= 1*FIT_ENERGY`` leading to a reject leaf, and
        every other child a leaf of score 0. Use case 2 adds pile-up recovery
        with the settings above.
+
+LED settings of the use cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness lights a channel ``20`` samples after a fire, with an LED pulse of
+the use case's shape. With the LED on, the use cases write ``LED_MASK``
+``0xFFFF``, ``LED_PERIOD`` 8,192, ``LED_WIDTH`` 4, ``LED_DELAY`` 16,
+``LED_WINDOW`` 16, ``LED_LOW`` and ``LED_HIGH`` at half and twice the LED's
+nominal TOTAL, ``GAIN_MIN`` ``0x2000`` (0.5), ``GAIN_MAX`` ``0x7FFF`` and
+``LED_MISS_LIMIT`` 16, and set ``ENABLE``, ``SCALE`` and ``TRACK``.
+
+The drift run fixes its tracking settings from the arithmetic before it runs
+(review LED4). Blocks of 16 fires (``LED_AVG`` 4) average the LED's 2% rms
+spread to 0.5% a block. ``LED_SMOOTH`` 1 halves each correction, which leaves
+0.5 x 0.58 = 0.29% rms of block noise in the gain and lags a ramp by about 1.5
+updates of drift. A 10% ramp over 60 updates drifts 0.17% an update, so the
+lag adds about 0.25%, and the expected rms gain error is about 0.4%. A 5% step
+that falls inside a block is seen in part by that block's update, then halves
+with each update (2.5, 1.25, 0.63%), so it falls below 1% within 4 updates of
+the step. The run lasts 72 updates (1,152 fires, 9,437,184 cycles): 10 before
+the ramp, the ramp over the next 60, and 2 after it, with the step on one
+channel at update 40.

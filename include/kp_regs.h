@@ -57,6 +57,7 @@
 #define KP_IRQ_TABLE_FAULT      (1u << 9)
 #define KP_IRQ_HIST_CLEARED     (1u << 10)
 #define KP_IRQ_TIME_LOADED      (1u << 11)
+#define KP_IRQ_LED              (1u << 12)
 
 /* Channel registers, offsets within a channel page */
 #define KP_CH_ADDR(c, reg)      (KP_CHANNEL_BASE + KP_CHANNEL_STRIDE * (c) + (reg))
@@ -192,12 +193,52 @@
 #define KP_RATE_ALARM_STATUS    0x04428u
 #define KP_RATE_REASON(r)       (0x04440u + 4u * (r))
 #define KP_RATE_RECOVERED(c)    (0x04480u + 4u * (c))
+#define KP_RATE_LED(c)          (0x044C0u + 4u * (c))
 #define KP_RATE_PAGE_END        0x044FFu
 #define KP_RATE_ALARM           (1u << 0)
 
 /* Coincidence registers */
 #define KP_COINC_WINDOW         0x05000u
 #define KP_COINC_PAGE_END       0x050FFu
+
+/* LED pulser and gain registers */
+#define KP_LED_CTRL             0x06000u
+#define KP_LED_FIRE             0x06004u
+#define KP_LED_PERIOD           0x06008u
+#define KP_LED_WIDTH            0x0600Cu
+#define KP_LED_DELAY            0x06010u
+#define KP_LED_WINDOW           0x06014u
+#define KP_LED_MASK             0x06018u
+#define KP_LED_AVG              0x0601Cu
+#define KP_LED_SMOOTH           0x06020u
+#define KP_LED_LOW              0x06024u
+#define KP_LED_HIGH             0x06028u
+#define KP_LED_GAIN_MIN         0x0602Cu
+#define KP_LED_GAIN_MAX         0x06030u
+#define KP_LED_MISS_LIMIT       0x06034u
+#define KP_LED_FIRES            0x06038u
+#define KP_LED_TIME_LO          0x0603Cu
+#define KP_LED_TIME_HI          0x06040u
+#define KP_LED_ALARM_MISS       0x06044u
+#define KP_LED_ALARM_RANGE      0x06048u
+#define KP_LED_STATUS           0x0604Cu
+#define KP_LED_CH(c)            (0x06100u + 0x20u * (c))
+#define KP_LED_GAIN(c)          (KP_LED_CH(c) + 0x00u)
+#define KP_LED_REF(c)           (KP_LED_CH(c) + 0x04u)
+#define KP_LED_MEAN(c)          (KP_LED_CH(c) + 0x08u)
+#define KP_LED_MISS(c)          (KP_LED_CH(c) + 0x0Cu)
+#define KP_LED_BUSY(c)          (KP_LED_CH(c) + 0x10u)
+#define KP_LED_OUTLIER(c)       (KP_LED_CH(c) + 0x14u)
+#define KP_LED_RUN(c)           (KP_LED_CH(c) + 0x18u)
+#define KP_LED_BLOCK(c)         (KP_LED_CH(c) + 0x1Cu)
+#define KP_LED_PAGE_END         0x062FFu
+#define KP_LED_REGION_END       0x06FFFu
+#define KP_LED_CTRL_ENABLE      (1u << 0)
+#define KP_LED_CTRL_TRACK       (1u << 1)
+#define KP_LED_CTRL_SCALE       (1u << 2)
+#define KP_LED_FIRE_GO          (1u << 0)
+#define KP_LED_STATUS_BUSY      (1u << 16)
+#define KP_LED_GAIN_ONE         0x4000u
 #define KP_COINC_WINDOW_MAX     255u
 
 /* Histograms and PSD boundaries */
@@ -326,6 +367,7 @@
 #define KP_REC_SHIFT(w)         ((int)(short)((((w)[6] >> 28) & 0xFu) | (((w)[7] & 0xFFFu) << 4)))
 #define KP_REC_RECOVERED(w)     (((w)[7] >> 12) & 0x1u)
 #define KP_REC_FIT_RECORD(w)    (((w)[7] >> 13) & 0x1u)
+#define KP_REC_LED(w)           (((w)[7] >> 14) & 0x1u)
 #define KP_REC_SEQUENCE(w)      (((w)[7] >> 16) & 0xFFFFu)
 
 #endif

@@ -82,7 +82,8 @@
 `define KP_META_TAIL_SEL_LSB 66
 `define KP_META_RECOVERED    68
 `define KP_META_FIT_RECORD   69
-`define KP_META_W            70
+`define KP_META_LED          70
+`define KP_META_W            71
 
 // Late fields, per slot
 `define KP_LATE_PU_POST      0
@@ -119,6 +120,7 @@
 `define KP_REC_SHIFT_LSB     220
 `define KP_REC_RECOVERED     236
 `define KP_REC_FIT_RECORD    237
+`define KP_REC_LED           238
 `define KP_REC_SEQ_LSB       240
 `define KP_REC_SEQ_W         16
 
@@ -269,6 +271,7 @@
 `define KP_ADDR_WAVE         20'h03000
 `define KP_ADDR_RATE         20'h04000
 `define KP_ADDR_COINC        20'h05000
+`define KP_ADDR_LED          20'h06000
 `define KP_ADDR_HIST_CTRL    20'h08000
 `define KP_ADDR_BOUNDARY     20'h0C000
 `define KP_ADDR_TREE         20'h10000
@@ -288,7 +291,7 @@
 `define KP_MAX_OUTSTANDING   8
 
 // Interrupt status bits
-`define KP_IRQ_W             12
+`define KP_IRQ_W             13
 `define KP_IRQ_REC_THRESHOLD 0
 `define KP_IRQ_REC_ERROR     1
 `define KP_IRQ_TRC_THRESHOLD 2
@@ -301,6 +304,7 @@
 `define KP_IRQ_TABLE_FAULT   9
 `define KP_IRQ_HIST_CLEARED  10
 `define KP_IRQ_TIME_LOADED   11
+`define KP_IRQ_LED           12
 
 // Waveform capture. A sample word is {valid, over-range, data}. The trigger
 // lag counts edges from the port edge of trigger sample t to the edge that
@@ -316,5 +320,23 @@
 `define KP_WAVE_HISTORY_DEPTH 128
 `define KP_WAVE_TRIGGER_LAG  11
 `define KP_WAVE_HISTORY_LAG  131
+
+// LED pulser and gains. A slot trigger of sample t is sampled at edge
+// t + KP_TAKE_LAG + 1, and live of index n at edge n + KP_LIVE_LAG. The gain
+// scaler adds KP_SCALE_LAG cycles to the close while scaling is on.
+`define KP_GAIN_W            16
+`define KP_GAIN_FRAC         14
+`define KP_GAIN_ONE          16'h4000
+`define KP_TAKE_LAG          10
+`define KP_SCALE_LAG         14
+`define KP_PEAK_SAT_W        21
+`define KP_LED_MIN_GAP       8192
+`define KP_LED_SERVICE       4096
+`define KP_LED_UPDATE_LAG    96
+`define KP_LED_DECIDE_LAG    11
+`define KP_LED_REASONS       8
+`define KP_LED_AVG_MAX       10
+`define KP_LED_COUNT_W       16
+`define KP_LED_SUM_W         42
 
 `endif
