@@ -55,4 +55,10 @@ std::vector<Record> records_of(const Harness& h, int channel);
 // the result is the reason counts as read
 std::array<uint32_t, 12> check_reason_counts(Harness& h);
 
+// Use case 3: its two scintillator populations, its forest and its channel set (BL_LOG2 8)
+PulseShape psd_gamma();
+PulseShape psd_neutron();
+ForestBank psd_forest();
+ChannelSetup psd_channel(int offset_lsb);
+
 }  // namespace kp

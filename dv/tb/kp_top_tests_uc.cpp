@@ -10,8 +10,6 @@
 
 namespace kp {
 
-namespace {
-
 // Scintillator populations of use case 3, with their own slow decay constants
 PulseShape psd_gamma() { return PulseShape{1.0, 3.0, 30.0, 0.08}; }
 PulseShape psd_neutron() { return PulseShape{1.0, 3.0, 40.0, 0.16}; }
@@ -50,6 +48,8 @@ ChannelSetup psd_channel(int offset_lsb) {
     setup.word[0] = (setup.word[0] & ~KP_CH_CTRL_BL_LOG2(15)) | KP_CH_CTRL_BL_LOG2(8);
     return setup;
 }
+
+namespace {
 
 // Recovery extrapolates with the neutrons' slow decay of 40 samples. The forest tells the classes apart by
 // the slow component, and a neutron's is twice a gamma's share, so a neutron tail extrapolated with the
