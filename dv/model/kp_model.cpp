@@ -221,7 +221,7 @@ void Event::encode(uint32_t record[kRecordWords], uint32_t sequence) const {
     record[6] = (uint32_t(feature[7]) & 0x7FF) | uint32_t(mult & 0x1F) << 11 | uint32_t(reasons & 0xFFF) << 16 |
                 (uint32_t(shift) & 0xF) << 28;
     record[7] = (uint32_t(shift) >> 4 & 0xFFF) | uint32_t(recovered()) << 12 | uint32_t(fit_record) << 13 |
-                (sequence & 0xFFFF) << 16;
+                uint32_t(led) << 14 | (sequence & 0xFFFF) << 16;
 }
 
 // Channel
@@ -365,7 +365,7 @@ bool ChannelModel::slot_free(int64_t n, bool& uncertain) const {
 }
 
 void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_bank, const BankView banks[2],
-                        uint64_t previous_time, std::vector<Event>& done) {
+                        uint64_t previous_time, const LedModel& led, std::vector<Event>& done) {
     // Commit at the first index outside any event
     bool inside = armed_ || n <= event_end_;
     const bool trigger_travels = n >= last_t_ + 2 && n <= last_t_ + 8;
@@ -461,7 +461,9 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         event.trigger_edge = n;
         event.t = n - 1;
         event.timestamp = previous_time;
-        event.close = event.t + latched.close_offset();
+        event.led = led.led_trigger(channel_, event.t);
+        event.scale = led.settings().scale;
+        event.close = event.t + latched.close_offset() + (event.scale ? kScaleLag : 0);
         event.bank = active_bank;
         event.bank_valid = bank.valid;
         event.tail_sel = config.tail_sel;
@@ -488,7 +490,8 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         const int late = std::max({kShiftSamples + kShiftGuard, config.pu_post,
                                    build_.stuck_hold && config.noise_bits ? kHoldWindow - 1 : 0});
         const int late_end = latched.span_last() == INT_MIN ? 0 : latched.span_last() + late;
-        open_.push_back(Open{event, latched, false, event.t + std::max(latched.close_offset(), late_end), {}});
+        const int64_t emit = std::max(event.t + std::max(latched.close_offset(), late_end), event.close);
+        open_.push_back(Open{event, latched, false, emit, {}});
 
         // Weights of the event's phase, which cannot change while the slot holds the bank
         if (latched.fit.on) {
@@ -531,10 +534,11 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
         }
     }
 
-    // Close and late fields
+    // Close and late fields. An event whose close comes before its gain is known is worked out
+    // once it is; nothing it reads has changed by then.
     for (Open& entry : open_)
-        if (!entry.closed && n >= entry.event.close) {
-            close_event(entry.event, entry.config, entry.weights, banks);
+        if (!entry.closed && n >= entry.event.close && n > entry.event.t + kGainLatchLag) {
+            close_event(entry.event, entry.config, entry.weights, banks, led);
             entry.closed = true;
         }
     for (size_t i = 0; i < open_.size();) {
@@ -550,7 +554,7 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
 }
 
 void ChannelModel::close_event(Event& event, const ChannelConfig& config, const std::vector<uint32_t>& weights,
-                               const BankView banks[2]) {
+                               const BankView banks[2], const LedModel& led) {
     const int64_t t = event.t;
     uint16_t reasons = 0;
 
@@ -630,6 +634,13 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
     if (config.paddle) reasons |= 1u << kPaddle;
     event.reasons = reasons;
 
+    // Gain latched at the trigger, applied to the amplitude features after the close-time rules
+    std::copy(std::begin(event.feature), std::end(event.feature), event.raw);
+    event.gain = event.led ? kGainOne : led.gain_after(channel_, t + kGainLatchLag);
+    if (event.scale)
+        for (int f = 0; f < kNumFeatures; f++)
+            if (feature_scales(f)) event.feature[f] = scale_feature(event.feature[f], event.gain, f == 5);
+
     // Forest on the bank latched at the trigger
     event.forest = forest_eval(*banks[event.bank].forest, event.feature);
     if (!event.bank_valid) {
@@ -638,7 +649,7 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
         event.forest.table_fault = true;
         event.forest.table_fault_trees = 0;
     }
-    if (!(reasons & kCancelReasons)) {
+    if (!(reasons & kCancelReasons) && !event.led) {
         if (event.forest.forest_reject) event.reasons |= 1u << kForest;
         if (event.forest.table_fault) event.reasons |= 1u << kTable;
     }
@@ -867,6 +878,9 @@ void BlockModel::reset() {
     swap_edge_ = INT64_MIN / 2;
     done_.clear();
     coinc.reset();
+    led_.reset();
+    irq_led_ = false;
+    led_ambiguous_ = 0;
     time_ = previous_time_ = time_load_ = 0;
     time_armed_ = false;
     std::fill(std::begin(pps_), std::end(pps_), false);
@@ -885,21 +899,31 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     pps_[1] = pps_[2];
     pps_[2] = pps;
 
+    led_.begin_edge(index_, time_);
     const size_t before = done_.size();
     for (int c = 0; c < kNumChannels; c++) {
         const BankView banks[2] = {{&tree_[0].table, &fit_[0][c], tree_[0].valid},
                                    {&tree_[1].table, &fit_[1][c], tree_[1].valid}};
-        channel_[c].step(index_, lanes[c], run_, active_bank_, banks, previous_time_, done_);
+        channel_[c].step(index_, lanes[c], run_, active_bank_, banks, previous_time_, led_, done_);
+        if (channel_[c].last_trigger_edge == index_) led_.trigger(c, index_ - 1);
     }
     previous_time_ = time_;
+    led_window_index(index_);
 
-    // Late fields of the events that just finished
+    // Late fields of the events that just finished, then their admission in close order
     for (size_t i = before; i < done_.size(); i++) {
         Event& event = done_[i];
         if (event.reasons & (1u << kTable)) table_faults_ += uint64_t(event.forest.table_fault_trees);
         table_faults_max_ += uint64_t(event.forest.table_fault_trees);
-        event.cls = (event.reasons != 0) ? kReject : event.forest.cls;
+        event.cls = (event.reasons != 0 || event.led) ? kReject : event.forest.cls;
     }
+    std::vector<const Event*> admitted;
+    for (size_t i = before; i < done_.size(); i++)
+        admitted.push_back(&done_[i]);
+    std::sort(admitted.begin(), admitted.end(), [](const Event* a, const Event* b) { return a->before(*b); });
+    for (const Event* event : admitted)
+        led_.admit(*event, event->close, index_);
+    if (led_.alarm()) irq_led_ = true;
     index_++;
 }
 
@@ -983,7 +1007,42 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
     if (address == 0x12000) return tree_command(data);
     if (address >= 0x12010 && address < 0x12030 && (address & 0xF) <= 8) return tree_write(address, data);
     if (address >= 0x20000 && address < 0x40000) return build.fit && fit_write(address, data);
+    if (LedModel::in_region(address)) return led_write(address, data);
+    if (address == 0x020 && ((data >> kLedIrqBit) & 1)) irq_led_ = false;
     return true;
+}
+
+// Index n of a window on a masked channel is dead, whatever the channel did there
+void BlockModel::led_window_index(int64_t n) {
+    uint16_t inside = 0;
+    for (int c = 0; c < kNumChannels; c++) {
+        if (channel_[c].busy_at(n) & kBusyEvent) inside |= uint16_t(1u << c);
+        if (led_.dead_index(c, n) && (channel_[c].arm_state_at(n) & kArmLive)) {
+            channel_[c].live--;
+            channel_[c].dead++;
+        }
+    }
+    led_.end_edge(n, inside);
+}
+
+// SCALE is refused while a slot is held. A slot that may or may not be held makes the write ambiguous.
+bool BlockModel::led_write(uint32_t address, uint32_t data) {
+    const int64_t edge = index_ - 1;
+    bool held = false, maybe = false;
+    for (const ChannelModel& c : channel_)
+        for (const ChannelModel::Slot& s : c.slot)
+            if (s.used) {
+                held = held || edge <= s.held_until;
+                maybe = maybe || edge <= s.maybe_until;
+            }
+    const bool scale_change = address == 0x06000 && ((data >> 2) & 1) != uint32_t(led_.settings().scale);
+    if (scale_change && !run_ && maybe && !held) led_ambiguous_++;
+    const size_t fires = led_.fires().size();
+    const bool accepted = led_.write(edge, address, data, run_, maybe, time_);
+
+    // A command fire with LED_DELAY 0 opens its window at the index the channels already took
+    if (led_.fires().size() != fires && led_.fires().back().delay == 0) led_window_index(edge);
+    return accepted;
 }
 
 bool BlockModel::tree_write(uint32_t address, uint32_t data) {

@@ -10,6 +10,7 @@
 
 #include "kp_forest.h"
 #include "kp_model_coinc.h"
+#include "kp_model_led.h"
 
 namespace kp {
 
@@ -29,6 +30,7 @@ constexpr int kFitPhases = 4;
 constexpr int kFitEntries = 128;
 constexpr int kFitCloseLag = 24;
 constexpr int kFitWalkCycles = 256;
+constexpr int kLedIrqBit = 12;
 
 enum Reason {
     kStuck = 0,
@@ -259,6 +261,11 @@ struct Event {
     bool step_only = false;
     uint8_t frozen_before_arm = 0;
     ForestResult forest{};
+    // LED event, SCALE at the trigger, the gain the slot latched and the features before scaling
+    bool led = false;
+    bool scale = false;
+    uint16_t gain = kGainOne;
+    int32_t raw[kNumFeatures] = {};
 
     // SHORT and TAIL of the record, which hold FIT_A and FIT_B with FIT_RECORD
     int32_t short_field() const { return fit_record ? feature[8] : feature[1]; }
@@ -323,7 +330,7 @@ class ChannelModel {
   public:
     void reset(int channel, const BuildOptions& build);
     void step(int64_t n, const LaneSample& lane, bool run, int active_bank, const BankView banks[2],
-              uint64_t previous_time, std::vector<Event>& done);
+              uint64_t previous_time, const LedModel& led, std::vector<Event>& done);
 
     int32_t baseline_at(int64_t index) const { return at(index).baseline; }
     int32_t conditioned_at(int64_t index) const { return y_at(index); }
@@ -390,7 +397,7 @@ class ChannelModel {
     uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t, int64_t last) const;
     uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
     void close_event(Event& event, const ChannelConfig& latched, const std::vector<uint32_t>& weights,
-                     const BankView banks[2]);
+                     const BankView banks[2], const LedModel& led);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;
     RecoveryResult recover_event(const ChannelConfig& latched, int64_t t) const;
 
@@ -474,6 +481,12 @@ class BlockModel {
     bool bank_failed(int bank) const { return tree_[bank].failed; }
     int bank_held(int bank) const;
     const ChannelModel& channel(int c) const { return channel_[c]; }
+    const LedModel& led() const { return led_; }
+    // IRQ_STATUS.LED as it stands
+    bool irq_led() const { return irq_led_; }
+    // Writes whose outcome the model cannot tell: a SCALE change while a slot may or may not be
+    // held, and tracking settings changed close to an LED event's admission
+    uint64_t led_ambiguous() const { return led_ambiguous_ + led_.ambiguous(); }
 
     // Template fit. CLEAR of a bank at edge w walks at edges w + 1 to w + 256, and a fit access,
     // VALIDATE or CLEAR that waits_for_walk() must not complete at one of them. fit_read() gives what
@@ -513,6 +526,8 @@ class BlockModel {
     };
 
     bool tree_write(uint32_t address, uint32_t data);
+    bool led_write(uint32_t address, uint32_t data);
+    void led_window_index(int64_t n);
     bool tree_command(uint32_t data);
     void clear_bank(int bank);
     bool fit_write(uint32_t address, uint32_t data);
@@ -540,6 +555,10 @@ class BlockModel {
     bool time_armed_ = false;
     bool pps_[3] = {};
     std::vector<Event> done_;
+
+    LedModel led_;
+    bool irq_led_ = false;
+    uint64_t led_ambiguous_ = 0;
 };
 
 }  // namespace kp

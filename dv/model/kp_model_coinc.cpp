@@ -39,7 +39,7 @@ void CoincModel::apply(std::vector<Event>& events) const {
         bool veto = false;
         for (size_t j = low; j < order.size() && events[order[j]].t <= event.t + reach; j++) {
             const Event& other = events[order[j]];
-            if (other.t < event.t - window || other.t > event.t + window) continue;
+            if (other.led || other.t < event.t - window || other.t > event.t + window) continue;
             if (other.reasons & (1u << kPaddle))
                 veto = true;
             else

@@ -18,7 +18,8 @@ class CoincModel {
     int window_for(int64_t t) const;
     int largest_window() const;
 
-    // MULT and VETO of every event from the triggers of all of them, REJECT and dropped ones included
+    // MULT and VETO of every event from the triggers of all of them, REJECT and dropped ones included.
+    // An LED trigger counts for no event, its own included, but gets a result of its own.
     void apply(std::vector<Event>& events) const;
 
   private:

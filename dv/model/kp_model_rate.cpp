@@ -14,6 +14,7 @@ void rate_count_records(RateSet& set, const std::vector<Event>& records, uint64_
         for (int r = 0; r < kNumReasons; r++)
             set.reason[r] += (event.reasons >> r) & 1;
         set.recovered[event.channel] += event.recovered();
+        set.led[event.channel] += event.led;
     }
 }
 

@@ -18,10 +18,11 @@ struct RateSet {
     uint32_t vetoed[kNumChannels] = {};
     uint32_t reason[kNumReasons] = {};
     uint32_t recovered[kNumChannels] = {};
+    uint32_t led[kNumChannels] = {};
     uint32_t records = 0;
 };
 
-// Records first to last - 1 of the retired records in order, counted by class, veto, reason and recovery
+// Records first to last - 1 of the retired records in order, counted by class, veto, reason, recovery and LED
 void rate_count_records(RateSet& set, const std::vector<Event>& records, uint64_t first, uint64_t last);
 
 class RateModel {

@@ -91,6 +91,10 @@ LatchedSet read_latched(Harness& h) {
         const std::vector<uint32_t> recovered = read_words(h, KP_RATE_RECOVERED(0), kNumChannels, &recovered_refused);
         refused += recovered_refused;
         std::copy(recovered.begin(), recovered.end(), set.counts.recovered);
+        size_t led_refused = 0;
+        const std::vector<uint32_t> led = read_words(h, KP_RATE_LED(0), kNumChannels, &led_refused);
+        refused += led_refused;
+        std::copy(led.begin(), led.end(), set.counts.led);
         for (int c = 0; c < kNumChannels; c++) {
             size_t words_refused = 0;
             const std::vector<uint32_t> words = read_words(h, KP_COUNTER_ADDR(c, 0), 8, &words_refused);

@@ -326,7 +326,7 @@ class RateHost {
         bool zero = seen.sequence == 0 && seen.counts.elapsed == 0 && seen.rob_drops == 0 && seen.ring_drops == 0;
         for (int c = 0; c < kNumChannels; c++)
             zero = zero && seen.counts.live[c] == 0 && seen.counts.dead[c] == 0 && seen.counts.vetoed[c] == 0 &&
-                   seen.counts.recovered[c] == 0;
+                   seen.counts.recovered[c] == 0 && seen.counts.led[c] == 0;
         h_.bench.check(zero, "latched set not 0 before the first PPS edge");
     }
 
@@ -342,6 +342,8 @@ class RateHost {
                            seen.latches, c, seen.counts.vetoed[c], want.vetoed[c]);
             h_.bench.check(seen.counts.recovered[c] == want.recovered[c], "latch %u channel %d RECOVERED %u, model %u",
                            seen.latches, c, seen.counts.recovered[c], want.recovered[c]);
+            h_.bench.check(seen.counts.led[c] == want.led[c], "latch %u channel %d LED %u, model %u", seen.latches, c,
+                           seen.counts.led[c], want.led[c]);
         }
         for (int r = 0; r < kNumReasons; r++)
             h_.bench.check(seen.counts.reason[r] == want.reason[r], "latch %u REASON_%d %u, model %u", seen.latches,

@@ -2,16 +2,18 @@
 #include "kp_harness.h"
 
 #include <algorithm>
+#include <cmath>
+#include <utility>
 
 namespace kp {
 
 namespace {
 
-constexpr int kFields = 21;
+constexpr int kFields = 22;
 const char* const kFieldNames[kFields] = {"TIMESTAMP", "FINE",     "CHANNEL",   "CLASS",     "BANK",     "CAPTURED",
                                           "VETO",      "PU_POST",  "TOTAL",     "SHORT",     "TAIL",     "PEAK",
                                           "RISE",      "TOT",      "MULT",      "REASONS",   "SEQUENCE", "SHIFT",
-                                          "RECOVERED", "reserved", "FIT_RECORD"};
+                                          "RECOVERED", "reserved", "FIT_RECORD", "LED"};
 const char* const kFitFeatureNames[4] = {"FIT_A", "FIT_B", "FIT_ENERGY", "FIT_RESIDUAL"};
 
 void record_fields(const uint32_t* w, long long field[kFields]) {
@@ -34,8 +36,35 @@ void record_fields(const uint32_t* w, long long field[kFields]) {
     field[16] = KP_REC_SEQUENCE(w);
     field[17] = (w[6] >> 28) | (w[7] & 0xFFF) << 4;
     field[18] = KP_REC_RECOVERED(w);
-    field[19] = (w[7] >> 14) & 3;
+    field[19] = (w[7] >> 15) & 1;
     field[20] = KP_REC_FIT_RECORD(w);
+    field[21] = KP_REC_LED(w);
+}
+
+// led_fire is a port of kp_top once the LED unit is in; a build without it reads the level low
+template <typename T>
+auto led_fire_of(const T& d, int) -> decltype(bool(d.led_fire)) {
+    return d.led_fire;
+}
+template <typename T>
+bool led_fire_of(const T&, long) {
+    return false;
+}
+template <typename T>
+constexpr auto has_led_fire(int) -> decltype(std::declval<T>().led_fire, bool()) {
+    return true;
+}
+template <typename T>
+constexpr bool has_led_fire(long) {
+    return false;
+}
+
+// Box-Muller on the raw generator, as the lanes do
+double gaussian(std::mt19937_64& random) {
+    const double scale = 1.0 / 18446744073709551616.0;
+    const double u1 = (double(random()) + 1.0) * scale;
+    const double u2 = double(random()) * scale;
+    return std::sqrt(-2.0 * std::log(u1)) * std::cos(2.0 * M_PI * u2);
 }
 
 bool in_fit_region(uint32_t address) { return address >= KP_FIT_BASE && address < 0x40000u; }
@@ -115,6 +144,8 @@ Harness::Harness(int argc, char** argv, const char* name, uint64_t max_cycles)
     build.fit = TB_ENABLE_FIT;
     model = BlockModel(build);
     seed_lanes(seed);
+    for (int c = 0; c < kNumChannels; c++)
+        led_spread_[c].seed(named_seed("led" + std::to_string(c), seed));
     fit_monitor_sink = [this](const SlotReport& report) { closes.push_back(report); };
 }
 
@@ -131,6 +162,7 @@ void Harness::drive() {
     // Lanes
     uint16_t valid = 0, overrange = 0;
     for (int c = 0; c < kNumChannels; c++) {
+        if (drift_[c] && !lanes[c].has_gain()) lanes[c].set_gain(drift_[c]);
         lane_now_[c] = lanes[c].sample(model.index());
         if (invalid_lanes_) lane_now_[c].valid = false;
         if (lane_now_[c].valid) valid |= uint16_t(1u << c);
@@ -238,8 +270,31 @@ void Harness::observe_and_clock() {
     } else if (apb_current_) {
         apb_access_phase_ = true;
     }
+    observe_led(led_fire_of(d, 0));
     for (auto& hook : after_edge)
         hook();
+}
+
+// led_fire as it stands after edge n is sampled at n + 1. A rise at edge f lights every lit lane
+// from f + lag.
+void Harness::observe_led(bool level) {
+    const int64_t n = model.index() - 1;
+    if (led_port())
+        bench.check(level == model.led().fire_level(n + 1), "led_fire %d after edge %lld, model %d", int(level),
+                    (long long)n, int(model.led().fire_level(n + 1)));
+    if (level && !led_level_) {
+        fires_seen.push_back(n);
+        for (int c = 0; c < kNumChannels; c++) {
+            if (!((lit_ >> c) & 1)) continue;
+            const LedLight& light = led_light[c];
+            Pulse pulse;
+            pulse.start = double(n + light.lag);
+            pulse.amplitude = light.amplitude * (1.0 + light.spread * gaussian(led_spread_[c]));
+            pulse.shape = light.shape;
+            lanes[c].add_pulse(pulse);
+        }
+    }
+    led_level_ = level;
 }
 
 void Harness::cycle() {
@@ -273,6 +328,9 @@ void Harness::reset(int cycles, bool with_fabric) {
     pps_pulses.clear();
     for (Lane& lane : lanes)
         lane.restart();
+    led_level_ = false;
+    fires_seen.clear();
+    if (after_reset) after_reset();
 }
 
 // APB
@@ -614,12 +672,124 @@ void Harness::check_counters(const CheckOptions& options) {
                 "stimulus met a slot that may or may not be free (%llu times)",
                 (unsigned long long)model.ambiguous());
     bench.check(model.triggers() > 0, "no trigger at all");
+    if (model.led().touched()) check_led("end of test");
 }
 
 uint32_t Harness::build_register() {
     return (TB_ENABLE_WAVE ? KP_BUILD_WAVE : 0u) | (TB_ENABLE_PSD_MAP ? KP_BUILD_PSD_MAP : 0u) |
            (TB_ENABLE_COINC ? KP_BUILD_COINC : 0u) | (TB_ENABLE_FIT ? KP_BUILD_FIT : 0u) | uint32_t(kNumChannels) << 8 |
            1u << 16;
+}
+
+// LED
+
+LedSetup use_case_led(int32_t nominal_total) {
+    LedSetup setup;
+    setup.low = nominal_total / 2;
+    setup.high = 2 * nominal_total;
+    return setup;
+}
+
+bool Harness::led_port() const { return has_led_fire<Vdut>(0); }
+
+bool Harness::led_write(uint32_t address, uint32_t data, const char* what) { return model_write(address, data, what); }
+
+void Harness::led_setup(const LedSetup& setup) {
+    const std::pair<uint32_t, uint32_t> words[] = {
+        {KP_LED_PERIOD, setup.period},      {KP_LED_WIDTH, uint32_t(setup.width)},
+        {KP_LED_DELAY, uint32_t(setup.delay)}, {KP_LED_WINDOW, uint32_t(setup.window)},
+        {KP_LED_MASK, setup.mask},          {KP_LED_AVG, uint32_t(setup.avg)},
+        {KP_LED_SMOOTH, uint32_t(setup.smooth)}, {KP_LED_LOW, uint32_t(setup.low)},
+        {KP_LED_HIGH, uint32_t(setup.high)}, {KP_LED_GAIN_MIN, setup.gain_min},
+        {KP_LED_GAIN_MAX, setup.gain_max},  {KP_LED_MISS_LIMIT, setup.miss_limit}};
+    for (const auto& word : words)
+        bench.check(led_write(word.first, word.second, "LED setting"), "LED setting 0x%05x <- 0x%08x refused by the model",
+                    word.first, word.second);
+    for (int c = 0; c < kNumChannels; c++)
+        if (setup.reference[c] != 0) led_write(KP_LED_REF(uint32_t(c)), setup.reference[c], "LED_REF");
+    const uint32_t control = (setup.enable ? KP_LED_CTRL_ENABLE : 0u) | (setup.track ? KP_LED_CTRL_TRACK : 0u) |
+                             (setup.scale ? KP_LED_CTRL_SCALE : 0u);
+    bench.check(led_write(KP_LED_CTRL, control, "LED_CTRL"), "LED_CTRL 0x%x refused by the model", control);
+}
+
+ApbAccess Harness::led_fire_command() {
+    const ApbAccess a = write(KP_LED_FIRE, KP_LED_FIRE_GO);
+    bench.check(a.slverr != a.model_accepts, "LED_FIRE at edge %lld %s, model %s", (long long)a.index,
+                a.slverr ? "refused" : "accepted", a.model_accepts ? "accepts" : "refuses");
+    return a;
+}
+
+// The read timing of the LED page is not fixed, so a read that completes at edge e may return the
+// value as it stood after e - 2 or after e - 1
+uint32_t Harness::led_read(uint32_t address) {
+    auto access = post(address, 0, false);
+    std::vector<uint32_t> values;
+    bool answered = true;
+    uint32_t value = 0;
+    answered = model.led().read(address, value);
+    values.push_back(value);
+    while (!access->done) {
+        cycle();
+        model.led().read(address, value);
+        values.push_back(value);
+    }
+    bench.check(access->slverr != answered, "LED read 0x%05x %s, model %s", address,
+                access->slverr ? "refused" : "answered", answered ? "answers" : "refuses");
+    const size_t last = values.size() - 1;
+    const uint32_t before = values[last >= 1 ? last - 1 : 0];
+    const uint32_t earlier = values[last >= 2 ? last - 2 : 0];
+    bench.check(access->slverr || access->rdata == before || access->rdata == earlier,
+                "LED read 0x%05x at edge %lld returned 0x%08x, model 0x%08x (0x%08x an edge earlier)", address,
+                (long long)access->index, access->rdata, before, earlier);
+    return access->rdata;
+}
+
+void Harness::set_led_light(const LedLight& light) {
+    for (LedLight& l : led_light)
+        l = light;
+}
+
+void Harness::set_gain_drift(int channel, std::function<double(int64_t)> gain) {
+    drift_[channel] = gain;
+    lanes[size_t(channel)].set_gain(std::move(gain));
+}
+
+double Harness::true_gain(int channel, int64_t index) const { return drift_[channel] ? drift_[channel](index) : 1.0; }
+
+int32_t Harness::led_nominal_total(int channel, int gate_end) const {
+    Pulse pulse;
+    pulse.amplitude = led_light[channel].amplitude;
+    pulse.shape = led_light[channel].shape;
+    double sum = 0;
+    for (int n = 0; n <= gate_end + 8; n++)
+        sum += Lane::pulse_value(pulse, double(n));
+    return int32_t(std::lround(64.0 * sum));
+}
+
+// Quiet first: every window decided and no update pending or in flight
+void Harness::check_led(const char* when) {
+    const LedModel& led = model.led();
+    for (int i = 0; i < 40000; i++) {
+        const bool open = !led.fires().empty() && !led.fires().back().decided;
+        if (!open && led.pending() == 0 && !led.update_in_flight()) break;
+        cycle();
+    }
+    bench.check(!led.update_in_flight() && led.pending() == 0, "%s: LED updates still pending", when);
+    const uint32_t globals[] = {KP_LED_CTRL,      KP_LED_FIRE,     KP_LED_PERIOD,       KP_LED_WIDTH,     KP_LED_DELAY,
+                                KP_LED_WINDOW,    KP_LED_MASK,     KP_LED_AVG,          KP_LED_SMOOTH,    KP_LED_LOW,
+                                KP_LED_HIGH,      KP_LED_GAIN_MIN, KP_LED_GAIN_MAX,     KP_LED_MISS_LIMIT, KP_LED_FIRES,
+                                KP_LED_TIME_LO,   KP_LED_TIME_HI,  KP_LED_ALARM_MISS,   KP_LED_ALARM_RANGE, KP_LED_STATUS};
+    const int errors = bench.errors();
+    for (uint32_t address : globals)
+        led_read(address);
+    for (uint32_t c = 0; c < uint32_t(kNumChannels); c++)
+        for (uint32_t offset = 0; offset < 0x20; offset += 4)
+            led_read(KP_LED_CH(c) + offset);
+    const bool irq = (read(KP_IRQ_STATUS) >> kLedIrqBit) & 1;
+    bench.check(irq == model.irq_led(), "%s: IRQ_STATUS.LED %d, model %d", when, int(irq), int(model.irq_led()));
+    bench.check(model.led_ambiguous() == 0, "%s: %llu LED writes whose outcome the model cannot tell", when,
+                (unsigned long long)model.led_ambiguous());
+    if (bench.errors() != errors) std::printf("  LED registers differ from the model: %s\n", when);
 }
 
 std::map<std::string, TopTest>& extra_top_tests() {

@@ -12,12 +12,14 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <random>
 #include <string>
 #include <vector>
 
 #include "Vdut.h"
 #include "kp_axi_slave.h"
 #include "../model/kp_model.h"
+#include "../model/kp_model_led.h"
 #include "../../include/kp_regs.h"
 #include "kp_fit_weights.h"
 #include "kp_stimulus.h"
@@ -67,6 +69,39 @@ struct RingCounters {
     uint32_t drop_disabled = 0;
 };
 
+// LED settings as the host writes them. led_setup() writes every register, LED_CTRL last; a
+// reference of 0 leaves that channel's LED_REF as it is.
+struct LedSetup {
+    uint32_t period = 8192;
+    int width = 4;
+    int delay = 16;
+    int window = 16;
+    uint16_t mask = 0xFFFF;
+    int avg = 4;
+    int smooth = 1;
+    int32_t low = 0;
+    int32_t high = INT32_MAX;
+    uint16_t gain_min = 0x2000;
+    uint16_t gain_max = 0x7FFF;
+    uint16_t miss_limit = 16;
+    bool enable = true;
+    bool track = true;
+    bool scale = true;
+    uint32_t reference[kNumChannels] = {};
+};
+
+// The use cases' LED settings, with the band at half and twice the nominal TOTAL
+LedSetup use_case_led(int32_t nominal_total);
+
+// The physical LED: the light the harness adds to each lit lane, lag samples after the fire
+struct LedLight {
+    PulseShape shape = gamma_shape();
+    double amplitude = 1000;
+    // Relative rms spread of each pulse's amplitude
+    double spread = 0;
+    int lag = 20;
+};
+
 struct CheckOptions {
     bool expect_no_drops = true;
     bool allow_ambiguous = false;
@@ -110,6 +145,31 @@ class Harness {
     // Fresh lanes from a seed, with no pulses or faults
     void seed_lanes(uint64_t lane_seed);
 
+    // LED. The model decides every LED write and the design must agree; led_write() returns
+    // whether the model accepted it. led_fire_command() writes LED_FIRE and returns the access.
+    bool led_port() const;
+    void led_setup(const LedSetup& setup);
+    bool led_write(uint32_t address, uint32_t data, const char* what);
+    ApbAccess led_fire_command();
+    // A read of the LED page, or of any register, checked against the model's value
+    uint32_t led_read(uint32_t address);
+    // Lanes the LED lights, whatever LED_MASK says (a dark fibre is masked but not lit)
+    void set_lit(uint16_t mask) { lit_ = mask; }
+    uint16_t lit() const { return lit_; }
+    LedLight led_light[kNumChannels];
+    void set_led_light(const LedLight& light);
+    // Detector gain of a lane over the sample index, for physics and LED pulses alike
+    void set_gain_drift(int channel, std::function<double(int64_t)> gain);
+    double true_gain(int channel, int64_t index) const;
+    // Ideal TOTAL of one LED pulse of a channel at unit gain over a gate from -8 to end samples
+    int32_t led_nominal_total(int channel, int gate_end = 199) const;
+    // Waits until no window, decision or update is open, then reads every LED register, the
+    // rate unit's running state aside, and IRQ_STATUS.LED against the model
+    void check_led(const char* when);
+    const LedModel& led() const { return model.led(); }
+    // Rising edges of led_fire, as fire edges
+    std::vector<int64_t> fires_seen;
+
     // End of a test
     void drain(uint64_t limit = 200000);
     RingCounters ring_counters();
@@ -141,6 +201,9 @@ class Harness {
     // Called after every edge out of reset, once the model has taken it
     std::vector<std::function<void()>> after_edge;
 
+    // Called at the end of every reset(), where a test may write registers before its set-up
+    std::function<void()> after_reset;
+
     // Features and final bits of every slot at its close, from the fit monitor
     std::vector<SlotReport> closes;
 
@@ -170,6 +233,13 @@ class Harness {
     std::shared_ptr<ApbAccess> ring_write_;
     uint64_t next_poll_ = 0;
     LaneSample lane_now_[kNumChannels];
+
+    // LED
+    void observe_led(bool level);
+    uint16_t lit_ = 0;
+    bool led_level_ = false;
+    std::function<double(int64_t)> drift_[kNumChannels];
+    std::mt19937_64 led_spread_[kNumChannels];
 };
 
 // Tests kept in files of their own register here

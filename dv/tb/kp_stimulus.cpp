@@ -112,8 +112,11 @@ LaneSample Lane::sample(int64_t n) {
     // Pulses, each cut off after 20 slow time constants
     while (first_live_ < pulses_.size() && pulses_[first_live_].start + 20 * pulses_[first_live_].shape.slow < n)
         first_live_++;
-    for (size_t i = first_live_; i < pulses_.size() && pulses_[i].start <= n; i++)
-        value += pulse_value(pulses_[i], double(n));
+    for (size_t i = first_live_; i < pulses_.size() && pulses_[i].start <= n; i++) {
+        Pulse& pulse = pulses_[i];
+        if (pulse.gain < 0) pulse.gain = gain_at(int64_t(std::floor(pulse.start)));
+        value += pulse.gain * pulse_value(pulse, double(n));
+    }
 
     LaneSample lane;
     lane.valid = true;

@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 #include <random>
 #include <string>
 #include <vector>
@@ -28,6 +29,8 @@ struct Pulse {
     double amplitude = 0;
     PulseShape shape;
     bool neutron = false;
+    // Detector gain at the start, fixed when the lane first samples the pulse; negative until then
+    double gain = -1;
 };
 
 // Fault windows, in sample indices counted from the end of reset; a ramp holds its last level,
@@ -74,6 +77,11 @@ class Lane {
 
     int offset() const { return offset_; }
 
+    // Detector gain as a function of the sample index, applied to every pulse at its start
+    void set_gain(std::function<double(int64_t)> gain) { gain_ = std::move(gain); }
+    double gain_at(int64_t n) const { return gain_ ? gain_(n) : 1.0; }
+    bool has_gain() const { return bool(gain_); }
+
     // A part of an LSB added to the offset before the converter rounds
     void set_offset_fraction(double fraction) { fraction_ = fraction; }
     double true_offset() const { return offset_ + fraction_; }
@@ -90,6 +98,7 @@ class Lane {
     double noise_lsb_;
     std::vector<Pulse> pulses_;
     std::vector<Fault> faults_;
+    std::function<double(int64_t)> gain_;
     size_t first_live_ = 0;
     std::vector<int64_t> altered_;
     bool spare_ready_ = false;

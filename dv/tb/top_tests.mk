@@ -28,6 +28,14 @@ $(call add_test,channel_model,kp_sync,dv/model/kp_model_channel_test.cpp dv/mode
 $(call add_test,fit_model,kp_sync,dv/model/kp_model_fit_test.cpp dv/model/kp_forest.cpp \
     dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/tb/kp_stimulus.cpp,WIDTH=1,1)
 
+# The LED unit of the model, in every build of the model, and its hand-worked cases
+TOP_TB += dv/model/kp_model_led.cpp
+count_model.tb += dv/model/kp_model_led.cpp
+channel_model.tb += dv/model/kp_model_led.cpp
+fit_model.tb += dv/model/kp_model_led.cpp
+$(call add_test,led_model,kp_sync,dv/model/kp_model_led_test.cpp dv/model/kp_forest.cpp \
+    dv/model/kp_model.cpp dv/model/kp_model_coinc.cpp dv/model/kp_model_led.cpp,WIDTH=1,1)
+
 # name:seed. Every test runs on the full build, the product, and on the minimal
 # build, which adds the refusals of the units it leaves out.
 TOP_TESTS := single_pulse:1 register_reset:1 baseline_commit:1 poisson:2 close_two:3 \
