@@ -256,3 +256,10 @@ $(call add_test,hist_random_seed2,kp_hist,dv/unit/hist/hist_random_tb.cpp,,2)
 $(call add_test,hist_minimal,kp_hist,dv/unit/hist/hist_random_tb.cpp,ENABLE_PSD_MAP=0,3)
 hist_random_seed2.rtl := $(HIST_RTL)
 hist_minimal.rtl := $(HIST_RTL)
+
+# LED update engine
+LED_ENGINE_RTL := rtl/kp_mul32x16.v rtl/kp_led_engine.v
+LED_ENGINE_TESTS := corners random smooth clamp timing
+$(foreach test,$(LED_ENGINE_TESTS),$(call add_test,led_engine_$(test),kp_led_engine,dv/unit/led/led_engine_tb.cpp,,1))
+$(foreach test,$(LED_ENGINE_TESTS),$(eval led_engine_$(test).rtl := $(LED_ENGINE_RTL)))
+$(foreach test,$(LED_ENGINE_TESTS),$(eval led_engine_$(test).args := +test=$(test)))
