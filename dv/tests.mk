@@ -195,6 +195,13 @@ fit_random_seed2.rtl := $(FIT_RTL)
 fit_random_seed2.args := +test=random
 SIM_TESTS += fit_edges fit_host
 
+# Gain scaler of one channel
+GAIN_RTL := rtl/kp_mul32x16.v rtl/kp_gain.v
+GAIN_TESTS := random worst reset
+$(foreach test,$(GAIN_TESTS),$(call add_test,gain_$(test),kp_gain,dv/unit/gain/gain_tb.cpp,,1))
+$(foreach test,$(GAIN_TESTS),$(eval gain_$(test).rtl := $(GAIN_RTL)))
+$(foreach test,$(GAIN_TESTS),$(eval gain_$(test).args := +test=$(test)))
+
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
 

@@ -18,6 +18,7 @@ rtl/kp_pu.v
 rtl/kp_recover.v
 rtl/kp_fit_mac.v
 rtl/kp_fit.v
+rtl/kp_gain.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
 rtl/kp_tree_eval.v
