@@ -125,7 +125,7 @@ SIM_TESTS += gate_lag9
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
     rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit_mac.v rtl/kp_fit.v \
-    rtl/kp_channel.v
+    rtl/kp_gain.v rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)

@@ -49,8 +49,15 @@ module kp_channel #(
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [ `KP_BASELINE_W-1:0] baseline,
     output wire                       live,
+    // Inside an event, with the timing of live
+    output wire                       in_event,
     // CH_CTRL.PADDLE of the active set, as a slot latches it at its trigger
     output wire                       paddle,
+
+    // LED window of the trigger sample, this channel's gain and the scale switch
+    input wire                  led_window,
+    input wire [`KP_GAIN_W-1:0] gain,
+    input wire                  scale,
 
     // Slots
     output wire [                `KP_SLOTS_PER_CH-1:0] slot_busy,
@@ -196,6 +203,7 @@ module kp_channel #(
   wire [          SET_W-1:0] trigger_fit = fit_setting[trigger_bank*SET_W+:SET_W];
 
   // Integrators and slots
+  wire [                1:0] gate_close;
   wire [2*NUM_GATE_FEAT-1:0] gate_final;
   wire [  2*GATE_FEAT_W-1:0] gate_feat;
   wire [   2*`KP_META_W-1:0] gate_meta;
@@ -225,12 +233,13 @@ module kp_channel #(
       .trig_time     (trig_time),
       .trig_fine     (trig_fine),
       .trig_flags    ({fault_drift, stuck_seen}),
+      .trig_led      (led_window),
       .trig_fit      (trigger_fit),
       .slot_free     (slot_free),
       .slot_busy     (slot_busy),
       .slot_trigger  (slot_trigger),
       .slot_gate_end (slot_gate_end),
-      .slot_close    (slot_close),
+      .slot_close    (gate_close),
       .slot_final    (gate_final),
       .slot_feat     (gate_feat),
       .slot_meta     (gate_meta),
@@ -419,18 +428,41 @@ module kp_channel #(
   endgenerate
 
   // Features of each slot in index order, the integrators' then the fit's
-  assign slot_final = {
+  wire [`KP_SLOTS_PER_CH*`KP_NUM_FEAT-1:0] raw_final;
+  wire [`KP_SLOTS_PER_CH*`KP_SLOT_FEAT_W-1:0] raw_feat;
+
+  assign raw_final = {
     fit_final[NUM_FIT_FEAT+:NUM_FIT_FEAT],
     gate_final[NUM_GATE_FEAT+:NUM_GATE_FEAT],
     fit_final[0+:NUM_FIT_FEAT],
     gate_final[0+:NUM_GATE_FEAT]
   };
-  assign slot_feat = {
+  assign raw_feat = {
     fit_feat[FIT_FEAT_W+:FIT_FEAT_W],
     gate_feat[GATE_FEAT_W+:GATE_FEAT_W],
     fit_feat[0+:FIT_FEAT_W],
     gate_feat[0+:GATE_FEAT_W]
   };
+
+  // Gain scaling. An LED event keeps its raw values.
+  wire [`KP_GAIN_W-1:0] trigger_gain = led_window ? `KP_GAIN_ONE : gain;
+
+  kp_gain u_gain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .scale       (scale),
+      .slot_trigger(slot_trigger),
+      .trigger_gain(trigger_gain),
+      .slot_release(slot_release),
+      .raw_close   (gate_close),
+      .raw_final   (raw_final),
+      .raw_feat    (raw_feat),
+      .slot_close  (slot_close),
+      .slot_final  (slot_final),
+      .slot_feat   (slot_feat)
+  );
+
+  assign in_event = event_busy;
 
   // Lane status. GAP_SEEN counts samples as the port takes them, so that a
   // clear at an edge covers every sample before it; a gap at that edge wins.

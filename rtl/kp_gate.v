@@ -30,6 +30,8 @@ module kp_gate #(
     input  wire [         `KP_TIME_W-1:0] trig_time,
     input  wire [         `KP_FINE_W-1:0] trig_fine,
     input  wire [                    1:0] trig_flags,
+    // LED window of the trigger's sample, with trig_valid
+    input  wire                           trig_led,
     // Fit setting of the bank that the trigger latches, with trig_valid
     input  wire [      `KP_FIT_SET_W-1:0] trig_fit,
     output wire                           slot_free,
@@ -619,6 +621,7 @@ module kp_gate #(
   reg [`KP_FINE_W-1:0] fine_reg[0:NUM_SLOTS-1];
   reg [TAIL_SEL_W-1:0] tail_sel_reg[0:NUM_SLOTS-1];
   reg [NUM_SLOTS-1:0] fit_record_reg;
+  reg [NUM_SLOTS-1:0] led_reg;
   reg [REASON_W-1:0] reason_reg[0:NUM_SLOTS-1];
 
   generate
@@ -667,6 +670,7 @@ module kp_gate #(
           fine_reg[slot]       <= trig_fine;
           tail_sel_reg[slot]   <= cfg[`KP_CFG_TAIL_SEL_LSB+:TAIL_SEL_W];
           fit_record_reg[slot] <= cfg[`KP_CFG_FIT_RECORD];
+          led_reg[slot]        <= trig_led;
         end
       end
 
@@ -676,6 +680,7 @@ module kp_gate #(
       assign slot_meta[slot*`KP_META_W+`KP_META_TAIL_SEL_LSB+:TAIL_SEL_W] = tail_sel_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_RECOVERED] = recovered_reg[slot];
       assign slot_meta[slot*`KP_META_W+`KP_META_FIT_RECORD] = fit_record_reg[slot];
+      assign slot_meta[slot*`KP_META_W+`KP_META_LED] = led_reg[slot];
     end
   endgenerate
 

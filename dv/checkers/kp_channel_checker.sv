@@ -5,25 +5,28 @@ module kp_channel_checker #(
     parameter NUM_FEAT   = `KP_NUM_FEAT,
     parameter ENABLE_FIT = 1
 ) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             cfg_take,
-    input logic             cfg_pending,
-    input logic [CFG_W-1:0] cfg_reg,
-    input logic             event_busy,
-    input logic             tail_hold,
-    input logic             live,
-    input logic             slot_free,
-    input logic             trig_valid,
-    input logic             lane_valid,
-    input logic             gap_seen,
-    input logic [     13:0] stuck,
-    input logic             ovr_fault,
-    input logic [     13:0] stuck_clear,
-    input logic             ovr_clear,
-    input logic [        1:0] slot_busy,
-    input logic [        1:0] slot_close,
-    input logic [2*NUM_FEAT-1:0] slot_final
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      cfg_take,
+    input logic                      cfg_pending,
+    input logic [         CFG_W-1:0] cfg_reg,
+    input logic                      event_busy,
+    input logic                      tail_hold,
+    input logic                      live,
+    input logic                      slot_free,
+    input logic                      trig_valid,
+    input logic                      lane_valid,
+    input logic                      gap_seen,
+    input logic [              13:0] stuck,
+    input logic                      ovr_fault,
+    input logic [              13:0] stuck_clear,
+    input logic                      ovr_clear,
+    input logic [               1:0] slot_busy,
+    input logic [               1:0] slot_close,
+    input logic [    2*NUM_FEAT-1:0] slot_final,
+    input logic [               1:0] slot_release,
+    input logic [               1:0] gate_close,
+    input logic [2*`KP_REASON_W-1:0] slot_reasons
 );
 
   logic history_valid;
@@ -76,6 +79,25 @@ module kp_channel_checker #(
     end
   end
 
+  // The close-time reasons are all in when the integrators close the slot,
+  // so the later close of a scaled event reads the same ones
+  logic [1:0] gate_closed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gate_closed <= '0;
+    end else begin
+      gate_closed <= (gate_closed | gate_close) & ~slot_release;
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_reason
+    a_reasons_settled :
+    assert property ((gate_closed[slot] || gate_close[slot]) && !slot_release[slot] |=> $stable(
+        slot_reasons[slot*`KP_REASON_W+:`KP_REASON_W]
+    ));
+  end
+
   // A gap is seen in the lane status
   a_gap_seen :
   assert property (!lane_valid |=> gap_seen);
@@ -93,23 +115,29 @@ bind kp_channel kp_channel_checker #(
     .NUM_FEAT  (`KP_NUM_FEAT),
     .ENABLE_FIT(ENABLE_FIT)
 ) u_kp_channel_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cfg_take   (cfg_take),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_take(cfg_take),
     .cfg_pending(cfg_pending),
-    .cfg_reg    (cfg_reg),
-    .event_busy (event_busy),
-    .tail_hold  (tail_hold),
-    .live       (live),
-    .slot_free  (slot_free),
-    .trig_valid (trig_valid),
-    .lane_valid (s_adc_valid),
-    .gap_seen   (gap_seen_reg),
-    .stuck      (stuck_reg),
-    .ovr_fault  (ovr_fault_reg),
+    .cfg_reg(cfg_reg),
+    .event_busy(event_busy),
+    .tail_hold(tail_hold),
+    .live(live),
+    .slot_free(slot_free),
+    .trig_valid(trig_valid),
+    .lane_valid(s_adc_valid),
+    .gap_seen(gap_seen_reg),
+    .stuck(stuck_reg),
+    .ovr_fault(ovr_fault_reg),
     .stuck_clear(status_clear[13:0]),
-    .ovr_clear  (status_clear[16]),
-    .slot_busy  (slot_busy),
-    .slot_close (slot_close),
-    .slot_final (slot_final)
+    .ovr_clear(status_clear[16]),
+    .slot_busy(slot_busy),
+    .slot_close(slot_close),
+    .slot_final(slot_final),
+    .slot_release(slot_release),
+    .gate_close(gate_close),
+    .slot_reasons({
+      slot_meta[`KP_META_W+`KP_META_REASON_LSB+:`KP_REASON_W],
+      slot_meta[`KP_META_REASON_LSB+:`KP_REASON_W]
+    })
 );

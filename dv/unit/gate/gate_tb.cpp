@@ -37,11 +37,12 @@ constexpr int kCfgNoiseBits = 504;
 constexpr int kNumFeat = 8;
 constexpr int kFeatW = 32;
 constexpr int kSlotFeatW = kNumFeat * kFeatW;
-constexpr int kMetaW = 70;
+constexpr int kMetaW = 71;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
 constexpr int kMetaReason = 54;
 constexpr int kMetaTailSel = 66;
+constexpr int kMetaLed = 70;
 
 enum Feature { TOTAL, SHORT, TAIL1, TAIL2, TAIL3, PEAK, RISE, TOT };
 enum Reason { STUCK = 0, GAP = 1, OVERRANGE = 2, DRIFT = 3, NONPOS = 4, NEG_TAIL = 5, PADDLE = 11 };
@@ -86,6 +87,7 @@ struct Event {
   uint64_t time = 0;
   unsigned fine = 0;
   unsigned flags = 0;
+  bool led = false;
   int eclose = 0;
   int64_t close_at = 0;
   int64_t release_at = -1;
@@ -558,6 +560,7 @@ void check_slot(kp::Bench<Vdut>& bench, const Reference& reference, Event& event
   bench.check(get_field(meta, meta_lsb + kMetaFine, 6) == event.fine, "slot %d fine time", slot);
   const uint64_t tail_sel = static_cast<uint64_t>(event.cfg.tail_sel);
   bench.check(get_field(meta, meta_lsb + kMetaTailSel, 2) == tail_sel, "slot %d tail_sel", slot);
+  bench.check(get_field(meta, meta_lsb + kMetaLed, 1) == (event.led ? 1u : 0u), "slot %d LED", slot);
 
   // Each final bit rises exactly when its feature is exact, and the value holds
   for (int feature = 0; feature < kNumFeat; ++feature) {
@@ -809,6 +812,7 @@ int main(int argc, char** argv) {
       planned.time = bench.random() & 0xffffffffffffull;
       planned.fine = static_cast<unsigned>(bench.below(64));
       planned.flags = bench.chance(20) ? static_cast<unsigned>(bench.below(4)) : 0u;
+      planned.led = bench.chance(30);
       planned.eclose = Reference::eclose(cfg);
       if (index == event_end) ++cover[kCoverBackToBack];
       // A search that starts while the previous rise is still in its pipeline
@@ -839,6 +843,7 @@ int main(int argc, char** argv) {
     // Trigger delivery
     Event* triggered = nullptr;
     dut.trig_valid = 0;
+    dut.trig_led = bench.chance(50);
     if (pending && planned.trigger_at == index) {
       pending = false;
       const int slot = slots[0] == nullptr ? 0 : 1;
@@ -860,6 +865,7 @@ int main(int argc, char** argv) {
                                        static_cast<uint32_t>(planned.time >> 32)});
       dut.trig_fine = planned.fine;
       dut.trig_flags = planned.flags;
+      dut.trig_led = planned.led;
       if (planned.t < 0) ++cover[kCoverFirstAfterReset];
     }
 

@@ -995,6 +995,7 @@ int main(int argc, char** argv) {
   const int64_t cycles = static_cast<int64_t>(plan.samples.size());
 
   kp::clear_fit(dut);
+  kp::clear_led(dut);
   dut.rst_n = 0;
   dut.cfg_pending = 0;
   dut.slot_release = 0;

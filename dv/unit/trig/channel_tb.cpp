@@ -11,6 +11,8 @@ namespace {
 
 constexpr int kGapSeen = 17;
 
+bool in_led_window(int64_t index) { return index >= 0 && index % 97 < 16; }
+
 struct Record : kp::ChannelCycle {
   kp::Conditioned conditioned;  // baseline only: the rest is inside the channel
   bool run = false;
@@ -28,6 +30,7 @@ int main(int argc, char** argv) {
   Vdut& dut = *bench.dut;
   int64_t triggers = 0;
   int64_t held_takes = 0;
+  int64_t led_triggers = 0;
 
   for (int segment = 0; segment < kSegments; ++segment) {
     // In the last segment the reorder buffer never releases a slot
@@ -81,6 +84,9 @@ int main(int argc, char** argv) {
       if (clear_gap) clears[static_cast<size_t>(cycle)] = true;
       control.status_clear = clear_gap ? 1u << kGapSeen : 0u;
       control.time_lagged = (time_base + static_cast<uint64_t>(cycle + 1 - kp::kTimeLag)) & kp::kTimeMask;
+
+      // LED windows of 16 indices every 97, seen by the slots at their take
+      dut.led_window = in_led_window(cycle - kp::kTimeLag);
 
       const kp::ChannelCycle seen = kp::drive_channel(bench, state, k, sample, control, release_delay, make_config);
       if (cycle >= 0) {
@@ -141,6 +147,9 @@ int main(int argc, char** argv) {
                   want.t);
       bench.check(static_cast<int>(kp::meta_field(meta, slot, kp::kMetaFine, 6)) == want.fine,
                   "slot fine time for sample %" PRId64, want.t);
+      bench.check(kp::meta_field(meta, slot, kp::kMetaLed, 1) == (in_led_window(want.t) ? 1u : 0u),
+                  "slot LED bit for sample %" PRId64, want.t);
+      if (in_led_window(want.t)) ++led_triggers;
     }
     triggers += static_cast<int64_t>(matched);
 
@@ -156,7 +165,9 @@ int main(int argc, char** argv) {
     }
   }
 
-  std::printf("triggers %lld, takes with both slots held %lld\n", static_cast<long long>(triggers),
+  bench.check(led_triggers > 0, "no trigger in an LED window");
+  std::printf("triggers %lld (%lld in LED windows), takes with both slots held %lld\n",
+              static_cast<long long>(triggers), static_cast<long long>(led_triggers),
               static_cast<long long>(held_takes));
   bench.check(triggers > 100, "only %lld triggers", static_cast<long long>(triggers));
   return bench.finish();

@@ -5,10 +5,11 @@
 
 namespace kp {
 
-constexpr int kMetaWidth = 70;
+constexpr int kMetaWidth = 71;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
 constexpr int kMetaReason = 54;
+constexpr int kMetaLed = 70;
 
 inline uint64_t meta_field(const Bits& meta, int slot, int lsb, int width) {
   uint64_t value = 0;

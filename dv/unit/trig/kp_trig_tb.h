@@ -334,11 +334,20 @@ void clear_fit(Dut& dut) {
   dut.host_wdata = 0;
 }
 
+// No LED window and a gain of 1.0, with scaling off: the features stay raw
+template <typename Dut>
+void clear_led(Dut& dut) {
+  dut.led_window = 0;
+  dut.gain = 0x4000;
+  dut.scale = 0;
+}
+
 // Three cycles of reset with the channel's controls low
 template <typename Dut>
 void reset_channel(Bench<Dut>& bench) {
   Dut& dut = *bench.dut;
   clear_fit(dut);
+  clear_led(dut);
   dut.rst_n = 0;
   dut.cfg_pending = 0;
   dut.slot_release = 0;
