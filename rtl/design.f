@@ -44,4 +44,7 @@ rtl/kp_wave.v
 rtl/kp_hist_rmw.v
 rtl/kp_hist_search.v
 rtl/kp_hist.v
+rtl/kp_led_engine.v
+rtl/kp_led_track.v
+rtl/kp_led.v
 rtl/kp_top.v
