@@ -6,13 +6,15 @@
 // admission is resolved and its forest, shift and late results are in. The
 // completion writes the class and late fields into the entry named by the
 // slot-to-entry map and releases the slot. Complete entries retire in order,
-// at most one record every two cycles.
+// at most one record every two cycles. Every event also leaves on the
+// admission tap the cycle after its pick, whether admitted or dropped.
 `include "kp_defs.vh"
 
 module kp_rob #(
     parameter DEPTH     = 64,
     parameter NUM_SLOTS = `KP_NUM_SLOTS,
-    parameter COUNT_W   = $clog2(DEPTH) + 1
+    parameter COUNT_W   = $clog2(DEPTH) + 1,
+    parameter CH_IDX_W  = $clog2(NUM_SLOTS / `KP_SLOTS_PER_CH)
 ) (
     input wire clk,
     input wire rst_n,
@@ -40,6 +42,14 @@ module kp_rob #(
     output wire                 m_rec_valid,
     input  wire                 m_rec_ready,
     output wire [`KP_REC_W-1:0] m_rec_data,
+
+    // Admission tap
+    output wire                       adm_valid,
+    output wire [       CH_IDX_W-1:0] adm_channel,
+    output wire                       adm_led,
+    output wire [`KP_LED_REASONS-1:0] adm_reasons,
+    output wire                       adm_recovered,
+    output wire [     `KP_FEAT_W-1:0] adm_total,
 
     // Statistics
     output wire [NUM_SLOTS/`KP_SLOTS_PER_CH-1:0] drop,
@@ -73,6 +83,7 @@ module kp_rob #(
   reg                         write_valid_reg;
   reg     [  ENTRY_IDX_W-1:0] write_entry_reg;
   reg     [       NUM_CH-1:0] drop_reg;
+  reg                         tap_valid_reg;
 
   // Slot state
   reg     [    NUM_SLOTS-1:0] resolved_reg;
@@ -102,6 +113,8 @@ module kp_rob #(
   reg     [              1:0] gather_tree_reason;
   reg                         gather_shift_reject;
   reg     [ `KP_REASON_W-1:0] gather_close_reason;
+  reg                         gather_led;
+  wire                        gather_cancel;
   reg     [   `KP_LATE_W-1:0] gather_late;
   wire    [LATE_REASON_W-1:0] gather_late_reason;
   wire                        gather_reject;
@@ -140,6 +153,9 @@ module kp_rob #(
       // COUNT_W is derived and must not be overridden
       kp_rob_count_width_mismatch u_error ();
     end
+    if (CH_IDX_W != $clog2(NUM_SLOTS / `KP_SLOTS_PER_CH)) begin : g_bad_ch_idx_w
+      kp_rob_channel_width_mismatch u_error ();
+    end
     if ((DEPTH < 2) || (DEPTH != (1 << ENTRY_IDX_W))) begin : g_bad_depth
       kp_rob_depth_not_power_of_two u_error ();
     end
@@ -174,8 +190,10 @@ module kp_rob #(
       write_entry_reg <= {ENTRY_IDX_W{1'b0}};
       tail_reg        <= {ENTRY_IDX_W{1'b0}};
       drop_reg        <= {NUM_CH{1'b0}};
+      tap_valid_reg   <= 1'b0;
     end else begin
       write_valid_reg <= admit;
+      tap_valid_reg   <= pick_valid;
       write_entry_reg <= tail_reg;
       if (admit) begin
         tail_reg <= tail_reg + ENTRY_ONE;
@@ -275,6 +293,7 @@ module kp_rob #(
     gather_tree_reason  = 2'b00;
     gather_shift_reject = 1'b0;
     gather_close_reason = {`KP_REASON_W{1'b0}};
+    gather_led          = 1'b0;
     gather_late         = {`KP_LATE_W{1'b0}};
     for (slot = 0; slot < NUM_SLOTS; slot = slot + 1) begin
       if (gather_onehot_reg[slot]) begin
@@ -285,17 +304,18 @@ module kp_rob #(
         gather_shift_reject = gather_shift_reject | shift_reject[slot];
         gather_close_reason = gather_close_reason |
             slot_meta[slot*`KP_META_W+`KP_META_REASON_LSB+:`KP_REASON_W];
+        gather_led = gather_led | slot_meta[slot*`KP_META_W+`KP_META_LED];
         gather_late = gather_late | slot_late[slot*`KP_LATE_W+:`KP_LATE_W];
       end
     end
   end
 
-  // A close-time reject cancels the forest, and a forest that ended before
-  // close must not report FOREST or TABLE either.
-  assign gather_late_reason = {
-    gather_tree_reason & {2{~(|gather_close_reason)}}, gather_shift_reject
-  };
-  assign gather_reject = (|gather_close_reason) || (|gather_late_reason);
+  // A close-time reject or an LED event cancels the forest, and a forest
+  // that ended before close must not report FOREST or TABLE either. An LED
+  // event is REJECT whatever its reasons.
+  assign gather_cancel = (|gather_close_reason) || gather_led;
+  assign gather_late_reason = {gather_tree_reason & {2{~gather_cancel}}, gather_shift_reject};
+  assign gather_reject = gather_cancel || (|gather_late_reason);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -427,10 +447,18 @@ module kp_rob #(
       .latency_max  (class_latency_max)
   );
 
-  assign slot_release = release_reg;
-  assign m_rec_valid  = record_valid_reg;
-  assign m_rec_data   = record_reg;
-  assign drop         = drop_reg;
-  assign occupancy    = occupancy_reg;
+  // Admission tap, from the payload of the event picked a cycle ago
+  assign adm_valid     = tap_valid_reg;
+  assign adm_channel   = payload[`KP_REC_CH_LSB+:CH_IDX_W];
+  assign adm_led       = payload[`KP_REC_LED];
+  assign adm_reasons   = payload[`KP_REC_REASON_LSB+:`KP_LED_REASONS];
+  assign adm_recovered = payload[`KP_REC_RECOVERED];
+  assign adm_total     = payload[`KP_REC_TOTAL_LSB+:`KP_FEAT_W];
+
+  assign slot_release  = release_reg;
+  assign m_rec_valid   = record_valid_reg;
+  assign m_rec_data    = record_reg;
+  assign drop          = drop_reg;
+  assign occupancy     = occupancy_reg;
 
 endmodule

@@ -192,6 +192,7 @@ module kp_rob_admit #(
     payload_next[`KP_REC_REASON_LSB+:`KP_REASON_W] = meta_sel[`KP_META_REASON_LSB+:`KP_REASON_W];
     payload_next[`KP_REC_RECOVERED] = meta_sel[`KP_META_RECOVERED];
     payload_next[`KP_REC_FIT_RECORD] = fit_record;
+    payload_next[`KP_REC_LED] = meta_sel[`KP_META_LED];
   end
 
   always @(posedge clk) begin

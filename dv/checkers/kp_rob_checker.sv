@@ -34,7 +34,13 @@ module kp_rob_checker #(
     input logic                                 finish_valid,
     input logic                                 finish_write,
     input logic [                NUM_SLOTS-1:0] finish_onehot,
-    input logic [            $clog2(DEPTH)-1:0] finish_entry
+    input logic [            $clog2(DEPTH)-1:0] finish_entry,
+    input logic                                 adm_valid,
+    input logic [        $clog2(NUM_SLOTS)-2:0] adm_channel,
+    input logic                                 adm_led,
+    input logic [          `KP_LED_REASONS-1:0] adm_reasons,
+    input logic                                 adm_recovered,
+    input logic [               `KP_FEAT_W-1:0] adm_total
 );
 
   localparam ENTRY_IDX_W = $clog2(DEPTH);
@@ -56,8 +62,16 @@ module kp_rob_checker #(
   logic [SLOT_IDX_W-1:0] finish_slot;
   logic retire;
   logic history_valid;
+  logic pick_led;
+  logic [`KP_LED_REASONS-1:0] pick_reasons;
+  logic pick_recovered;
+  logic [`KP_FEAT_W-1:0] pick_total;
 
   assign retire = m_rec_valid && m_rec_ready;
+  assign pick_led = slot_meta[pick_slot*`KP_META_W+`KP_META_LED];
+  assign pick_reasons = slot_meta[pick_slot*`KP_META_W+`KP_META_REASON_LSB+:`KP_LED_REASONS];
+  assign pick_recovered = slot_meta[pick_slot*`KP_META_W+`KP_META_RECOVERED];
+  assign pick_total = slot_feat[pick_slot*`KP_SLOT_FEAT_W+`KP_FEAT_TOTAL*`KP_FEAT_W+:`KP_FEAT_W];
 
   always_comb begin
     pick_slot   = '0;
@@ -158,6 +172,22 @@ module kp_rob_checker #(
   a_write_in_order :
   assert property (write_valid |-> write_entry == last_entry);
 
+  // Admission tap: every pick, admitted or dropped, the cycle after
+  a_tap_follows_pick :
+  assert property (history_valid |-> adm_valid == $past(pick_valid));
+  a_tap_fields :
+  assert property (pick_valid |=> adm_channel == $past(
+      pick_slot[SLOT_IDX_W-1:1]
+  ) && adm_led == $past(
+      pick_led
+  ) && adm_reasons == $past(
+      pick_reasons
+  ) && adm_recovered == $past(
+      pick_recovered
+  ) && adm_total == $past(
+      pick_total
+  ));
+
   // Completion
   a_complete_after_admission :
   assert property (finish_valid |-> resolved[finish_slot]);
@@ -199,6 +229,9 @@ module kp_rob_checker #(
   assert property (m_rec_valid && !m_rec_ready |=> m_rec_valid && $stable(m_rec_data));
   a_record_spacing :
   assert property (retire |=> !retire);
+  a_led_reject :
+  assert property (m_rec_valid && m_rec_data[`KP_REC_LED] |->
+                   m_rec_data[`KP_REC_CLASS_LSB+:`KP_CLASS_W] == `KP_CLASS_REJECT);
 
 endmodule
 
@@ -233,5 +266,11 @@ bind kp_rob kp_rob_checker #(
     .finish_valid (finish_valid_reg),
     .finish_write (finish_write),
     .finish_onehot(finish_onehot_reg),
-    .finish_entry (finish_entry_reg)
+    .finish_entry (finish_entry_reg),
+    .adm_valid    (adm_valid),
+    .adm_channel  (adm_channel),
+    .adm_led      (adm_led),
+    .adm_reasons  (adm_reasons),
+    .adm_recovered(adm_recovered),
+    .adm_total    (adm_total)
 );

@@ -24,4 +24,7 @@ const RobProfile kProfile = {
     .min_drops = 1000,
     .min_burst = 4,
     .min_records_per_1k = 0,
+    .led_percent = 10,
+    .led_fire_period = 0,
+    .min_led_taps = 100,
 };

@@ -15,7 +15,7 @@ constexpr int kChannels = kSlots / 2;
 
 // Slot buses, per slot
 constexpr int kFeatW = 384;
-constexpr int kMetaW = 70;
+constexpr int kMetaW = 71;
 constexpr int kLateW = 24;
 constexpr int kMetaTime = 0;
 constexpr int kMetaFine = 48;
@@ -23,6 +23,7 @@ constexpr int kMetaReason = 54;
 constexpr int kMetaTailSel = 66;
 constexpr int kMetaRecovered = 68;
 constexpr int kMetaFitRecord = 69;
+constexpr int kMetaLed = 70;
 
 // Record fields
 constexpr int kRecW = 256;
@@ -43,10 +44,14 @@ constexpr int kRecReasons = 208;
 constexpr int kRecShift = 220;
 constexpr int kRecRecovered = 236;
 constexpr int kRecFitRecord = 237;
+constexpr int kRecLed = 238;
 constexpr int kRecSequence = 240;
 constexpr unsigned kClassReject = 3;
 constexpr int kReasonShift = 8;
 constexpr int kReasonForest = 9;
+
+// Admission tap: reasons 0 to 7 only
+constexpr int kTapReasons = 8;
 
 // Features, by index
 constexpr int kFeatShort = 1;
@@ -123,9 +128,11 @@ struct Event {
 // section. The sequence number is filled in at retire.
 kp::Bits expected_record(const Event& event) {
   kp::Bits record(kp::words_for(kRecW), 0);
-  // A close-time reason cancels the forest, so FOREST and TABLE are dropped
+  // A close-time reason or an LED event cancels the forest, so FOREST and
+  // TABLE are dropped, and an LED event is REJECT whatever its reasons
   const unsigned close_reasons = static_cast<unsigned>(field(event.meta, kMetaReason, 12));
-  const unsigned forest_reasons = close_reasons != 0 ? 0 : event.tree_reason;
+  const bool led = field(event.meta, kMetaLed, 1) != 0;
+  const unsigned forest_reasons = close_reasons != 0 || led ? 0 : event.tree_reason;
   const unsigned reasons =
       close_reasons | (event.shift_reject << kReasonShift) | (forest_reasons << kReasonForest);
   const unsigned tail_sel = static_cast<unsigned>(field(event.meta, kMetaTailSel, 2));
@@ -135,7 +142,7 @@ kp::Bits expected_record(const Event& event) {
   copy_field(record, 0, event.meta, kMetaTime, 48);
   copy_field(record, 48, event.meta, kMetaFine, 6);
   set_field(record, kRecChannel, 4, static_cast<uint64_t>(event.channel));
-  set_field(record, kRecClass, 2, reasons != 0 ? kClassReject : event.tree_class);
+  set_field(record, kRecClass, 2, reasons != 0 || led ? kClassReject : event.tree_class);
   set_field(record, kRecBank, 1, event.bank);
   set_field(record, kRecCaptured, 1, (event.late >> 2) & 1u);
   set_field(record, kRecVeto, 1, (event.late >> 1) & 1u);
@@ -148,6 +155,7 @@ kp::Bits expected_record(const Event& event) {
   copy_field(record, kRecTot, event.feat, 7 * 32, 11);
   copy_field(record, kRecRecovered, event.meta, kMetaRecovered, 1);
   set_field(record, kRecFitRecord, 1, fit_record);
+  set_field(record, kRecLed, 1, led);
   set_field(record, kRecMult, 5, (event.late >> 3) & 0x1fu);
   set_field(record, kRecReasons, 12, reasons);
   set_field(record, kRecShift, 16, (event.late >> 8) & 0xffffu);
@@ -200,6 +208,8 @@ class RobTest {
     std::fill(slot_event_.begin(), slot_event_.end(), -1);
     std::fill(channel_busy_until_.begin(), channel_busy_until_.end(), 0);
     pending_.clear();
+    tap_due_.clear();
+    taps_ = 0;
     drops_.clear();
     latencies_.clear();
     retired_ = 0;
@@ -220,7 +230,9 @@ class RobTest {
     const int count = 1 + static_cast<int>(bench_.below(4));
     for (int i = 0; i < count; ++i) {
       const int channel = static_cast<int>(bench_.below(kChannels));
-      if (slot_event_[channel * 2] < 0) start_event(channel * 2, bench_.cycle(), false);
+      if (slot_event_[channel * 2] < 0) {
+        start_event(channel * 2, bench_.cycle(), false, bench_.chance(kProfile.led_percent));
+      }
     }
   }
 
@@ -234,7 +246,7 @@ class RobTest {
     dut_.class_latency_clear = 0;
   }
 
-  void start_event(int slot, uint64_t close, bool gate_end_seen) {
+  void start_event(int slot, uint64_t close, bool gate_end_seen, bool led) {
     Event event;
     event.slot = slot;
     event.channel = slot / 2;
@@ -270,6 +282,7 @@ class RobTest {
     event.feat = bench_.random_bits(kFeatW);
     event.meta = bench_.random_bits(kMetaW);
     if (!bench_.chance(15)) set_field(event.meta, kMetaReason, 12, 0);
+    set_field(event.meta, kMetaLed, 1, led);
     event.bank = bench_.chance(50);
     event.tree_class = static_cast<unsigned>(bench_.below(3));
     event.tree_reason = bench_.chance(10) ? static_cast<unsigned>(1 + bench_.below(3)) : 0;
@@ -287,25 +300,40 @@ class RobTest {
     events_.push_back(event);
   }
 
+  int free_slot(int channel) const {
+    int slot = -1;
+    for (int candidate = channel * 2; candidate < channel * 2 + 2; ++candidate) {
+      if (slot_event_[candidate] < 0) slot = candidate;
+    }
+    return slot;
+  }
+
   // New events on idle channels. A channel has one open event at a time, so
-  // two slots of a channel never close together.
+  // two slots of a channel never close together. An LED fire lights every
+  // idle channel at once, and its events close together.
   void start_events() {
     const uint64_t now = bench_.cycle();
+    const bool fire = kProfile.led_fire_period != 0 && now % kProfile.led_fire_period == 0;
+    const uint64_t fire_close =
+        fire ? now + kProfile.duration_min +
+                   bench_.below(kProfile.duration_max - kProfile.duration_min + 1)
+             : 0;
     for (int channel = 0; channel < kChannels; ++channel) {
       if (channel_busy_until_[channel] > now) continue;
-      if (!bench_.chance(kProfile.start_percent)) continue;
-      int slot = -1;
-      for (int candidate = channel * 2; candidate < channel * 2 + 2; ++candidate) {
-        if (slot_event_[candidate] < 0) slot = candidate;
-      }
+      const int slot = free_slot(channel);
       if (slot < 0) continue;
+      if (fire) {
+        start_event(slot, fire_close, true, true);
+        continue;
+      }
+      if (!bench_.chance(kProfile.start_percent)) continue;
       uint64_t close =
           now + kProfile.duration_min +
           bench_.below(kProfile.duration_max - kProfile.duration_min + 1);
       if (kProfile.close_grid > 1) {
         close = (close + kProfile.close_grid - 1) / kProfile.close_grid * kProfile.close_grid;
       }
-      start_event(slot, close, true);
+      start_event(slot, close, true, bench_.chance(kProfile.led_percent));
     }
   }
 
@@ -410,7 +438,10 @@ class RobTest {
     // Close order by cycle, then by channel
     std::sort(closing.begin(), closing.end(),
               [this](int a, int b) { return events_[a].channel < events_[b].channel; });
-    for (int id : closing) pending_.push_back(id);
+    for (int id : closing) {
+      pending_.push_back(id);
+      tap_due_.push_back(id);
+    }
     if (!closing.empty()) {
       closed_total_ += closing.size();
       max_burst_ = std::max<unsigned>(max_burst_, static_cast<unsigned>(closing.size()));
@@ -430,7 +461,7 @@ class RobTest {
     // Straight out of reset everything reads empty
     if (after_reset_) {
       bench_.check(occupancy == 0 && !dut_.m_rec_valid && dut_.slot_release == 0 &&
-                       dut_.drop == 0 && dut_.class_latency_max == 0,
+                       dut_.drop == 0 && dut_.class_latency_max == 0 && !dut_.adm_valid,
                    "outputs not idle in the first cycle after reset");
     }
     bench_.check(occupancy <= static_cast<unsigned>(kDepth), "occupancy %u over %d", occupancy,
@@ -441,6 +472,7 @@ class RobTest {
 
     check_releases(now);
     check_drops(now);
+    check_tap();
     check_admission(now, occupancy);
     check_retire(now, ready);
     check_latency(now);
@@ -492,6 +524,37 @@ class RobTest {
     ++drops_seen_;
   }
 
+  // The tap shows every closed event once, in close order, admitted or
+  // dropped, with the fields the LED unit reads
+  void check_tap() {
+    if (!dut_.adm_valid) return;
+    ++taps_;
+    if (tap_due_.empty()) {
+      bench_.check(false, "admission tap with no event closed");
+      return;
+    }
+    const Event& event = events_[tap_due_.front()];
+    tap_due_.pop_front();
+    const unsigned channel = dut_.adm_channel;
+    const bool led = dut_.adm_led;
+    const unsigned reasons = dut_.adm_reasons;
+    const bool recovered = dut_.adm_recovered;
+    const uint32_t total = dut_.adm_total;
+    const bool expected_led = field(event.meta, kMetaLed, 1) != 0;
+    const unsigned expected_reasons =
+        static_cast<unsigned>(field(event.meta, kMetaReason, kTapReasons));
+    const bool expected_recovered = field(event.meta, kMetaRecovered, 1) != 0;
+    const uint32_t expected_total = static_cast<uint32_t>(field(event.feat, 0, 32));
+    bench_.check(channel == static_cast<unsigned>(event.channel) && led == expected_led &&
+                     reasons == expected_reasons && recovered == expected_recovered &&
+                     total == expected_total,
+                 "tap channel %u LED %d reasons %02x recovered %d total %08x, expected %d %d "
+                 "%02x %d %08x",
+                 channel, led, reasons, recovered, total, event.channel, expected_led,
+                 expected_reasons, expected_recovered, expected_total);
+    if (expected_led) ++led_taps_;
+  }
+
   // Admissions are the entries held plus those retired. They rise by one a
   // cycle at most, and with the drops they keep up with the closes.
   void check_admission(uint64_t now, unsigned occupancy) {
@@ -499,6 +562,9 @@ class RobTest {
     bench_.check(admitted >= admitted_last_ && admitted <= admitted_last_ + 1,
                  "admissions went from %" PRIu64 " to %" PRIu64, admitted_last_, admitted);
     admitted_last_ = admitted;
+    bench_.check(taps_ == admitted + drops_seen_,
+                 "%" PRIu64 " taps for %" PRIu64 " admitted and %" PRIu64 " dropped", taps_,
+                 admitted, drops_seen_);
     bench_.check(admitted + drops_seen_ <= closed_total_,
                  "%" PRIu64 " admitted and %" PRIu64 " dropped of %" PRIu64 " closed", admitted,
                  drops_seen_, closed_total_);
@@ -551,6 +617,7 @@ class RobTest {
     if (std::max({event.tree_at, event.shift_at, event.late_at}) <= event.close) {
       fastest_record_ = std::min(fastest_record_, now - event.close);
     }
+    if (field(data, kRecLed, 1) != 0) ++led_records_;
     pending_.pop_front();
     ++retired_;
     ++records_;
@@ -609,6 +676,7 @@ class RobTest {
     bench_.check(dut_.occupancy == 0, "%u events still held after the drain", dut_.occupancy);
     while (!pending_.empty()) match_drop(pending_.front());
     bench_.check(drops_.empty(), "%zu drops match no event", drops_.size());
+    bench_.check(tap_due_.empty(), "%zu events never seen on the tap", tap_due_.size());
   }
 
   void finish_checks() {
@@ -630,6 +698,9 @@ class RobTest {
                  "no event had its results before admission");
     bench_.check(saturated_ || kProfile.slow_tree_percent == 0,
                  "class latency never saturated");
+    std::printf("%s: %u LED events on the tap, %u LED records\n", kProfile.name, led_taps_,
+                led_records_);
+    bench_.check(led_taps_ >= kProfile.min_led_taps, "only %u LED events on the tap", led_taps_);
   }
 
   kp::Bench<Vdut> bench_;
@@ -638,6 +709,7 @@ class RobTest {
   std::vector<int> slot_event_;
   std::vector<uint64_t> channel_busy_until_;
   std::deque<int> pending_;
+  std::deque<int> tap_due_;
   std::deque<Drop> drops_;
   std::list<Latency> latencies_;
   std::deque<uint64_t> closed_cycles_;
@@ -667,6 +739,9 @@ class RobTest {
   unsigned full_cycles_ = 0;
   unsigned resets_ = 0;
   unsigned clears_ = 0;
+  uint64_t taps_ = 0;
+  unsigned led_taps_ = 0;
+  unsigned led_records_ = 0;
 };
 
 }  // namespace

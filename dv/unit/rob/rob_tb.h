@@ -39,6 +39,12 @@ struct RobProfile {
   unsigned min_burst;
   // Records per thousand cycles of traffic the run must reach
   unsigned min_records_per_1k;
+  // Percent of events that are LED events, and the period of LED fires, at
+  // which every idle channel starts an LED event closing in the same cycle
+  unsigned led_percent;
+  unsigned led_fire_period;
+  // LED events the admission tap must show
+  unsigned min_led_taps;
 };
 
 extern const RobProfile kProfile;
