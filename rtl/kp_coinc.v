@@ -5,7 +5,8 @@
 // half of its window in one compare. Its slot then collects the triggers of the
 // next W cycles into a channel mask and a veto bit, and when the window closes
 // the mask is counted into MULT. Every trigger takes the window in effect at
-// its own trigger edge.
+// its own trigger edge. An LED trigger opens its own slot's window like any
+// other but is never seen by a window, its own included.
 `include "kp_defs.vh"
 
 module kp_coinc (
@@ -14,6 +15,7 @@ module kp_coinc (
 
     // Trigger bus
     input wire [`KP_NUM_SLOTS-1:0] slot_trigger,
+    input wire [`KP_NUM_SLOTS-1:0] slot_led,
     input wire [`KP_NUM_SLOTS-1:0] slot_release,
     input wire [   `KP_NUM_CH-1:0] ch_paddle,
 
@@ -47,12 +49,15 @@ module kp_coinc (
   reg  [NUM_SLOTS-1:0] new_slot_reg;
   reg  [   NUM_CH-1:0] cell_now_reg;
   reg                  paddle_now_reg;
+  wire [NUM_SLOTS-1:0] slot_seen;
   wire [   NUM_CH-1:0] channel_trigger;
   genvar ch;
 
+  assign slot_seen = slot_trigger & ~slot_led;
+
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_channel_trigger
-      assign channel_trigger[ch] = |slot_trigger[ch*PER_CH+:PER_CH];
+      assign channel_trigger[ch] = |slot_seen[ch*PER_CH+:PER_CH];
     end
   endgenerate
 

@@ -7,6 +7,7 @@ module kp_coinc_checker #(
     input logic                        clk,
     input logic                        rst_n,
     input logic [       NUM_SLOTS-1:0] slot_trigger,
+    input logic [       NUM_SLOTS-1:0] slot_led,
     input logic [       NUM_SLOTS-1:0] slot_release,
     input logic [       NUM_SLOTS-1:0] new_slot,
     input logic [       NUM_SLOTS-1:0] open,
@@ -20,6 +21,10 @@ module kp_coinc_checker #(
   endclocking
 
   default disable iff (!rst_n);
+
+  // LED marks a trigger and is never seen alone
+  a_led_with_trigger :
+  assert property ((slot_led & ~slot_trigger) == '0);
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     // A window opens only at a trigger and closes once
@@ -52,6 +57,7 @@ bind kp_coinc kp_coinc_checker #(
     .clk         (clk),
     .rst_n       (rst_n),
     .slot_trigger(slot_trigger),
+    .slot_led    (slot_led),
     .slot_release(slot_release),
     .new_slot    (new_slot_reg),
     .open        (open_reg),

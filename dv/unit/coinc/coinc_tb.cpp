@@ -26,6 +26,7 @@ struct Trigger {
   int channel = 0;
   int64_t edge = 0;  // edge at which the slot trigger is sampled
   bool paddle = false;
+  bool led = false;
   int window = 0;
   int expected_mult = -1;
   bool expected_veto = false;
@@ -42,25 +43,27 @@ class Reference {
   void set_window(int window) { window_ = window; }
   int window() const { return window_; }
 
-  Trigger& add(int slot, int channel, int64_t edge, bool paddle) {
+  Trigger& add(int slot, int channel, int64_t edge, bool paddle, bool led) {
     Trigger trigger;
     trigger.slot = slot;
     trigger.channel = channel;
     trigger.edge = edge;
     trigger.paddle = paddle;
+    trigger.led = led;
     trigger.window = window_;
     triggers_.push_back(trigger);
     return triggers_.back();
   }
 
-  // Result of a trigger once every trigger of its window is known
+  // Result of a trigger once every trigger of its window is known. LED
+  // triggers count for nobody, themselves included.
   void resolve(Trigger& trigger) const {
     uint32_t cells = 0;
     bool veto = false;
     for (const Trigger& other : triggers_) {
       const int64_t distance =
           other.edge > trigger.edge ? other.edge - trigger.edge : trigger.edge - other.edge;
-      if (distance > trigger.window) continue;
+      if (distance > trigger.window || other.led) continue;
       if (other.paddle) {
         veto = true;
       } else {
@@ -108,6 +111,7 @@ class CoincBench {
             {"paddle", [this] { test_paddle(); }},
             {"window_limits", [this] { test_window_limits(); }},
             {"reset", [this] { test_reset(); }},
+            {"led", [this] { test_led(); }},
         },
         [this] { return ", " + std::to_string(results_checked_) + " results checked"; });
   }
@@ -122,6 +126,8 @@ class CoincBench {
   int reset_edges_ = 0;
   unsigned trigger_percent_ = 0;
   unsigned paddle_percent_ = 0;
+  unsigned led_percent_ = 0;
+  uint32_t forced_led_ = 0;
   uint32_t paddle_ = 0;
   uint32_t forced_channels_ = 0;
   std::deque<Request> requests_;
@@ -143,14 +149,17 @@ class CoincBench {
     dut_.ch_paddle = paddle_;
 
     uint32_t triggers = 0;
+    uint32_t leds = 0;
     uint32_t releases = 0;
     for (int ch = 0; ch < kChannels; ++ch) {
       const bool fire = ((forced_channels_ >> ch) & 1u) || bench_.chance(trigger_percent_);
       if (!fire || in_reset_) continue;
+      const bool led = ((forced_led_ >> ch) & 1u) || bench_.chance(led_percent_);
       for (int half = 0; half < 2; ++half) {
         const int slot = 2 * ch + half;
         if (!slots_[slot].held) {
           triggers |= 1u << slot;
+          if (led) leds |= 1u << slot;
           break;
         }
       }
@@ -159,6 +168,7 @@ class CoincBench {
       if (slots_[slot].release_in == 0 && !in_reset_) releases |= 1u << slot;
     }
     dut_.slot_trigger = triggers;
+    dut_.slot_led = leds;
     dut_.slot_release = releases;
 
     if (!busy_ && !requests_.empty() && !in_reset_) {
@@ -219,7 +229,8 @@ class CoincBench {
       SlotState& state = slots_[slot];
       state = SlotState();
       state.held = true;
-      state.trigger = reference_.add(slot, channel, edge_, (paddle_ >> channel) & 1u);
+      state.trigger = reference_.add(slot, channel, edge_, (paddle_ >> channel) & 1u,
+                                     (dut_.slot_led >> slot) & 1u);
     }
   }
 
@@ -295,11 +306,13 @@ class CoincBench {
     bench_.fatal("slots never released");
   }
 
-  // Channels firing together at the coming edge
-  void fire(uint32_t channels) {
+  // Channels firing together at the coming edge, some of them LED
+  void fire(uint32_t channels, uint32_t leds = 0) {
     forced_channels_ = channels;
+    forced_led_ = leds;
     cycle();
     forced_channels_ = 0;
+    forced_led_ = 0;
   }
 
   const Trigger* finished_of(int channel, int64_t edge) const {
@@ -314,6 +327,7 @@ class CoincBench {
   void test_random() {
     reset(4);
     paddle_percent_ = 1;
+    led_percent_ = 10;
     for (int round = 0; round < 40; ++round) {
       set_window(bench_.chance(20) ? 255 : static_cast<int>(bench_.below(64)));
       trigger_percent_ = 1 + static_cast<unsigned>(bench_.below(8));
@@ -331,6 +345,7 @@ class CoincBench {
       }
     }
     trigger_percent_ = 0;
+    led_percent_ = 0;
     drain();
     bench_.check(outcomes_.size() > 20, "only %zu distinct results", outcomes_.size());
   }
@@ -446,6 +461,68 @@ class CoincBench {
       idle(static_cast<int>(bench_.below(30)));
     }
     trigger_percent_ = 0;
+    drain();
+  }
+
+  // LED triggers among others: they open their own windows but raise no
+  // slot's MULT or VETO, their own included
+  void test_led() {
+    reset(2);
+    set_window(10);
+
+    // Every channel LED at once, two paddles among them
+    paddle_ = (1u << 0) | (1u << 15);
+    finished_.clear();
+    int64_t edge = edge_;
+    fire(0xFFFFu, 0xFFFFu);
+    drain();
+    for (int ch = 0; ch < kChannels; ++ch) {
+      const Trigger* trigger = finished_of(ch, edge);
+      if (!trigger) bench_.fatal("channel %d did not trigger", ch);
+      bench_.check(trigger->expected_mult == 0 && !trigger->expected_veto,
+                   "lone LED fire, channel %d: reference MULT %d VETO %d", ch,
+                   trigger->expected_mult, trigger->expected_veto);
+    }
+
+    // An LED fire with a cell and a paddle of physics inside the window, and
+    // a physics trigger on an LED channel's other slot
+    finished_.clear();
+    edge = edge_;
+    fire(0x7FFEu, 0x7FFEu);
+    idle(2);
+    fire(1u << 0);
+    idle(3);
+    fire((1u << 15) | (1u << 4));
+    idle(1);
+    drain();
+    const Trigger* led = finished_of(7, edge);
+    const Trigger* led_own = finished_of(4, edge);
+    const Trigger* cell = finished_of(4, edge + 7);
+    const Trigger* paddle = finished_of(0, edge + 3);
+    if (!led || !led_own || !cell || !paddle) bench_.fatal("LED case: triggers not placed");
+    bench_.check(led->expected_mult == 1 && led->expected_veto,
+                 "LED trigger: reference MULT %d VETO %d", led->expected_mult, led->expected_veto);
+    bench_.check(led_own->expected_mult == 1 && led_own->expected_veto,
+                 "LED trigger with its own channel later: reference MULT %d VETO %d",
+                 led_own->expected_mult, led_own->expected_veto);
+    bench_.check(cell->expected_mult == 1 && cell->expected_veto,
+                 "physics cell: reference MULT %d VETO %d", cell->expected_mult,
+                 cell->expected_veto);
+    bench_.check(paddle->expected_mult == 1 && paddle->expected_veto,
+                 "physics paddle: reference MULT %d VETO %d", paddle->expected_mult,
+                 paddle->expected_veto);
+    paddle_ = 0;
+
+    // Random traffic with LED triggers and window changes
+    paddle_percent_ = 1;
+    led_percent_ = 30;
+    for (int round = 0; round < 20; ++round) {
+      set_window(static_cast<int>(bench_.below(40)));
+      trigger_percent_ = 2 + static_cast<unsigned>(bench_.below(6));
+      idle(3000);
+    }
+    trigger_percent_ = 0;
+    led_percent_ = 0;
     drain();
   }
 
