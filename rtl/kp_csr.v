@@ -102,6 +102,15 @@ module kp_csr #(
     input  wire [              31:0] m_coinc_reg_rdata,
     input  wire                      m_coinc_reg_error,
 
+    // LED register port
+    output wire                      m_led_reg_valid,
+    output wire                      m_led_reg_write,
+    output wire [`KP_REG_ADDR_W-1:0] m_led_reg_addr,
+    output wire [              31:0] m_led_reg_wdata,
+    input  wire                      m_led_reg_ready,
+    input  wire [              31:0] m_led_reg_rdata,
+    input  wire                      m_led_reg_error,
+
     // Histogram register port
     output wire                      m_hist_reg_valid,
     output wire                      m_hist_reg_write,
@@ -122,13 +131,14 @@ module kp_csr #(
   localparam [1:0] STATE_FORWARD = 2'd2;
 
   // Forwarded units, one bit each
-  localparam NUM_UNITS = 6;
+  localparam NUM_UNITS = 7;
   localparam UNIT_TREE = 0;
   localparam UNIT_DMA = 1;
   localparam UNIT_WAVE = 2;
   localparam UNIT_RATE = 3;
   localparam UNIT_COINC = 4;
   localparam UNIT_HIST = 5;
+  localparam UNIT_LED = 6;
 
   // Pages answered here
   localparam [1:0] PAGE_GLOBAL = 2'd0;
@@ -148,6 +158,8 @@ module kp_csr #(
   localparam [ADDR_W-1:0] RATE_END = COUNTER_BASE + 20'h01000;
   localparam [ADDR_W-1:0] COINC_BASE = `KP_ADDR_COINC;
   localparam [ADDR_W-1:0] COINC_END = COINC_BASE + 20'h01000;
+  localparam [ADDR_W-1:0] LED_BASE = `KP_ADDR_LED;
+  localparam [ADDR_W-1:0] LED_END = LED_BASE + 20'h01000;
   localparam [ADDR_W-1:0] HIST_CTRL_BASE = `KP_ADDR_HIST_CTRL;
   localparam [ADDR_W-1:0] BOUNDARY_BASE = `KP_ADDR_BOUNDARY;
   localparam [ADDR_W-1:0] BOUNDARY_END = BOUNDARY_BASE + 20'h04000;
@@ -217,6 +229,7 @@ module kp_csr #(
   wire                    in_wave;
   wire                    in_rate;
   wire                    in_coinc;
+  wire                    in_led;
   wire                    in_hist;
   wire                    refused;
   wire                    own_write;
@@ -257,6 +270,9 @@ module kp_csr #(
   assign in_wave = (ENABLE_WAVE != 0) && (s_apb_paddr >= WAVE_BASE) && (s_apb_paddr < WAVE_END);
   assign in_coinc = (ENABLE_COINC != 0) && (s_apb_paddr >= COINC_BASE) && (s_apb_paddr < COINC_END);
 
+  // The LED unit is in every build and refuses the rest of its region itself
+  assign in_led = (s_apb_paddr >= LED_BASE) && (s_apb_paddr < LED_END);
+
   // Histogram control, boundaries and window. The histogram unit refuses the
   // map part of the window itself.
   assign in_hist = ((s_apb_paddr >= HIST_CTRL_BASE) && (s_apb_paddr < BOUNDARY_BASE)) ||
@@ -269,6 +285,7 @@ module kp_csr #(
   assign unit_hit[UNIT_RATE] = in_rate;
   assign unit_hit[UNIT_COINC] = in_coinc;
   assign unit_hit[UNIT_HIST] = in_hist;
+  assign unit_hit[UNIT_LED] = in_led;
 
   assign refused = (s_apb_pwrite && (s_apb_pstrb != 4'hF)) ||
       !(in_global || in_channel || in_counter || (|unit_hit));
@@ -450,18 +467,21 @@ module kp_csr #(
   assign unit_ready[UNIT_RATE] = m_rate_reg_ready;
   assign unit_ready[UNIT_COINC] = m_coinc_reg_ready;
   assign unit_ready[UNIT_HIST] = m_hist_reg_ready;
+  assign unit_ready[UNIT_LED] = m_led_reg_ready;
   assign unit_error[UNIT_TREE] = m_tree_reg_error;
   assign unit_error[UNIT_DMA] = m_dma_reg_error;
   assign unit_error[UNIT_WAVE] = m_wave_reg_error;
   assign unit_error[UNIT_RATE] = m_rate_reg_error;
   assign unit_error[UNIT_COINC] = m_coinc_reg_error;
   assign unit_error[UNIT_HIST] = m_hist_reg_error;
+  assign unit_error[UNIT_LED] = m_led_reg_error;
   assign unit_rdata[UNIT_TREE] = m_tree_reg_rdata;
   assign unit_rdata[UNIT_DMA] = m_dma_reg_rdata;
   assign unit_rdata[UNIT_WAVE] = m_wave_reg_rdata;
   assign unit_rdata[UNIT_RATE] = m_rate_reg_rdata;
   assign unit_rdata[UNIT_COINC] = m_coinc_reg_rdata;
   assign unit_rdata[UNIT_HIST] = m_hist_reg_rdata;
+  assign unit_rdata[UNIT_LED] = m_led_reg_rdata;
 
   assign forward_ready = |(unit_reg & unit_ready);
   assign forward_error = |(unit_reg & unit_error);
@@ -497,6 +517,10 @@ module kp_csr #(
   assign m_hist_reg_write = write_reg;
   assign m_hist_reg_addr = addr_reg;
   assign m_hist_reg_wdata = wdata_reg;
+  assign m_led_reg_valid = unit_valid[UNIT_LED];
+  assign m_led_reg_write = write_reg;
+  assign m_led_reg_addr = addr_reg;
+  assign m_led_reg_wdata = wdata_reg;
 
   // APB response
   assign s_apb_pready = rst_n && ((state_reg == STATE_RESPOND) ||

@@ -1,11 +1,11 @@
 // Bound checker for kp_csr: unit register ports, interrupt level and time base
 module kp_csr_checker #(
     parameter ADDR_W     = 20,
-    parameter IRQ_W      = 12,
+    parameter IRQ_W      = 13,
     parameter NUM_CH     = 16,
     parameter TIME_W     = 48,
     parameter TIME_LAG   = 8,
-    parameter UNITS      = 6,
+    parameter UNITS      = 7,
     parameter ENABLE_FIT = 1
 ) (
     input logic              clk,
@@ -24,6 +24,7 @@ module kp_csr_checker #(
     input logic [      31:0] dma_wdata,
     input logic              dma_ready,
     input logic              dma_error,
+    input logic              led_valid,
     input logic [ UNITS-1:0] unit_valid,
     input logic [ UNITS-1:0] unit_ready,
     input logic [ UNITS-1:0] unit_error,
@@ -89,7 +90,7 @@ module kp_csr_checker #(
   a_dma_once :
   assert property (dma_valid && dma_ready |=> !dma_valid);
 
-  // Every forwarded port, the four newer units included
+  // Every forwarded port, the newer units included
   a_one_forward :
   assert property ($onehot0(unit_valid));
   a_forward_held :
@@ -103,6 +104,9 @@ module kp_csr_checker #(
                    pslverr == |(unit_valid & unit_ready & unit_error));
   a_forward_once :
   assert property (|(unit_valid & unit_ready) |=> unit_valid == '0);
+  // The LED unit gets its whole region in every build
+  a_led_region :
+  assert property (led_valid |-> forward_addr >= 'h06000 && forward_addr < 'h07000);
 
   // Interrupt level
   a_irq_level :
@@ -165,6 +169,7 @@ bind kp_csr kp_csr_checker #(
     .dma_wdata    (m_dma_reg_wdata),
     .dma_ready    (m_dma_reg_ready),
     .dma_error    (m_dma_reg_error),
+    .led_valid    (m_led_reg_valid),
     .unit_valid   (unit_valid),
     .unit_ready   (unit_ready),
     .unit_error   (unit_error),

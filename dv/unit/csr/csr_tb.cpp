@@ -31,7 +31,7 @@ namespace {
 
 constexpr int kChannels = 16;
 constexpr int kCfgWords = 21;
-constexpr int kIrqBits = 12;
+constexpr int kIrqBits = 13;
 constexpr int kTimeLag = TB_TIME_LAG;
 constexpr uint32_t kIrqMask = (1u << kIrqBits) - 1u;
 constexpr uint32_t kAllChannels = (1u << kChannels) - 1u;
@@ -49,6 +49,8 @@ constexpr uint32_t kCounterSplit = KP_CNT_TRIGGERS;
 constexpr uint32_t kWaveSize = 0x1000u;
 constexpr uint32_t kRateSize = 0x1000u;
 constexpr uint32_t kCoincSize = 0x1000u;
+constexpr uint32_t kLedBase = KP_LED_CTRL;
+constexpr uint32_t kLedSize = KP_LED_REGION_END + 1u - KP_LED_CTRL;
 constexpr uint32_t kHistCtrlSize = 0x4000u;
 constexpr uint32_t kBoundarySize = 0x4000u;
 constexpr uint32_t kHistWindowSize = 0x80000u;
@@ -89,10 +91,22 @@ constexpr uint32_t kBuildValue = (TB_ENABLE_WAVE ? KP_BUILD_WAVE : 0u) |
                                  (TB_ENABLE_FIT ? KP_BUILD_FIT : 0u) | (16u << 8) | (1u << 16);
 
 // Spaces answered by kp_csr, then the forwarded ones in port order
-enum class Space { kGlobal, kChannel, kCounter, kTree, kDma, kWave, kRate, kCoinc, kHist, kNone };
-constexpr Space kForwarded[] = {Space::kTree, Space::kDma,   Space::kWave,
-                                Space::kRate, Space::kCoinc, Space::kHist};
-constexpr int kUnits = 6;
+enum class Space {
+  kGlobal,
+  kChannel,
+  kCounter,
+  kTree,
+  kDma,
+  kWave,
+  kRate,
+  kCoinc,
+  kHist,
+  kLed,
+  kNone
+};
+constexpr Space kForwarded[] = {Space::kTree,  Space::kDma,  Space::kWave, Space::kRate,
+                                Space::kCoinc, Space::kHist, Space::kLed};
+constexpr int kUnits = 7;
 
 bool in_range(uint32_t addr, uint32_t base, uint32_t size) {
   return addr >= base && addr < base + size;
@@ -113,6 +127,7 @@ Space space_of(uint32_t addr) {
   if (in_range(addr, KP_WAVE_BASE, kWaveSize)) return TB_ENABLE_WAVE ? Space::kWave : Space::kNone;
   if (in_range(addr, KP_COINC_BASE, kCoincSize))
     return TB_ENABLE_COINC ? Space::kCoinc : Space::kNone;
+  if (in_range(addr, kLedBase, kLedSize)) return Space::kLed;
   if (in_range(addr, KP_HIST_CTRL_BASE, kHistCtrlSize)) return Space::kHist;
   if (in_range(addr, KP_BOUNDARY_BASE, kBoundarySize))
     return TB_ENABLE_PSD_MAP ? Space::kHist : Space::kNone;
@@ -232,7 +247,8 @@ class CsrBench {
   UnitPort rate_{"rate", Space::kRate};
   UnitPort coinc_{"coincidence", Space::kCoinc};
   UnitPort hist_{"histogram", Space::kHist};
-  UnitPort* const units_[kUnits] = {&tree_, &dma_, &wave_, &rate_, &coinc_, &hist_};
+  UnitPort led_{"LED", Space::kLed};
+  UnitPort* const units_[kUnits] = {&tree_, &dma_, &wave_, &rate_, &coinc_, &hist_, &led_};
   Activity activity_;
   Transfer transfer_;
   std::deque<int> pps_plan_;  // levels of the coming edges, then low
@@ -404,10 +420,14 @@ class CsrBench {
         return {&dut_.m_coinc_reg_valid, &dut_.m_coinc_reg_write, &dut_.m_coinc_reg_addr,
                 &dut_.m_coinc_reg_wdata, &dut_.m_coinc_reg_ready, &dut_.m_coinc_reg_rdata,
                 &dut_.m_coinc_reg_error};
-      default:
+      case 5:
         return {&dut_.m_hist_reg_valid, &dut_.m_hist_reg_write, &dut_.m_hist_reg_addr,
                 &dut_.m_hist_reg_wdata, &dut_.m_hist_reg_ready, &dut_.m_hist_reg_rdata,
                 &dut_.m_hist_reg_error};
+      default:
+        return {&dut_.m_led_reg_valid, &dut_.m_led_reg_write, &dut_.m_led_reg_addr,
+                &dut_.m_led_reg_wdata, &dut_.m_led_reg_ready, &dut_.m_led_reg_rdata,
+                &dut_.m_led_reg_error};
     }
   }
 
@@ -776,6 +796,8 @@ class CsrBench {
         return KP_WAVE_BASE + static_cast<uint32_t>(bench_.below(kWaveSize / 4)) * 4;
       case Space::kCoinc:
         return KP_COINC_BASE + static_cast<uint32_t>(bench_.below(kCoincSize / 4)) * 4;
+      case Space::kLed:
+        return kLedBase + static_cast<uint32_t>(bench_.below(kLedSize / 4)) * 4;
       case Space::kRate:
       case Space::kHist:
         for (;;) {
@@ -926,7 +948,7 @@ class CsrBench {
     }
     bench_.check(read(KP_ID) == KP_ID_VALUE && read(KP_BUILD) == kBuildValue, "constants written");
     bench_.check(read(KP_TIME_LOAD_HI) == 0x5A5Au, "TIME_LOAD_HI keeps only [15:0]");
-    bench_.check(read(KP_IRQ_ENABLE) == (0x5A5A5A5Au & kIrqMask), "IRQ_ENABLE keeps 12 bits");
+    bench_.check(read(KP_IRQ_ENABLE) == (0x5A5A5A5Au & kIrqMask), "IRQ_ENABLE keeps 13 bits");
     // Commands
     write(KP_TIME_CTRL, 0);
     bench_.check(read(KP_TIME_CTRL) == 0, "TIME_CTRL armed by a 0");
@@ -1051,9 +1073,9 @@ class CsrBench {
   void test_refused() {
     start();
     activity_.event_percent = 5;
-    const Space spaces[] = {Space::kGlobal, Space::kChannel, Space::kCounter,
-                            Space::kTree,   Space::kDma,     Space::kWave,
-                            Space::kRate,   Space::kCoinc,   Space::kHist};
+    const Space spaces[] = {Space::kGlobal, Space::kChannel, Space::kCounter, Space::kTree,
+                            Space::kDma,    Space::kWave,    Space::kRate,    Space::kCoinc,
+                            Space::kHist,   Space::kLed};
     // Writes with a strobe low, in every space that this build has
     for (Space space : spaces) {
       if (!built(space)) continue;
@@ -1072,7 +1094,7 @@ class CsrBench {
 
     // Spaces of units left out of this build, and addresses outside every region
     std::vector<std::array<uint32_t, 2>> unbuilt = {{0x01800, 0x800}, {0x02100, 0xF00},
-                                                    {0x06000, 0x2000}, {0x13000, 0xD000},
+                                                    {0x07000, 0x1000}, {0x13000, 0xD000},
                                                     {0x40000, 0x40000}};
     if (!TB_ENABLE_FIT) unbuilt.push_back({KP_FIT_BASE, kFitSize});
     if (!TB_ENABLE_WAVE) unbuilt.push_back({KP_WAVE_BASE, kWaveSize});
@@ -1370,8 +1392,9 @@ class CsrBench {
     } else if (pick < 35) {
       space = Space::kDma;
     } else if (pick < 55) {
-      const Space others[] = {Space::kWave, Space::kRate, Space::kCoinc, Space::kHist};
-      space = others[bench_.below(4)];
+      const Space others[] = {Space::kWave, Space::kRate, Space::kCoinc, Space::kHist,
+                              Space::kLed};
+      space = others[bench_.below(5)];
       if (!built(space)) space = Space::kRate;
     } else if (pick < 70) {
       space = Space::kChannel;
@@ -1431,6 +1454,8 @@ class CsrBench {
       bounds.push_back(KP_COINC_BASE);
       bounds.push_back(KP_COINC_BASE + kCoincSize - 4);
     }
+    bounds.push_back(kLedBase);
+    bounds.push_back(kLedBase + kLedSize - 4);
     if (TB_ENABLE_PSD_MAP) {
       bounds.push_back(KP_BOUNDARY_BASE);
       bounds.push_back(KP_BOUNDARY_BASE + kBoundarySize - 4);
