@@ -1,12 +1,6 @@
 `verilator_config
 // Lint waivers, each with its reason on the line above it.
 
-// kp_top reads neither the time counter of kp_csr nor the slot busy flags of
-// the channels. Both stay as unit outputs, because the unit testbenches
-// check them there.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'time_now'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_top.v" -match "*'slot_busy'*"
-
 // The running interval counts of kp_rate are read only by its bound checker,
 // which compares live plus dead with elapsed in every cycle.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/kp_rate.v" -match "*'*_running'*"

@@ -5,7 +5,8 @@
 // to the DMA master. The forest's table unit also holds the fit settings and
 // serves every channel's fit weight memories. Units left out of the build
 // answer their register space with an error and their late record fields read
-// as ready with no flag.
+// as ready with no flag. The LED unit fires the pulser, marks the triggers
+// of each fire's window as LED events and feeds the channels their gains.
 `include "kp_defs.vh"
 
 module kp_top #(
@@ -56,9 +57,10 @@ module kp_top #(
     input  wire                      m_axi_bvalid,
     output wire                      m_axi_bready,
 
-    // Time and interrupt
+    // Time, interrupt and LED pulser
     input  wire pps,
-    output wire irq
+    output wire irq,
+    output wire led_fire
 );
 
   localparam NUM_CH = `KP_NUM_CH;
@@ -68,6 +70,7 @@ module kp_top #(
   localparam TRIGGER_LAG = `KP_TRIG_LAG + 1;
   localparam FIT_SET_W = `KP_FIT_SET_W;
   localparam FIT_WORD_W = `KP_FIT_WORD_W;
+  localparam GAIN_W = `KP_GAIN_W;
 
   // Time base and configuration
   wire [               `KP_TIME_W-1:0] time_now;
@@ -83,6 +86,7 @@ module kp_top #(
   wire [                   NUM_CH-1:0] ch_live;
   wire [                   NUM_CH-1:0] ch_trigger;
   wire [                   NUM_CH-1:0] ch_paddle;
+  wire [                   NUM_CH-1:0] ch_inside;
 
   // Slot buses
   wire [                NUM_SLOTS-1:0] slot_busy;
@@ -94,6 +98,7 @@ module kp_top #(
   wire [   NUM_SLOTS*`KP_NUM_FEAT-1:0] slot_final;
   wire [NUM_SLOTS*`KP_SLOT_FEAT_W-1:0] slot_feat;
   wire [     NUM_SLOTS*`KP_META_W-1:0] slot_meta;
+  wire [                NUM_SLOTS-1:0] slot_led;
 
   // Forest results
   wire [                NUM_SLOTS-1:0] tree_done;
@@ -134,6 +139,23 @@ module kp_top #(
   wire [                          7:0] class_latency_max;
   wire                                 class_latency_clear;
   wire [                          6:0] rob_occupancy;
+
+  // Admission tap
+  wire                                 adm_valid;
+  wire [             `KP_CH_IDX_W-1:0] adm_channel;
+  wire                                 adm_led;
+  wire [          `KP_LED_REASONS-1:0] adm_reasons;
+  wire                                 adm_recovered;
+  wire [               `KP_FEAT_W-1:0] adm_total;
+
+  // LED windows and gains
+  wire [                   NUM_CH-1:0] led_window;
+  wire [                   NUM_CH-1:0] led_dead;
+  wire [            NUM_CH*GAIN_W-1:0] gain;
+  wire                                 scale;
+  wire                                 irq_led;
+  wire                                 slot_held;
+  wire [                   NUM_CH-1:0] rate_live;
 
   // Trace stream
   wire                                 trc_valid;
@@ -188,6 +210,13 @@ module kp_top #(
   wire [                         31:0] hist_reg_rdata;
   wire                                 hist_reg_error;
   wire                                 hist_cleared;
+  wire                                 led_reg_valid;
+  wire                                 led_reg_write;
+  wire [           `KP_REG_ADDR_W-1:0] led_reg_addr;
+  wire [                         31:0] led_reg_wdata;
+  wire                                 led_reg_ready;
+  wire [                         31:0] led_reg_rdata;
+  wire                                 led_reg_error;
 
   // Interrupt sources
   wire [                `KP_IRQ_W-1:0] irq_set;
@@ -264,6 +293,13 @@ module kp_top #(
       .m_coinc_reg_ready  (coinc_reg_ready),
       .m_coinc_reg_rdata  (coinc_reg_rdata),
       .m_coinc_reg_error  (coinc_reg_error),
+      .m_led_reg_valid    (led_reg_valid),
+      .m_led_reg_write    (led_reg_write),
+      .m_led_reg_addr     (led_reg_addr),
+      .m_led_reg_wdata    (led_reg_wdata),
+      .m_led_reg_ready    (led_reg_ready),
+      .m_led_reg_rdata    (led_reg_rdata),
+      .m_led_reg_error    (led_reg_error),
       .m_hist_reg_valid   (hist_reg_valid),
       .m_hist_reg_write   (hist_reg_write),
       .m_hist_reg_addr    (hist_reg_addr),
@@ -294,7 +330,11 @@ module kp_top #(
           .status_clear   (ch_status_clear[ch*`KP_CH_STATUS_W+:`KP_CH_STATUS_W]),
           .baseline       (ch_baseline[ch*`KP_BASELINE_W+:`KP_BASELINE_W]),
           .live           (ch_live[ch]),
+          .in_event       (ch_inside[ch]),
           .paddle         (ch_paddle[ch]),
+          .led_window     (led_window[ch]),
+          .gain           (gain[ch*GAIN_W+:GAIN_W]),
+          .scale          (scale),
           .slot_busy      (slot_busy[ch*2+:2]),
           .slot_trigger   (slot_trigger[ch*2+:2]),
           .slot_gate_end  (slot_gate_end[ch*2+:2]),
@@ -320,6 +360,7 @@ module kp_top #(
           .host_rdata     (fit_host_rdata[ch*FIT_WORD_W+:FIT_WORD_W])
       );
       assign ch_trigger[ch] = |slot_trigger[ch*2+:2];
+      assign slot_led[ch*2+:2] = slot_trigger[ch*2+:2] & {2{led_window[ch]}};
     end
   endgenerate
 
@@ -333,12 +374,13 @@ module kp_top #(
     end
   endgenerate
 
-  // Close-time rejects cancel their forest work
+  // Close-time rejects and LED events cancel their forest work
   genvar sl;
   generate
     for (sl = 0; sl < NUM_SLOTS; sl = sl + 1) begin : g_cancel
       assign slot_cancel[sl] = slot_close[sl] &
-          (|slot_meta[sl*`KP_META_W+`KP_META_REASON_LSB+:`KP_REASON_W]);
+          ((|slot_meta[sl*`KP_META_W+`KP_META_REASON_LSB+:`KP_REASON_W]) |
+           slot_meta[sl*`KP_META_W+`KP_META_LED]);
     end
   endgenerate
 
@@ -446,6 +488,7 @@ module kp_top #(
           .clk         (clk),
           .rst_n       (rst_n),
           .slot_trigger(slot_trigger),
+          .slot_led    (slot_led),
           .slot_release(slot_release),
           .ch_paddle   (ch_paddle),
           .coinc_valid (coinc_valid),
@@ -462,7 +505,7 @@ module kp_top #(
     end else begin : g_no_coinc
       wire unused_coinc;
       assign unused_coinc = &{
-        1'b0, ch_paddle, coinc_reg_valid, coinc_reg_write, coinc_reg_addr, coinc_reg_wdata
+        1'b0, ch_paddle, slot_led, coinc_reg_valid, coinc_reg_write, coinc_reg_addr, coinc_reg_wdata
       };
       assign coinc_valid = {NUM_SLOTS{1'b1}};
       assign coinc_veto = {NUM_SLOTS{1'b0}};
@@ -508,6 +551,12 @@ module kp_top #(
       .m_rec_valid        (rec_valid),
       .m_rec_ready        (rec_ready),
       .m_rec_data         (rec_data),
+      .adm_valid          (adm_valid),
+      .adm_channel        (adm_channel),
+      .adm_led            (adm_led),
+      .adm_reasons        (adm_reasons),
+      .adm_recovered      (adm_recovered),
+      .adm_total          (adm_total),
       .drop               (rob_drop),
       .occupancy          (rob_occupancy),
       .class_latency_max  (class_latency_max),
@@ -555,11 +604,14 @@ module kp_top #(
       .m_axi_bready  (m_axi_bready)
   );
 
+  // A masked channel's window indices count as dead
+  assign rate_live = ch_live & ~led_dead;
+
   kp_rate u_rate (
       .clk            (clk),
       .rst_n          (rst_n),
       .pps_pulse      (pps_pulse),
-      .ch_live        (ch_live),
+      .ch_live        (rate_live),
       .rec_valid      (rec_valid),
       .rec_ready      (rec_ready),
       .rec_data       (rec_data),
@@ -594,6 +646,38 @@ module kp_top #(
       .cleared    (hist_cleared)
   );
 
+  // LED pulser, windows, tracking and gains
+  assign slot_held = |slot_busy;
+
+  kp_led u_led (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .led_fire     (led_fire),
+      .time_now     (time_now),
+      .run          (run),
+      .slot_held    (slot_held),
+      .led_window   (led_window),
+      .slot_trigger (slot_trigger),
+      .led_dead     (led_dead),
+      .ch_inside    (ch_inside),
+      .gain         (gain),
+      .scale        (scale),
+      .adm_valid    (adm_valid),
+      .adm_channel  (adm_channel),
+      .adm_led      (adm_led),
+      .adm_reasons  (adm_reasons),
+      .adm_recovered(adm_recovered),
+      .adm_total    (adm_total),
+      .irq_led      (irq_led),
+      .s_reg_valid  (led_reg_valid),
+      .s_reg_write  (led_reg_write),
+      .s_reg_addr   (led_reg_addr),
+      .s_reg_wdata  (led_reg_wdata),
+      .s_reg_ready  (led_reg_ready),
+      .s_reg_rdata  (led_reg_rdata),
+      .s_reg_error  (led_reg_error)
+  );
+
   // Interrupt sources
   assign irq_set[`KP_IRQ_REC_THRESHOLD] = dma_irq[0];
   assign irq_set[`KP_IRQ_REC_ERROR]     = dma_irq[1];
@@ -607,5 +691,6 @@ module kp_top #(
   assign irq_set[`KP_IRQ_TABLE_FAULT]   = table_fault;
   assign irq_set[`KP_IRQ_HIST_CLEARED]  = hist_cleared;
   assign irq_set[`KP_IRQ_TIME_LOADED]   = 1'b0;
+  assign irq_set[`KP_IRQ_LED]           = irq_led;
 
 endmodule
