@@ -4,9 +4,7 @@
 // three-stage multiplier per step, so each of the 16 steps takes five cycles:
 // issue, three product stages and the compare. The smoothing, rounding and
 // clamp then run down a short pipeline, and done is raised at a fixed count so
-// that every update takes exactly the same time. The mean is halved into the
-// signed multiplier and its low bit is taken off the bound instead, so the
-// full unsigned range of the mean is exact.
+// that every update takes exactly the same time.
 `include "kp_defs.vh"
 
 module kp_led_engine (
@@ -35,7 +33,9 @@ module kp_led_engine (
   localparam FRAC_W = `KP_GAIN_FRAC;
   localparam MEAN_W = 32;
   localparam PRODUCT_W = 48;
-  localparam BOUND_W = PRODUCT_W + 1;
+  localparam REF_W = 32;
+  localparam BOUND_W = PRODUCT_W + 2;
+  localparam SPLIT = 24;
   localparam DIFF_W = GAIN_W + 2;
   localparam COUNT_W = 7;
   localparam PHASE_W = 3;
@@ -71,9 +71,8 @@ module kp_led_engine (
   end
 
   // Operands
-  reg [MEAN_W-1:0] mean_half_reg;
-  reg mean_odd_reg;
-  reg [BOUND_W-1:0] ref_scaled_reg;
+  reg [MEAN_W-1:0] mean_reg;
+  reg [REF_W-1:0] ref_reg;
   reg [GAIN_W-1:0] gain_reg;
   reg [2:0] smooth_reg;
   reg [GAIN_W-1:0] min_reg;
@@ -81,28 +80,36 @@ module kp_led_engine (
 
   always @(posedge clk) begin
     if (accept) begin
-      mean_half_reg  <= {1'b0, mean[MEAN_W-1:1]};
-      mean_odd_reg   <= mean[0];
-      ref_scaled_reg <= {{(BOUND_W - MEAN_W - FRAC_W) {1'b0}}, ref_level, {FRAC_W{1'b0}}};
-      gain_reg       <= gain;
-      smooth_reg     <= smooth;
-      min_reg        <= gain_min;
-      max_reg        <= gain_max;
+      mean_reg   <= mean;
+      ref_reg    <= ref_level;
+      gain_reg   <= gain;
+      smooth_reg <= smooth;
+      min_reg    <= gain_min;
+      max_reg    <= gain_max;
     end
   end
 
-  // Bisection. A step tests M*g <= R*2^14 as 2*(M>>1)*g <= R*2^14 - (M&1)*g.
+  // Bisection. The multiplier reads the mean as signed, which takes 2^32*g
+  // off the product of a mean of 2^31 or more, so we take the same amount off
+  // the bound. It touches only the bound's bits from 32 up, and the compare is
+  // split at bit 24 over two cycles.
   reg [GAIN_W-1:0] bit_reg;
   reg [GAIN_W-1:0] candidate_reg;
   reg [GAIN_W-1:0] target_reg;
-  reg signed [BOUND_W-1:0] bound_reg;
-  reg fits_reg;
+  reg [BOUND_W-1:0] bound_reg;
+  reg high_less_reg;
+  reg high_equal_reg;
+  reg low_fits_reg;
   wire issue = busy_reg && (phase_reg == PHASE_ISSUE) && (bit_reg != {GAIN_W{1'b0}});
   wire signed [PRODUCT_W-1:0] product;
   wire product_valid;
   wire product_tag;
-  wire signed [BOUND_W-1:0] twice_product = $signed({product, 1'b0});
-  wire [GAIN_W-1:0] accepted = fits_reg ? candidate_reg : target_reg;
+  wire [BOUND_W-1:0] product_wide = {{(BOUND_W - PRODUCT_W) {product[PRODUCT_W-1]}}, product};
+  wire [BOUND_W-1:0] ref_scaled = {{(BOUND_W - REF_W - FRAC_W) {1'b0}}, ref_reg, {FRAC_W{1'b0}}};
+  wire [BOUND_W-MEAN_W-1:0] bound_high = ref_scaled[BOUND_W-1:MEAN_W] -
+      {{(BOUND_W - MEAN_W - GAIN_W) {1'b0}}, mean_reg[MEAN_W-1] ? candidate_reg : {GAIN_W{1'b0}}};
+  wire fits = high_less_reg || (high_equal_reg && low_fits_reg);
+  wire [GAIN_W-1:0] accepted = fits ? candidate_reg : target_reg;
   wire [GAIN_W-1:0] next_bit = bit_reg >> 1;
 
   kp_mul32x16 #(
@@ -111,7 +118,7 @@ module kp_led_engine (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid   (issue),
-      .in_a       ($signed(mean_half_reg)),
+      .in_a       ($signed(mean_reg)),
       .in_b       (candidate_reg),
       .in_tag     (1'b0),
       .out_valid  (product_valid),
@@ -130,11 +137,12 @@ module kp_led_engine (
       target_reg    <= accepted;
     end
     if (phase_reg == PHASE_ISSUE) begin
-      bound_reg <= $signed(ref_scaled_reg) -
-          $signed({{(BOUND_W - GAIN_W) {1'b0}}, mean_odd_reg ? candidate_reg : {GAIN_W{1'b0}}});
+      bound_reg <= {bound_high, ref_scaled[MEAN_W-1:0]};
     end
     if (phase_reg == PHASE_PRODUCT) begin
-      fits_reg <= twice_product <= bound_reg;
+      high_less_reg <= $signed(product_wide[BOUND_W-1:SPLIT]) < $signed(bound_reg[BOUND_W-1:SPLIT]);
+      high_equal_reg <= product_wide[BOUND_W-1:SPLIT] == bound_reg[BOUND_W-1:SPLIT];
+      low_fits_reg <= product_wide[SPLIT-1:0] <= bound_reg[SPLIT-1:0];
     end
   end
 
