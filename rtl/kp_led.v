@@ -190,6 +190,9 @@ module kp_led #(
   reg  [  GAIN_W-1:0] gain_max_reg;
   reg  [ LIMIT_W-1:0] miss_limit_reg;
   wire                ctrl_write = global_write && (global_word == WORD_CTRL);
+  wire [  WORD_W-1:0] low_next;
+  wire [  WORD_W-1:0] high_next;
+  wire [   AVG_W-1:0] avg_next;
   wire                enable_rise = ctrl_write && s_reg_wdata[CTRL_ENABLE] && !enable_reg;
   wire                track_fall = ctrl_write && !s_reg_wdata[CTRL_TRACK] && track_reg;
 
@@ -233,6 +236,11 @@ module kp_led #(
       endcase
     end
   end
+
+  // The tap judges its events with these as they stand after the next edge
+  assign low_next  = (global_write && (global_word == WORD_LOW)) ? s_reg_wdata : low_reg;
+  assign high_next = (global_write && (global_word == WORD_HIGH)) ? s_reg_wdata : high_reg;
+  assign avg_next  = (global_write && (global_word == WORD_AVG)) ? s_reg_wdata[AVG_W-1:0] : avg_reg;
 
   // Fires. The period count restarts at a fire and when ENABLE is set, and
   // the age of the last fire saturates at the minimum gap, which is also its
@@ -400,9 +408,9 @@ module kp_led #(
       .adm_reasons  (adm_reasons),
       .adm_recovered(adm_recovered),
       .adm_total    (adm_total),
-      .led_low      (low_reg),
-      .led_high     (high_reg),
-      .led_avg      (avg_reg),
+      .led_low      (low_next),
+      .led_high     (high_next),
+      .led_avg      (avg_next),
       .miss_limit   (miss_limit_reg),
       .track        (track_reg && !track_fall),
       .ref_nonzero  (ref_nonzero),

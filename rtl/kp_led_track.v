@@ -1,11 +1,11 @@
 // Per-channel LED sums, blocks, runs and miss alarms
 //
 // Admission brings at most one event a cycle, so the channel state is a
-// register file behind one registered read port and one 42-bit adder. An
-// event is judged and summed over four stages and written back at the fifth
-// edge. Only the first LED event of a channel per fire goes down the pipeline,
-// so no two events of one channel are ever in it together and the read needs
-// no forwarding. The window verdicts and the host's alarm clears act on every
+// register file behind one registered read port and one 42-bit adder. An LED
+// event at the tap at edge a is read at a + 1, summed at a + 2 and written
+// back at a + 3, judged as if it arrived at a + 3. Only the first LED event of
+// a channel per fire writes, and fires are far apart, so the read needs no
+// forwarding. The window verdicts and the host's alarm clears act on every
 // channel at once, so the runs and the miss and busy counts keep their own
 // incrementers.
 `include "kp_defs.vh"
@@ -76,25 +76,17 @@ module kp_led_track #(
   reg [NUM_CH-1:0] pending_reg;
   reg [NUM_CH-1:0] miss_alarm_reg;
 
-  // Stage 0: first LED event of the channel since the fire
+  // Stage 0: LED events only
   reg valid_0_reg;
   reg [CH_W-1:0] channel_0_reg;
   reg clean_0_reg;
   reg [TOTAL_W-1:0] total_0_reg;
-  wire first_led = adm_valid && adm_led && (fire || !taken_reg[adm_channel]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_0_reg <= 1'b0;
-      taken_reg   <= {NUM_CH{1'b0}};
     end else begin
-      valid_0_reg <= first_led;
-      if (fire) begin
-        taken_reg <= {NUM_CH{1'b0}};
-      end
-      if (adm_valid && adm_led) begin
-        taken_reg[adm_channel] <= 1'b1;
-      end
+      valid_0_reg <= adm_valid && adm_led;
     end
   end
 
@@ -104,17 +96,14 @@ module kp_led_track #(
     total_0_reg   <= adm_total;
   end
 
-  // Stage 1: channel read and band compares
-  reg               valid_1_reg;
-  reg [   CH_W-1:0] channel_1_reg;
-  reg               clean_1_reg;
+  // Stage 1: channel read
+  reg valid_1_reg;
+  reg [CH_W-1:0] channel_1_reg;
+  reg clean_1_reg;
   reg [TOTAL_W-1:0] total_1_reg;
-  reg               above_low_1_reg;
-  reg               below_high_1_reg;
-  reg [  AVG_W-1:0] avg_1_reg;
-  reg [  SUM_W-1:0] sum_1_reg;
+  reg [SUM_W-1:0] sum_1_reg;
   reg [BLOCK_W-1:0] block_1_reg;
-  reg [  AVG_W-1:0] block_avg_1_reg;
+  reg [AVG_W-1:0] block_avg_1_reg;
   reg [COUNT_W-1:0] outlier_1_reg;
 
   always @(posedge clk) begin
@@ -126,31 +115,37 @@ module kp_led_track #(
   end
 
   always @(posedge clk) begin
-    channel_1_reg    <= channel_0_reg;
-    clean_1_reg      <= clean_0_reg;
-    total_1_reg      <= total_0_reg;
-    above_low_1_reg  <= $signed(total_0_reg) >= $signed(led_low);
-    below_high_1_reg <= $signed(total_0_reg) <= $signed(led_high);
-    avg_1_reg        <= led_avg;
-    sum_1_reg        <= sum_reg[channel_0_reg];
-    block_1_reg      <= block_reg[channel_0_reg];
-    block_avg_1_reg  <= block_avg_reg[channel_0_reg];
-    outlier_1_reg    <= outlier_reg[channel_0_reg];
+    channel_1_reg   <= channel_0_reg;
+    clean_1_reg     <= clean_0_reg;
+    total_1_reg     <= total_0_reg;
+    sum_1_reg       <= sum_reg[channel_0_reg];
+    block_1_reg     <= block_reg[channel_0_reg];
+    block_avg_1_reg <= block_avg_reg[channel_0_reg];
+    outlier_1_reg   <= outlier_reg[channel_0_reg];
   end
 
-  // Stage 2: verdict, sum and block count. A block takes LED_AVG at its first
-  // good event.
-  reg                valid_2_reg;
-  reg  [   CH_W-1:0] channel_2_reg;
-  reg                good_2_reg;
-  reg                outlier_2_reg;
-  reg  [  SUM_W-1:0] sum_2_reg;
-  reg  [BLOCK_W-1:0] block_2_reg;
-  reg  [  AVG_W-1:0] avg_2_reg;
-  reg                last_2_reg;
-  reg  [COUNT_W-1:0] outlier_count_2_reg;
-  wire               in_band = above_low_1_reg && below_high_1_reg;
-  wire [  AVG_W-1:0] avg_1 = (block_1_reg == {BLOCK_W{1'b0}}) ? avg_1_reg : block_avg_1_reg;
+  // Stage 2: verdict, sum and block count, with the band and LED_AVG as they
+  // will stand at the write-back edge. A block takes LED_AVG at its first good
+  // event.
+  reg valid_2_reg;
+  reg [CH_W-1:0] channel_2_reg;
+  reg good_2_reg;
+  reg outlier_2_reg;
+  reg [SUM_W-1:0] sum_2_reg;
+  reg [BLOCK_W-1:0] block_2_reg;
+  reg [AVG_W-1:0] avg_2_reg;
+  reg last_2_reg;
+  reg [COUNT_W-1:0] outlier_count_2_reg;
+  wire in_band = ($signed(
+      total_1_reg
+  ) >= $signed(
+      led_low
+  )) && ($signed(
+      total_1_reg
+  ) <= $signed(
+      led_high
+  ));
+  wire [AVG_W-1:0] avg_1 = (block_1_reg == {BLOCK_W{1'b0}}) ? led_avg : block_avg_1_reg;
   wire [BLOCK_W-1:0] block_last = ~({BLOCK_W{1'b1}} << avg_1);
 
   always @(posedge clk) begin
@@ -172,38 +167,23 @@ module kp_led_track #(
     outlier_count_2_reg <= (outlier_1_reg == COUNT_MAX) ? COUNT_MAX : outlier_1_reg + 16'd1;
   end
 
-  // Stage 3: block mean
-  reg                valid_3_reg;
-  reg  [   CH_W-1:0] channel_3_reg;
-  reg                good_3_reg;
-  reg                outlier_3_reg;
-  reg  [  SUM_W-1:0] sum_3_reg;
-  reg  [BLOCK_W-1:0] block_3_reg;
-  reg  [  AVG_W-1:0] avg_3_reg;
-  reg                last_3_reg;
-  reg  [COUNT_W-1:0] outlier_count_3_reg;
-  reg  [TOTAL_W-1:0] mean_3_reg;
-  wire [  SUM_W-1:0] sum_shifted = sum_2_reg >> avg_2_reg;
-  wire               unused_shifted = &{1'b0, sum_shifted[SUM_W-1:TOTAL_W]};
+  // The first LED event of a channel after a fire counts, and a fire at the
+  // write-back edge itself opens the new fire.
+  wire [SUM_W-1:0] sum_shifted = sum_2_reg >> avg_2_reg;
+  wire unused_shifted = &{1'b0, sum_shifted[SUM_W-1:TOTAL_W]};
+  wire first = valid_2_reg && (fire || !taken_reg[channel_2_reg]);
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_3_reg <= 1'b0;
+      taken_reg <= {NUM_CH{1'b0}};
     end else begin
-      valid_3_reg <= valid_2_reg;
+      if (fire) begin
+        taken_reg <= {NUM_CH{1'b0}};
+      end
+      if (valid_2_reg) begin
+        taken_reg[channel_2_reg] <= 1'b1;
+      end
     end
-  end
-
-  always @(posedge clk) begin
-    channel_3_reg       <= channel_2_reg;
-    good_3_reg          <= good_2_reg;
-    outlier_3_reg       <= outlier_2_reg;
-    sum_3_reg           <= sum_2_reg;
-    block_3_reg         <= block_2_reg;
-    avg_3_reg           <= avg_2_reg;
-    last_3_reg          <= last_2_reg;
-    outlier_count_3_reg <= outlier_count_2_reg;
-    mean_3_reg          <= sum_shifted[TOTAL_W-1:0];
   end
 
   // Write-back. A host clear of MISS acts first and the events of the same
@@ -216,8 +196,8 @@ module kp_led_track #(
 
   always @(*) begin
     for (index = 0; index < NUM_CH; index = index + 1) begin
-      hit[index] = valid_3_reg && (channel_3_reg == index[CH_W-1:0]);
-      extend[index] = fire_miss[index] || (hit[index] && !good_3_reg);
+      hit[index] = first && (channel_2_reg == index[CH_W-1:0]);
+      extend[index] = fire_miss[index] || (hit[index] && !good_2_reg);
       if (miss_clear[index]) begin
         run_extended[index] = {{(COUNT_W - 1) {1'b0}}, 1'b1};
       end else if (run_reg[index] == COUNT_MAX) begin
@@ -227,7 +207,7 @@ module kp_led_track #(
       end
       miss_set[index] = extend[index] && (miss_limit != {COUNT_W{1'b0}}) &&
           (run_extended[index] >= miss_limit);
-      block_done[index] = hit[index] && good_3_reg && !miss_alarm_reg[index] && last_3_reg &&
+      block_done[index] = hit[index] && good_2_reg && !miss_alarm_reg[index] && last_2_reg &&
           !miss_set[index];
     end
   end
@@ -257,7 +237,7 @@ module kp_led_track #(
         end
 
         // Run and alarm
-        if (hit[index] && good_3_reg) begin
+        if (hit[index] && good_2_reg) begin
           run_reg[index] <= {COUNT_W{1'b0}};
         end else if (extend[index]) begin
           run_reg[index] <= run_extended[index];
@@ -267,23 +247,23 @@ module kp_led_track #(
         miss_alarm_reg[index] <= (miss_alarm_reg[index] && !miss_clear[index]) || miss_set[index];
 
         // Outliers
-        if (hit[index] && outlier_3_reg) begin
-          outlier_reg[index] <= outlier_count_3_reg;
+        if (hit[index] && outlier_2_reg) begin
+          outlier_reg[index] <= outlier_count_2_reg;
         end
 
         // Sum and block, discarded when MISS sets
         if (miss_set[index]) begin
           sum_reg[index]   <= {SUM_W{1'b0}};
           block_reg[index] <= {BLOCK_W{1'b0}};
-        end else if (hit[index] && good_3_reg && !miss_alarm_reg[index]) begin
-          block_avg_reg[index] <= avg_3_reg;
-          if (last_3_reg) begin
+        end else if (hit[index] && good_2_reg && !miss_alarm_reg[index]) begin
+          block_avg_reg[index] <= avg_2_reg;
+          if (last_2_reg) begin
             sum_reg[index]   <= {SUM_W{1'b0}};
             block_reg[index] <= {BLOCK_W{1'b0}};
-            mean_reg[index]  <= mean_3_reg;
+            mean_reg[index]  <= sum_shifted[TOTAL_W-1:0];
           end else begin
-            sum_reg[index]   <= sum_3_reg;
-            block_reg[index] <= block_3_reg;
+            sum_reg[index]   <= sum_2_reg;
+            block_reg[index] <= block_2_reg;
           end
         end
 

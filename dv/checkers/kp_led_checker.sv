@@ -3,24 +3,26 @@ module kp_led_checker #(
     parameter NUM_CH = 16,
     parameter GAIN_W = 16
 ) (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     fire,
-    input logic                     led_fire,
-    input logic [       NUM_CH-1:0] led_window,
-    input logic [       NUM_CH-1:0] led_dead,
-    input logic                     start,
-    input logic [       NUM_CH-1:0] serve,
-    input logic                     engine_busy,
-    input logic                     engine_done,
-    input logic                     cancel,
-    input logic                     track,
-    input logic [       NUM_CH-1:0] pending,
-    input logic                     gain_write,
-    input logic [NUM_CH*GAIN_W-1:0] gain,
-    input logic [       NUM_CH-1:0] miss_alarm,
-    input logic [       NUM_CH-1:0] range_alarm,
-    input logic                     irq_led
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      fire,
+    input logic                      led_fire,
+    input logic [        NUM_CH-1:0] led_window,
+    input logic [        NUM_CH-1:0] led_dead,
+    input logic                      start,
+    input logic [        NUM_CH-1:0] serve,
+    input logic                      engine_busy,
+    input logic                      engine_done,
+    input logic                      cancel,
+    input logic                      track,
+    input logic [        NUM_CH-1:0] pending,
+    input logic                      gain_write,
+    input logic [ NUM_CH*GAIN_W-1:0] gain,
+    input logic [        NUM_CH-1:0] miss_alarm,
+    input logic [        NUM_CH-1:0] range_alarm,
+    input logic                      irq_led,
+    input logic                      tap_first,
+    input logic [$clog2(NUM_CH)-1:0] tap_channel
 );
 
   localparam MIN_GAP = 8192;
@@ -100,6 +102,19 @@ module kp_led_checker #(
   a_no_pending_untracked :
   assert property (!track |-> pending == '0);
 
+  // A counted LED event must see the write of the one before it, which only
+  // a fire between two close LED events of one channel could break
+  a_tap_read_after_write :
+  assert property (history == 4'd15 && tap_first |-> !($past(
+      tap_first
+  ) && $past(
+      tap_channel
+  ) == tap_channel) && !($past(
+      tap_first, 2
+  ) && $past(
+      tap_channel, 2
+  ) == tap_channel));
+
   // Interrupt level
   a_irq_level :
   assert property (irq_led == (|miss_alarm || |range_alarm));
@@ -127,7 +142,9 @@ bind kp_led kp_led_checker #(
     .gain       (gain),
     .miss_alarm (miss_alarm),
     .range_alarm(range_reg),
-    .irq_led    (irq_led)
+    .irq_led    (irq_led),
+    .tap_first  (u_track.first),
+    .tap_channel(u_track.channel_2_reg)
 );
 
 bind kp_led kp_reg_port_checker #(
