@@ -270,3 +270,21 @@ LED_ENGINE_TESTS := corners random smooth clamp timing
 $(foreach test,$(LED_ENGINE_TESTS),$(call add_test,led_engine_$(test),kp_led_engine,dv/unit/led/led_engine_tb.cpp,,1))
 $(foreach test,$(LED_ENGINE_TESTS),$(eval led_engine_$(test).rtl := $(LED_ENGINE_RTL)))
 $(foreach test,$(LED_ENGINE_TESTS),$(eval led_engine_$(test).args := +test=$(test)))
+
+# LED pulser and gain tracking
+LED_RTL := rtl/kp_mul32x16.v rtl/kp_led_engine.v rtl/kp_led_track.v rtl/kp_led.v
+LED_QUEUE_TESTS := queue track_clear
+$(foreach test,$(LED_QUEUE_TESTS),$(call add_test,led_$(test),kp_led,dv/unit/led/led_queue_tb.cpp,,1))
+$(foreach test,$(LED_QUEUE_TESTS),$(eval led_$(test).rtl := $(LED_RTL)))
+$(foreach test,$(LED_QUEUE_TESTS),$(eval led_$(test).args := +test=$(test)))
+LED_FIRE_TESTS := periodic command width window registers
+$(foreach test,$(LED_FIRE_TESTS),$(call add_test,led_$(test),kp_led,dv/unit/led/led_fire_tb.cpp,,1))
+$(foreach test,$(LED_FIRE_TESTS),$(eval led_$(test).rtl := $(LED_RTL)))
+$(foreach test,$(LED_FIRE_TESTS),$(eval led_$(test).args := +test=$(test)))
+LED_TRACK_TESTS := verdicts blocks block_1024 misses random tap_timing
+$(foreach test,$(LED_TRACK_TESTS),$(call add_test,led_$(test),kp_led,dv/unit/led/led_track_tb.cpp,,1))
+$(foreach test,$(LED_TRACK_TESTS),$(eval led_$(test).rtl := $(LED_RTL)))
+$(foreach test,$(LED_TRACK_TESTS),$(eval led_$(test).args := +test=$(test)))
+$(call add_test,led_reset,kp_led,dv/unit/led/led_reset_tb.cpp,,1)
+led_reset.rtl := $(LED_RTL)
+led_reset.args := +test=reset

@@ -25,7 +25,7 @@ constexpr uint32_t kAvgMax = 10;
 constexpr uint32_t kSaturated = 0xFFFF;
 constexpr uint32_t kGoodReasons = 0xFF;
 // Edges from an event at the tap to its effect on the channel's state. The
-// specification gives no lag here, so we read it as none: the event is
+// specification gives no lag here, so we read it as none, and the event is
 // judged at the edge that samples it.
 constexpr int64_t kTapLag = 0;
 
@@ -129,15 +129,13 @@ struct Channel {
   bool was_inside = false;
 };
 
-// What the model did, for the directed checks of the tests
+// An update the engine started
 struct Start {
   int64_t edge = 0;
   int channel = 0;
   Update result;
   bool cancelled = false;
 };
-
-enum class Verdict { kGood, kOutlier, kNotGood, kLater };
 
 class Model {
  public:
@@ -165,9 +163,6 @@ class Model {
     engine_busy_ = false;
     edge_ = -1;
     starts_.clear();
-    fire_edges_.clear();
-    verdicts_.clear();
-    decisions_.clear();
     tap_.clear();
   }
 
@@ -228,7 +223,7 @@ class Model {
     // Admission tap
     if (in.adm_valid && in.adm_led) tap_.push_back({u + kTapLag, in});
     while (!tap_.empty() && tap_.front().first <= u) {
-      admit(u, tap_.front().second);
+      admit(tap_.front().second);
       tap_.pop_front();
     }
 
@@ -244,7 +239,6 @@ class Model {
         channel.triggered = false;
         channel.was_inside = false;
       }
-      fire_edges_.push_back(u);
     }
 
     if (in.access && in.write && !answer.error) apply_write(u, in);
@@ -254,40 +248,13 @@ class Model {
   // ---------------------------------------------------------- views for tests
 
   const std::vector<Start>& starts() const { return starts_; }
-  const std::vector<int64_t>& fire_edges() const { return fire_edges_; }
-  // Verdict of every LED event at the tap, with its edge and channel
-  struct Judged {
-    int64_t edge;
-    int channel;
-    Verdict verdict;
-  };
-  const std::vector<Judged>& verdicts() const { return verdicts_; }
-  struct Decision {
-    int64_t edge;
-    int channel;
-    bool busy;
-  };
-  const std::vector<Decision>& decisions() const { return decisions_; }
-
   const Channel& channel(int c) const { return channels_[c]; }
-  uint32_t pending() const { return pending_; }
   bool engine_busy() const { return engine_busy_; }
   bool has_fire() const { return has_fire_; }
   int64_t last_fire() const { return last_fire_; }
-  const FireSettings& fire_settings() const { return fire_; }
-  const FireSettings& settings() const { return settings_; }
   bool track() const { return track_; }
-  bool scale() const { return scale_; }
-  uint32_t avg() const { return avg_; }
-  uint32_t smooth() const { return smooth_; }
-  uint32_t gain_min() const { return gain_min_; }
-  uint32_t gain_max() const { return gain_max_; }
   uint32_t alarm_miss() const { return alarm_miss_; }
   uint32_t alarm_range() const { return alarm_range_; }
-  uint32_t fires() const { return fires_; }
-  int64_t decide_edge() const {
-    return last_fire_ + fire_.delay + fire_.window + kDecideLag;
-  }
 
   // Register value as a read completing at the next edge returns it
   uint32_t read(uint32_t addr) const {
@@ -334,6 +301,8 @@ class Model {
   static bool in_page(uint32_t addr) { return addr >= KP_LED_CTRL && addr <= KP_LED_PAGE_END; }
 
  private:
+  int64_t decide_edge() const { return last_fire_ + fire_.delay + fire_.window + kDecideLag; }
+
   bool in_window(int64_t index) const {
     const int64_t first = last_fire_ + fire_.delay;
     return index >= first && index < first + fire_.window;
@@ -452,7 +421,6 @@ class Model {
     for (int c = 0; c < kChannels; ++c) {
       Channel& channel = channels_[c];
       if (!((fire_.mask >> c) & 1u) || channel.triggered) continue;
-      decisions_.push_back({u, c, channel.was_inside});
       if (channel.was_inside) {
         channel.busy = std::min(channel.busy + 1, kSaturated);
       } else {
@@ -462,23 +430,18 @@ class Model {
     }
   }
 
-  void admit(int64_t u, const Inputs& in) {
+  void admit(const Inputs& in) {
     const int c = in.adm_channel;
     Channel& channel = channels_[c];
-    if (channel.seen) {
-      verdicts_.push_back({u, c, Verdict::kLater});
-      return;
-    }
+    if (channel.seen) return;
     channel.seen = true;
     const bool clean = (in.adm_reasons & kGoodReasons) == 0 && !in.adm_recovered;
     const bool in_band = in.adm_total >= low_ && in.adm_total <= high_;
     if (!clean || !in_band) {
       if (clean) channel.outlier = std::min(channel.outlier + 1, kSaturated);
-      verdicts_.push_back({u, c, clean ? Verdict::kOutlier : Verdict::kNotGood});
       extend_run(c);
       return;
     }
-    verdicts_.push_back({u, c, Verdict::kGood});
     channel.run = 0;
     if ((alarm_miss_ >> c) & 1u) return;
     if (channel.block == 0) channel.block_avg = avg_;
@@ -515,9 +478,6 @@ class Model {
   std::deque<std::pair<int64_t, Inputs>> tap_;
 
   std::vector<Start> starts_;
-  std::vector<int64_t> fire_edges_;
-  std::vector<Judged> verdicts_;
-  std::vector<Decision> decisions_;
 };
 
 }  // namespace led
