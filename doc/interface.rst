@@ -2029,6 +2029,13 @@ clear and that is not RECOVERED but lies outside the band adds one to the
 channel's ``LED_OUTLIER``. Later LED events of the same fire are counted by
 the rate unit only.
 
+The unit judges each event a fixed three edges after the reorder buffer hands
+it over at its admission. For an event handed over at edge ``a`` the
+channel's ``LED_OUTLIER``, ``LED_RUN``, ``LED_BLOCK``, ``LED_MEAN``, MISS
+alarm and pending bit change at edge ``a + 3``, judged with ``LED_LOW``,
+``LED_HIGH``, ``LED_AVG``, ``LED_MISS_LIMIT`` and ``TRACK`` as they stand after
+edge ``a + 2``.
+
 A good event adds its TOTAL to the channel's sum and one to its block count,
 unless the channel's MISS alarm is set. A block starts with its first good
 event, which latches ``LED_AVG`` for the block (review LED3). When the count
@@ -2055,7 +2062,10 @@ next update (review LED3). Then:
 * ``RANGE`` of the channel is set when ``G_t < GAIN_MIN`` or
   ``G_t > GAIN_MAX``.
 
-``GAIN[c]`` takes the new gain and ``RANGE`` is set at edge ``s + 96``. The
+``GAIN[c]`` takes the new gain and ``RANGE`` is set at edge ``s + 96``. An
+update that has started completes even when ``LED_REF`` is written to 0 or the
+channel's MISS alarm sets during it, and one that starts with ``LED_REF`` at 0
+(written after the block ended) has a target of 0. The
 engine is idle again from edge ``s + 97``, where the next pending channel may
 start, so 16 updates take 1,552 edges and all updates of a fire end before the
 next fire. The last admission of a fire's events comes well before
@@ -2064,7 +2074,8 @@ next fire. The last admission of a fire's events comes well before
 While ``TRACK`` is set a host write to ``GAIN`` is refused with PSLVERR. A
 ``LED_CTRL`` write that clears ``TRACK`` at edge ``w`` clears every pending bit
 and cancels the update in flight, so no ``GAIN`` or ``RANGE`` is written at
-``w`` or later by an update that started before ``w``. From ``w + 1`` on
+``w`` or later by an update that started at or before ``w``, and no update
+starts at ``w``. From ``w + 1`` on
 ``GAIN`` is the host's alone (review LED3).
 
 Misses and alarms
@@ -2079,11 +2090,14 @@ the window is counted: in ``LED_BUSY`` when the channel was inside an event
 Each channel keeps a run of fires without a good LED event in ``LED_RUN``. The
 fire's LED event ends the run (sets it to 0) when it is good and extends it by
 one when it is not. A MISS fire extends the run, a BUSY fire leaves it as it
-is. When the run reaches ``LED_MISS_LIMIT`` (not 0) the channel's ``MISS``
-alarm is set, its sum and block count are discarded and its pending bit is
-cleared. While ``MISS`` is set its good events are not summed, so it completes
-no block and is never updated (review LED2). Writing 1 to a ``MISS`` bit clears
-the alarm and the run, and tracking restarts with a new block.
+is. When a step that extends the run leaves it at ``LED_MISS_LIMIT`` or
+above (a limit of 0 excepted) the channel's ``MISS`` alarm is set, so a limit
+lowered below a run under way takes effect at the run's next step. The sum
+and block count are then discarded and the pending bit is cleared. While
+``MISS`` is set its good events are not summed, so it completes no block and
+is not updated again (review LED2). Writing 1 to a bit of
+``LED_ALARM_MISS`` clears that channel's alarm and its run, whether the alarm
+was set or not, and tracking restarts with a new block.
 
 ``MISS`` and ``RANGE`` bits are sticky until written with 1.
 ``IRQ_STATUS.LED`` (bit 12) is set in every cycle in which any of them is set.

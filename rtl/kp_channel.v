@@ -447,7 +447,9 @@ module kp_channel #(
   // Gain scaling. An LED event keeps its raw values.
   wire [`KP_GAIN_W-1:0] trigger_gain = led_window ? `KP_GAIN_ONE : gain;
 
-  kp_gain u_gain (
+  kp_gain #(
+      .ENABLE_FIT(ENABLE_FIT)
+  ) u_gain (
       .clk         (clk),
       .rst_n       (rst_n),
       .scale       (scale),

@@ -11,7 +11,8 @@
 `include "kp_defs.vh"
 
 module kp_gain #(
-    parameter LAG = `KP_SCALE_LAG
+    parameter ENABLE_FIT = 1,
+    parameter LAG        = `KP_SCALE_LAG
 ) (
     input wire clk,
     input wire rst_n,
@@ -45,8 +46,10 @@ module kp_gain #(
   localparam SHIFTED_W = PRODUCT_W - `KP_GAIN_FRAC;
   localparam PEAK_W = `KP_PEAK_SAT_W;
 
-  // TOTAL, SHORT, TAIL1 to TAIL3, PEAK, FIT_A and FIT_B
-  localparam [NUM_FEAT-1:0] SCALED = 12'b0011_0011_1111;
+  // TOTAL, SHORT, TAIL1 to TAIL3, PEAK, and FIT_A and FIT_B with the fit. Without
+  // the fit its features are constant 0 and final from reset, so they pass.
+  localparam [NUM_FEAT-1:0] SCALED_FIT = 12'b0011_0000_0000;
+  localparam [NUM_FEAT-1:0] SCALED = 12'b0000_0011_1111 | (ENABLE_FIT != 0 ? SCALED_FIT : 12'd0);
   localparam [FEAT_IDX_W-1:0] PEAK_INDEX = {1'b0, `KP_FEAT_PEAK};
 
   localparam [FEAT_W-1:0] FEAT_MAX = {1'b0, {(FEAT_W - 1) {1'b1}}};

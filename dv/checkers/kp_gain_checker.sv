@@ -1,7 +1,8 @@
 // Bound checker for kp_gain
 `include "kp_defs.vh"
 module kp_gain_checker #(
-    parameter LAG = `KP_SCALE_LAG
+    parameter ENABLE_FIT = 1,
+    parameter LAG        = `KP_SCALE_LAG
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -22,7 +23,7 @@ module kp_gain_checker #(
   localparam NUM_FEAT = `KP_NUM_FEAT;
   localparam FEAT_W = `KP_FEAT_W;
   localparam SLOT_FEAT_W = `KP_SLOT_FEAT_W;
-  localparam logic [15:0] SCALED = 16'b0000_0011_0011_1111;
+  localparam logic [15:0] SCALED = 16'b0000_0000_0011_1111 | (ENABLE_FIT != 0 ? 16'b0000_0011_0000_0000 : 16'd0);
 
   // Slots held from their trigger to their release, and closed since
   logic [1:0] held;
@@ -125,7 +126,8 @@ module kp_gain_checker #(
 endmodule
 
 bind kp_gain kp_gain_checker #(
-    .LAG(LAG)
+    .ENABLE_FIT(ENABLE_FIT),
+    .LAG       (LAG)
 ) u_kp_gain_checker (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -100,6 +100,11 @@ TOP_MINIMAL += fit_minimal:114
 TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118 recover_fit:119
 top_use_case_psd_fit_short.args := +out=$(BUILD_DIR)/top_use_case_psd_fit_short
 
+# LED pulser and gain tracking: a first run of fires, LED events, one block and one round of updates
+TOP_TB += dv/tb/kp_top_tests_led_smoke.cpp
+TOP_FULL += led_smoke:131
+TOP_MINIMAL += led_smoke:131
+
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
 $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$(TOP_TB),,$(call top_seed,$(test))))

@@ -24,10 +24,9 @@ constexpr int64_t kDecideLag = 11;
 constexpr uint32_t kAvgMax = 10;
 constexpr uint32_t kSaturated = 0xFFFF;
 constexpr uint32_t kGoodReasons = 0xFF;
-// Edges from an event at the tap to its effect on the channel's state. The
-// specification gives no lag here, so we read it as none, and the event is
-// judged at the edge that samples it.
-constexpr int64_t kTapLag = 0;
+// Edges from an event at the tap to its effect on the channel's state, as the
+// specification's section Tracking gives it
+constexpr int64_t kTapLag = 3;
 
 // ------------------------------------------------------------ update arithmetic
 
