@@ -1,6 +1,7 @@
 // Reference LED pulser, LED windows, channel gains and gain tracking
 #pragma once
 
+#include <algorithm>
 #include <climits>
 #include <cstddef>
 #include <cstdint>
@@ -176,6 +177,10 @@ class LedModel {
     uint16_t alarm_range() const;
     bool alarm() const { return alarm_miss() != 0 || alarm_range() != 0; }
     int64_t last_fire() const { return last_fire_; }
+    // Edge of the next periodic fire while ENABLE is set, else INT64_MAX
+    int64_t next_fire() const {
+        return settings_.enable ? std::max(last_fire_, period_from_) + int64_t(settings_.period) : INT64_MAX;
+    }
     // Whether anything of the unit was touched since reset; the end checks read the page only then
     bool touched() const { return touched_; }
     // Tracking register writes close to an LED event's admission, whose order the model cannot know

@@ -766,12 +766,15 @@ int32_t Harness::led_nominal_total(int channel, int gate_end) const {
     return int32_t(std::lround(64.0 * sum));
 }
 
-// Quiet first: every window decided and no update pending or in flight
+// Quiet first: the last fire's events admitted and its updates written, and the next fire more
+// than the reads take away
 void Harness::check_led(const char* when) {
     const LedModel& led = model.led();
+    const int64_t settled = kLedServiceLag + (kLedUpdateLag + 1) * kNumChannels + 16;
     for (int i = 0; i < 40000; i++) {
-        const bool open = !led.fires().empty() && !led.fires().back().decided;
-        if (!open && led.pending() == 0 && !led.update_in_flight()) break;
+        const int64_t n = model.index();
+        const bool quiet = (led.fires().empty() || n >= led.last_fire() + settled) && led.next_fire() > n + 1000;
+        if (quiet && led.pending() == 0 && !led.update_in_flight()) break;
         cycle();
     }
     bench.check(!led.update_in_flight() && led.pending() == 0, "%s: LED updates still pending", when);
