@@ -273,14 +273,20 @@ void LedModel::start_update(int64_t n) {
     engine_busy_ = true;
 }
 
-// TRACK cleared at edge w: no update writes at w or later. An update whose write fell on w
-// itself was taken at the start of the edge, so it is taken back here.
+// TRACK cleared at edge w: no update starts at w or writes at w or later. The model took the
+// edge before the write, so an update that started or wrote at w is taken back here.
 void LedModel::cancel_update(int64_t w) {
     for (LedChannel& ch : channel_)
         ch.pending = false;
     if (updates_.empty()) return;
     LedUpdate& u = updates_.back();
     if (u.cancelled || u.write_edge() < w) return;
+    if (u.start == w) {
+        updates_.pop_back();
+        engine_busy_ = false;
+        engine_idle_from_ = w + 1;
+        return;
+    }
     if (u.write_edge() == w && !engine_busy_) {
         LedChannel& ch = channel_[u.channel];
         if (!ch.gains.empty() && ch.gains.back().edge == w && ch.gains.back().update) ch.gains.pop_back();

@@ -299,6 +299,21 @@ void runs() {
     // Writing 1 clears the alarm and the run; two good events then complete a block of 2
     u.write(kAlarmMiss, 1);
     expect(!u.led.channel(0).miss_alarm && u.led.channel(0).run == 0, name, "W1C clears MISS and the run");
+
+    // A clear of a clear bit still clears the run. A limit lowered to 1 under a run of 2 waits for the
+    // run's next step.
+    fire(0);
+    u.write(kAlarmMiss, 1);
+    expect(u.led.channel(0).run == 0 && !u.led.channel(0).miss_alarm, name, "W1C of a clear MISS bit clears the run");
+    fire(0);
+    fire(0);
+    u.write(kLimit, 1);
+    expect(u.led.channel(0).run == 2 && !u.led.channel(0).miss_alarm, name, "a lowered limit waits for a step");
+    fire(0);
+    expect(u.led.channel(0).run == 3 && u.led.channel(0).miss_alarm, name, "run 3 over limit 1 sets MISS");
+    u.write(kLimit, 3);
+    u.write(kAlarmMiss, 1);
+    expect(!u.led.channel(0).miss_alarm && u.led.channel(0).run == 0, name, "W1C clears MISS again");
     fire(1000);
     fire(1002);
     expect(read(u.led, mean_address(0)) == 1001 && u.led.channel(0).pending, name,
@@ -362,20 +377,66 @@ void engine() {
     expect(u.led.channel(0).gain() == 15019 && u.led.updates().back().cancelled, name, "no GAIN from a cancelled update");
     expect(u.write(gain_address(0), 0x5000) && u.led.gain_after(0, s + 199) == 0x5000, name, "GAIN the host's");
 
-    // RANGE: M 1, R 4 gives G_t 65535 above GAIN_MAX
+    // An update runs on when its LED_REF is written to 0 during it, and one that starts with LED_REF 0
+    // has G_t 0: 0x4000 + floor((0 - 0x4000 + 1) / 2) = 0x2000, GAIN_MIN itself
     u.write(kCtrl, kTrack);
-    u.write(kAvg, 0);
+    const int64_t z = f + 2 * 8192;
+    u.to(z + 1);
+    u.write(kFire, 1);
+    u.to(z + 20);
+    u.admit(0, z, 800);
+    u.admit(1, z, 800);
+    u.write(ref_address(1), 0);
+    u.to(z + 4096 + 11);
+    u.write(ref_address(0), 0);
+    u.to(z + 4096 + 2 * 97 + 1);
+    expect(u.led.updates().size() == 5 && !u.led.updates()[3].cancelled && u.led.updates()[3].reference == 1000, name,
+           "LED_REF written to 0 at s + 10 leaves the update in flight");
+    expect(u.led.updates()[4].reference == 0 && u.led.updates()[4].target == 0 && u.led.channel(1).gain() == 0x2000,
+           name, "LED_REF 0 at the start gives G_t 0, held to GAIN_MIN");
+    expect(u.led.channel(1).range_alarm && !u.led.channel(0).range_alarm, name, "G_t 0 below GAIN_MIN sets RANGE");
     u.write(ref_address(0), 4);
+
+    // RANGE: M 1, R 4 gives G_t 65535 above GAIN_MAX
+    u.write(kAvg, 0);
     const int64_t g = f + 3 * 8192;
     u.to(g + 1);
     u.write(kFire, 1);
     u.to(g + 20);
     u.admit(0, g, 1);
     u.to(g + 4096 + 97);
-    expect(u.led.channel(0).range_alarm && read(u.led, kAlarmRange) == 1 && u.led.alarm(), name, "RANGE set at s + 96");
+    expect(u.led.channel(0).range_alarm && read(u.led, kAlarmRange) == 3, name, "RANGE set at s + 96");
     expect(u.led.channel(0).gain() == 0x7FFF, name, "held to GAIN_MAX");
     u.write(kAlarmRange, 1);
-    expect(!u.led.alarm(), name, "RANGE cleared by W1C");
+    expect(read(u.led, kAlarmRange) == 2 && u.led.alarm(), name, "W1C clears the bits written");
+    u.write(kAlarmRange, 2);
+    expect(!u.led.alarm(), name, "no alarm left");
+}
+
+// TRACK cleared at the start edge s keeps the update from starting, and cleared at s + 96 keeps its
+// GAIN and RANGE from being written. M 1 and R 4 would give G_t 65535 and RANGE.
+void track_edges() {
+    const char* name = "track_edges";
+    for (int late : {0, 96}) {
+        Unit u;
+        u.to(10);
+        u.write(kMask, 1);
+        u.write(kCtrl, kTrack);
+        u.write(ref_address(0), 4);
+        u.to(101);
+        u.write(kFire, 1);
+        u.to(120);
+        u.admit(0, 100, 1);
+        const int64_t s = 100 + kLedServiceLag;
+        u.to(s + late + 1);
+        u.write(kCtrl, 0);
+        u.to(s + 200);
+        const bool started = late != 0;
+        expect(u.led.updates().size() == size_t(started) && (!started || u.led.updates()[0].cancelled), name,
+               late ? "an update cleared at its write edge is cancelled" : "no update starts at the clearing edge");
+        expect(u.led.channel(0).gain() == kGainOne && !u.led.alarm() && read(u.led, kStatus) == 0, name,
+               "no GAIN, no RANGE, nothing pending");
+    }
 }
 
 // The whole model: a 200 LSB pulse at 300 triggers at t = 303 on channels 0 and 1 (total gate
@@ -472,6 +533,7 @@ int main() {
     blocks();
     runs();
     engine();
+    track_edges();
     led_events();
     return hand_verdict("led_model");
 }
