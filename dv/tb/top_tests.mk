@@ -100,6 +100,14 @@ TOP_MINIMAL += fit_minimal:114
 TOP_FULL += reconfigure_fit:117 use_case_psd_fit_short:118 recover_fit:119
 top_use_case_psd_fit_short.args := +out=$(BUILD_DIR)/top_use_case_psd_fit_short
 
+# LED pulser: fires, windows, LED events, latency beside LED bursts, scaling, tracking, misses, reset
+# and live time
+TOP_TB += dv/tb/kp_top_tests_led.cpp dv/tb/kp_top_tests_led_track.cpp
+TOP_LED := led_fire_period:121 led_window_edges:122 led_event_reasons:123 led_burst_latency:124 \
+    led_scale_features:125 led_track_control:126 led_miss_busy:127 led_reset:128 led_dead_window:129
+TOP_FULL += $(TOP_LED)
+TOP_MINIMAL += $(TOP_LED)
+
 # LED pulser and gain tracking: a first run of fires, LED events, one block and one round of updates
 TOP_TB += dv/tb/kp_top_tests_led_smoke.cpp
 TOP_FULL += led_smoke:131
