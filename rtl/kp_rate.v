@@ -53,7 +53,8 @@ module kp_rate #(
   localparam NUM_CLASS_COUNTS = 5;
   localparam COUNT_VETOED = 4;
   localparam RECOVERED_FIRST = NUM_CH * NUM_CLASS_COUNTS + `KP_REASON_W + 1;
-  localparam NUM_STEP_COUNTS = RECOVERED_FIRST + NUM_CH;
+  localparam LED_FIRST = RECOVERED_FIRST + NUM_CH;
+  localparam NUM_STEP_COUNTS = LED_FIRST + NUM_CH;
   localparam NUM_CLASS_BITS = NUM_CH * NUM_CLASS_COUNTS * COUNT_W;
 
   // Global register words of the rate page
@@ -68,6 +69,7 @@ module kp_rate #(
   localparam [5:0] WORD_ALARM_STATUS = 6'h0A;
   localparam [5:0] WORD_REASON = 6'h10;
   localparam [5:0] WORD_RECOVERED = 6'h20;
+  localparam [5:0] WORD_LED = 6'h30;
 
   // Channel page words
   localparam [2:0] WORD_LIVE_LO = 3'd0;
@@ -83,6 +85,7 @@ module kp_rate #(
   reg                                   neutron_reg;
   reg                                   rob_drop_reg;
   reg     [                 NUM_CH-1:0] recovered_inc_reg;
+  reg     [                 NUM_CH-1:0] led_inc_reg;
 
   wire                                  handover = rec_valid && rec_ready;
   wire    [           `KP_CH_IDX_W-1:0] rec_channel = rec_data[`KP_REC_CH_LSB+:`KP_CH_IDX_W];
@@ -90,9 +93,11 @@ module kp_rate #(
   wire                                  rec_veto = rec_data[`KP_REC_VETO];
   wire    [               REASON_W-1:0] rec_reasons = rec_data[`KP_REC_REASON_LSB+:REASON_W];
   wire                                  rec_recovered = rec_data[`KP_REC_RECOVERED];
+  wire                                  rec_led = rec_data[`KP_REC_LED];
   reg     [       NUM_CLASS_COUNTS-1:0] rec_count_sel;
   reg     [NUM_CH*NUM_CLASS_COUNTS-1:0] class_inc;
   reg     [                 NUM_CH-1:0] recovered_inc;
+  reg     [                 NUM_CH-1:0] led_inc;
   integer                               ch;
 
   always @(*) begin
@@ -104,10 +109,12 @@ module kp_rate #(
     end
     class_inc = {(NUM_CH * NUM_CLASS_COUNTS) {1'b0}};
     recovered_inc = {NUM_CH{1'b0}};
+    led_inc = {NUM_CH{1'b0}};
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
       if (handover && (rec_channel == ch[`KP_CH_IDX_W-1:0])) begin
         class_inc[ch*NUM_CLASS_COUNTS+:NUM_CLASS_COUNTS] = rec_count_sel;
         recovered_inc[ch] = rec_recovered;
+        led_inc[ch] = rec_led;
       end
     end
   end
@@ -122,6 +129,7 @@ module kp_rate #(
       neutron_reg       <= 1'b0;
       rob_drop_reg      <= 1'b0;
       recovered_inc_reg <= {NUM_CH{1'b0}};
+      led_inc_reg       <= {NUM_CH{1'b0}};
     end else begin
       valid_reg         <= 1'b1;
       latch_reg         <= pps_pulse;
@@ -131,6 +139,7 @@ module kp_rate #(
       neutron_reg       <= handover && !rec_veto && (rec_class == `KP_CLASS_NEUTRON);
       rob_drop_reg      <= |rob_drop;
       recovered_inc_reg <= recovered_inc;
+      led_inc_reg       <= led_inc;
     end
   end
 
@@ -146,6 +155,7 @@ module kp_rate #(
   wire [                        COUNT_W-1:0] rob_drops_latched;
   wire [                        COUNT_W-1:0] ring_drops_latched;
   wire [                 NUM_CH*COUNT_W-1:0] recovered_latched;
+  wire [                 NUM_CH*COUNT_W-1:0] led_latched;
   wire [                NUM_STEP_COUNTS-1:0] step_inc;
   wire [        NUM_STEP_COUNTS*COUNT_W-1:0] step_latched;
 
@@ -190,7 +200,7 @@ module kp_rate #(
     end
 
     // Single-step counts: class and veto per channel, reasons, reorder-buffer
-    // drops, recovered events per channel
+    // drops, recovered and LED events per channel
     for (index = 0; index < NUM_STEP_COUNTS; index = index + 1) begin : g_count
       wire [COUNT_W-1:0] unused_running;
 
@@ -207,11 +217,12 @@ module kp_rate #(
     end
   endgenerate
 
-  assign step_inc = {recovered_inc_reg, rob_drop_reg, reason_inc_reg, class_inc_reg};
+  assign step_inc = {led_inc_reg, recovered_inc_reg, rob_drop_reg, reason_inc_reg, class_inc_reg};
   assign class_latched = step_latched[0+:NUM_CLASS_BITS];
   assign reason_latched = step_latched[NUM_CLASS_BITS+:REASON_W*COUNT_W];
   assign rob_drops_latched = step_latched[NUM_CLASS_BITS+REASON_W*COUNT_W+:COUNT_W];
   assign recovered_latched = step_latched[RECOVERED_FIRST*COUNT_W+:NUM_CH*COUNT_W];
+  assign led_latched = step_latched[LED_FIRST*COUNT_W+:NUM_CH*COUNT_W];
 
   wire [COUNT_W-1:0] unused_ring_running;
 
@@ -327,6 +338,7 @@ module kp_rate #(
   wire [NUM_CH*NUM_CLASS_COUNTS*32-1:0] class_words;
   wire [REASON_W*32-1:0] reason_words;
   wire [NUM_CH*32-1:0] recovered_words;
+  wire [NUM_CH*32-1:0] led_words;
   wire [31:0] rob_drops_word;
   wire [31:0] ring_drops_word;
   wire [47:0] elapsed_word;
@@ -354,8 +366,9 @@ module kp_rate #(
     for (index = 0; index < REASON_W; index = index + 1) begin : g_reason_word
       assign reason_words[index*32+:32] = widen_count(reason_latched[index*COUNT_W+:COUNT_W]);
     end
-    for (index = 0; index < NUM_CH; index = index + 1) begin : g_recovered_word
+    for (index = 0; index < NUM_CH; index = index + 1) begin : g_channel_count_word
       assign recovered_words[index*32+:32] = widen_count(recovered_latched[index*COUNT_W+:COUNT_W]);
+      assign led_words[index*32+:32] = widen_count(led_latched[index*COUNT_W+:COUNT_W]);
     end
     for (index = 0; index < NUM_CH; index = index + 1) begin : g_time_word
       assign live_words[index*48+:48] = widen_time(live_latched[index*TIME_W+:TIME_W]);
@@ -372,17 +385,20 @@ module kp_rate #(
   wire [NUM_CLASS_COUNTS*32-1:0] class_row =
       class_words[reg_channel*NUM_CLASS_COUNTS*32+:NUM_CLASS_COUNTS*32];
 
-  // Reasons and recovered counts padded to sixteen words, so that the page's
-  // word index selects. A zero-width pad is not legal, so a full set of
+  // Reasons and the per-channel counts padded to sixteen words, so that the
+  // page's word index selects. A zero-width pad is not legal, so a full set of
   // channels takes the counts as they are.
   wire [16*32-1:0] reason_table = {{((16 - REASON_W) * 32) {1'b0}}, reason_words};
   wire [16*32-1:0] recovered_table;
+  wire [16*32-1:0] led_table;
 
   generate
-    if (NUM_CH < 16) begin : g_recovered_pad
+    if (NUM_CH < 16) begin : g_channel_pad
       assign recovered_table = {{((16 - NUM_CH) * 32) {1'b0}}, recovered_words};
-    end else begin : g_recovered_full
+      assign led_table = {{((16 - NUM_CH) * 32) {1'b0}}, led_words};
+    end else begin : g_channel_full
       assign recovered_table = recovered_words;
+      assign led_table = led_words;
     end
   endgenerate
 
@@ -403,6 +419,8 @@ module kp_rate #(
       read_value = reason_table[rate_word[3:0]*32+:32];
     end else if (rate_word[5:4] == WORD_RECOVERED[5:4]) begin
       read_value = recovered_table[rate_word[3:0]*32+:32];
+    end else if (rate_word[5:4] == WORD_LED[5:4]) begin
+      read_value = led_table[rate_word[3:0]*32+:32];
     end else begin
       case (rate_word)
         WORD_LATCHES: read_value = latches_reg;

@@ -26,6 +26,7 @@ struct EdgeInputs {
   bool veto = false;
   uint32_t reasons = 0;
   bool recovered = false;
+  bool led = false;
   bool rob_drop = false;
   uint32_t ring_items = 0;  // drops decided at the edge before this one
 };
@@ -38,6 +39,7 @@ struct Counts {
   std::array<std::array<uint64_t, kClassCounts>, kChannels> classes{};
   std::array<uint64_t, kReasons> reasons{};
   std::array<uint64_t, kChannels> recovered{};
+  std::array<uint64_t, kChannels> led{};
   uint64_t rob_drops = 0;
   uint64_t ring_drops = 0;
 };
@@ -126,6 +128,7 @@ class Model {
       }
       // Vetoed or not, whatever the class
       if (in.recovered) add(running_.recovered[in.channel], 1);
+      if (in.led) add(running_.led[in.channel], 1);
       if (!in.veto && in.record_class == kNeutron) fire = count_neutron(e);
     }
     if (in.rob_drop) add(running_.rob_drops, 1);

@@ -33,6 +33,7 @@ constexpr int kClassLsb = 58;
 constexpr int kVetoBit = 62;
 constexpr int kReasonLsb = 208;
 constexpr int kRecoveredBit = 236;
+constexpr int kLedBit = 238;
 
 // Traffic around the unit while a test runs
 struct Traffic {
@@ -42,6 +43,7 @@ struct Traffic {
   unsigned veto_percent = 10;
   unsigned reason_percent = 20;
   unsigned recovered_percent = 25;
+  unsigned led_percent = 15;
   unsigned rob_percent = 3;
   unsigned ring_percent = 3;
   unsigned pps_percent = 0;
@@ -117,6 +119,7 @@ class RateBench {
     put_field(kVetoBit, 1, record.veto ? 1u : 0u);
     put_field(kReasonLsb, kReasons, record.reasons);
     put_field(kRecoveredBit, 1, record.recovered ? 1u : 0u);
+    put_field(kLedBit, 1, record.led ? 1u : 0u);
     for (int word = 0; word < kRecordWords; ++word) dut_.rec_data[word] = data[word];
     dut_.rec_valid = valid;
     dut_.rec_ready = ready;
@@ -131,6 +134,7 @@ class RateBench {
       record.reasons = static_cast<uint32_t>(bench_.random()) & ((1u << kReasons) - 1u);
     }
     record.recovered = bench_.chance(traffic_.recovered_percent);
+    record.led = bench_.chance(traffic_.led_percent);
     return record;
   }
 
@@ -204,6 +208,9 @@ class RateBench {
     }
     if (addr >= KP_RATE_RECOVERED(0) && addr < KP_RATE_RECOVERED(kChannels)) {
       return static_cast<uint32_t>(v.latched.recovered[(addr - KP_RATE_RECOVERED(0)) / 4]);
+    }
+    if (addr >= KP_RATE_LED(0) && addr < KP_RATE_LED(kChannels)) {
+      return static_cast<uint32_t>(v.latched.led[(addr - KP_RATE_LED(0)) / 4]);
     }
     switch (addr) {
       case KP_RATE_LATCHES:
@@ -577,8 +584,8 @@ class RateBench {
     bench_.check(model_.fires() > 100, "too few firings: %" PRIu64, model_.fires());
   }
 
-  // Records with RECOVERED set count on their channel whatever their class and
-  // veto, split at a latch edge like the class counts, and saturate
+  // Records with RECOVERED or LED set count on their channel whatever their
+  // class and veto, split at a latch edge like the class counts, and saturate
   void test_recovered() {
     traffic_ = Traffic();
     traffic_.read_percent = 0;
@@ -590,31 +597,45 @@ class RateBench {
       bool veto;
       uint32_t reasons;
       bool recovered;
+      bool led;
     };
     const Case cases[] = {
-        {1, rate::kGamma, false, 0, true},
-        {2, rate::kNeutron, true, 0, true},
-        {3, rate::kReject, false, KP_REASON_NONPOS | KP_REASON_NEG_TAIL, true},
-        {4, rate::kAmbiguous, true, 0, true},
-        {4, rate::kNeutron, false, 0, true},
-        {5, rate::kGamma, false, 0, false},
-        {6, rate::kReject, true, KP_REASON_PU_IN, false},
+        {1, rate::kGamma, false, 0, true, false},
+        {2, rate::kNeutron, true, 0, true, false},
+        {3, rate::kReject, false, KP_REASON_NONPOS | KP_REASON_NEG_TAIL, true, false},
+        {4, rate::kAmbiguous, true, 0, true, false},
+        {4, rate::kNeutron, false, 0, true, false},
+        {5, rate::kGamma, false, 0, false, false},
+        {6, rate::kReject, true, KP_REASON_PU_IN, false, false},
+        {8, rate::kReject, false, 0, false, true},
+        {8, rate::kReject, true, 0, false, true},
+        {9, rate::kReject, false, KP_REASON_PU_IN, true, true},
+        {9, rate::kGamma, false, 0, false, true},
+        {10, rate::kNeutron, true, 0, false, true},
     };
     for (const Case& c : cases) {
-      send(make_record(c.channel, c.record_class, c.veto, c.reasons, c.recovered));
+      send(make_record(c.channel, c.record_class, c.veto, c.reasons, c.recovered, c.led));
       idle(static_cast<int>(bench_.below(4)));
     }
     latch();
-    const uint32_t expected[kChannels] = {0, 1, 1, 1, 2};
+    const uint32_t expected_recovered[kChannels] = {0, 1, 1, 1, 2, 0, 0, 0, 0, 1};
+    const uint32_t expected_led[kChannels] = {0, 0, 0, 0, 0, 0, 0, 0, 2, 2, 1};
     for (int ch = 0; ch < kChannels; ++ch) {
-      const uint32_t seen = read(KP_RATE_RECOVERED(ch));
-      bench_.check(seen == expected[ch], "RECOVERED_%d %u, expected %u", ch, seen, expected[ch]);
+      const uint32_t recovered = read(KP_RATE_RECOVERED(ch));
+      bench_.check(recovered == expected_recovered[ch], "RECOVERED_%d %u, expected %u", ch,
+                   recovered, expected_recovered[ch]);
+      const uint32_t led = read(KP_RATE_LED(ch));
+      bench_.check(led == expected_led[ch], "LED_%d %u, expected %u", ch, led, expected_led[ch]);
     }
     bench_.check(read(KP_COUNTER_ADDR(4, KP_CNT_VETOED)) == 1 &&
                      read(KP_COUNTER_ADDR(4, KP_CNT_NEUTRON)) == 1,
                  "channel 4 class counts");
+    bench_.check(read(KP_COUNTER_ADDR(8, KP_CNT_VETOED)) == 1 &&
+                     read(KP_COUNTER_ADDR(8, KP_CNT_REJECT)) == 1,
+                 "channel 8 class counts");
     latch();
     bench_.check(read(KP_RATE_RECOVERED(4)) == 0, "RECOVERED_4 not restarted");
+    bench_.check(read(KP_RATE_LED(8)) == 0, "LED_8 not restarted");
 
     // Two records on consecutive edges at every offset from a latch edge
     for (int offset = -3; offset <= 2; ++offset) {
@@ -627,15 +648,17 @@ class RateBench {
         force_pps_ = e == latch_edge;
         force_handover_ = e == latch_edge + offset || e == latch_edge + offset + 1;
         forced_record_ = make_record(7, static_cast<int>(bench_.below(4)), bench_.chance(50), 0,
-                                     true);
+                                     true, true);
         cycle();
       }
       force_pps_ = force_handover_ = false;
       idle(3);
       const uint32_t first = (offset < 0 ? 1u : 0u) + (offset + 1 < 0 ? 1u : 0u);
-      bench_.check(read(KP_RATE_RECOVERED(7)) == first, "offset %d: first interval", offset);
+      bench_.check(read(KP_RATE_RECOVERED(7)) == first && read(KP_RATE_LED(7)) == first,
+                   "offset %d: first interval", offset);
       latch();
-      bench_.check(read(KP_RATE_RECOVERED(7)) == 2 - first, "offset %d: second interval", offset);
+      bench_.check(read(KP_RATE_RECOVERED(7)) == 2 - first && read(KP_RATE_LED(7)) == 2 - first,
+                   "offset %d: second interval", offset);
     }
 
     // Saturation, where the counts are narrow enough to reach it
@@ -647,27 +670,33 @@ class RateBench {
     reset(2);
     quiet_ = true;
     for (uint64_t i = 0; i < count_max + 3; ++i) {
-      send(make_record(12, rate::kGamma, false, 0, true));
-      if (i + 1 < count_max) send(make_record(13, rate::kReject, true, 0, true));
+      send(make_record(12, rate::kGamma, false, 0, true, true));
+      if (i + 1 < count_max) send(make_record(13, rate::kReject, true, 0, true, false));
+      if (i + 1 < count_max) send(make_record(14, rate::kReject, false, 0, false, true));
     }
     latch();
-    bench_.check(read(KP_RATE_RECOVERED(12)) == count_max, "RECOVERED_12 did not saturate");
+    bench_.check(read(KP_RATE_RECOVERED(12)) == count_max && read(KP_RATE_LED(12)) == count_max,
+                 "channel 12 did not saturate");
     bench_.check(read(KP_RATE_RECOVERED(13)) == count_max - 1, "RECOVERED_13 one below");
-    send(make_record(12, rate::kNeutron, false, 0, true));
-    send(make_record(12, rate::kNeutron, false, 0, true));
+    bench_.check(read(KP_RATE_LED(14)) == count_max - 1 && read(KP_RATE_LED(13)) == 0,
+                 "LED_14 one below");
+    send(make_record(12, rate::kNeutron, false, 0, true, true));
+    send(make_record(12, rate::kNeutron, false, 0, true, true));
     latch();
-    bench_.check(read(KP_RATE_RECOVERED(12)) == 2, "RECOVERED_12 not restarted after saturation");
+    bench_.check(read(KP_RATE_RECOVERED(12)) == 2 && read(KP_RATE_LED(12)) == 2,
+                 "channel 12 not restarted after saturation");
     quiet_ = false;
   }
 
   EdgeInputs make_record(int channel, int record_class, bool veto, uint32_t reasons,
-                         bool recovered) {
+                         bool recovered, bool led = false) {
     EdgeInputs record;
     record.channel = channel;
     record.record_class = record_class;
     record.veto = veto;
     record.reasons = reasons;
     record.recovered = recovered;
+    record.led = led;
     return record;
   }
 
