@@ -2231,7 +2231,7 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
 
 Any other address, and the whole space of a unit that is not built, answers
 with PSLVERR. An access to the space of waveform capture, the rate unit,
-coincidence or the histograms is passed to that unit, which may insert wait
+coincidence, the LED unit or the histograms is passed to that unit, which may insert wait
 states and answers it like the other regions. The words ``0x20`` to ``0x3C``
 of the counter pages are the running counters below and are answered
 without wait states. Until a unit is built its whole space answers PSLVERR in

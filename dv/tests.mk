@@ -38,9 +38,11 @@ $(call add_test,rob_full,kp_rob,$(ROB_TB) dv/unit/rob/profile_full.cpp,DEPTH=64 
 $(call add_test,rob_reset,kp_rob,$(ROB_TB) dv/unit/rob/profile_reset.cpp,DEPTH=64 NUM_SLOTS=32,4)
 $(call add_test,rob_small,kp_rob,$(ROB_TB) dv/unit/rob/profile_small.cpp,DEPTH=8 NUM_SLOTS=8,5)
 $(call add_test,rob_rate,kp_rob,$(ROB_TB) dv/unit/rob/profile_rate.cpp,DEPTH=64 NUM_SLOTS=32,6)
+$(call add_test,rob_led,kp_rob,$(ROB_TB) dv/unit/rob/profile_led.cpp,DEPTH=64 NUM_SLOTS=32,7)
 rob_random.rtl := $(ROB_RTL)
 rob_burst.rtl := $(ROB_RTL)
 rob_full.rtl := $(ROB_RTL)
+rob_led.rtl := $(ROB_RTL)
 rob_reset.rtl := $(ROB_RTL)
 rob_small.rtl := $(ROB_RTL)
 rob_rate.rtl := $(ROB_RTL)
@@ -231,7 +233,7 @@ SIM_TESTS += rate_pps_phase rate_alarm
 
 # Coincidence
 COINC_TB := dv/unit/coinc/coinc_tb.cpp
-COINC_TESTS := random window_edges all_channels paddle window_limits reset
+COINC_TESTS := random window_edges all_channels paddle window_limits reset led
 $(foreach test,$(COINC_TESTS),$(call add_test,coinc_$(test),kp_coinc,$(COINC_TB),,1))
 $(foreach test,$(COINC_TESTS),$(eval coinc_$(test).args := +test=$(test)))
 SIM_TESTS += coinc_window_edges coinc_paddle

@@ -65,11 +65,11 @@ module kp_led #(
   localparam AGE_W = 14;
   localparam EDGE_W = 12;
   localparam WORD_W = 32;
-  localparam WINDOW_LAG = `KP_TAKE_LAG + 1 - `KP_LIVE_LAG;
+  localparam WINDOW_LAG = `KP_TAKE_LAG - `KP_LIVE_LAG;
   localparam [AGE_W-1:0] AGE_FAR = `KP_LED_MIN_GAP;
   localparam [AGE_W-1:0] AGE_ONE = 1;
   localparam [AGE_W-1:0] AGE_SERVICE = `KP_LED_SERVICE;
-  localparam [EDGE_W-1:0] DEAD_LAG = `KP_LIVE_LAG - 1;
+  localparam [EDGE_W-1:0] DEAD_LAG = `KP_LIVE_LAG;
   localparam [WORD_W-1:0] PERIOD_MIN = `KP_LED_MIN_GAP;
   localparam [WORD_W-1:0] PERIOD_MAX = {WORD_W{1'b1}};
   localparam [3:0] AVG_MAX = `KP_LED_AVG_MAX;
@@ -283,8 +283,9 @@ module kp_led #(
   end
 
   // Pulse and window levels. The dead level covers indices n in cycle
-  // (n+2, n+3] and the window level the same indices eight cycles later, in
-  // cycle (n+10, n+11]; the verdict comes one edge after the window level falls.
+  // (n+3, n+4], beside the channels' live bits, and the window level the same
+  // indices seven cycles later, in cycle (n+10, n+11], beside the slot
+  // triggers. The verdict comes one edge after the window level falls.
   reg  [ WIDTH_W-1:0] width_fire_reg;
   reg  [  EDGE_W-1:0] dead_open_reg;
   reg  [  EDGE_W-1:0] dead_close_reg;

@@ -28,7 +28,7 @@ module kp_led_checker #(
   localparam MIN_GAP = 8192;
   localparam SERVICE = 4096;
   localparam UPDATE_LAG = 96;
-  localparam WINDOW_LAG = 8;
+  localparam WINDOW_LAG = 7;
 
   // Edges since the last fire, far after reset
   logic [13:0] gap;

@@ -813,8 +813,8 @@ void register_reset(Harness& h) {
     h.bench.check(partial->slverr, "write with strobes 0x3 not refused");
     h.bench.check(h.read(KP_IRQ_ENABLE) == 0, "refused write changed IRQ_ENABLE");
     bool slverr = false;
-    h.read(0x06000, &slverr);
-    h.bench.check(slverr, "0x06000 outside every region answered without PSLVERR");
+    h.read(0x07000, &slverr);
+    h.bench.check(slverr, "0x07000 outside every region answered without PSLVERR");
     h.read(0x40000, &slverr);
     h.bench.check(slverr, "0x40000 outside every region answered without PSLVERR");
 

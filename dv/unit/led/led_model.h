@@ -17,9 +17,10 @@ constexpr int64_t kMinGap = 8192;
 constexpr int64_t kService = 4096;
 constexpr int64_t kUpdateLag = 96;
 constexpr int64_t kUpdateSpacing = kUpdateLag + 1;
-// A slot trigger of sample t is sampled at edge t + 11, inside of index n at n + 3
+// A slot trigger of sample t is sampled at edge t + 11, and the live, dead and
+// inside bits of index n at edge n + 4, where the rate unit takes them
 constexpr int64_t kTriggerLag = 11;
-constexpr int64_t kInsideLag = 3;
+constexpr int64_t kInsideLag = 4;
 constexpr int64_t kDecideLag = 11;
 constexpr uint32_t kAvgMax = 10;
 constexpr uint32_t kSaturated = 0xFFFF;
