@@ -11,6 +11,8 @@ import re
 import subprocess
 import sys
 
+import run
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/table.rst"
 SEED = ROOT / "dv/mutants/seed"
@@ -152,7 +154,9 @@ def main():
         pool = [row for row in candidates(files, kind) if tuple(row.split(":")) not in taken]
         for place in draw(pool, count):
             file_name, number = place.split(":")
-            text = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
+            lines = (ROOT / file_name).read_text().splitlines()
+            text = lines[int(number) - 1]
+            before, after = run.context(lines, int(number) - 1)
             for step in range(len(OPERATORS)):
                 name, operator = OPERATORS[(identifier + step) % len(OPERATORS)]
                 mutated = operator(text)
@@ -161,6 +165,7 @@ def main():
             added.append(
                 f"   * - M{identifier:03d}\n     - {arguments.unit}\n     - {file_name}\n"
                 f"     - {number}\n     - {cell(text)}\n     - {cell(mutated)}\n"
+                f"     - {cell(before)}\n     - {cell(after)}\n"
                 f"     - {arguments.test}\n     - not run\n")
             identifier += 1
 

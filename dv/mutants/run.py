@@ -3,7 +3,8 @@
 
 A row is killed only when its test fails (mismatch, assertion or the
 testbench's cycle watchdog). A copy that does not build, a wall-clock
-time-out, a line that is no longer in the file or a test listed as a known
+time-out, a line that is no longer in the file (found by its text and the
+lines around it) or a test listed as a known
 issue is reported apart and is never a kill. With --record the status column of the table is updated.
 """
 import argparse
@@ -23,7 +24,10 @@ LINKED = ["Makefile", "mk", "tools", "dv", "lint", "syn"]
 OUTCOME = {"fail": "killed", "pass": "survived", "nobuild": "no build", "timeout": "time-out"}
 ROW = re.compile(
     r"^   \* - (M\d+)\n     - (\S+)\n     - (\S+)\n     - (\d+)\n     - ``(.*)``\n"
-    r"     - ``(.*)``\n     - (\S+)\n     - (.*)$", re.MULTILINE)
+    r"     - ``(.*)``\n     - ``(.*)``\n     - ``(.*)``\n     - (\S+)\n     - (.*)$", re.MULTILINE)
+FIELDS = ("id", "unit", "file", "line", "old", "new", "before", "after", "test", "status")
+START = "(start)"
+END = "(end)"
 
 
 WAIVED = "survived, waived"
@@ -32,20 +36,39 @@ EQUIVALENT = "equivalent"
 
 
 def rows():
-    return [dict(zip(("id", "unit", "file", "line", "old", "new", "test", "status"), match))
-            for match in ROW.findall(TABLE.read_text())]
+    return [dict(zip(FIELDS, match)) for match in ROW.findall(TABLE.read_text())]
+
+
+def context(lines, number):
+    """The nearest non-blank lines above and below line index number, stripped."""
+    above = next((lines[index].strip() for index in range(number - 1, -1, -1)
+                  if lines[index].strip()), START)
+    below = next((lines[index].strip() for index in range(number + 1, len(lines))
+                  if lines[index].strip()), END)
+    return above, below
+
+
+def find(row, lines):
+    """Index of the row's line: its text and both neighbours must match.
+
+    The recorded line number only breaks a tie, so a row whose code moved
+    still finds it, and a row never lands on another line with the same text.
+    """
+    places = [index for index, text in enumerate(lines)
+              if text.strip() == row["old"] and context(lines, index) == (row["before"], row["after"])]
+    number = int(row["line"]) - 1
+    if number in places:
+        return number
+    return places[0] if len(places) == 1 else None
 
 
 def apply(row, tree):
-    """Writes the mutated copy; False when the old text is gone."""
+    """Writes the mutated copy; False when the anchored line is gone or not unique."""
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        places = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
-            return False
-        number = places[0]
+    number = find(row, lines)
+    if number is None:
+        return False
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -85,7 +108,7 @@ def run(row, wall, make_jobs):
 def record(results):
     text = TABLE.read_text()
     for row, outcome in results:
-        pattern = re.compile(rf"(^   \* - {row['id']}\n(?:     - .*\n){{6}}     - )(.*)$", re.MULTILINE)
+        pattern = re.compile(rf"(^   \* - {row['id']}\n(?:     - .*\n){{8}}     - )(.*)$", re.MULTILINE)
         text = pattern.sub(lambda match: match.group(1) + outcome, text)
     TABLE.write_text(text)
 
