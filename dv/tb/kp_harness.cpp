@@ -301,6 +301,30 @@ void Harness::cycle() {
     drive();
     observe_and_clock();
     if (rst_n_ && consume && ring_size != 0) poll_ring();
+    if (rst_n_ && watch_gains) watch_gain_updates();
+}
+
+// A GAIN read posted at each update's write edge; the value is checked against the model's GAIN
+// history at the edges before the read completed, as led_read() does
+void Harness::watch_gain_updates() {
+    const std::vector<LedUpdate>& updates = model.led().updates();
+    const int64_t n = model.index() - 1;
+    for (; next_watched_ < updates.size() && updates[next_watched_].write_edge() <= n; next_watched_++) {
+        const LedUpdate& u = updates[next_watched_];
+        if (!u.cancelled) gain_reads_.push_back({u.channel, post(KP_LED_GAIN(uint32_t(u.channel)), 0, false)});
+    }
+    while (!gain_reads_.empty() && gain_reads_.front().second->done) {
+        const int c = gain_reads_.front().first;
+        const ApbAccess a = *gain_reads_.front().second;
+        gain_reads_.pop_front();
+        if (a.aborted) continue;
+        const uint16_t before = model.led().gain_after(c, a.index - 1);
+        const uint16_t earlier = model.led().gain_after(c, a.index - 2);
+        bench.check(!a.slverr && (a.rdata == before || a.rdata == earlier),
+                    "GAIN of channel %d read 0x%04x at edge %lld, model 0x%04x (0x%04x an edge earlier)", c, a.rdata,
+                    (long long)a.index, before, earlier);
+        gains_watched++;
+    }
 }
 
 void Harness::run(uint64_t cycles) {
@@ -330,6 +354,8 @@ void Harness::reset(int cycles, bool with_fabric) {
         lane.restart();
     led_level_ = false;
     fires_seen.clear();
+    next_watched_ = 0;
+    gain_reads_.clear();
     if (after_reset) after_reset();
 }
 

@@ -151,7 +151,7 @@ class Harness {
     void led_setup(const LedSetup& setup);
     bool led_write(uint32_t address, uint32_t data, const char* what);
     ApbAccess led_fire_command();
-    // A read of the LED page, or of any register, checked against the model's value
+    // A read of the LED page, checked against the model; an address past the page expects PSLVERR
     uint32_t led_read(uint32_t address);
     // Lanes the LED lights, whatever LED_MASK says (a dark fibre is masked but not lit)
     void set_lit(uint16_t mask) { lit_ = mask; }
@@ -169,6 +169,9 @@ class Harness {
     const LedModel& led() const { return model.led(); }
     // Rising edges of led_fire, as fire edges
     std::vector<int64_t> fires_seen;
+    // Reads GAIN after every update the model writes and checks it
+    bool watch_gains = false;
+    uint64_t gains_watched = 0;
 
     // End of a test
     void drain(uint64_t limit = 200000);
@@ -236,6 +239,9 @@ class Harness {
 
     // LED
     void observe_led(bool level);
+    void watch_gain_updates();
+    size_t next_watched_ = 0;
+    std::deque<std::pair<int, std::shared_ptr<ApbAccess>>> gain_reads_;
     uint16_t lit_ = 0;
     bool led_level_ = false;
     std::function<double(int64_t)> drift_[kNumChannels];

@@ -34,6 +34,7 @@ void led_smoke(Harness& h) {
     for (int c = 0; c < kNumChannels; c++)
         setup.reference[c] = uint32_t(0.9 * nominal);
     h.led_setup(setup);
+    h.watch_gains = true;
     h.set_run(true);
 
     // Physics between the windows, scaled by 1.0 before the updates
@@ -93,6 +94,7 @@ void led_smoke(Harness& h) {
                 scaled, edge_pulses, led.updates().size());
     expect_corner(h, led_events == (kFiresPerBlock + 1) * (kNumChannels - 1), "one LED event per fire and lit channel");
     expect_corner(h, led.updates().size() == kNumChannels - 1, "one update per lit channel");
+    expect_corner(h, h.gains_watched == kNumChannels - 1, "GAIN read after every update");
     expect_corner(h, edge_pulses == kNumChannels - 1, "a trigger at s + 95 or s + 96 on every lit channel");
     expect_corner(h, scaled > 0, "physics scaled by a gain other than 1.0");
     expect_corner(h, led.channel(kDarkChannel).miss_alarm && h.model.irq_led(), "MISS on the dark channel");
