@@ -265,50 +265,69 @@ module kp_rate #(
 
   // Alarm registers
   reg [31:0] alarm_window_reg;
-  reg [31:0] alarm_last_reg;
+  reg [31:0] alarm_before_last_reg;
+  reg alarm_single_reg;
   reg [31:0] alarm_threshold_reg;
-  reg [31:0] alarm_phase_reg;
+  reg alarm_start_reg;
+  reg alarm_wrap_reg;
   reg [31:0] alarm_budget_reg;
   reg alarm_status_reg;
   reg alarm_irq_reg;
+  wire [31:0] alarm_phase;
+  wire [31:0] unused_alarm_latched;
   wire alarm_on = (alarm_window_reg != 32'd0) && (alarm_threshold_reg != 32'd0);
-  wire        alarm_restart = rate_write &&
-      ((rate_word == WORD_ALARM_WINDOW) || (rate_word == WORD_ALARM_THRESHOLD));
-  wire alarm_start = (alarm_phase_reg == 32'd0);
-  wire [31:0] alarm_budget = alarm_start ? alarm_threshold_reg : alarm_budget_reg;
+  wire alarm_window_write = rate_write && (rate_word == WORD_ALARM_WINDOW);
+  wire alarm_threshold_write = rate_write && (rate_word == WORD_ALARM_THRESHOLD);
+  wire alarm_restart = alarm_window_write || alarm_threshold_write;
+  wire alarm_zero = alarm_restart || alarm_wrap_reg;
+  wire [31:0] alarm_budget = alarm_start_reg ? alarm_threshold_reg : alarm_budget_reg;
   wire alarm_fire = alarm_on && neutron_reg && (alarm_budget == 32'd1);
   wire alarm_clear = rate_write && (rate_word == WORD_ALARM_STATUS) && s_reg_wdata[0];
 
-  // Window phase count in two halves, so that no carry runs through all 32 bits
-  wire [15:0] alarm_phase_low = alarm_phase_reg[15:0] + 16'd1;
-  wire [15:0] alarm_phase_high = (alarm_phase_reg[15:0] == 16'hFFFF) ?
-      alarm_phase_reg[31:16] + 16'd1 : alarm_phase_reg[31:16];
+  // Window phase, restarted at 0 by its latch input
+  kp_rate_counter #(
+      .WIDTH   (32),
+      .SATURATE(0)
+  ) u_alarm_phase (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .inc    (!alarm_zero),
+      .latch  (alarm_zero),
+      .running(alarm_phase),
+      .latched(unused_alarm_latched)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      alarm_window_reg    <= 32'd0;
-      alarm_last_reg      <= 32'hFFFF_FFFF;
-      alarm_threshold_reg <= 32'd0;
-      alarm_phase_reg     <= 32'd0;
-      alarm_budget_reg    <= 32'd0;
-      alarm_status_reg    <= 1'b0;
-      alarm_irq_reg       <= 1'b0;
+      alarm_window_reg      <= 32'd0;
+      alarm_before_last_reg <= 32'hFFFF_FFFE;
+      alarm_single_reg      <= 1'b0;
+      alarm_threshold_reg   <= 32'd0;
+      alarm_start_reg       <= 1'b1;
+      alarm_wrap_reg        <= 1'b0;
+      alarm_budget_reg      <= 32'd0;
+      alarm_status_reg      <= 1'b0;
+      alarm_irq_reg         <= 1'b0;
     end else begin
-      if (rate_write && (rate_word == WORD_ALARM_WINDOW)) begin
-        alarm_window_reg <= s_reg_wdata;
-        alarm_last_reg   <= s_reg_wdata - 32'd1;
+      if (alarm_window_write) begin
+        alarm_window_reg      <= s_reg_wdata;
+        alarm_before_last_reg <= s_reg_wdata - 32'd2;
+        alarm_single_reg      <= s_reg_wdata == 32'd1;
       end
-      if (rate_write && (rate_word == WORD_ALARM_THRESHOLD)) begin
+      if (alarm_threshold_write) begin
         alarm_threshold_reg <= s_reg_wdata;
       end
 
-      // The record of the restart edge is the first of the new window
-      if (alarm_restart) begin
-        alarm_phase_reg <= 32'd0;
-      end else if (alarm_phase_reg == alarm_last_reg) begin
-        alarm_phase_reg <= 32'd0;
+      // The record of the restart edge is the first of the new window. The
+      // wrap flag is compared one edge ahead, so that no wide compare sits
+      // in front of the phase count.
+      alarm_start_reg <= alarm_zero;
+      if (alarm_window_write) begin
+        alarm_wrap_reg <= s_reg_wdata == 32'd1;
+      end else if (alarm_zero) begin
+        alarm_wrap_reg <= alarm_single_reg;
       end else begin
-        alarm_phase_reg <= {alarm_phase_high, alarm_phase_low};
+        alarm_wrap_reg <= alarm_phase == alarm_before_last_reg;
       end
       if (neutron_reg && (alarm_budget != 32'd0)) begin
         alarm_budget_reg <= alarm_budget - 32'd1;
