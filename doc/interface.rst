@@ -2761,6 +2761,8 @@ value one edge before the read completes.
        interval.
    * - ``0x044C0 + 4*c``
      - LED_c
+     - RO
+     - 0
      - Records of channel ``c`` (0 to 15) with ``LED`` set in the interval.
 
 Coincidence registers
