@@ -636,6 +636,57 @@ would set them only after its start and a short event can close before that.
 In the reorder buffer's admission the event's FIT_RECORD bit selects features
 8 and 9 for the SHORT and TAIL fields and sets record bit 237.
 
+LED pulser and gains
+--------------------
+
+``kp_led`` runs everything that follows a fire from one count of edges since
+the fire. The pulse end, the dead level and the window level are each an
+equality on that count against a value taken at the fire, so no settings
+change under an open window. The dead level marks the window's indices in the
+cycle in which the rate unit takes the live bit of the same index, and
+``kp_top`` clears the live bit of a masked channel there. The window level is
+the dead level seven cycles later, which is where the slot trigger of the same
+index is sampled, so each channel latches the level of its own trigger sample
+with its timestamp. The LED triggers and the channels' ``in_event`` bits are
+gathered per channel while the window is open, and the MISS and BUSY verdicts
+are taken one edge after the window level falls.
+
+``kp_gain`` sits in each channel after ``kp_gate`` and ``kp_fit``. A slot
+latches its gain with its timestamp (``0x4000`` for an LED event), and each
+amplitude feature joins one queue when its raw final bit rises, the older
+slot first and TOTAL first within a slot. One ``kp_mul32x16`` takes a feature
+a cycle. The product is shifted by 14, saturated in a stage of its own and
+written back beside the raw value with a final bit of its own, five edges
+after the raw final bit. The worst case is two events of one channel back to
+back: six features of the first final together and eight of the second one
+sample later, so the last scaled value of the second is written 18 edges after
+the first's last sample. The close is delayed by ``KP_SCALE_LAG`` = 14 cycles,
+which leaves one cycle to spare after the raw close, and the FIT_A and FIT_B of
+an event are final at least 19 cycles before its raw close. The scaler runs
+whether ``SCALE`` is set or not, and SCALE only picks which values and which
+close leave the channel, so the bound checker sees every event of every test
+meet the deadline.
+
+The reorder buffer hands every event it admits or drops to ``kp_led`` on a
+registered tap. Per-channel sums, counts and runs sit in a register file
+behind one read port and one 42-bit adder, because admission brings at most
+one event a cycle. An event read at ``a + 1`` is summed at ``a + 2`` and
+written back at ``a + 3``. Only the first LED event of a channel in a fire
+writes, and fires are at least 8,192 edges apart, so the read needs no
+forwarding. The window verdicts and the host's alarm clears touch every
+channel at once, so the runs and the MISS and BUSY counts keep an incrementer
+per channel.
+
+The update engine (``kp_led_engine``) finds the target by bisection from the
+top bit, one product of its own ``kp_mul32x16`` a step and five cycles a step
+(issue, three product stages, compare). The compare of ``M * g`` with
+``R * 2^14`` is split at bit 24 over two cycles. The smoothing, rounding and
+clamp follow in a short pipeline, and ``done`` is raised by a counter at
+exactly 96 cycles, so every update takes the same time whatever its operands.
+The queue is a pending bit per channel and a lowest-first pick, and nothing
+starts before the last fire is 4,096 edges old, which is after every event of
+that fire has been admitted.
+
 Tables and bank swaps
 ---------------------
 
@@ -784,13 +835,16 @@ compares its sequence number with ``RATE_SEQUENCE``. Two inputs are already a
 cycle late when they arrive, the channels' live flags and the ring's drop
 count, so they are counted as they come.
 
-A one-step count is split into two halves with a flag that says the low half
-is all ones, as in the register file's running counters, so no 32-bit or
-48-bit carry sits in one cycle. The ring drops are the exception. An error
-response can drop a whole burst and the staged records at once, so that count
-takes one saturating add. The neutron alarm counts down a budget loaded with
-the threshold at the start of each window, so it compares with 1 and needs no
-wide comparator.
+A one-step count runs in segments of at most 12 bits, each with a registered
+flag that says it is all ones, so a step carries through at most one segment
+in a cycle and no 24-bit or wider carry sits in front of a count. The ring
+drops are the exception. An error response can drop a whole burst and the
+staged records at once, so that count takes one saturating add. The neutron
+alarm counts down a budget loaded with the threshold at the start of each
+window, so it compares with 1 and needs no wide comparator. The window phase
+is a segmented count restarted at 0, and the flag that says it has reached the
+window's last edge is compared one edge ahead, against the window length
+minus 2.
 
 Per channel we keep live and dead (48 bits each) and five 32-bit counts
 (GAMMA, NEUTRON, AMBIGUOUS, REJECT and VETOED). Reason counts, drops and

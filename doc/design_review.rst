@@ -671,3 +671,99 @@ faults were found and one latency claim was wrong (TF1 to TF6).
      - ``top_fit_latency`` (the window ending last with the residual tree),
        ``top_use_case_rate_fit_short`` and ``make top-long-fit`` (use case 1
        with the fit and the residual tree, ``CLASS_LATENCY_MAX`` read).
+
+LED pulser and gain tracking
+----------------------------
+
+LED pulser and gain tracking (section LED pulser and gain tracking of the
+specification) was reviewed the same way before it was built. The reorder
+buffer under a burst of 16 LED events (at most 70 records against 80 of
+buffering), the admission of 16 closes in one cycle, the forest's throughput
+with the LED events' work cancelled and the class latency of an event alone
+with the scaler held. Four serious faults and one minor one were found (LED1
+to LED5).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 8 34 30 22
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covering test or run
+   * - LED1
+     - high
+     - Only the five charges were scaled. With the detector gain up 10% and
+       the gain converged to about 1/1.1, TOTAL is back at its old value
+       while PEAK, FIT_A and FIT_B read 10% high. The forest's bands on PEAK
+       move by the full drift, a RATIO node that pairs PEAK or a fit
+       coordinate with a charge moves by 1/G, and the PSD map bins a raw
+       FIT_B against a scaled TOTAL when the record select is set.
+     - ``kp_gain`` scales every feature that is linear in the amplitude: the
+       five charges, PEAK, FIT_A and FIT_B. RISE, TOT, FIT_ENERGY and
+       FIT_RESIDUAL stay raw.
+     - ``top_led_scale_features`` (every feature at gains 0.5, 1.0 and the
+       largest, with saturation, and the fit's record select),
+       ``gain_random`` and ``gain_worst`` (unit), ``top_led_drift_short`` and
+       ``make top-led-drift``.
+   * - LED2
+     - high
+     - A dark fibre on a channel live at 2 Mcps with a 32-sample window. A
+       physics trigger lands in about 12% of the windows, counts as the
+       fire's LED event and, when in band, enters the sum. After about 1,300
+       fires the mean is of physics pulses, the target lies inside the gain
+       limits, no alarm fires and the gain moves without notice.
+     - A run of fires without a good LED event (a BUSY fire leaves it as it
+       is) sets MISS at ``LED_MISS_LIMIT``. While MISS is set the partial
+       sum is discarded and the channel is not updated.
+     - ``top_led_miss_busy`` (a valid gap over the window, a lane stuck at a
+       constant, a channel inside a long event, a dark fibre with physics at
+       2 Mcps reaching MISS with no update after it), ``led_misses`` and
+       ``led_verdicts`` (unit).
+   * - LED3
+     - high
+     - TRACK is cleared while 16 updates are queued and the host writes GAIN
+       of channel 12, which is accepted and then overwritten by the engine
+       about 850 cycles later. ``LED_AVG`` lowered from 4 to 2 after nine
+       good events closes a block of ten divided by 4, and ``LED_REF``
+       written between bisection steps gives a target that matches neither
+       value.
+     - ``LED_AVG`` is latched when a block starts, and ``LED_REF``,
+       ``LED_SMOOTH``, ``GAIN_MIN`` and ``GAIN_MAX`` when an update starts.
+       Clearing TRACK empties the queue and cancels the update in flight at
+       the edge of the write.
+     - ``top_led_track_control``, ``led_queue``, ``led_track_clear`` and
+       ``led_blocks`` (unit), and use case 4 with the LED,
+       ``top_led_reconfigure``.
+   * - LED4
+     - high
+     - The drift target read "within 1% after each channel's second update"
+       with blocks of 16 and ``LED_SMOOTH`` 2. A 5% step needs six updates to
+       fall below 1%, and a 10% ramp over a use-case-3 run is 0.84% an
+       update, which the filter lags by about four updates, plus 0.5% rms of
+       block noise.
+     - The 1% stays. The specification fixes the block size, ``LED_SMOOTH``
+       and the run length from the tracking arithmetic before the run, with
+       60 updates across the ramp, and the targets are the line's peak in
+       the accumulated spectrum, the rms gain error after the first ten
+       updates and the step settled within 4 updates.
+     - ``make top-led-drift`` and its short twin ``top_led_drift_short``.
+   * - LED5
+     - low
+     - With ENABLE set and a periodic fire at ``f``, a FIRE command at
+       ``f + 100`` opens a window that overlaps the first, so one trigger is
+       the first LED event of both fires. FIRE written every 300 cycles with
+       ``LED_AVG`` 0 completes 16 blocks a fire, faster than the engine
+       serves them.
+     - Every fire restarts the period, and a FIRE command within 8,192 edges
+       of the previous fire is refused with PSLVERR.
+     - ``top_led_fire_period`` (FIRE 8,191 and 8,192 edges after a fire and
+       during a window), ``led_command`` and ``led_periodic`` (unit).
+
+The scaler's fixed lag also moves the burst budget. With ``SCALE`` set every
+event closes 14 cycles later, so an event alone with two tests after close is
+classed within 31 cycles and two closes together within 36, and the known
+issue on burst latency gives the new figures. Scaling is a setting of its own
+(``LED_CTRL.SCALE``, clear after reset and changed only while no event is
+open), so that with the feature off every event closes as before.

@@ -1926,16 +1926,18 @@ at edges ``f + 1`` to ``f + LED_WIDTH``. There are two kinds of fire.
 
 * Periodic. While ``LED_CTRL.ENABLE`` is set, a fire happens at the first edge
   ``u`` with ``u - p >= LED_PERIOD``, where ``p`` is the later of the last fire
-  and the edge of the ``LED_CTRL`` write that set ``ENABLE`` from 0.
-  ``LED_PERIOD`` is read as it stands at each edge.
+  and the edge of the ``LED_CTRL`` write that set ``ENABLE`` from 0, and
+  ``LED_PERIOD`` is taken as it stands after edge ``u - 1``.
 * Command. A write of 1 to ``LED_FIRE`` that completes at edge ``w`` fires at
   ``w``, whether ``ENABLE`` is set or not. It is refused with PSLVERR, and
-  nothing fires, when a fire happened at an edge ``f`` with ``w - f < 8192``.
+  nothing fires, when a fire happened at an edge ``f`` before ``w`` with
+  ``w - f < 8192``. A command that completes at the edge of a periodic fire
+  is accepted, and the two are one fire.
   The window of a fire ends less than 8,192 edges after it, so a command is
   always refused during a window (review LED5).
 
 Every fire restarts the period, so fires are always at least 8,192 edges
-apart. A periodic fire and a command at the same edge are one fire. Each fire
+apart. Each fire
 latches the time counter ``C`` of its edge in ``LED_TIME`` and adds one to
 ``LED_FIRES``.
 
@@ -2015,7 +2017,9 @@ is classed within ``29 + S + 5r`` cycles of the window's last sample.
 While ``SCALE`` is clear every feature is raw, whatever the gains, and the
 close lag is as in section Gates and features. A ``LED_CTRL`` write that
 changes ``SCALE`` is refused with PSLVERR while ``CTRL.RUN`` is set or any slot
-is held, so every event of a run is scaled or none is.
+is held, so every event of a run is scaled or none is. Software clears RUN,
+waits until every event has left the reorder buffer and writes ``SCALE``, and
+repeats the write if it is refused.
 
 Tracking
 ~~~~~~~~
@@ -2034,7 +2038,10 @@ it over at its admission. For an event handed over at edge ``a`` the
 channel's ``LED_OUTLIER``, ``LED_RUN``, ``LED_BLOCK``, ``LED_MEAN``, MISS
 alarm and pending bit change at edge ``a + 3``, judged with ``LED_LOW``,
 ``LED_HIGH``, ``LED_AVG``, ``LED_MISS_LIMIT`` and ``TRACK`` as they stand after
-edge ``a + 2``.
+edge ``a + 2``. The hand-over comes at most 40 edges after the event's close,
+so the order of an event and a write of these registers that lie closer
+than that is not fixed, and software changes them away from the fires'
+events.
 
 A good event adds its TOTAL to the channel's sum and one to its block count,
 unless the channel's MISS alarm is set. A block starts with its first good
@@ -2906,9 +2913,11 @@ LED registers
 ~~~~~~~~~~~~~
 
 The LED page runs from ``0x06000`` to ``0x062FF``: the global registers below
-from ``0x06000``, and the page of channel ``c`` at ``0x06100 + 0x20*c``. Any
-other address of the region up to ``0x06FFF`` answers PSLVERR. A refused write
-changes nothing.
+from ``0x06000``, and the page of channel ``c`` at ``0x06100 + 0x20*c``.
+Within the page an address that names no register reads 0 and ignores writes,
+and ``0x06300`` to ``0x06FFF`` answers PSLVERR. A refused write changes
+nothing. The unit may insert wait states, and a read returns the value one
+edge before it completes, as on the rate page.
 
 .. list-table::
    :header-rows: 1

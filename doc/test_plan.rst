@@ -2107,6 +2107,140 @@ The forest's unit tests ``tree_fit`` and ``tree_fit_off`` check the fit
 tables' rules and walk against the forest bench's model, and ``pu_fit`` the
 window in the channel's span, close and event end.
 
+LED pulser and gain tracking
+----------------------------
+
+The directed tests are in ``dv/tb/kp_top_tests_led.cpp`` and
+``dv/tb/kp_top_tests_led_track.cpp``, the use-case runs in
+``dv/tb/kp_top_tests_led_uc.cpp``. The harness plays the LED: at every rise
+of ``led_fire`` it adds an LED pulse to each lit lane 20 samples after the
+fire, with the shape, light and spread the test gives, and it can scale each
+lane's detector gain over time for physics and LED pulses alike. Which lanes
+are lit is the harness's own setting, apart from ``LED_MASK``, so a masked
+lane that is not lit is a dark fibre. The model predicts every fire, window,
+LED bit, latched gain, scaled feature, block, update and its edge, count and
+alarm, and the harness compares every record with it, reads ``GAIN`` after
+each update the model makes when a test asks, and at the end of each test
+compares the LED page and the rate unit's ``LED_c`` counts. Each test also
+checks expectations of its own worked from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 40 18 14
+
+   * - Test
+     - Build
+     - Checks
+     - Specification, review
+     - Status
+   * - ``led_smoke``
+     - both
+     - Fires on 16 lit channels and a dark one, one LED event per channel a
+       fire, REJECT with bit 238, ``LED_FIRES``, ``LED_MEAN`` after a block,
+       gain updates with TRACK set and the records scaled by them.
+     - LED pulser and gain tracking
+     - passing
+   * - ``led_fire_period``
+     - both
+     - Periodic fires at 8,192 and 70,000 edges, widths 1, 4 and 255,
+       ``LED_TIME`` across a 2^32 boundary and ``LED_FIRES``, the period
+       restarting at ENABLE and at a command, FIRE refused 8,191 edges after
+       a fire and accepted at 8,192, a command on a periodic fire's edge
+       counted once, FIRE refused inside a window, refused settings and the
+       edges of the LED region.
+     - Fires, LED5
+     - passing
+   * - ``led_window_edges``
+     - both
+     - Triggers on the first and last index of a window and one outside each
+       end, with ``LED_DELAY`` 0, 16 and 2,047 and ``LED_WINDOW`` 1, 16 and
+       255, settings written inside a window applying to the next fire, and
+       two LED triggers of one channel in one window.
+     - Window and LED events
+     - passing
+   * - ``led_event_reasons``
+     - both
+     - LED events with each close-time reason, with SHIFT, recovered, out of
+       band and on a paddle channel beside physics triggers of the same
+       samples: REJECT, bit 238, FOREST and TABLE clear, no part in MULT or
+       VETO (full build), ``LED_OUTLIER``, ``LED_RUN``, reason and class
+       counts and ``LED_c``.
+     - Window and LED events, Tracking
+     - passing
+   * - ``led_burst_latency``
+     - both
+     - SCALE set with the use-case forest and a reject tree the LED pulses
+       would trip: two bursts of 16 LED events closing in one cycle (class
+       latency at most 31), then 12 LED events with two physics events
+       closing in the same cycle and up to four cycles either side (at most
+       36).
+     - Gain and scaling, Evaluation
+     - passing
+   * - ``led_scale_features``
+     - both
+     - All twelve features at the forest and in the records against the raw
+       values times gains 0.5, 1.0 and ``0xFFFF``, with TOTAL and PEAK
+       saturating, negative tails rounding down, a gain of 0 leaving NONPOS
+       clear, a GAIN write at ``t + 10`` applying and one at ``t + 11`` not,
+       LED events unscaled, SCALE refused while RUN is set or a slot is held,
+       and FIT_A and FIT_B in the records on the full build.
+     - Gain and scaling, LED1
+     - passing
+   * - ``led_track_control``
+     - both
+     - ``LED_REF`` written during an update and in the edges around its
+       start, SMOOTH and the gain limits changed mid-queue (``GAIN_MIN``
+       above ``GAIN_MAX`` too), TRACK cleared in the middle of a queue of 16
+       updates and GAIN writes after it that stick, a GAIN write refused
+       while TRACK is set, and ``LED_AVG`` lowered and raised mid-block.
+     - Tracking, LED3
+     - passing
+   * - ``led_miss_busy``
+     - both
+     - A lane with a valid gap and a lane stuck at a constant reaching MISS,
+       a channel inside a long event counting BUSY with its run kept, a dark
+       fibre with physics at 2 Mcps reaching MISS and then neither summing
+       nor updating, RANGE on both sides, W1C of the alarms and
+       ``IRQ_STATUS.LED``.
+     - Misses and alarms, LED2
+     - passing
+   * - ``led_reset``
+     - both
+     - A reset in mid-window with ``led_fire`` high and one in mid-update,
+       each followed by a GAIN read or a FIRE command in the first cycle
+       after reset, and the page at its reset values.
+     - Reset
+     - passing
+   * - ``led_dead_window``
+     - both
+     - Live and dead counts over PPS intervals with a latch edge inside a
+       window: masked quiet channels dead exactly on the window's indices,
+       unmasked ones never, and ``LED_c`` adding up to the LED records.
+     - Window and LED events, Rates and live time
+     - passing
+   * - ``led_model``
+     - none
+     - Hand-worked cases of the LED rules on the model: the bisection,
+       smoothing and clamp, blocks and means, runs and MISS.
+     - Tracking, Misses and alarms
+     - passing
+
+The unit tests of ``kp_led`` compare it edge by edge with a reference of its
+own in ``dv/unit/led/led_model.h``: ``led_engine_corners``,
+``led_engine_random``, ``led_engine_smooth``, ``led_engine_clamp`` and
+``led_engine_timing`` (the bisection against the exact quotient over 3,513
+corner pairs and 300,000 log-uniform pairs, every ``LED_SMOOTH``, the clamp
+and RANGE, done at 96 cycles, cancels), ``led_queue`` and ``led_track_clear``
+(16 blocks in one fire, TRACK cleared at five points of the queue),
+``led_periodic``, ``led_command``, ``led_width``, ``led_window`` and
+``led_registers``, ``led_verdicts``, ``led_blocks``, ``led_block_1024``,
+``led_misses``, ``led_random`` and ``led_tap_timing``, and ``led_reset`` (40
+resets with an access in the first cycle after each). ``gain_random``,
+``gain_worst`` and ``gain_reset`` check ``kp_gain`` against a reference of the
+scaling, with the back-to-back worst case of the fixed lag. ``rob_led`` and
+``coinc_led`` check the reorder buffer's LED records and tap and the
+coincidence unit's LED triggers.
+
 Coverage
 --------
 
