@@ -113,6 +113,12 @@ TOP_TB += dv/tb/kp_top_tests_led_smoke.cpp
 TOP_FULL += led_smoke:131
 TOP_MINIMAL += led_smoke:131
 
+# Use cases 1, 2 and 4 and use case 3's live time with the LED on every channel, and the short drift run
+TOP_TB += dv/tb/kp_top_tests_led_uc.cpp
+TOP_LED_UC := led_use_case_rate_short:21 led_use_case_faults:26 led_reconfigure:26
+TOP_FULL += $(TOP_LED_UC) led_live_time_step:27
+TOP_MINIMAL += $(TOP_LED_UC) led_live_time_step:22 led_drift_short:22
+
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
 $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$(TOP_TB),,$(call top_seed,$(test))))
@@ -203,3 +209,27 @@ $(foreach test,$(TOP_LONG_FIT),$(eval $(call TEST_RULES,$(test),$(call model_dir
 .PHONY: top-long-fit
 top-long-fit: $(foreach test,$(TOP_LONG_FIT),$(BUILD_DIR)/$(test)/status)
 	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TOP_LONG_FIT)
+
+# Use case 1 with the LED on both builds, in top-long
+$(eval $(call TOP_LONG_ENTRY,top_led_use_case_rate_min,$(TOP_MIN_PARAMS),21,$(RTL_LIST.minimal)))
+$(eval $(call TOP_LONG_ENTRY,top_led_use_case_rate,,21,$(RTL_LIST.full)))
+TOP_LONG_LED := top_led_use_case_rate_min top_led_use_case_rate
+$(foreach test,$(TOP_LONG_LED),$(eval $(call TEST_RULES,$(test),$(call model_dir,$(test)))))
+TOP_LONG += $(TOP_LONG_LED)
+top-long: $(foreach test,$(TOP_LONG_LED),$(BUILD_DIR)/$(test)/status)
+
+# The LED drift run outside CI on the minimal model: the run without drift and the run with it side by side,
+# then use case 3's gammas classed NEUTRON in the two compared
+.PHONY: top-led-drift
+top-led-drift: build-top_led_drift_short_min
+	@for run in led_drift led_drift_steady; do \
+	  mkdir -p $(BUILD_DIR)/top_$${run}_min; \
+	  mk/run_test.sh 14400 $(BUILD_DIR)/top_$${run}_min $(abspath $(call model_dir,top_led_drift_short_min))/obj/Vdut \
+	    +test=$$run +seed=23 +out=$(BUILD_DIR)/top_$${run}_min & \
+	done; wait
+	@tail -n 24 $(BUILD_DIR)/top_led_drift_min/run.log
+	@tail -n 3 $(BUILD_DIR)/top_led_drift_steady_min/run.log
+	@test "$$(cat $(BUILD_DIR)/top_led_drift_min/status)" = pass
+	@test "$$(cat $(BUILD_DIR)/top_led_drift_steady_min/status)" = pass
+	python3 dv/uc3/led_drift_compare.py --min-gammas 5000 $(BUILD_DIR)/top_led_drift_steady_min \
+	    $(BUILD_DIR)/top_led_drift_min
