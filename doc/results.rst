@@ -621,6 +621,31 @@ with the load of the machine.
      - cd95e96
      - ``make pnr-full TOP=kp_tree``, ``make equiv-full TOP=kp_tree``, ``make
        reset-x-full TOP=kp_tree`` (also ``NETLIST=synth``)
+   * - ``kp_led``
+     - 18,479 / 27,378
+     - 3,223
+     - 429 / 0
+     - 8.0 / 0
+     - 0, 0
+     - 2.6 min
+     - pass, 25 s
+     - pass / pass
+     - 24cecc5
+     - ``make pnr-full TOP=kp_led``, ``make equiv-full TOP=kp_led``, ``make
+       reset-x-full TOP=kp_led`` (also ``NETLIST=synth``)
+   * - ``kp_channel`` with the gain scaler
+     - 51,846 / 79,224
+     - 11,066
+     - 271 / 0
+     - 7.2 / 0
+     - 0, 0
+     - 3.0 min
+     - pass, 51 s
+     - pass / pass
+     - 7929697
+     - ``make pnr-full TOP=kp_channel HOLD_SLACK_MARGIN=10``, ``make
+       equiv-full TOP=kp_channel``, ``make reset-x-full TOP=kp_channel``
+       (also ``NETLIST=synth``)
 
 The cell counts and areas after layout include the memory macros of
 ``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8) and ``kp_hist`` (128). Every
@@ -640,6 +665,55 @@ with twelve features and the fit tables, which routed clean with the router's
 default seed. Their counts and areas include the four macros of each, and the
 weight read data of the channel and the weight address of the tree are left
 unknown by reset behind their qualifiers, like the AXI write data.
+
+The rows of ``kp_led`` and of ``kp_channel`` with the gain scaler hold the LED
+feature. The RTL of both units is the same at every commit from 24cecc5 to
+7929697, and it last changed in 728c171 for ``kp_led`` and in f9445d0 for the
+channel. Synthesized alone at the aim of 0.9, ``kp_led`` met 2,000 ps with 203
+ps to spare and the channel with 212 ps. Built for speed they leave 692 ps and
+595 ps, with no endpoint under 200 ps (``make margin TOP=kp_led``, ``make
+margin TOP=kp_channel``). The scaler takes the channel from 47,214 to 51,846
+cells in synthesis, and the channel's counts and area still include its four
+weight memories. The figures at both corners are below. Utilization is that of
+the finished core, which the floorplan sets at 30 % before the hold buffers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 14 19 19
+
+   * - Unit
+     - Die, um
+     - Utilization
+     - Setup WNS at WC / BC, ps
+     - Hold WNS at WC / BC, ps
+   * - ``kp_led``
+     - 93.3 x 93.3
+     - 39 %
+     - 429 / 812
+     - 21.8 / 8.0
+   * - ``kp_channel`` with the gain scaler
+     - 172.3 x 172.3
+     - 39 %
+     - 271 / 908
+     - 27.4 / 7.2
+
+``kp_led`` laid out clean with the flow's settings, and the channel took a
+second run. With the same settings it routed every net without a DRC
+violation, but one endpoint missed hold at BC by 0.6 ps. That path runs from
+``u_trig.fine_reg[5][5]`` through one OAI22 gate to the fit's
+``g_fit.event_phase_reg[1]``, whose clock arrives 13 ps after the launching
+register's. By its estimate on the global routes, the hold repair had left
+every endpoint at least 5.9 ps, and on the detailed routes this one lost 6.5 ps
+or more. We gave the flow's hold repair a margin of 10 ps
+(``HOLD_SLACK_MARGIN=10`` on the command line, like the router's seed of
+``kp_tree``), and the second run gave the row above for 231 more cells. A
+one-gate path between two registers is not a matter for the RTL, so the margin
+belongs to the layout.
+
+Reset from X leaves every control output of ``kp_led`` known (9 of 9), so it
+needs no data output in ``dv/gate/data_outputs.txt``. The channel's 16 control
+outputs are known, and its four data outputs stay behind their qualifiers as
+before.
 
 ``kp_top`` was not laid out as one, for its size. The unit layouts stand in
 for it, with the paths between units budgeted by the port delays of the
