@@ -46,5 +46,11 @@ export POST_MACRO_PLACE_TCL = $(KP_ROOT)/syn/macro_pins.tcl
 # Hold repair after the clock tree
 export POST_CTS_TCL = $(KP_ROOT)/syn/cts_hold.tcl
 
+# The channel's detailed route took 6.5 ps of hold from a one-gate path that
+# the repair after global route had left at 5.9 ps, so it repairs to 10 ps
+ifeq ($(KP_TOP),kp_channel)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Per-corner slack, routing and port-delay figures once the layout is finished
 export POST_FINAL_REPORT_TCL = $(KP_ROOT)/syn/signoff.tcl
