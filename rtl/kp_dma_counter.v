@@ -1,7 +1,9 @@
 // Saturating 32-bit event counter
 //
 // The increment is registered before the add, so a count shows up two cycles
-// after its event. This keeps the 33-bit add alone in its stage.
+// after its event. Only the low 12 bits take the add, and the upper 20 bits step
+// on its carry in two 10-bit segments, each with a registered all-ones flag. A
+// carry with both flags set saturates the count.
 module kp_dma_counter #(
     parameter INC_W = 6
 ) (
@@ -11,24 +13,58 @@ module kp_dma_counter #(
     output wire [     31:0] count
 );
 
-  localparam [31:0] COUNT_MAX = 32'hFFFF_FFFF;
+  // The add must be at least as wide as the increment, so that it carries at most one
+  localparam LOW_W = (INC_W > 12) ? INC_W : 12;
+  localparam MIDDLE_W = (32 - LOW_W) / 2;
+  localparam HIGH_W = 32 - LOW_W - MIDDLE_W;
+  localparam [LOW_W-1:0] LOW_MAX = {LOW_W{1'b1}};
+  localparam [MIDDLE_W-1:0] MIDDLE_ONE = 1;
+  localparam [MIDDLE_W-1:0] MIDDLE_LAST = {{(MIDDLE_W - 1) {1'b1}}, 1'b0};
+  localparam [HIGH_W-1:0] HIGH_ONE = 1;
+  localparam [HIGH_W-1:0] HIGH_LAST = {{(HIGH_W - 1) {1'b1}}, 1'b0};
 
-  reg  [INC_W-1:0] inc_reg;
-  reg  [     31:0] count_reg;
-  wire [     32:0] sum;
+  reg  [   INC_W-1:0] inc_reg;
+  reg  [   LOW_W-1:0] low_reg;
+  reg  [MIDDLE_W-1:0] middle_reg;
+  reg  [  HIGH_W-1:0] high_reg;
+  reg                 middle_full_reg;
+  reg                 high_full_reg;
+  wire [     LOW_W:0] low_sum;
+  wire                carry;
+  wire                saturate;
 
-  assign sum = {1'b0, count_reg} + {{(33 - INC_W) {1'b0}}, inc_reg};
+  assign low_sum = {1'b0, low_reg} + {{(LOW_W + 1 - INC_W) {1'b0}}, inc_reg};
+  assign carry = low_sum[LOW_W];
+  assign saturate = carry && middle_full_reg && high_full_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      inc_reg   <= {INC_W{1'b0}};
-      count_reg <= 32'd0;
+      inc_reg         <= {INC_W{1'b0}};
+      low_reg         <= {LOW_W{1'b0}};
+      middle_reg      <= {MIDDLE_W{1'b0}};
+      high_reg        <= {HIGH_W{1'b0}};
+      middle_full_reg <= 1'b0;
+      high_full_reg   <= 1'b0;
     end else begin
-      inc_reg   <= inc;
-      count_reg <= sum[32] ? COUNT_MAX : sum[31:0];
+      inc_reg <= inc;
+
+      // Saturated, the upper segments are all ones already and stay so
+      if (saturate) begin
+        low_reg <= LOW_MAX;
+      end else begin
+        low_reg <= low_sum[LOW_W-1:0];
+        if (carry) begin
+          middle_reg      <= middle_reg + MIDDLE_ONE;
+          middle_full_reg <= middle_reg == MIDDLE_LAST;
+          if (middle_full_reg) begin
+            high_reg      <= high_reg + HIGH_ONE;
+            high_full_reg <= high_reg == HIGH_LAST;
+          end
+        end
+      end
     end
   end
 
-  assign count = count_reg;
+  assign count = {high_reg, middle_reg, low_reg};
 
 endmodule
