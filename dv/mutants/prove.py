@@ -79,6 +79,14 @@ MITERS = {
                         "rtl/kp_fit_mac.v", "rtl/kp_fit.v"],
              "dv/formal/kp_fit_miter.sv",
              {"residual_low_reg": "(gold.step_reg[11])"}),
+    # M061 changes the reset value of the start of the LED dead level, which
+    # is only compared with the age of the last fire. From reset to the first
+    # fire the age rests at the minimum gap, above every 12-bit start, and a
+    # fire loads the start in both copies.
+    "M061": ("kp_led", ["rtl/kp_mul32x16.v", "rtl/kp_led_engine.v", "rtl/kp_led_track.v",
+                        "rtl/kp_led.v"],
+             "dv/formal/kp_led_miter.sv",
+             {"dead_open_reg": "(gold.age_reg != `KP_LED_MIN_GAP)"}),
 }
 # Induction depth of a miter row whose register must agree only some cycles
 # after it was loaded, if deeper than MITER_DEPTH
@@ -88,6 +96,10 @@ MITER_DEPTH = 3
 # A solver asked to prove that two copies of a carry-save multiplier agree on
 # equal operands does not finish, and kp_fit holds four of them.
 TIED = {"M053"}
+# Miter rows whose memories the solver sees as registers. The induction step of
+# kp_led, which keeps its tracking state in ten 16-word memories, does not
+# finish while the solver holds them as arrays.
+FLAT_MEMORIES = {"M061"}
 MITER_COVER_DEPTH = 30
 FLOP_TYPES = {"$dff", "$adff", "$sdff", "$dffe", "$sdffe", "$adffe"}
 PROVEN = re.compile(r"Of those cells (\d+) are proven and 0 are unproven")
@@ -257,11 +269,12 @@ def prove_miter(row, wall):
     write_state(registers, words, relations, folder / "miter_state.svh", tied)
 
     name = pathlib.Path(harness).stem
+    engine = "smtbmc --nomem bitwuzla" if row["id"] in FLAT_MEMORIES else "smtbmc bitwuzla"
     sources = [pathlib.Path(path).name for path in files]
     config = (f"[tasks]\nprove\ncover\n\n"
               f"[options]\nprove: mode prove\nprove: depth {MITER_DEPTHS.get(row['id'], MITER_DEPTH)}\n"
               f"cover: mode cover\ncover: depth {MITER_COVER_DEPTH}\n\n"
-              f"[engines]\nprove: smtbmc bitwuzla\ncover: smtbmc bitwuzla\n\n"
+              f"[engines]\nprove: {engine}\ncover: {engine}\n\n"
               f"[script]\nread_slang --top {name} {name}.sv {' '.join(sources)} {top}_gate.v\n"
               f"prep -top {name}\n\n"
               f"[files]\n{ROOT / harness}\n{ROOT / 'dv/formal/miter_reset.svh'}\n"
