@@ -72,8 +72,7 @@ SYNTH_DIR = $(BUILD_DIR)/synth/$(1)$(if $(filter-out kp_top,$(TOP)),_$(TOP))$(UN
 SYNTH_THREADS ?= $(shell nproc)
 SYNTH_GOAL ?= balanced
 SYNTH_EFFORT ?= 3
-# The whole block aims lower than a unit top, whose layouts were made at 0.9
-SYNTH_AIM ?= $(if $(filter kp_top,$(TOP)),0.85,0.9)
+SYNTH_AIM ?= 0.9
 SYNTH_SDC ?= syn/synth.sdc
 
 # Parameters of a unit built at reduced size (TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16).
