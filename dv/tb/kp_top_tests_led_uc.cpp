@@ -17,7 +17,8 @@ namespace {
 
 int bits(uint32_t word) { return __builtin_popcount(word); }
 
-// The use cases' LED light on every lane, and their settings with LED_REF at each channel's nominal TOTAL
+// The use cases' LED light on every lane and their LED settings. LED_REF is each channel's nominal TOTAL, the
+// ideal TOTAL of the light the harness makes, so no reference is taken from the design's own LED_MEAN.
 LedSetup light_every_lane(Harness& h, const LedLight& light) {
     h.set_led_light(light);
     h.set_lit(0xFFFF);
@@ -147,6 +148,7 @@ void led_live_time_step(Harness& h) {
             s.word[3] = KP_CH_TIMING_ARM_TMO(6) | KP_CH_TIMING_HOLDOFF(64);
         },
         65536);
+
     // PPS edges 200 samples into the pulses and every interval after
     const int64_t run_index = h.model.index();
     const int64_t pulses_end = run_index + kIntervals * kInterval + 600;
@@ -536,6 +538,7 @@ DriftResult drift_pass(Harness& h, const DriftPlan& plan) {
     h.bench.check(h.fires_seen.size() == size_t(fires) && h.fires_seen.front() == first_fire,
                   "%zu fires from edge %lld, planned %d from %lld", h.fires_seen.size(),
                   (long long)(h.fires_seen.empty() ? -1 : h.fires_seen.front()), fires, (long long)first_fire);
+    check_led_records(h, size_t(fires));
 
     // Records by event
     std::map<std::pair<int, uint64_t>, const uint32_t*> by_event;
