@@ -2,8 +2,8 @@
 //
 // The increment is registered before the add, so a count shows up two cycles
 // after its event. Only the low 12 bits take the add, and the upper 20 bits step
-// on its carry in two 10-bit segments, each with a registered all-ones flag. A
-// carry with both flags set saturates the count.
+// on its carry in two 10-bit segments. A carry into two segments of all ones
+// saturates the count.
 module kp_dma_counter #(
     parameter INC_W = 6
 ) (
@@ -19,32 +19,34 @@ module kp_dma_counter #(
   localparam HIGH_W = 32 - LOW_W - MIDDLE_W;
   localparam [LOW_W-1:0] LOW_MAX = {LOW_W{1'b1}};
   localparam [MIDDLE_W-1:0] MIDDLE_ONE = 1;
-  localparam [MIDDLE_W-1:0] MIDDLE_LAST = {{(MIDDLE_W - 1) {1'b1}}, 1'b0};
   localparam [HIGH_W-1:0] HIGH_ONE = 1;
-  localparam [HIGH_W-1:0] HIGH_LAST = {{(HIGH_W - 1) {1'b1}}, 1'b0};
 
   reg  [   INC_W-1:0] inc_reg;
   reg  [   LOW_W-1:0] low_reg;
   reg  [MIDDLE_W-1:0] middle_reg;
   reg  [  HIGH_W-1:0] high_reg;
-  reg                 middle_full_reg;
-  reg                 high_full_reg;
   wire [     LOW_W:0] low_sum;
   wire                carry;
+  wire                middle_full;
+  wire                high_full;
   wire                saturate;
 
+  // The all-ones flags are read off the segments rather than kept in registers
+  // of their own. They settle beside the low add, and every state of the count
+  // steps as the 33-bit add did, so an induction proof meets no flag that
+  // disagrees with its segment.
   assign low_sum = {1'b0, low_reg} + {{(LOW_W + 1 - INC_W) {1'b0}}, inc_reg};
   assign carry = low_sum[LOW_W];
-  assign saturate = carry && middle_full_reg && high_full_reg;
+  assign middle_full = &middle_reg;
+  assign high_full = &high_reg;
+  assign saturate = carry && middle_full && high_full;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      inc_reg         <= {INC_W{1'b0}};
-      low_reg         <= {LOW_W{1'b0}};
-      middle_reg      <= {MIDDLE_W{1'b0}};
-      high_reg        <= {HIGH_W{1'b0}};
-      middle_full_reg <= 1'b0;
-      high_full_reg   <= 1'b0;
+      inc_reg    <= {INC_W{1'b0}};
+      low_reg    <= {LOW_W{1'b0}};
+      middle_reg <= {MIDDLE_W{1'b0}};
+      high_reg   <= {HIGH_W{1'b0}};
     end else begin
       inc_reg <= inc;
 
@@ -54,11 +56,9 @@ module kp_dma_counter #(
       end else begin
         low_reg <= low_sum[LOW_W-1:0];
         if (carry) begin
-          middle_reg      <= middle_reg + MIDDLE_ONE;
-          middle_full_reg <= middle_reg == MIDDLE_LAST;
-          if (middle_full_reg) begin
-            high_reg      <= high_reg + HIGH_ONE;
-            high_full_reg <= high_reg == HIGH_LAST;
+          middle_reg <= middle_reg + MIDDLE_ONE;
+          if (middle_full) begin
+            high_reg <= high_reg + HIGH_ONE;
           end
         end
       end
