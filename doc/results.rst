@@ -328,6 +328,22 @@ layout (section Known issues, Timing margins before layout).
      - 0 ps or better
      - ``make synth-minimal``
      - 42f3e41
+   * - Full build with the LED unit, the same, the whole block aimed at 0.9
+       of the period
+     - met with 86 ps to spare (1,135,814 cells), worst path in the trigger
+       unit of channel 4. With the DMA counters' all-ones flags in registers
+       of their own (f43361e, ``SYNTH_AIM=0.9``) it met with 33 ps (1,155,476
+       cells), on the period count of ``kp_led``
+     - 0 ps or better
+     - ``make synth-full``
+     - 3eb2955
+   * - Minimal build with the LED unit, the same
+     - met with 131 ps to spare (891,319 cells), worst path from the address
+       register of ``kp_csr`` to PRDATA. At f43361e it met with 68 ps (883,662
+       cells), on the period count of ``kp_led``
+     - 0 ps or better
+     - ``make synth-minimal``
+     - 3eb2955
    * - Timing margin of ``kp_channel`` at 2,000 ps, slow corner, built for
        speed
      - worst slack 702 ps, no endpoint under 200 ps
@@ -374,6 +390,22 @@ layout (section Known issues, Timing margins before layout).
      - 200 ps on every endpoint
      - ``make margin TOP=kp_coinc``
      - 7c9100f
+
+The whole block is now synthesized at 0.9 of the period, as a unit alone is.
+Two kinds of endpoint had to be shortened in the RTL before both builds met
+the clock there. The full build first missed by 34 ps and the minimal build by
+84 ps on the single-step counts of ``kp_rate``, which now run in segments of
+at most 12 bits, each with a registered all-ones flag (8a16923). The minimal
+build then missed by 98 ps on the 33-bit saturating add of the record ring's
+drop-full counter in ``kp_dma``. In every saturating counter of ``kp_dma`` and
+``kp_wave`` only the low 12 bits now take the add, and the upper 20 bits step
+on its carry in two 10-bit segments (f43361e, 3eb2955). Neither change moves a
+count at any edge. A miter of the old and the new DMA counter, run outside the
+repository, proved them equal after reset at every increment width in use, and
+the ring's drop-total proof (``make formal-kp_dma``), the DMA unit tests and
+the ring tests of both builds pass. The runs at f43361e and 3eb2955 differ
+only in how the DMA counters find their all-ones segments, so the 53 ps and 63
+ps between them are the swing described in section Known issues.
 
 Netlist tests
 -------------
