@@ -1213,6 +1213,118 @@ The fit costs about 9,800 cells a channel (``kp_channel`` grows from 38,020 to
 101,297), most of them the three multiply-accumulate lanes and the twelve-way
 feature select. The 64 weight memories add 64 fakeram7_256x32 macros.
 
+LED pulser and gain tracking
+----------------------------
+
+LED pulser and gain tracking, the third feature of the later work, was built
+after the template fit (interface specification, section LED pulser and gain
+tracking, and design description, section LED pulser and gains). It is in both
+builds and off after reset (LED disabled, TRACK and SCALE clear, every gain
+1.0), and with it off every earlier test passes unchanged. The figures below
+were measured on branch commits between 6802d79 and 3eb2955, whose RTL of
+``kp_led``, ``kp_gain`` and the channel is that of 728c171 apart from the
+counters of the rate and DMA units, and the tests were run again by the CI run
+given in the last row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 32 14 16 8
+
+   * - Figure
+     - Result
+     - Target
+     - Make target
+     - Commit
+   * - Directed top-level LED tests on both builds: fires and the FIRE
+       refusals, window edges, LED events with each reason, bursts of 16 LED
+       closes, every scaled feature at three gains, TRACK, ``LED_AVG`` and
+       ``LED_REF`` changed in mid-queue and mid-block, misses, busy fires and
+       the dark fibre, resets in mid-window and mid-update, live and dead
+       over windows
+     - 10 tests on each build pass, every record, gain update, ``LED_MEAN``,
+       LED count and alarm equal to the model's
+     - every event equal to the model
+     - ``make test-top_led_smoke`` and the other ``top_led_*`` tests
+     - 6802d79
+   * - ``kp_led`` alone against the testbench's own reference, and its
+       engine's target against the exact quotient over 3,513 corner pairs and
+       300,000 log-uniform pairs of ``M`` and ``LED_REF``
+     - 20 runs pass; the target equal to ``min(floor(R * 2^14 / M), 65535)``
+       in every pair, every ``LED_SMOOTH`` and clamp as specified, 16 updates
+       of one fire 97 edges apart
+     - exact
+     - ``make test-led_engine_random`` and the other ``led_*`` unit tests
+     - ec6dab2
+   * - ``kp_gain`` alone against a reference of the scaling, with the worst
+       case of two events back to back
+     - 3 runs pass; the last scaled feature final 13 cycles after the raw
+       close at worst
+     - 14 cycles (``KP_SCALE_LAG``)
+     - ``make test-gain_worst``
+     - fb65c98
+   * - Use case 1 with the LED on every channel at ``LED_PERIOD`` 8,192,
+       SCALE and TRACK set (same stimulus as ``make top-long``)
+     - 42,981 records on the full build and 42,971 on the minimal build, 0
+       reorder-buffer or ring drops, ``CLASS_LATENCY_MAX`` 35 and 34 cycles,
+       440 and 437 gain updates
+     - 0 drops, 40 cycles
+     - ``make top-long``
+     - 0ebb621
+   * - Use case 2 with the LED on
+     - 4,450 records equal to the model's on each build, every harmed event
+       REJECT, none NEUTRON, 96 physics events with LED light in their gates
+       and none NEUTRON
+     - every harmed event REJECT, none NEUTRON
+     - ``make test-top_led_use_case_faults``
+     - 0ebb621
+   * - Use case 3's live time at 2 Mcps with the LED on, ``STEP_ARM`` set
+     - worst 0.0043% (full build) and 0.0041% (minimal build), 0 of 32
+       channel intervals over 0.1%, the window indices of masked channels
+       left out of the true live time
+     - 0.1%
+     - ``make test-top_led_live_time_step``
+     - 0ebb621
+   * - Use case 4 with GAIN writes, LED settings and TRACK changed mid-run
+     - every record equal to the model's; 12 GAIN writes accepted and 7
+       refused, TRACK cleared over queued updates 6 times, ``LED_AVG``
+       changed mid-block 12 times, 53 gain updates (full build)
+     - every event equal to the model
+     - ``make test-top_led_reconfigure``
+     - 0ebb621
+   * - Short drift run in CI: four updates of blocks of 4 fires, gains
+       ramping and a step, on both builds
+     - every record, gain and count equal to the model's; line peak worst
+       4.29% from nominal, rms gain error 1.33%, the step within 3.0% from
+       the third update, no gamma classed NEUTRON with or without drift
+     - the run's own looser limits (5%, 2%, 3 updates), stated in the test
+     - ``make test-top_led_drift_short``
+     - 0ebb621
+   * - Synthesis of both builds with the LED unit, the whole block aimed at
+       0.9 of the period
+     - full build met by 86 ps (1,135,814 cells), minimal build by 131 ps
+       (891,319 cells)
+     - 0 ps or better
+     - ``make synth-full``, ``make synth-minimal``
+     - 3eb2955
+   * - Layout of ``kp_led`` and of ``kp_channel`` with the gain scaler
+     - both clean at both corners, equivalent to their RTL and known after
+       reset from X (section Unit layouts)
+     - clean, equivalent, known
+     - ``make pnr-full TOP=kp_led``, ``make pnr-full TOP=kp_channel``
+     - 24cecc5, 7929697
+   * - Mutant rows on the new lines (M057 to M064)
+     - 7 killed; M061 proved equivalent on a miter of ``kp_led`` (the reset
+       value of the dead level's opening edge, which is compared only with the
+       age of the last fire, and that age rests above every opening edge until
+       a fire loads it)
+     - every row killed or proved
+     - ``make mutants``, ``make mutant-proofs``
+     - 41955a8, M061 on f2390f4
+
+The LED unit costs 18,479 cells in synthesis (4,438 flops, one multiplier),
+and the gain scaler about 4,600 cells a channel (``kp_channel`` grows from
+47,214 to 51,846 cells).
+
 Known issues
 ------------
 
@@ -1248,16 +1360,19 @@ in ``dv/known_issues.txt``.
        increment of the fit engine that the area-saving goal left slow. Built
        for speed the channel keeps 530 ps, so effort 3 is now the default,
        and the figures of the earlier sections were measured at effort 2.
-       The estimate of the whole block also swings by about 100 ps between
-       small changes of the RTL. After a one-line change of the register
-       block's read data, both builds missed at the aim of 0.9 (full by 34
-       ps, minimal by 84 ps, each on a counter of ``kp_rate``, which did not
-       change), the minimal build missed by 93 ps at 0.8, and both met at
-       0.85 (143 ps and 124 ps). The whole block is therefore synthesized at
-       0.85 and a unit alone at 0.9, as its layout was made. The next change
-       of the RTL can move either build out of the clock again, and the
-       margin of each unit built for speed (``make margin TOP=unit``) is the
-       steadier figure.
+       The estimate of the whole block also swings by 50 to 100 ps between
+       small changes of the RTL. Before the LED unit both builds missed at the
+       aim of 0.9 (full by 34 ps, minimal by 84 ps) on counters of
+       ``kp_rate``, so the whole block was aimed at 0.85. The rate unit's
+       counts and then the DMA unit's drop counters were shortened, and with
+       the LED unit both builds meet at 0.9 (86 ps and 131 ps, ``make
+       synth-full`` and ``make synth-minimal`` at 3eb2955), so the whole block
+       is aimed at 0.9 like a unit alone. Two versions of the DMA counters
+       that differ only in how they find all ones moved the two builds by 53
+       and 63 ps, and the period count of ``kp_led`` was the worst path of
+       one of them, so the next change of the RTL can still move a build out
+       of the clock. The margin of each unit built for speed (``make margin
+       TOP=unit``) is the steadier figure.
    * - Residual of clean pulses
      - A fit window that opens before the trigger sample holds the pulse's
        rise, where the templates, placed by the CFD crossing and the phase,
@@ -1337,7 +1452,31 @@ in ``dv/known_issues.txt``.
        after close, which with the 5-cycle close lag can reach 42 cycles from
        the last gate, over the 40-cycle target. Sixteen simultaneous closes
        measured 41 cycles (``make test-top_close_all_min``). The use-case run
-       stays at 19.
+       stays at 19. With the LED unit's ``SCALE`` set every close comes 14
+       cycles later, so three events closing together with k = 2 can take 43
+       cycles from the last gate. Use case 1 with the LED and scaling on
+       measured 35 cycles (``make top-long``).
+   * - Gain scaling with the fit's residual tests
+     - With ``SCALE`` set an event whose fit window ends last is classed up
+       to ``29 + 14 + 5r`` cycles after the window's last sample, 53 cycles
+       for the use-case residual tree with ``r = 2``, over the 40 cycles of
+       use case 1. Use case 1 with the fit and with the LED were each
+       measured within 40, but not the two together.
+   * - LED drift run
+     - The drift run outside CI (``make top-led-drift``, 9,437,184 cycles on
+       both the drifting and the steady run) takes hours in the simulator,
+       and its figures (the line's peak, the rms gain error after ten
+       updates, the step's settling and the gammas classed NEUTRON) have not
+       been measured yet. Only its short twin in CI has run (section LED
+       pulser and gain tracking).
+   * - LED page in a wider build
+     - ``kp_led`` follows ``NUM_CHANNELS`` inside, but ``LED_MASK``, the
+       alarm registers and ``LED_STATUS`` hold one bit a channel in a 16-bit
+       field, so a 32-channel build needs a wider layout of the LED page.
+   * - Saturation of the LED counts
+     - ``LED_MISS``, ``LED_BUSY``, ``LED_OUTLIER`` and ``LED_RUN`` saturate at
+       65,535 and ``LED_FIRES`` wraps at 2^32, but no test reaches them, which
+       takes more than 500 million cycles.
    * - Coverage of continuous assignments
      - Verilator's line and branch coverage has points in procedural code only,
        so logic written as continuous assignments (including their ``?:``) is
@@ -1367,8 +1506,8 @@ in ``dv/known_issues.txt``.
        test plan, section Formal proofs).
    * - Unit references share an author with the RTL
      - The unit testbenches of the DMA, integrators, trigger, restorer, pile-up
-       inspector, histograms, rate unit, coincidence and waveform capture were
-       written by their designers. The top-level model, written from the
+       inspector, histograms, rate unit, coincidence, waveform capture and
+       gain scaler were written by their designers. The top-level model, written from the
        specification alone, checks the same units end to end.
    * - Stuck bit folding a large pulse
      - The span verdict sees a fold by a rise from below the baseline or by a

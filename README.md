@@ -33,7 +33,7 @@ The full build is `kp_top` with its default parameters. The minimal build sets
 leaves out waveform capture (`kp_wave`), the PSD map of `kp_hist`,
 coincidence (`kp_coinc`) and the template fit (`kp_fit`). The register space of a unit that is left out answers with
 PSLVERR, and its record fields read as ready with no flag. Pile-up recovery is
-in both builds.
+in both builds, and so are the LED pulser and the gain scaler.
 
 ## Documents
 
@@ -74,6 +74,7 @@ make recover-pairs         # recovered pile-up pairs of use case 3 against the s
 make top-long-recover      # use case 1 with pile-up recovery on both builds
 make top-psd-fit           # use case 3 with the template fit against the NumPy fit in dv/uc3
 make top-long-fit          # use cases 1 and 2 with the template fit and its residual tree
+make top-led-drift         # detector gains drifting under the LED's tracking, against the same run without drift
 make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
 make live-time-step-long   # the same with STEP_ARM set
 make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
@@ -125,11 +126,17 @@ added; `make sim` is not part of CI).
   to a gamma and a neutron template held per channel and bank, and gives the
   forest four more features: the pulse's two coordinates in that plane, its
   energy and its residual. In the full build only.
+- LED pulser and gain tracking (`kp_led`, and `kp_gain` in every channel),
+  added after the template fit and off after reset, which fires an LED pulser
+  (`led_fire`), tags the triggers of each fire's window as LED events (REJECT,
+  record bit 238, out of coincidence and live time), turns each channel's mean
+  LED response into a gain by a bisection with no divider, and scales the
+  amplitude features of every other event by it. In both builds.
 
 ## Results
 
-Each row is one target of the requirements, of pile-up recovery or of the
-template fit. Where a
+Each row is one target of the requirements, of pile-up recovery, of the
+template fit or of the LED tracking. Where a
 target has several figures, the row gives the one nearest its target on the
 newest RTL it was measured on. `doc/results.rst` has every figure, and the
 commit 42f3e41 is the release RTL.
@@ -167,12 +174,21 @@ commit 42f3e41 is the release RTL.
 | Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 60c88f0 |
 | Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 143 ps (full) and 124 ps (minimal) at effort 3, the whole block aimed at 0.85 of the period | `make synth-full`, `make synth-minimal` | f95bb2b |
 | Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
+| LED, every event | records, gain updates, `LED_MEAN`, counts and alarms equal to the model's on both builds | 10 directed tests on each build pass, with the use-case runs below | `make test-top_led_smoke` and the other `top_led_*` tests | 6802d79 |
+| LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build) | `make top-long` | 0ebb621 |
+| LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
+| LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0043% | `make test-top_led_live_time_step` | 0ebb621 |
+| LED, use case 4 with GAIN writes, settings and TRACK changed | every record equal to the model's | equal, both builds | `make test-top_led_reconfigure` | 0ebb621 |
+| LED, drift run (line peak 1%, rms gain error 0.5%, step within 4 updates, gammas within 0.1 point) | the specification's figures | not measured yet, only the short CI twin has run (see Known issues) | `make top-led-drift` | |
+| LED, synthesis of both builds at the aim of 0.9 | 0 ps or better at 2,000 ps | met by 86 ps (full) and 131 ps (minimal) | `make synth-full`, `make synth-minimal` | 3eb2955 |
+| LED, layout of `kp_led` and of `kp_channel` with the gain scaler | clean at both corners, equivalent, reset from X | clean, setup slack 429 and 271 ps, hold slack 8.0 and 7.2 ps, both equivalent and known after reset | `make pnr-full TOP=kp_led`, `make pnr-full TOP=kp_channel` | 24cecc5, 7929697 |
+| LED, mutant rows M057 to M064 | every row killed or proved | 7 killed, M061 proved equivalent | `make mutants`, `make mutant-proofs` | 41955a8, f2390f4 |
 
 ## Release 1.0
 
 Release 1.0 (`v1.0`) is the RTL of commit 42f3e41. It contains every unit of
 the requirements in its final microarchitecture on both builds, with every
-feature above but pile-up recovery and the template fit. Its figures were measured on that RTL or on
+feature above but pile-up recovery, the template fit and the LED tracking. Its figures were measured on that RTL or on
 a commit whose RTL of the unit is the same. The block was laid out unit by
 unit, not as one. Use case 3's live time holds with `STEP_ARM` set, and the
 four runs with the level re-arm alone stay in the suite as known failures.
@@ -183,7 +199,11 @@ Each line links to its full text in `doc/results.rst`, section Known issues.
 The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 
 - [Ramp after the trigger without the fit](doc/results.rst#known-issues). A ramp that gives its pile-up edge in the 18 samples after the last gate gets no close-time reason; in use case 2 only the fit's residual tree rejects such an event.
-- [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by about 100 ps between small changes of the RTL, so that both builds missed at the aim of 0.9 and met at 0.85.
+- [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 100 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
+- [LED drift run](doc/results.rst#known-issues). The drift run outside CI takes hours in the simulator and has not been measured yet; only its short twin in CI has run.
+- [Gain scaling with the fit's residual tests](doc/results.rst#known-issues). With scaling on, an event whose fit window ends last can take 53 cycles with two residual tests.
+- [LED page in a wider build](doc/results.rst#known-issues). The LED page holds one bit a channel in 16-bit fields.
+- [Saturation of the LED counts](doc/results.rst#known-issues). No test reaches the saturation of the 16-bit LED counts.
 - [Residual of clean pulses](doc/results.rst#known-issues). A fit window that holds the pulse's rise leaves up to about 10% of a clean pulse's energy in its residual, so the use cases open it at the trigger sample.
 - [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail. With the fit, its residual tree rejects them.
 - [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% with errors of up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
@@ -191,7 +211,7 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 - [Pulses under the arm threshold](doc/results.rst#known-issues). A pulse that stays below the freeze level is averaged into the baseline.
 - [Small pile-up](doc/results.rst#known-issues). A pulse that never stands `PU_THR` above the tail it rides on sets no pile-up reason.
 - [Capture outcomes under back-pressure](doc/results.rst#known-issues). The top-level checker lets the design settle about half the capture candidates under AXI back-pressure.
-- [Class latency for large bursts](doc/results.rst#known-issues). Seven events closing together with k = 2 can take 42 cycles from the last gate.
+- [Class latency for large bursts](doc/results.rst#known-issues). Seven events closing together with k = 2 can take 42 cycles from the last gate, and three can take 43 with the LED's scaling on.
 - [Coverage of continuous assignments](doc/results.rst#known-issues). Line and branch coverage does not measure continuous assignments, and toggle and expression coverage were not run.
 - [Bounded formal proofs](doc/results.rst#known-issues). The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20.
 - [Scope of the DMA proof](doc/results.rst#known-issues). The DMA proof runs on small rings, and its record balance is checked in simulation, not proved.
