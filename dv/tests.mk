@@ -38,9 +38,11 @@ $(call add_test,rob_full,kp_rob,$(ROB_TB) dv/unit/rob/profile_full.cpp,DEPTH=64 
 $(call add_test,rob_reset,kp_rob,$(ROB_TB) dv/unit/rob/profile_reset.cpp,DEPTH=64 NUM_SLOTS=32,4)
 $(call add_test,rob_small,kp_rob,$(ROB_TB) dv/unit/rob/profile_small.cpp,DEPTH=8 NUM_SLOTS=8,5)
 $(call add_test,rob_rate,kp_rob,$(ROB_TB) dv/unit/rob/profile_rate.cpp,DEPTH=64 NUM_SLOTS=32,6)
+$(call add_test,rob_led,kp_rob,$(ROB_TB) dv/unit/rob/profile_led.cpp,DEPTH=64 NUM_SLOTS=32,7)
 rob_random.rtl := $(ROB_RTL)
 rob_burst.rtl := $(ROB_RTL)
 rob_full.rtl := $(ROB_RTL)
+rob_led.rtl := $(ROB_RTL)
 rob_reset.rtl := $(ROB_RTL)
 rob_small.rtl := $(ROB_RTL)
 rob_rate.rtl := $(ROB_RTL)
@@ -125,7 +127,7 @@ SIM_TESTS += gate_lag9
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
 CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
     rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit_mac.v rtl/kp_fit.v \
-    rtl/kp_channel.v
+    rtl/kp_gain.v rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)
 $(call add_test,trig_drift,kp_channel,dv/unit/trig/trig_drift_tb.cpp,,1)
 trig_drift.rtl := $(CHANNEL_RTL)
@@ -195,6 +197,13 @@ fit_random_seed2.rtl := $(FIT_RTL)
 fit_random_seed2.args := +test=random
 SIM_TESTS += fit_edges fit_host
 
+# Gain scaler of one channel
+GAIN_RTL := rtl/kp_mul32x16.v rtl/kp_gain.v
+GAIN_TESTS := random worst reset
+$(foreach test,$(GAIN_TESTS),$(call add_test,gain_$(test),kp_gain,dv/unit/gain/gain_tb.cpp,,1))
+$(foreach test,$(GAIN_TESTS),$(eval gain_$(test).rtl := $(GAIN_RTL)))
+$(foreach test,$(GAIN_TESTS),$(eval gain_$(test).args := +test=$(test)))
+
 # Tests that also run under the simulator (make sim, or sim-NAME for one)
 SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
 
@@ -224,7 +233,7 @@ SIM_TESTS += rate_pps_phase rate_alarm
 
 # Coincidence
 COINC_TB := dv/unit/coinc/coinc_tb.cpp
-COINC_TESTS := random window_edges all_channels paddle window_limits reset
+COINC_TESTS := random window_edges all_channels paddle window_limits reset led
 $(foreach test,$(COINC_TESTS),$(call add_test,coinc_$(test),kp_coinc,$(COINC_TB),,1))
 $(foreach test,$(COINC_TESTS),$(eval coinc_$(test).args := +test=$(test)))
 SIM_TESTS += coinc_window_edges coinc_paddle
@@ -256,3 +265,28 @@ $(call add_test,hist_random_seed2,kp_hist,dv/unit/hist/hist_random_tb.cpp,,2)
 $(call add_test,hist_minimal,kp_hist,dv/unit/hist/hist_random_tb.cpp,ENABLE_PSD_MAP=0,3)
 hist_random_seed2.rtl := $(HIST_RTL)
 hist_minimal.rtl := $(HIST_RTL)
+
+# LED update engine
+LED_ENGINE_RTL := rtl/kp_mul32x16.v rtl/kp_led_engine.v
+LED_ENGINE_TESTS := corners random smooth clamp timing
+$(foreach test,$(LED_ENGINE_TESTS),$(call add_test,led_engine_$(test),kp_led_engine,dv/unit/led/led_engine_tb.cpp,,1))
+$(foreach test,$(LED_ENGINE_TESTS),$(eval led_engine_$(test).rtl := $(LED_ENGINE_RTL)))
+$(foreach test,$(LED_ENGINE_TESTS),$(eval led_engine_$(test).args := +test=$(test)))
+
+# LED pulser and gain tracking
+LED_RTL := rtl/kp_mul32x16.v rtl/kp_led_engine.v rtl/kp_led_track.v rtl/kp_led.v
+LED_QUEUE_TESTS := queue track_clear
+$(foreach test,$(LED_QUEUE_TESTS),$(call add_test,led_$(test),kp_led,dv/unit/led/led_queue_tb.cpp,,1))
+$(foreach test,$(LED_QUEUE_TESTS),$(eval led_$(test).rtl := $(LED_RTL)))
+$(foreach test,$(LED_QUEUE_TESTS),$(eval led_$(test).args := +test=$(test)))
+LED_FIRE_TESTS := periodic command width window registers
+$(foreach test,$(LED_FIRE_TESTS),$(call add_test,led_$(test),kp_led,dv/unit/led/led_fire_tb.cpp,,1))
+$(foreach test,$(LED_FIRE_TESTS),$(eval led_$(test).rtl := $(LED_RTL)))
+$(foreach test,$(LED_FIRE_TESTS),$(eval led_$(test).args := +test=$(test)))
+LED_TRACK_TESTS := verdicts blocks block_1024 misses random tap_timing
+$(foreach test,$(LED_TRACK_TESTS),$(call add_test,led_$(test),kp_led,dv/unit/led/led_track_tb.cpp,,1))
+$(foreach test,$(LED_TRACK_TESTS),$(eval led_$(test).rtl := $(LED_RTL)))
+$(foreach test,$(LED_TRACK_TESTS),$(eval led_$(test).args := +test=$(test)))
+$(call add_test,led_reset,kp_led,dv/unit/led/led_reset_tb.cpp,,1)
+led_reset.rtl := $(LED_RTL)
+led_reset.args := +test=reset

@@ -18,6 +18,7 @@ rtl/kp_pu.v
 rtl/kp_recover.v
 rtl/kp_fit_mac.v
 rtl/kp_fit.v
+rtl/kp_gain.v
 rtl/kp_channel.v
 rtl/kp_tree_table.v
 rtl/kp_tree_eval.v
@@ -43,4 +44,7 @@ rtl/kp_wave.v
 rtl/kp_hist_rmw.v
 rtl/kp_hist_search.v
 rtl/kp_hist.v
+rtl/kp_led_engine.v
+rtl/kp_led_track.v
+rtl/kp_led.v
 rtl/kp_top.v
