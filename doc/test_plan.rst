@@ -2623,8 +2623,8 @@ because the counters lag their decisions by two edges.
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
 
-``make mutant-proofs`` proves the surviving rows M027, M032, M036, M045, M049
-and M053 of the mutant table equivalent to the design. It applies each fault to a copy of
+``make mutant-proofs`` proves the surviving rows M027, M032, M036, M045, M049,
+M053 and M061 of the mutant table equivalent to the design. It applies each fault to a copy of
 ``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and proves
 the unit from ``rtl/`` against the unit from the copy in one of two ways.
 
@@ -2741,6 +2741,21 @@ fault that does change the clamp) fails the induction in about 20 seconds.
        under the input contract
      - equivalent, 2 registers of the fan-out proved and 60 tied,
        k-induction from reset, about 1.5 minutes with the cover task
+   * - M061
+     - ``kp_led``
+     - ``dead_open_reg``, matched except while the age of the last fire
+       rests at 8,192
+     - equivalent, k-induction from reset with the unit's memories taken as
+       registers, about 1 minute
+
+M061 changes the reset value of the opening edge of the LED dead level in
+``kp_led``. The edge is only compared with the age of the last fire, which
+rests at 8,192 from reset to the first fire, above every 12-bit edge, and each
+fire loads the edge in both copies. The row is proved on its own miter
+(``dv/formal/kp_led_miter.sv``) with the edge asserted equal except while the
+age rests there. The unit keeps its tracking state in ten 16-word memories,
+and with them as arrays the induction step did not finish in 1,200 s, so this
+row's solver takes every memory word as a register.
 
 ``eqy`` was tried first. Its partition step had not finished on ``kp_hist``
 after eight minutes, so Yosys's equivalence passes are run directly from a
