@@ -1299,6 +1299,23 @@ given in the last row.
      - the run's own looser limits (5%, 2%, 3 updates), stated in the test
      - ``make test-top_led_drift_short``
      - 0ebb621
+   * - Drift run: use case 3's pulses and a line at 1,500 LSB (a quarter of
+       the pulses, about 50 kcps a channel) on 16 channels, detector gains
+       ramping +10% (channels 0 to 7) and -10% (8 to 15) over 60 updates
+       after the first 10, a +5% step on channel 3 at
+       update 40, the LED's light with 2% rms spread, ``LED_PERIOD`` 8,192,
+       ``LED_AVG`` 4, ``LED_SMOOTH`` 1, 1,152 fires (9,446,537 cycles), beside
+       the same run without drift, minimal build
+     - every record equal to the model's (32,542); the line's peak after the
+       first ten updates within 0.52% of nominal on every channel, where the
+       unscaled line spreads over about ±10%; rms gain error 0.432% over 934
+       updates (worst channel 0.606%, 0.349% without drift); the step below
+       1% from the third update (+2.23, +1.36, +0.77%); gammas classed
+       NEUTRON 0.366% against 0.412% without drift (6,549 gammas in both
+       runs); 52 minutes for each run
+     - 1%; 0.5%; 4 updates; 0.1 point
+     - ``make top-led-drift``
+     - 7929697
    * - Synthesis of both builds with the LED unit, the whole block aimed at
        0.9 of the period
      - full build met by 86 ps (1,135,814 cells), minimal build by 131 ps
@@ -1462,13 +1479,6 @@ in ``dv/known_issues.txt``.
        for the use-case residual tree with ``r = 2``, over the 40 cycles of
        use case 1. Use case 1 with the fit and with the LED were each
        measured within 40, but not the two together.
-   * - LED drift run
-     - The drift run outside CI (``make top-led-drift``, 9,437,184 cycles on
-       both the drifting and the steady run) takes hours in the simulator,
-       and its figures (the line's peak, the rms gain error after ten
-       updates, the step's settling and the gammas classed NEUTRON) have not
-       been measured yet. Only its short twin in CI has run (section LED
-       pulser and gain tracking).
    * - LED page in a wider build
      - ``kp_led`` follows ``NUM_CHANNELS`` inside, but ``LED_MASK``, the
        alarm registers and ``LED_STATUS`` hold one bit a channel in a 16-bit
