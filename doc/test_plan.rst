@@ -2224,6 +2224,45 @@ checks expectations of its own worked from the specification.
        smoothing and clamp, blocks and means, runs and MISS.
      - Tracking, Misses and alarms
      - passing
+   * - ``led_use_case_rate_short``
+     - both
+     - Use case 1 with the LED on every channel at ``LED_PERIOD`` 8,192,
+       SCALE and TRACK set, a short run; ``make top-long`` runs the full use
+       case with the LED as ``led_use_case_rate``.
+     - LED settings of the use cases, use case 1
+     - passing: 0 drops, ``CLASS_LATENCY_MAX`` 34 cycles (35 on the long run)
+   * - ``led_use_case_faults``
+     - both
+     - Use case 2's fault mix with the LED on every channel.
+     - use case 2
+     - passing: every harmed event REJECT, none NEUTRON
+   * - ``led_live_time_step``
+     - both
+     - Use case 3's live time at 2 Mcps with ``STEP_ARM`` set and the LED on,
+       the harness's true live time leaving out the window indices of masked
+       channels.
+     - Rates and live time, use case 3
+     - passing: worst 0.0043%
+   * - ``led_reconfigure``
+     - both
+     - Use case 4 with GAIN writes (accepted and refused), LED settings,
+       TRACK cleared over queued updates, ``LED_AVG`` changed mid-block and
+       ``LED_REF`` written during updates, beside the bank swaps, commits,
+       boundary swaps and PPS latches of ``reconfigure``.
+     - Tracking, LED3, use case 4
+     - passing
+   * - ``led_drift_short``
+     - both
+     - A short twin of the drift run: blocks of two fires, a 2% ramp and a
+       step, every record, gain and count against the model, and looser
+       limits stated in the test (5% line, 2% rms, the step below 3% within
+       three updates). ``make top-led-drift`` runs the drift run of the
+       specification's settings beside the same run without drift on the
+       minimal build and compares the gammas classed NEUTRON with
+       ``dv/uc3/led_drift_compare.py``.
+     - LED settings of the use cases, LED4
+     - passing; the long run meets its four targets (section LED pulser and
+       gain tracking of the results)
 
 The unit tests of ``kp_led`` compare it edge by edge with a reference of its
 own in ``dv/unit/led/led_model.h``: ``led_engine_corners``,
