@@ -2297,8 +2297,9 @@ has no figure. The macro models and the bound checkers are left out.
 ``make coverage-annotate`` writes the sources with their counts to
 ``build/coverage/annotated``.
 
-Five tests do not count. ``forest_model``, ``count_model``,
-``channel_model`` and ``fit_model`` never run their design model, and
+Six tests do not count. ``forest_model``, ``count_model``,
+``channel_model``, ``fit_model`` and ``led_model`` never run their design
+model, and
 ``gate_checker`` drives ``kp_gate`` outside its legal use to show that its
 checker catches it.
 

@@ -9,7 +9,7 @@ COVER_SOURCES = $(filter %_cover.sv,$(CHECKERS))
 # Tests whose runs do not count: the model tests never run their design
 # model, and gate_checker drives kp_gate outside its legal use to see that the
 # checker flags it
-COVERAGE_EXEMPT := forest_model count_model channel_model fit_model gate_checker
+COVERAGE_EXEMPT := forest_model count_model channel_model fit_model led_model gate_checker
 
 .PHONY: coverage coverage-report
 
