@@ -2224,6 +2224,45 @@ checks expectations of its own worked from the specification.
        smoothing and clamp, blocks and means, runs and MISS.
      - Tracking, Misses and alarms
      - passing
+   * - ``led_use_case_rate_short``
+     - both
+     - Use case 1 with the LED on every channel at ``LED_PERIOD`` 8,192,
+       SCALE and TRACK set, a short run; ``make top-long`` runs the full use
+       case with the LED as ``led_use_case_rate``.
+     - LED settings of the use cases, use case 1
+     - passing: 0 drops, ``CLASS_LATENCY_MAX`` 34 cycles (35 on the long run)
+   * - ``led_use_case_faults``
+     - both
+     - Use case 2's fault mix with the LED on every channel.
+     - use case 2
+     - passing: every harmed event REJECT, none NEUTRON
+   * - ``led_live_time_step``
+     - both
+     - Use case 3's live time at 2 Mcps with ``STEP_ARM`` set and the LED on,
+       the harness's true live time leaving out the window indices of masked
+       channels.
+     - Rates and live time, use case 3
+     - passing: worst 0.0043%
+   * - ``led_reconfigure``
+     - both
+     - Use case 4 with GAIN writes (accepted and refused), LED settings,
+       TRACK cleared over queued updates, ``LED_AVG`` changed mid-block and
+       ``LED_REF`` written during updates, beside the bank swaps, commits,
+       boundary swaps and PPS latches of ``reconfigure``.
+     - Tracking, LED3, use case 4
+     - passing
+   * - ``led_drift_short``
+     - both
+     - A short twin of the drift run: blocks of two fires, a 2% ramp and a
+       step, every record, gain and count against the model, and looser
+       limits stated in the test (5% line, 2% rms, the step below 3% within
+       three updates). ``make top-led-drift`` runs the drift run of the
+       specification's settings beside the same run without drift on the
+       minimal build and compares the gammas classed NEUTRON with
+       ``dv/uc3/led_drift_compare.py``.
+     - LED settings of the use cases, LED4
+     - passing; the long run meets its four targets (section LED pulser and
+       gain tracking of the results)
 
 The unit tests of ``kp_led`` compare it edge by edge with a reference of its
 own in ``dv/unit/led/led_model.h``: ``led_engine_corners``,
@@ -2258,8 +2297,9 @@ has no figure. The macro models and the bound checkers are left out.
 ``make coverage-annotate`` writes the sources with their counts to
 ``build/coverage/annotated``.
 
-Five tests do not count. ``forest_model``, ``count_model``,
-``channel_model`` and ``fit_model`` never run their design model, and
+Six tests do not count. ``forest_model``, ``count_model``,
+``channel_model``, ``fit_model`` and ``led_model`` never run their design
+model, and
 ``gate_checker`` drives ``kp_gate`` outside its legal use to show that its
 checker catches it.
 
@@ -2623,8 +2663,8 @@ because the counters lag their decisions by two edges.
 Mutant equivalence
 ~~~~~~~~~~~~~~~~~~
 
-``make mutant-proofs`` proves the surviving rows M027, M032, M036, M045, M049
-and M053 of the mutant table equivalent to the design. It applies each fault to a copy of
+``make mutant-proofs`` proves the surviving rows M027, M032, M036, M045, M049,
+M053 and M061 of the mutant table equivalent to the design. It applies each fault to a copy of
 ``rtl/`` under ``build/mutant_proofs``, as ``make mutants`` does, and proves
 the unit from ``rtl/`` against the unit from the copy in one of two ways.
 
@@ -2741,6 +2781,21 @@ fault that does change the clamp) fails the induction in about 20 seconds.
        under the input contract
      - equivalent, 2 registers of the fan-out proved and 60 tied,
        k-induction from reset, about 1.5 minutes with the cover task
+   * - M061
+     - ``kp_led``
+     - ``dead_open_reg``, matched except while the age of the last fire
+       rests at 8,192
+     - equivalent, k-induction from reset with the unit's memories taken as
+       registers, about 1 minute
+
+M061 changes the reset value of the opening edge of the LED dead level in
+``kp_led``. The edge is only compared with the age of the last fire, which
+rests at 8,192 from reset to the first fire, above every 12-bit edge, and each
+fire loads the edge in both copies. The row is proved on its own miter
+(``dv/formal/kp_led_miter.sv``) with the edge asserted equal except while the
+age rests there. The unit keeps its tracking state in ten 16-word memories,
+and with them as arrays the induction step did not finish in 1,200 s, so this
+row's solver takes every memory word as a register.
 
 ``eqy`` was tried first. Its partition step had not finished on ``kp_hist``
 after eight minutes, so Yosys's equivalence passes are run directly from a
