@@ -1291,13 +1291,13 @@ given in the last row.
      - every event equal to the model
      - ``make test-top_led_reconfigure``
      - 0ebb621
-   * - Short drift run in CI: four updates of blocks of 4 fires, gains
-       ramping and a step, on both builds
+   * - Short drift run in CI: blocks of two fires, a 2% ramp and a step, on
+       the minimal build
      - every record, gain and count equal to the model's; line peak worst
        4.29% from nominal, rms gain error 1.33%, the step within 3.0% from
        the third update, no gamma classed NEUTRON with or without drift
      - the run's own looser limits (5%, 2%, 3 updates), stated in the test
-     - ``make test-top_led_drift_short``
+     - ``make test-top_led_drift_short_min``
      - 0ebb621
    * - Drift run: use case 3's pulses and a line at 1,500 LSB (a quarter of
        the pulses, about 50 kcps a channel) on 16 channels, detector gains

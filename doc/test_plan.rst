@@ -2252,7 +2252,7 @@ checks expectations of its own worked from the specification.
      - Tracking, LED3, use case 4
      - passing
    * - ``led_drift_short``
-     - both
+     - minimal
      - A short twin of the drift run: blocks of two fires, a 2% ramp and a
        step, every record, gain and count against the model, and looser
        limits stated in the test (5% line, 2% rms, the step below 3% within
