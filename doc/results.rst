@@ -1329,6 +1329,21 @@ given in the last row.
      - clean, equivalent, known
      - ``make pnr-full TOP=kp_led``, ``make pnr-full TOP=kp_channel``
      - 24cecc5, 7929697
+   * - CI from a clean clone with an empty HOME on commit f0fcc22: lint,
+       elaboration, 364 tests with coverage (six known failures, the four
+       level-only live-time runs and use case 2 with recovery on both
+       builds). The coverage report stopped on ``led_model``, a model test
+       that runs no design model, which was then left out of the coverage
+       data (f24f776), and the report, 60 mutant rows, the proofs and their
+       twins ran on the same clone's test data at f24f776, on 8 cores shared
+       with other runs
+     - 358 passed, 0 failed; lines 99.9% (3,699 of 3,701), branches 99.7%
+       (1,397 of 1,400), 40 of 40 cover points; 51 rows killed, 2 waived, 7
+       proved equivalent; every proof and twin passed; about 53 minutes
+     - about 30 minutes; 90% of lines and branches; every row killed or proved,
+       at most 2 waived
+     - ``bash .ci/run``
+     - f0fcc22, f24f776
    * - Mutant rows on the new lines (M057 to M064)
      - 7 killed; M061 proved equivalent on a miter of ``kp_led`` (the reset
        value of the dead level's opening edge, which is compared only with the

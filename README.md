@@ -152,9 +152,9 @@ commit 42f3e41 is the release RTL.
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
 | Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | 42f3e41 |
-| Coverage | 90% of lines and branches, every cover point | 100.0% of lines, 99.9% of branches, 40 of 40 points | `make coverage` | f4922e1 |
-| Mutant rows | every row killed or proved, at most 2 waived | 52 rows, 44 killed, 6 proved equivalent, 2 waived | `make mutants`, `make mutant-proofs` | 0011072; M051 to M056 on affcaab, M053 proved on 91e3d48 |
-| CI from a clean clone | about 30 minutes | 1,365 s | `bash .ci/run` | f4922e1 |
+| Coverage | 90% of lines and branches, every cover point | 99.9% of lines, 99.7% of branches, 40 of 40 points | `make coverage` | f0fcc22, f24f776 |
+| Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
+| CI from a clean clone | about 30 minutes | about 53 minutes beside other runs on the same 8 cores; 358 tests passed and the 6 known failures failed | `bash .ci/run` | f0fcc22, f24f776 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 71 ps (minimal build with recovery) | `make synth-minimal` | d824bc9 |
 | Layout unit by unit at both corners | every net routed, no router DRC, no negative setup or hold slack | every unit of the release and `kp_channel` with recovery clean, least hold slack 1.2 ps (`kp_hist`), least setup slack 230 ps (`kp_channel` with recovery) | `make pnr-full TOP=unit` | f18889d, d824bc9 |
