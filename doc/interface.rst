@@ -3452,4 +3452,6 @@ that falls inside a block is seen in part by that block's update, then halves
 with each update (2.5, 1.25, 0.63%), so it falls below 1% within 4 updates of
 the step. The run lasts 72 updates (1,152 fires, 9,437,184 cycles): 10 before
 the ramp, the ramp over the next 60, and 2 after it, with the step on one
-channel at update 40.
+channel at update 40. The drift run adds use case 2's ``CH_PILEUP`` to use
+case 3's set, so that physics pulses in the LED's gates do not bias the
+blocks, and writes each channel's nominal LED TOTAL to ``LED_REF``.

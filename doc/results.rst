@@ -1305,7 +1305,11 @@ given in the last row.
        after the first 10, a +5% step on channel 3 at
        update 40, the LED's light with 2% rms spread, ``LED_PERIOD`` 8,192,
        ``LED_AVG`` 4, ``LED_SMOOTH`` 1, 1,152 fires (9,446,537 cycles), beside
-       the same run without drift, minimal build
+       the same run without drift, minimal build. ``LED_REF`` is each
+       channel's nominal LED TOTAL, which the harness computes from the
+       stimulus. Unlike use case 3's own set the run turns the pile-up
+       inspector on (use case 2's ``CH_PILEUP``), so that physics pulses in
+       the LED's gates do not bias the blocks
      - every record equal to the model's (32,542); the line's peak after the
        first ten updates within 0.52% of nominal on every channel, where the
        unscaled line spreads over about ±10%; rms gain error 0.432% over 934
@@ -1315,7 +1319,7 @@ given in the last row.
        runs); 52 minutes for each run
      - 1%; 0.5%; 4 updates; 0.1 point
      - ``make top-led-drift``
-     - 7929697
+     - a505925 (7929697 gave the same figures)
    * - Synthesis of both builds with the LED unit, the whole block aimed at
        0.9 of the period
      - full build met by 86 ps (1,135,814 cells), minimal build by 131 ps
@@ -1494,6 +1498,10 @@ in ``dv/known_issues.txt``.
        for the use-case residual tree with ``r = 2``, over the 40 cycles of
        use case 1. Use case 1 with the fit and with the LED were each
        measured within 40, but not the two together.
+   * - Drift run on the full build
+     - The drift run ran on the minimal build only, so the fit's record select
+       under drifting gains (review LED1) is covered by
+       ``top_led_scale_features`` at fixed gains, not by a drifting run.
    * - LED page in a wider build
      - ``kp_led`` follows ``NUM_CHANNELS`` inside, but ``LED_MASK``, the
        alarm registers and ``LED_STATUS`` hold one bit a channel in a 16-bit

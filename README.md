@@ -179,10 +179,10 @@ commit 42f3e41 is the release RTL.
 | LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
 | LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0043% | `make test-top_led_live_time_step` | 0ebb621 |
 | LED, use case 4 with GAIN writes, settings and TRACK changed | every record equal to the model's | equal, both builds | `make test-top_led_reconfigure` | 0ebb621 |
-| LED, drift run: line peak after ten updates | within 1% of nominal on every channel | worst 0.52%, where unscaled the line spreads over about ±10% | `make top-led-drift` | 7929697 |
-| LED, drift run: rms gain error after ten updates | 0.5% | 0.432% over 934 updates (worst channel 0.606%) | `make top-led-drift` | 7929697 |
-| LED, drift run: 5% step settled below 1% | within 4 updates, fixed before the run | below 1% from the third update | `make top-led-drift` | 7929697 |
-| LED, drift run: use case 3 gammas classed NEUTRON | within 0.1 point of the run without drift | 0.366% against 0.412% (-0.046 point) | `make top-led-drift` | 7929697 |
+| LED, drift run: line peak after ten updates | within 1% of nominal on every channel | worst 0.52%, where unscaled the line spreads over about ±10% | `make top-led-drift` | a505925 |
+| LED, drift run: rms gain error after ten updates | 0.5% | 0.432% over 934 updates (worst channel 0.606%) | `make top-led-drift` | a505925 |
+| LED, drift run: 5% step settled below 1% | within 4 updates, fixed before the run | below 1% from the third update | `make top-led-drift` | a505925 |
+| LED, drift run: use case 3 gammas classed NEUTRON | within 0.1 point of the run without drift | 0.366% against 0.412% (-0.046 point) | `make top-led-drift` | a505925 |
 | LED, synthesis of both builds at the aim of 0.9 | 0 ps or better at 2,000 ps | met by 86 ps (full) and 131 ps (minimal) | `make synth-full`, `make synth-minimal` | 3eb2955 |
 | LED, layout of `kp_led` and of `kp_channel` with the gain scaler | clean at both corners, equivalent, reset from X | clean, setup slack 429 and 271 ps, hold slack 8.0 and 7.2 ps, both equivalent and known after reset | `make pnr-full TOP=kp_led`, `make pnr-full TOP=kp_channel` | 24cecc5, 7929697 |
 | LED, mutant rows M057 to M064 | every row killed or proved | 7 killed, M061 proved equivalent | `make mutants`, `make mutant-proofs` | 41955a8, f2390f4 |
@@ -204,6 +204,7 @@ The tests that fail for a known reason are listed in `dv/known_issues.txt`.
 - [Ramp after the trigger without the fit](doc/results.rst#known-issues). A ramp that gives its pile-up edge in the 18 samples after the last gate gets no close-time reason; in use case 2 only the fit's residual tree rejects such an event.
 - [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 100 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
 - [Gain scaling with the fit's residual tests](doc/results.rst#known-issues). With scaling on, an event whose fit window ends last can take 53 cycles with two residual tests.
+- [Drift run on the full build](doc/results.rst#known-issues). The drift run ran on the minimal build only; the fit's record select is checked at fixed gains.
 - [LED page in a wider build](doc/results.rst#known-issues). The LED page holds one bit a channel in 16-bit fields.
 - [Saturation of the LED counts](doc/results.rst#known-issues). No test reaches the saturation of the 16-bit LED counts.
 - [Residual of clean pulses](doc/results.rst#known-issues). A fit window that holds the pulse's rise leaves up to about 10% of a clean pulse's energy in its residual, so the use cases open it at the trigger sample.
