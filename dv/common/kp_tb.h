@@ -13,6 +13,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -112,7 +113,24 @@ class Bench {
     if (errors_ <= kMaxReports) {
       std::va_list args;
       va_start(args, format);
-      report("ERROR", format, args);
+      report("ERROR", nullptr, format, args);
+      va_end(args);
+    }
+  }
+
+  // A named check tags its error lines with [name] and gets a CHECK line of counts at finish().
+  // A known failure is pinned to the name, and its count against the total also covers the
+  // errors past kMaxReports that are not printed.
+  void check_named(const char* check_name, bool condition, const char* format, ...) {
+    NamedCount& count = named_[check_name];
+    ++count.checked;
+    if (condition) return;
+    ++count.failed;
+    ++errors_;
+    if (errors_ <= kMaxReports) {
+      std::va_list args;
+      va_start(args, format);
+      report("ERROR", check_name, format, args);
       va_end(args);
     }
   }
@@ -120,7 +138,7 @@ class Bench {
   [[noreturn]] void fatal(const char* format, ...) {
     std::va_list args;
     va_start(args, format);
-    report("FAIL", format, args);
+    report("FAIL", nullptr, format, args);
     va_end(args);
     std::fflush(stdout);
     std::exit(1);
@@ -135,6 +153,9 @@ class Bench {
     if (context_->commandArgsPlusMatch("verilator+coverage+file+")[0] != '\0')
       context_->coveragep()->write(context_->coverageFilename());
 #endif
+    for (const auto& named : named_)
+      std::printf("CHECK %s: %" PRIu64 " of %" PRIu64 " failed\n", named.first.c_str(), named.second.failed,
+                  named.second.checked);
     if (errors_ == 0) {
       std::printf("PASS %s: %" PRIu64 " cycles\n", name_, cycle_);
       return 0;
@@ -160,8 +181,14 @@ class Bench {
  private:
   static constexpr int kMaxReports = 10;
 
-  void report(const char* kind, const char* format, std::va_list args) {
+  struct NamedCount {
+    uint64_t checked = 0;
+    uint64_t failed = 0;
+  };
+
+  void report(const char* kind, const char* check_name, const char* format, std::va_list args) {
     std::printf("%s %s cycle %" PRIu64 ": ", kind, name_, cycle_);
+    if (check_name != nullptr) std::printf("[%s] ", check_name);
     std::vprintf(format, args);
     std::printf("\n");
   }
@@ -171,6 +198,7 @@ class Bench {
   uint64_t cycle_ = 0;
   uint64_t seed_ = 1;
   int errors_ = 0;
+  std::map<std::string, NamedCount> named_;
   std::mt19937_64 rng_;
 };
 

@@ -118,8 +118,9 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
                 std::printf("  channel %d t %lld harm 0x%x: class %u reasons 0x%03x, model reasons 0x%03x\n",
                             event.channel, (long long)event.t, damage, KP_REC_CLASS(w), KP_REC_REASONS(w),
                             event.reasons);
-            h.bench.check(KP_REC_CLASS(w) != KP_CLASS_NEUTRON, "channel %d t %lld harmed (0x%x) but NEUTRON",
-                          event.channel, (long long)event.t, damage);
+            h.bench.check_named("harm", KP_REC_CLASS(w) != KP_CLASS_NEUTRON,
+                                "channel %d t %lld harmed (0x%x) but NEUTRON", event.channel, (long long)event.t,
+                                damage);
         } else if (quiet(h, event)) {
             count.good++;
             if (KP_REC_REASONS(w) != 0 || event.reasons != 0) {
@@ -130,8 +131,8 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
             }
         }
     }
-    h.bench.check(missed == 0, "%d harmed events not REJECT, %d of them without a reason in the model", missed,
-                  model_missed);
+    h.bench.check_named("harm", missed == 0, "%d harmed events not REJECT, %d of them without a reason in the model",
+                        missed, model_missed);
     if (good_unflagged)
         h.bench.check(count.good_flagged == 0, "%d of %d good events flagged", count.good_flagged, count.good);
     std::printf("harmed events %d (%d not REJECT, %d NEUTRON, %d without a reason in the model), good events %d of "

@@ -116,8 +116,9 @@ LiveResult live_time_run(Harness& h, const LiveRun& run) {
             result.over += error > 0.001;
             worst_noise_free = std::max(worst_noise_free, std::fabs(seen - ideal) / ideal);
             result.compared++;
-            h.bench.check(error <= 0.001, "interval %u channel %d: LIVE %.0f, true live %.0f (%.4f%%)", set.latches, c,
-                          seen, true_live, 100 * error);
+            h.bench.check_named("live_time_accuracy", error <= 0.001,
+                                "interval %u channel %d: LIVE %.0f, true live %.0f (%.4f%%)", set.latches, c, seen,
+                                true_live, 100 * error);
         }
     }
     expect_corner(h, result.compared == run.intervals * kNumChannels, "every interval of every channel read");
