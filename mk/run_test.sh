@@ -8,6 +8,7 @@ shift 2
 
 timeout --kill-after=10 "$wall" "$@" > "$dir/run.log" 2>&1
 code=$?
+echo "$code" > "$dir/exit_code"
 
 # A pass needs exit code 0 and the testbench's own PASS line
 if [ "$code" -eq 124 ] || [ "$code" -eq 137 ]; then

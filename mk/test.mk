@@ -49,7 +49,7 @@ define STATUS_RULES
 
 $(2)/status: FORCE
 	@mkdir -p $(2)
-	@rm -f $$@ $(2)/coverage.dat
+	@rm -f $$@ $(2)/coverage.dat $(2)/exit_code
 	@if $(3) > $(2)/build.log 2>&1; then \
 	  mk/run_test.sh $(call test_wall,$(1)) $(2) $(2)/obj/Vdut $(call test_run_args,$(1)) \
 	    +verilator+coverage+file+$(2)/coverage.dat; \
