@@ -18,8 +18,9 @@ coverage: $(foreach test,$(TESTS),$(BUILD_DIR)/$(test)/status)
 	@mk/summary.sh $(KNOWN_ISSUES) $(BUILD_DIR) $(TESTS)
 	@$(MAKE) --no-print-directory coverage-report
 
-# The report alone, on the data the last test run left. A test that passed
-# must have left its data; a known failure that stopped early may have none.
+# The report alone, on the data the last test run left. Every counted test
+# must have left its data, a known failure too, since it counts as known only
+# when its run reached the verdict, where the data is written.
 coverage-report: check-lists
 	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
 	@status=0; data=(); \
@@ -27,8 +28,6 @@ coverage-report: check-lists
 	  file=$(BUILD_DIR)/$$test/coverage.dat; \
 	  if [ -s $$file ]; then \
 	    data+=($$file); \
-	  elif grep -q "^$$test " $(KNOWN_ISSUES) 2> /dev/null; then \
-	    echo "NOTE   $$test is a known failure and left no coverage data"; \
 	  else \
 	    echo "FAIL   $$test left no coverage data ($$file); a test that runs no design model belongs in COVERAGE_EXEMPT"; \
 	    status=1; \

@@ -10,6 +10,7 @@ from pathlib import Path
 
 PROCEDURAL = re.compile(r"^\s*(always|initial)\b", re.MULTILINE)
 COVER_LABEL = re.compile(r"(\w+)\s*:\s*cover\s+property\b")
+KNOWN_LINE = re.compile(r"^([A-Za-z0-9_.]+) \| ([A-Za-z0-9_]+) \| (.*\S.*)$")
 
 
 def fail(message):
@@ -67,11 +68,28 @@ def read_points(path):
 
 
 def read_known(path):
+    """Reason per coverage name (coverage.lines, cover.POINT) among the known issues.
+
+    Every line must read TEST | CHECK | REASON. A figure or a cover point can
+    fail in one way only, so a coverage name takes the check "missed".
+    """
     known = {}
-    for row in Path(path).read_text().splitlines():
-        name, _, reason = row.strip().partition(" ")
-        if name and not name.startswith("#"):
-            known[name] = reason.strip()
+    try:
+        text = Path(path).read_text()
+    except OSError as error:
+        fail(f"cannot read {path}: {error}")
+    for number, row in enumerate(text.splitlines(), 1):
+        if not row.strip() or row.startswith("#"):
+            continue
+        match = KNOWN_LINE.match(row)
+        if not match:
+            fail(f"{path}:{number}: needs TEST | CHECK | REASON")
+        name, check, reason = match.groups()
+        if "." not in name:
+            continue
+        if check != "missed":
+            fail(f"{path}:{number}: {name} takes the check missed, not {check}")
+        known[name] = reason
     return known
 
 
