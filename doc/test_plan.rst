@@ -483,6 +483,18 @@ folder, and has a fixed seed in the registry. It prints the seed, ``PASS`` or
 every test runs on it, and the minimal build runs them too, with
 ``minimal_refused`` on top.
 
+A test that fails for a known reason stays in the suite and is listed in
+``dv/known_issues.txt`` with the one check it may fail. A check that can be
+listed has a name of its own. Its error lines carry the name in brackets
+(``[live_time_accuracy]``), and at the verdict the bench prints its count on
+a line such as ``CHECK live_time_accuracy: 17 of 32 failed``. The summary
+reports a listed test as known only when the run reached its verdict, every
+error line is that check's and the check's count equals the verdict's, which
+also covers the errors past the first ten that the bench does not print. Any
+other error, an assertion, the watchdog, a crash, a time-out or a model that
+did not build fails the run as it would for any other test. A listed test
+that passes is reported as fixed, so that its line can be removed.
+
 The time of the top-level suite was measured on one build and one run and
 extrapolated, because the machine was shared. Building the two models took
 288 CPU seconds. ``poisson_min`` ran 63,330 cycles in 6.9 s of CPU on a quiet
@@ -2311,11 +2323,13 @@ model for coverage alone would cost a whole build and run more, so the test
 models carry the coverage and CI runs ``make coverage`` in place of
 ``make test``. The mutant runs build without it (``COVERAGE=0``).
 
-The target fails when a test fails, when a counted test that passed left no
-data, when a file with procedural code has no data, when the data cannot be
-read, or when a figure is under 90%. A shortfall or a missed cover point can
+The target fails when a test fails, when a counted test left no data (a
+known failure writes its data at its verdict too), when a file with
+procedural code has no data, when the data cannot be read, or when a figure
+is under 90%. A shortfall or a missed cover point can
 stay in CI only as a known issue in ``dv/known_issues.txt``, under the names
-``coverage.lines``, ``coverage.branches`` and ``cover.NAME``, with its reason.
+``coverage.lines``, ``coverage.branches`` and ``cover.NAME``, with the check
+``missed`` and its reason.
 
 Code that no shipped build can reach is left out through
 ``dv/coverage_exclusions.txt``, one entry a line with its reason. An entry

@@ -199,7 +199,8 @@ four runs with the level re-arm alone stay in the suite as known failures.
 ## Known issues
 
 Each line links to its full text in `doc/results.rst`, section Known issues.
-The tests that fail for a known reason are listed in `dv/known_issues.txt`.
+The tests that fail for a known reason are listed in `dv/known_issues.txt`, each
+with the one check it may fail, and any other failure of such a test fails the run.
 
 - [Ramp after the trigger without the fit](doc/results.rst#known-issues). A ramp that gives its pile-up edge in the 18 samples after the last gate gets no close-time reason; in use case 2 only the fit's residual tree rejects such an event.
 - [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 100 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
