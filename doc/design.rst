@@ -693,9 +693,11 @@ Tables and bank swaps
 Each evaluator holds two trees of both banks in one 128 x 64 register file.
 Software loads the inactive bank, validates it, and swaps. A bank that any
 slot still holds refuses writes, and so does the active bank, so every event
-is classified by exactly one complete table. Validation checks that every
-tree's root and every node that a written node points to have been written,
-and that no node write was refused since the bank was cleared.
+is classified by exactly one complete table. Validation checks that, for
+every tree below the tree count, the root and every node that a written node
+of that tree points to have been written, and that no node write was refused
+since the bank was cleared. Trees at or above the count are not checked,
+because no event walks them.
 
 Waveform capture
 ----------------

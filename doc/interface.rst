@@ -1126,7 +1126,7 @@ Load rules
 A bank is either valid or loading. A valid bank can be made active by a swap;
 a loading bank cannot. Each bank keeps a written mask and a referenced mask of
 its nodes, and a failed flag. Both masks and the flag clear at reset and on a
-CLEAR command. After reset both banks are loading with empty masks, so neither
+CLEAR command. CLEAR also makes a valid bank loading. After reset both banks are loading with empty masks, so neither
 can be made active until it is loaded and validated.
 
 A node is written by a write to its low word and then to its high word; the
@@ -1147,15 +1147,16 @@ threshold) is refused with PSLVERR and changes nothing when:
 
 A refused write to a bank that is not active and not held sets the bank's failed
 flag. An accepted write to a valid bank makes it loading. An accepted node write
-sets the node in the written mask and its node children in the referenced mask
-(the referenced mask only grows until CLEAR).
+sets the node in the written mask and its node children, which lie in the same
+tree, in the referenced mask (the referenced mask only grows until CLEAR).
 
 One low-word register serves the whole table, and an accepted low-word write
 counts as a table write, so it makes a valid bank loading. VALIDATE is refused
 while the tree count is 0, its reset value. VALIDATE makes a loading bank valid
 when its failed flag is clear and, for every
-tree below the tree count, the root is written and every referenced node is
-written. A VALIDATE of a bank that is already valid is judged by the same
+tree below the tree count, its root and every node that a written node of that
+tree references are written. Trees at or above the count are not checked. A
+VALIDATE of a bank that is already valid is judged by the same
 conditions, and the bank stays valid when it is accepted. Otherwise VALIDATE is refused with PSLVERR and the bank keeps its state (a
 valid bank whose failed flag was set by a refused write stays valid, because
 that write changed nothing).
