@@ -1645,7 +1645,8 @@ head. If bursts from before the ring was disabled are still in flight, writing
 continues after them, except that a trace cut by the disable is written over
 from its first slot (section Trace format).
 ``BASE`` and ``SIZE`` can be written only while the ring is disabled and idle,
-and writing either sets head, write offset and tail to 0.
+and writing either sets head, write offset and tail to 0. A ``BASE`` or
+``SIZE`` write at any other time is refused with PSLVERR.
 
 An SLVERR or DECERR response stops the ring: ``ENABLE`` clears,
 ``RING_STATUS.STOPPED`` sets, ``ERR_ADDR`` latches the burst's address, the
