@@ -2191,7 +2191,9 @@ ignore writes. Channel pages end at ``0x017FF``, the DMA page at ``0x020FF``,
 the counter pages at ``0x043FF``, the tree tables at ``0x12FFF`` and the fit
 tables at ``0x32FFF``; the rest of
 each region answers PSLVERR. Access types: RW read-write, RO read-only,
-W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
+W1C write 1 to clear, WO write-only (reads 0), CMD a command field. A write to
+an RO register completes without PSLVERR and changes nothing, unless its row
+says otherwise.
 
 .. list-table:: Address regions
    :header-rows: 1
