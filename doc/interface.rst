@@ -2282,7 +2282,8 @@ Global registers
      - CMD/RO
      - 0
      - Write ``[0] = 1`` to commit the channel shadows. Read ``[15:0]``:
-       channels that have not taken the set yet.
+       channels that have not taken the set yet. A channel's bit clears at
+       edge ``j + 3`` of its take at index ``j``.
    * - ``0x014``
      - CLASS_LATENCY_MAX
      - RO
@@ -2465,7 +2466,8 @@ Offsets are from the channel's page. Registers up to ``0x50`` are shadows
      - W1C
      - 0
      - ``[13:0]`` STUCK bits, ``[16]`` OVR_FAULT, ``[17]`` GAP_SEEN (any
-       invalid sample since cleared).
+       invalid sample since cleared). GAP_SEEN is set at the edge that takes
+       an invalid sample.
    * - ``0x64``
      - CH_BASELINE
      - RO
