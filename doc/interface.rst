@@ -2010,7 +2010,7 @@ Scaling takes a fixed ``S = 14`` cycles, so while ``SCALE`` is set every event
 closes ``S`` cycles later than it would with ``SCALE`` clear, and events still
 close in the order of ``t + Eclose``. The latency figures of section
 Evaluation that are counted from close stand, and those counted from the last
-gate end grow by ``S``. An event alone with ``k = 2`` is classed within 31
+gate end grow by at most ``S``. An event alone with ``k = 2`` is classed within 31
 cycles of its last gate end and two closes together within 36, so use case 1
 stays within 40 unless three or more events close within a few cycles. With
 the fit on and its window ending last, an event alone with ``r`` residual tests
