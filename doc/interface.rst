@@ -1036,6 +1036,23 @@ waveform-capture bit. They are written into the record and never change the
 class. A unit that is left out of the build reports its late fields as ready
 with no flag, so multiplicity reads 0 without coincidence.
 
+A slot is freed once its event has been admitted or dropped at the reorder
+buffer and its class and every late field are known. Let ``A`` be the edge at
+which the event is admitted or dropped (``ROB_STATUS`` counts an admitted event
+from that edge) and ``K`` the edge at which the last of its class and its late
+fields becomes known. The slot is then freed at edge ``F = max(A + 4, K + 5)``,
+and the arm sees it free from index ``F - 2`` (section Arm). For example, an
+event admitted at edge 5,000 whose PU_POST is known last, at edge 5,200, frees
+its slot at edge 5,205, and its channel can arm on that slot again from index
+5,203.
+
+At most one slot is freed an edge. Slot ``s`` (0 or 1) of channel ``c`` is
+slot number ``2c + s``, and a trigger takes slot 0 of its channel when it is
+free. When several slots are due at an edge, the one freed is the first due
+slot above the slot freed last, wrapping from 31 to 0 (from slot 0 after
+reset). The others wait, and the same rule picks one of them at each following
+edge, so a slot waits behind at most 31 others.
+
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

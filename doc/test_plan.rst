@@ -123,10 +123,10 @@ drop.
 Slot release
 ~~~~~~~~~~~~
 
-A slot is held from its trigger until its record is complete, and the cycle it
-is freed is internal to the design. The model therefore holds a slot surely
-until its close and possibly for a bounded time after it (the larger of 48
-cycles and the post-gate window plus 16, plus 48). The slots are seen as
+A slot is held from its trigger until the edge given in section Late fields
+of the interface specification. The model does not follow that edge. It holds
+a slot surely until its close and possibly for a bounded time after it (the
+larger of 48 cycles and the post-gate window plus 16, plus 48). The slots are seen as
 they stand two cycles after the index that could arm. A pulse that would
 arm only if such a slot were free makes the stimulus ambiguous. The model
 counts those cases and a test fails on any unless it says it expects them. An
