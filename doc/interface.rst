@@ -151,11 +151,14 @@ the arm bit clears. An arm write that completes at edge ``k+2`` itself waits for
 the next PPS edge. Every PPS edge, armed or not, sets ``IRQ_STATUS.PPS``, and a
 load also sets ``IRQ_STATUS.TIME_LOADED``.
 
-A register read returns the register's value at the edge that completes the
-transfer, and a write takes effect at that edge. Reading ``TIME_LO`` also holds
-``C[47:32]`` for the next read of ``TIME_HI``. ``pps`` counts as low at every
-edge at which ``rst_n`` is low. A ``TIME_LOAD`` write that completes at the load
-edge takes effect after the load.
+A register read returns the value the register holds before the edge that
+completes the transfer, so a change at that edge shows in the next read, and a
+write takes effect at that edge. The DMA, rate and histogram units read their
+registers one edge earlier (sections Ring registers, Rate registers and
+Histogram registers). Reading ``TIME_LO`` also holds ``C[47:32]`` for the next
+read of ``TIME_HI``. ``pps`` counts as low at every edge at which ``rst_n`` is
+low. A ``TIME_LOAD`` write that completes at the load edge takes effect after
+the load.
 
 Channel processing
 ------------------
@@ -1875,11 +1878,12 @@ Reading the latched set
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The latched registers change only when a PPS edge latches. Physically the set
-is copied at edge ``k + 3``, and a rate register read returns the value one
-edge before it completes, so a read that completes at edge ``k + 5`` or later
-returns the new set and one that completes earlier returns the previous set.
-``IRQ_STATUS.PPS`` is seen from edge ``k + 3``, and any read that software
-starts after it sees the new set.
+is copied at edge ``k + 3``, and the rate unit reads a register one edge
+before the read completes (section Rate registers), so a read that completes
+at edge ``k + 5`` or later returns the new set and one that completes earlier
+returns the previous set. A read of ``IRQ_STATUS`` that completes at edge
+``k + 3`` or later shows PPS, and any read that software starts after it sees
+the new set.
 
 ``RATE_LATCHES`` counts the latches since reset. Software that must read a
 consistent set reads ``RATE_LATCHES``, then the counts, then ``RATE_LATCHES``
@@ -2258,12 +2262,12 @@ says otherwise.
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
 
 Any other address, and the whole space of a unit that is not built, answers
-with PSLVERR. An access to the space of waveform capture, the rate unit,
-coincidence, the LED unit or the histograms is passed to that unit, which may insert wait
-states and answers it like the other regions. The words ``0x20`` to ``0x3C``
-of the counter pages are the running counters below and are answered
-without wait states. Until a unit is built its whole space answers PSLVERR in
-every build.
+with PSLVERR. An access to the space of the DMA, waveform capture, the rate
+unit, coincidence, the LED unit or the histograms is passed to that unit,
+which may insert wait states and answers it like the other regions. The
+words ``0x20`` to ``0x3C`` of the counter pages are the running counters below
+and are answered without wait states. Until a unit is built its whole space
+answers PSLVERR in every build.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -2595,7 +2599,9 @@ Offsets from the ring's base (``0x02000`` record, ``0x02040`` trace).
      - Discarded while disabled.
 
 ``0x02080`` DMA_PROTOCOL_ERRORS (RO) counts write responses that matched no
-burst in flight. Counters saturate at ``0xFFFFFFFF``.
+burst in flight. Counters saturate at ``0xFFFFFFFF``. Accesses to the DMA page
+take two wait states, and a read returns the value a register holds before
+edge ``c - 1``, for a read that completes at edge ``c``.
 
 Waveform capture registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2720,7 +2726,8 @@ Rate registers
 The rate page runs from ``0x04400`` to ``0x044FF``, and the rest of the region
 up to ``0x04FFF`` answers PSLVERR. Reads of the rate page and of the words
 ``0x00`` to ``0x1C`` of the counter pages take one wait state and return the
-value one edge before the read completes.
+value a register holds before edge ``c - 1``, for a read that completes at
+edge ``c``.
 
 .. list-table::
    :header-rows: 1
@@ -2939,8 +2946,7 @@ The LED page runs from ``0x06000`` to ``0x062FF``: the global registers below
 from ``0x06000``, and the page of channel ``c`` at ``0x06100 + 0x20*c``.
 Within the page an address that names no register reads 0 and ignores writes,
 and ``0x06300`` to ``0x06FFF`` answers PSLVERR. A refused write changes
-nothing. The unit may insert wait states, and a read returns the value one
-edge before it completes, as on the rate page.
+nothing. The unit may insert wait states.
 
 .. list-table::
    :header-rows: 1
@@ -3099,7 +3105,10 @@ Histogram registers
 The histogram control page ends at ``0x080FF`` and the boundary registers at
 ``0x0C4FF``. Within them an address that names no register reads 0 and ignores
 writes, and the rest of each region answers PSLVERR. The boundary region
-answers PSLVERR as a whole when ``ENABLE_PSD_MAP = 0``.
+answers PSLVERR as a whole when ``ENABLE_PSD_MAP = 0``. A register read
+returns the value the register holds before edge ``c - 1``, for a read that
+completes at edge ``c``, the edge at which the unit decides it (section
+Snapshot and clear).
 
 .. list-table::
    :header-rows: 1
