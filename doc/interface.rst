@@ -151,11 +151,14 @@ the arm bit clears. An arm write that completes at edge ``k+2`` itself waits for
 the next PPS edge. Every PPS edge, armed or not, sets ``IRQ_STATUS.PPS``, and a
 load also sets ``IRQ_STATUS.TIME_LOADED``.
 
-A register read returns the register's value at the edge that completes the
-transfer, and a write takes effect at that edge. Reading ``TIME_LO`` also holds
-``C[47:32]`` for the next read of ``TIME_HI``. ``pps`` counts as low at every
-edge at which ``rst_n`` is low. A ``TIME_LOAD`` write that completes at the load
-edge takes effect after the load.
+A register read returns the value the register holds before the edge that
+completes the transfer, so a change at that edge shows in the next read, and a
+write takes effect at that edge. The DMA, rate and histogram units read their
+registers one edge earlier (sections Ring registers, Rate registers and
+Histogram registers). Reading ``TIME_LO`` also holds ``C[47:32]`` for the next
+read of ``TIME_HI``. ``pps`` counts as low at every edge at which ``rst_n`` is
+low. A ``TIME_LOAD`` write that completes at the load edge takes effect after
+the load.
 
 Channel processing
 ------------------
@@ -1036,6 +1039,23 @@ waveform-capture bit. They are written into the record and never change the
 class. A unit that is left out of the build reports its late fields as ready
 with no flag, so multiplicity reads 0 without coincidence.
 
+A slot is freed once its event has been admitted or dropped at the reorder
+buffer and its class and every late field are known. Let ``A`` be the edge at
+which the event is admitted or dropped (``ROB_STATUS`` counts an admitted event
+from that edge) and ``K`` the edge at which the last of its class and its late
+fields becomes known. The slot is then freed at edge ``F = max(A + 4, K + 5)``,
+and the arm sees it free from index ``F - 2`` (section Arm). For example, an
+event admitted at edge 5,000 whose PU_POST is known last, at edge 5,200, frees
+its slot at edge 5,205, and its channel can arm on that slot again from index
+5,203.
+
+At most one slot is freed an edge. Slot ``s`` (0 or 1) of channel ``c`` is
+slot number ``2c + s``, and a trigger takes slot 0 of its channel when it is
+free. When several slots are due at an edge, the one freed is the first due
+slot above the slot freed last, wrapping from 31 to 0 (from slot 0 after
+reset). The others wait, and the same rule picks one of them at each following
+edge, so a slot waits behind at most 31 others.
+
 Configuration and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1126,7 +1146,7 @@ Load rules
 A bank is either valid or loading. A valid bank can be made active by a swap;
 a loading bank cannot. Each bank keeps a written mask and a referenced mask of
 its nodes, and a failed flag. Both masks and the flag clear at reset and on a
-CLEAR command. After reset both banks are loading with empty masks, so neither
+CLEAR command. CLEAR also makes a valid bank loading. After reset both banks are loading with empty masks, so neither
 can be made active until it is loaded and validated.
 
 A node is written by a write to its low word and then to its high word; the
@@ -1147,15 +1167,16 @@ threshold) is refused with PSLVERR and changes nothing when:
 
 A refused write to a bank that is not active and not held sets the bank's failed
 flag. An accepted write to a valid bank makes it loading. An accepted node write
-sets the node in the written mask and its node children in the referenced mask
-(the referenced mask only grows until CLEAR).
+sets the node in the written mask and its node children, which lie in the same
+tree, in the referenced mask (the referenced mask only grows until CLEAR).
 
 One low-word register serves the whole table, and an accepted low-word write
 counts as a table write, so it makes a valid bank loading. VALIDATE is refused
 while the tree count is 0, its reset value. VALIDATE makes a loading bank valid
 when its failed flag is clear and, for every
-tree below the tree count, the root is written and every referenced node is
-written. A VALIDATE of a bank that is already valid is judged by the same
+tree below the tree count, its root and every node that a written node of that
+tree references are written. Trees at or above the count are not checked. A
+VALIDATE of a bank that is already valid is judged by the same
 conditions, and the bank stays valid when it is accepted. Otherwise VALIDATE is refused with PSLVERR and the bank keeps its state (a
 valid bank whose failed flag was set by a refused write stays valid, because
 that write changed nothing).
@@ -1644,7 +1665,8 @@ head. If bursts from before the ring was disabled are still in flight, writing
 continues after them, except that a trace cut by the disable is written over
 from its first slot (section Trace format).
 ``BASE`` and ``SIZE`` can be written only while the ring is disabled and idle,
-and writing either sets head, write offset and tail to 0.
+and writing either sets head, write offset and tail to 0. A ``BASE`` or
+``SIZE`` write at any other time is refused with PSLVERR.
 
 An SLVERR or DECERR response stops the ring: ``ENABLE`` clears,
 ``RING_STATUS.STOPPED`` sets, ``ERR_ADDR`` latches the burst's address, the
@@ -1856,11 +1878,12 @@ Reading the latched set
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 The latched registers change only when a PPS edge latches. Physically the set
-is copied at edge ``k + 3``, and a rate register read returns the value one
-edge before it completes, so a read that completes at edge ``k + 5`` or later
-returns the new set and one that completes earlier returns the previous set.
-``IRQ_STATUS.PPS`` is seen from edge ``k + 3``, and any read that software
-starts after it sees the new set.
+is copied at edge ``k + 3``, and the rate unit reads a register one edge
+before the read completes (section Rate registers), so a read that completes
+at edge ``k + 5`` or later returns the new set and one that completes earlier
+returns the previous set. A read of ``IRQ_STATUS`` that completes at edge
+``k + 3`` or later shows PPS, and any read that software starts after it sees
+the new set.
 
 ``RATE_LATCHES`` counts the latches since reset. Software that must read a
 consistent set reads ``RATE_LATCHES``, then the counts, then ``RATE_LATCHES``
@@ -2008,7 +2031,7 @@ Scaling takes a fixed ``S = 14`` cycles, so while ``SCALE`` is set every event
 closes ``S`` cycles later than it would with ``SCALE`` clear, and events still
 close in the order of ``t + Eclose``. The latency figures of section
 Evaluation that are counted from close stand, and those counted from the last
-gate end grow by ``S``. An event alone with ``k = 2`` is classed within 31
+gate end grow by at most ``S``. An event alone with ``k = 2`` is classed within 31
 cycles of its last gate end and two closes together within 36, so use case 1
 stays within 40 unless three or more events close within a few cycles. With
 the fit on and its window ending last, an event alone with ``r`` residual tests
@@ -2189,7 +2212,9 @@ ignore writes. Channel pages end at ``0x017FF``, the DMA page at ``0x020FF``,
 the counter pages at ``0x043FF``, the tree tables at ``0x12FFF`` and the fit
 tables at ``0x32FFF``; the rest of
 each region answers PSLVERR. Access types: RW read-write, RO read-only,
-W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
+W1C write 1 to clear, WO write-only (reads 0), CMD a command field. A write to
+an RO register completes without PSLVERR and changes nothing, unless its row
+says otherwise.
 
 .. list-table:: Address regions
    :header-rows: 1
@@ -2237,12 +2262,12 @@ W1C write 1 to clear, WO write-only (reads 0), CMD a command field.
      - Frozen histogram bank. Map part PSLVERR when ``ENABLE_PSD_MAP = 0``.
 
 Any other address, and the whole space of a unit that is not built, answers
-with PSLVERR. An access to the space of waveform capture, the rate unit,
-coincidence, the LED unit or the histograms is passed to that unit, which may insert wait
-states and answers it like the other regions. The words ``0x20`` to ``0x3C``
-of the counter pages are the running counters below and are answered
-without wait states. Until a unit is built its whole space answers PSLVERR in
-every build.
+with PSLVERR. An access to the space of the DMA, waveform capture, the rate
+unit, coincidence, the LED unit or the histograms is passed to that unit,
+which may insert wait states and answers it like the other regions. The
+words ``0x20`` to ``0x3C`` of the counter pages are the running counters below
+and are answered without wait states. Until a unit is built its whole space
+answers PSLVERR in every build.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -2278,7 +2303,8 @@ Global registers
      - CMD/RO
      - 0
      - Write ``[0] = 1`` to commit the channel shadows. Read ``[15:0]``:
-       channels that have not taken the set yet.
+       channels that have not taken the set yet. A channel's bit clears at
+       edge ``j + 3`` of its take at index ``j``.
    * - ``0x014``
      - CLASS_LATENCY_MAX
      - RO
@@ -2461,7 +2487,8 @@ Offsets are from the channel's page. Registers up to ``0x50`` are shadows
      - W1C
      - 0
      - ``[13:0]`` STUCK bits, ``[16]`` OVR_FAULT, ``[17]`` GAP_SEEN (any
-       invalid sample since cleared).
+       invalid sample since cleared). GAP_SEEN is set at the edge that takes
+       an invalid sample.
    * - ``0x64``
      - CH_BASELINE
      - RO
@@ -2572,7 +2599,9 @@ Offsets from the ring's base (``0x02000`` record, ``0x02040`` trace).
      - Discarded while disabled.
 
 ``0x02080`` DMA_PROTOCOL_ERRORS (RO) counts write responses that matched no
-burst in flight. Counters saturate at ``0xFFFFFFFF``.
+burst in flight. Counters saturate at ``0xFFFFFFFF``. Accesses to the DMA page
+take two wait states, and a read returns the value a register holds before
+edge ``c - 1``, for a read that completes at edge ``c``.
 
 Waveform capture registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2697,7 +2726,8 @@ Rate registers
 The rate page runs from ``0x04400`` to ``0x044FF``, and the rest of the region
 up to ``0x04FFF`` answers PSLVERR. Reads of the rate page and of the words
 ``0x00`` to ``0x1C`` of the counter pages take one wait state and return the
-value one edge before the read completes.
+value a register holds before edge ``c - 1``, for a read that completes at
+edge ``c``.
 
 .. list-table::
    :header-rows: 1
@@ -2916,8 +2946,7 @@ The LED page runs from ``0x06000`` to ``0x062FF``: the global registers below
 from ``0x06000``, and the page of channel ``c`` at ``0x06100 + 0x20*c``.
 Within the page an address that names no register reads 0 and ignores writes,
 and ``0x06300`` to ``0x06FFF`` answers PSLVERR. A refused write changes
-nothing. The unit may insert wait states, and a read returns the value one
-edge before it completes, as on the rate page.
+nothing. The unit may insert wait states.
 
 .. list-table::
    :header-rows: 1
@@ -3076,7 +3105,10 @@ Histogram registers
 The histogram control page ends at ``0x080FF`` and the boundary registers at
 ``0x0C4FF``. Within them an address that names no register reads 0 and ignores
 writes, and the rest of each region answers PSLVERR. The boundary region
-answers PSLVERR as a whole when ``ENABLE_PSD_MAP = 0``.
+answers PSLVERR as a whole when ``ENABLE_PSD_MAP = 0``. A register read
+returns the value the register holds before edge ``c - 1``, for a read that
+completes at edge ``c``, the edge at which the unit decides it (section
+Snapshot and clear).
 
 .. list-table::
    :header-rows: 1
