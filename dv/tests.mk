@@ -210,7 +210,8 @@ SIM_TESTS += ram_sp_2048x32 ram_1r1w_64x256 fifo mul32x16 sync
 # DMA master
 DMA_RTL := rtl/kp_fifo.v rtl/kp_ram_1r1w.v rtl/kp_dma_counter.v rtl/kp_dma_accounting.v \
     rtl/kp_dma_ring.v rtl/kp_dma.v
-DMA_TESTS := dma_stream dma_full dma_disable dma_error dma_flush dma_reset dma_rate
+DMA_TESTS := dma_stream dma_full dma_disable dma_error dma_flush dma_reset dma_rate dma_trace_cut \
+    dma_trace_toggle
 $(foreach test,$(DMA_TESTS),$(call add_test,$(test),kp_dma,dv/unit/dma/$(test)_tb.cpp,,1))
 $(foreach test,$(DMA_TESTS),$(eval $(test).rtl := $(DMA_RTL)))
 $(call add_test,dma_counter,kp_dma_counter,dv/unit/dma/dma_counter_tb.cpp,INC_W=12,1)

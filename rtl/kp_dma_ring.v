@@ -179,6 +179,8 @@ module kp_dma_ring #(
   wire    [     SEGMENT_W-1:0] issue_segment_next;
   wire    [      OFFSET_W-1:0] issue_next;
   wire    [         PTR_W-1:0] stage_issue_next;
+  wire    [      OFFSET_W-1:0] take_item_end;
+  reg     [      OFFSET_W-1:0] taken_end_reg;
   wire                         write_wrap;
   wire    [      OFFSET_W-1:0] write_step;
   wire    [         PTR_W-1:0] unissued_after_take;
@@ -282,6 +284,12 @@ module kp_dma_ring #(
       {issue_reg[OFFSET_W-1:3], issue_reg[2:0] + take_len[2:0]};
   assign stage_issue_next = take ? stage_issue_reg + {{(PTR_W - LEN_W) {1'b0}}, take_len} :
       stage_issue_reg;
+
+  // End of the last item in a burst. When the burst's last slot ends no
+  // item, that end lies short of the segment boundary, so only the slot bits
+  // see take_end.
+  assign take_item_end = (take_end == take_len) ? issue_next :
+      {issue_reg[OFFSET_W-1:3], issue_reg[2:0] + take_end[2:0]};
 
   // Items that end inside the burst, and the slots up to the last such end
   always @* begin
@@ -449,6 +457,7 @@ module kp_dma_ring #(
       unissued_items_reg <= {PTR_W{1'b0}};
       write_reg          <= {OFFSET_W{1'b0}};
       issue_reg          <= {OFFSET_W{1'b0}};
+      taken_end_reg      <= {OFFSET_W{1'b0}};
       issue_addr_reg     <= {`KP_AXI_ADDR_W{1'b0}};
       next_segment_reg   <= 32'd1;
       timer_reg          <= {TIMER_W{1'b0}};
@@ -458,6 +467,12 @@ module kp_dma_ring #(
     end else begin
       if (fire) begin
         item_mode_reg <= mode;
+      end
+
+      // An item cut by a disable or an error stays dropped to its last slot,
+      // even when ENABLE is set again before that slot arrives
+      if (rollback && ((fire ? mode : item_mode_reg) == MODE_ACCEPT)) begin
+        item_mode_reg <= disable_now ? MODE_DISABLED : MODE_ERROR;
       end
 
       if (stage_fire) begin
@@ -482,6 +497,9 @@ module kp_dma_ring #(
         end else begin
           issue_addr_reg[7:0] <= issue_addr_reg[7:0] + {take_len[2:0], 5'd0};
         end
+        if (take_end != {LEN_W{1'b0}}) begin
+          taken_end_reg <= take_item_end;
+        end
       end
 
       if (w_read && w_high) begin
@@ -491,15 +509,17 @@ module kp_dma_ring #(
       unissued_items_reg <= unissued_items_next;
       inflight_reg <= inflight_next;
 
-      // Staged slots that are not in a burst are dropped. An item cut by a
-      // disable that already has slots in bursts is written over from its
-      // first slot. After an error writing restarts at the head anyway.
+      // Staged slots that are not in a burst are dropped. A disable also
+      // takes writing back to the end of the last item in a burst, so the
+      // slots of an item that a burst split are written over. A disable is a
+      // register write and meets no take, so taken_end_reg is current. After
+      // an error writing restarts at the head anyway.
       if (rollback) begin
         stage_write_reg <= stage_issue_next;
-        write_reg <= (cut_issued && disable_now) ? open_offset_reg : issue_next;
+        write_reg <= disable_now ? taken_end_reg : issue_next;
         unissued_items_reg <= {PTR_W{1'b0}};
-        if (cut_issued && disable_now) begin
-          issue_reg <= open_offset_reg;
+        if (disable_now) begin
+          issue_reg <= taken_end_reg;
         end
       end
 
@@ -517,11 +537,13 @@ module kp_dma_ring #(
       if (enable_now && stopped_reg) begin
         write_reg <= head_reg;
         issue_reg <= head_reg;
+        taken_end_reg <= head_reg;
       end
 
       if (zero_now) begin
         write_reg <= {OFFSET_W{1'b0}};
         issue_reg <= {OFFSET_W{1'b0}};
+        taken_end_reg <= {OFFSET_W{1'b0}};
       end
 
       if (recompute_reg[1]) begin

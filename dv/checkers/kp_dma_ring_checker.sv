@@ -36,6 +36,7 @@ module kp_dma_ring_checker #(
     input logic             b_hit,
     input logic             entry_valid,
     input logic             zero_now,
+    input logic             disable_now,
     input logic             irq_error
 );
 
@@ -106,6 +107,10 @@ module kp_dma_ring_checker #(
   a_head_moves_on_response :
   assert property (!b_hit && !zero_now |=> $stable(head_reg));
 
+  // A disable drops every staged slot and writes on from the issue offset
+  a_disable_restarts :
+  assert property (disable_now |=> write_reg == issue_reg && unissued == '0);
+
 endmodule
 
 bind kp_dma_ring kp_dma_ring_checker #(
@@ -143,5 +148,6 @@ bind kp_dma_ring kp_dma_ring_checker #(
     .b_hit           (b_hit),
     .entry_valid     (entry_valid),
     .zero_now        (zero_now),
+    .disable_now     (disable_now),
     .irq_error       (irq_error)
 );

@@ -380,6 +380,10 @@ module kp_dma_proof (
         end
       end
 
+      // Every record ends its item, so the end of the last item taken is
+      // the issue offset
+      assert (dut.g_ring[0].u_ring.taken_end_reg == issue);
+
       // The burst waiting for its address, then the issue offset
       if (aw_pending) begin
         assert (aw_offset == next_start_reg);

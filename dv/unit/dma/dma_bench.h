@@ -7,6 +7,7 @@
 #include <functional>
 #include <map>
 #include <memory>
+#include <vector>
 
 #include "../../../include/kp_regs.h"
 #include "Vdut.h"
@@ -91,6 +92,12 @@ struct RefRing {
   uint64_t cuts_written = 0;
   uint64_t cuts_full = 0;
 
+  // End of the last item that ends in the bursts taken so far, and the item
+  // after it when a burst has taken some of its slots but not its last one
+  uint32_t taken_end = 0;
+  bool split = false;
+  uint64_t split_item = 0;
+
   uint32_t used() const { return size == 0 ? 0 : (write + size - tail) % size; }
   bool fits(uint32_t slots) const {
     return size != 0 && used() + kSlotBytes * slots + kSlotBytes <= size;
@@ -105,48 +112,54 @@ struct RefRing {
   bool threshold_hit() const { return threshold != 0 && level() >= threshold; }
   uint64_t drops() const { return drop_full + drop_error + drop_disabled; }
 
-  // Cuts the open item: its slots never count as host data, and the next
-  // item is written from its first slot. True when a burst held any of them.
-  bool cut_open() {
-    bool issued = false;
+  // The slots of a cut item that bursts took never count as host data
+  void cut_taken(uint64_t cut_item) {
     for (auto& burst : inflight) {
       for (auto& slot : burst->slots) {
-        if (slot.item == item) {
-          slot.cut = true;
-          issued = true;
-        }
+        if (slot.item == cut_item) slot.cut = true;
       }
     }
     for (auto it = host.begin(); it != host.end();) {
-      if (it->item == item) {
-        it = host.erase(it);
-        issued = true;
-      } else {
-        ++it;
-      }
+      it = it->item == cut_item ? host.erase(it) : it + 1;
     }
+    if (split && split_item == cut_item) split = false;
+  }
+
+  // Cuts the open item, and the next item is written from its first slot
+  void cut_open() {
+    cut_taken(item);
     while (!unissued.empty() && unissued.back().item == item) unissued.pop_back();
     write = open_offset;
     open = false;
-    return issued;
   }
 
-  // Staged slots that are not in a burst go back, and an open item that
-  // already has slots in bursts is cut
-  uint64_t roll_back() {
+  // Staged slots that are not in a burst go back, and writing goes back to
+  // the end of the last item that ends in a burst. An item that a burst
+  // split is cut, and so is the rest of the item still arriving, with the
+  // outcome given.
+  uint64_t roll_back(Mode outcome) {
     const uint64_t items = unissued_items();
-    const bool cut = open && cut_open();
-    if (cut) ++cuts_written;
-    if (!cut && !unissued.empty()) write = unissued.front().offset;
+    if (split) {
+      cut_taken(split_item);
+      ++cuts_written;
+    }
+    write = taken_end;
     unissued.clear();
+    if (open) mode = outcome;
     open = false;
     return items;
+  }
+
+  void restart_at(uint32_t offset) {
+    write = offset;
+    taken_end = offset;
+    split = false;
   }
 
   void zero() {
     head = 0;
     tail = 0;
-    write = 0;
+    restart_at(0);
     host.clear();
   }
 };
@@ -242,6 +255,8 @@ class Testbench {
   bool consume_all = true;
   bool sources_on = true;
   bool hold_responses = false;
+  bool check_traces = false;
+  bool trc_paused = false;
 
   Testbench(int argc, char** argv, const char* name, uint64_t max_cycles)
       : bench_(argc, argv, name, max_cycles) {
@@ -255,6 +270,7 @@ class Testbench {
   uint64_t protocol_errors() const { return protocol_errors_; }
   uint64_t error_pulses(int ring) const { return error_pulses_[ring]; }
   uint64_t drop_pulses() const { return drop_pulses_; }
+  uint64_t host_traces() const { return host_traces_; }
 
   // Coverage of a run, for the scenario's own checks
   struct Stats {
@@ -365,6 +381,7 @@ class Testbench {
   // ----- draining and final checks
 
   bool sources_idle() const { return !rec_valid_ && trace_beats_.empty(); }
+  bool traces_sent() const { return trace_beats_.empty(); }
 
   // Stops the sources and waits until both rings are idle and the host has
   // taken everything written. The sources stay off.
@@ -462,6 +479,9 @@ class Testbench {
     if (rings_[ring].tail != head) expect_write(ring_reg(ring, KP_RING_TAIL), head, true);
   }
 
+  // Queues one trace of the given length behind the beats still to send
+  void send_trace(uint32_t samples) { build_trace(samples); }
+
   // ----- stray responses
 
   void inject_stray(int id) { stray_queue_.push_back(id); }
@@ -545,7 +565,9 @@ class Testbench {
         bench_.chance(trc_percent)) {
       make_trace();
     }
-    if (!trc_valid_ && !trace_beats_.empty() && bench_.chance(70)) trc_valid_ = true;
+    if (!trc_valid_ && !trace_beats_.empty() && !trc_paused && bench_.chance(70)) {
+      trc_valid_ = true;
+    }
     dut_->s_trc_valid = trc_valid_ ? 1 : 0;
     if (!trace_beats_.empty()) {
       for (int i = 0; i < 4; ++i) dut_->s_trc_data[i] = trace_beats_.front()[i];
@@ -585,6 +607,11 @@ class Testbench {
     const uint32_t samples =
         bench_.chance(10) ? static_cast<uint32_t>(bench_.below(1025))
                           : static_cast<uint32_t>(bench_.below(trc_samples_max + 1));
+    build_trace(samples);
+  }
+
+  void build_trace(uint32_t samples) {
+    const size_t first = trace_beats_.size();
     Beat header{};
     header[0] = static_cast<uint32_t>(bench_.random());
     header[1] = (static_cast<uint32_t>(bench_.below(16)) << 16) |
@@ -606,6 +633,8 @@ class Testbench {
       }
       trace_beats_.push_back(value);
     }
+    sent_traces_[header[3]].assign(trace_beats_.begin() + static_cast<std::ptrdiff_t>(first),
+                                   trace_beats_.end());
     // A faulty source may send more slots than its header counts
     if (trc_overlong_percent != 0 && bench_.chance(trc_overlong_percent)) {
       const uint64_t extra = 2 * (1 + bench_.below(4));
@@ -682,12 +711,60 @@ class Testbench {
     consume_at_[ring] = cycle() + 1 + bench_.below(consume_gap_max);
   }
 
+  Beat host_beat(uint64_t addr) const {
+    const auto found = memory_.find(addr);
+    return found == memory_.end() ? Beat{} : found->second;
+  }
+
+  // Walks the host's new trace data as the host would, header by header. Each
+  // trace must be one that was sent, whole and newer than the last, and the
+  // head must fall between two traces.
+  void check_host_traces(uint32_t from, uint32_t head) {
+    const RefRing& r = rings_[kTrace];
+    uint32_t offset = from;
+    while (offset != head) {
+      const Beat header = host_beat(r.base + offset);
+      const uint32_t sequence = header[3] & 0xFFFFu;
+      const uint32_t length = header[2] & 0xFFFu;
+      const uint32_t slots = 1 + (length + 15) / 16;
+      const uint32_t available = (head + r.size - offset) % r.size / kSlotBytes;
+      if (slots > available) {
+        bench_.check(false, "trace ring: HEAD 0x%x inside the trace at 0x%x (sequence %u, %u slots)",
+                     head, offset, sequence, slots);
+        return;
+      }
+      const auto sent = sent_traces_.find(sequence);
+      if (sent == sent_traces_.end() || sent->second.size() != 2 * slots) {
+        bench_.check(false, "trace ring: header at 0x%x (sequence %u, LENGTH %u) was never sent",
+                     offset, sequence, length);
+        return;
+      }
+      bench_.check(host_sequence_ < 0 || ((sequence - static_cast<uint32_t>(host_sequence_)) &
+                                          0xFFFFu) - 1 < 0x7FFFu,
+                   "trace ring: sequence %u at 0x%x after sequence %d", sequence, offset,
+                   host_sequence_);
+      host_sequence_ = static_cast<int>(sequence);
+      for (uint32_t beat = 0; beat < 2 * slots; ++beat) {
+        const uint32_t slot_offset = (offset + kSlotBytes * (beat / 2)) % r.size;
+        const Beat value = host_beat(r.base + slot_offset + 16u * (beat % 2));
+        if (value != sent->second[beat]) {
+          bench_.check(false, "trace ring: trace %u beat %u at 0x%x differs from the one sent",
+                       sequence, beat, slot_offset);
+          break;
+        }
+      }
+      ++host_traces_;
+      offset = (offset + kSlotBytes * slots) % r.size;
+    }
+  }
+
   // Checks the host memory from the tail up to a head value read back
   void take_host_data(int ring, uint32_t head) {
     RefRing& r = rings_[ring];
     if (r.size == 0) return;
     bench_.check(head < r.size && head % kSlotBytes == 0, "ring %d: HEAD 0x%x outside the ring",
                  ring, head);
+    if (ring == kTrace && check_traces) check_host_traces(host_read_[ring], head);
     // Slots up to the host's own read pointer were checked before
     uint32_t offset = host_read_[ring];
     while (offset != head) {
@@ -702,9 +779,7 @@ class Testbench {
                    ring, offset, expected.offset);
       const uint64_t addr = r.base + offset;
       for (int half = 0; half < 2; ++half) {
-        const auto found = memory_.find(addr + 16u * static_cast<uint64_t>(half));
-        Beat value{};
-        if (found != memory_.end()) value = found->second;
+        const Beat value = host_beat(addr + 16u * static_cast<uint64_t>(half));
         for (int word = 0; word < 4; ++word) {
           if (value[word] != expected.data[half * 4 + word]) {
             bench_.check(false, "ring %d: memory at 0x%" PRIx64 " word %d is 0x%08x, expected 0x%08x",
@@ -873,6 +948,7 @@ class Testbench {
       host_read_[ring] = 0;
       error_pulses_[ring] = 0;
     }
+    host_sequence_ = -1;
     drop_pulses_ = 0;
     protocol_errors_ = 0;
     worder_.clear();
@@ -998,8 +1074,12 @@ class Testbench {
     burst->addr = addr;
     burst->take_edge = edge;
     for (size_t i = 0; i < slots && !r.unissued.empty(); ++i) {
-      burst->slots.push_back(r.unissued.front());
-      burst->items += r.unissued.front().end ? 1 : 0;
+      const RefSlot& slot = r.unissued.front();
+      burst->slots.push_back(slot);
+      burst->items += slot.end ? 1 : 0;
+      if (slot.end) r.taken_end = (slot.offset + kSlotBytes) % r.size;
+      r.split = !slot.end;
+      r.split_item = slot.item;
       r.unissued.pop_front();
     }
     r.inflight.push_back(burst);
@@ -1098,6 +1178,7 @@ class Testbench {
         if (reg == KP_RING_SIZE) r.size = size;
         r.zero();
         host_read_[ring] = 0;
+        if (ring == kTrace) host_sequence_ = -1;
         break;
       }
       case KP_RING_TAIL:
@@ -1111,11 +1192,11 @@ class Testbench {
           r.enable = true;
           if (r.stopped) {
             r.stopped = false;
-            r.write = r.head;
+            r.restart_at(r.head);
           }
         } else if (!(value & 1u) && r.enable) {
           r.enable = false;
-          r.drop_disabled += r.roll_back();
+          r.drop_disabled += r.roll_back(kDisabled);
         }
         break;
       case KP_RING_FLUSH_TIMEOUT:
@@ -1169,7 +1250,7 @@ class Testbench {
       for (auto it = r.host.begin(); it != r.host.end();) {
         it = it->item > r.head_item ? r.host.erase(it) : it + 1;
       }
-      r.drop_error += burst->items + r.roll_back();
+      r.drop_error += burst->items + r.roll_back(kError);
     }
   }
 
@@ -1222,6 +1303,9 @@ class Testbench {
   bool trace_start_ = true;
   uint32_t trace_slots_ = 0;
   Beat trace_low_{};
+  std::map<uint32_t, std::vector<Beat>> sent_traces_;
+  int host_sequence_ = -1;
+  uint64_t host_traces_ = 0;
 
   // Register port and host software
   std::deque<RegOp> reg_queue_;
