@@ -739,11 +739,17 @@ oldest first.
 A trace is up to 65 slots and spans several bursts of the trace ring, so the
 DMA master keeps, with each burst in flight, the number of slots up to the last
 item that ends in it. An OKAY response moves the head only to that point, and
-the host never sees part of a trace. When a disable cuts a trace that already
-has slots in bursts, the ring's write and issue offsets go back to the trace's
-first slot and the next trace is written over the cut one. A trace that sends
-more slots than its header reserved is cut the same way. After an error the
-ring restarts at the head, which is the end of the last whole trace.
+the host never sees part of a trace. The ring also keeps, from each take, the
+offset after the last item that ends in the bursts taken so far, and a
+disable moves the write and issue offsets back to it. A trace that a burst
+split is then written over by the next one, whether its last slot was staged
+or not. For example, with a trace at 0x000 to 0x0BF and a second whose slots
+at 0x0C0 and 0x0E0 went out while three more wait for the flush, a disable
+sends the next trace to 0x0C0. The rest of a trace cut by a disable or an
+error is dropped up to its last beat, even when ``ENABLE`` is set again
+before that beat arrives. A trace that sends more slots than its header
+reserved is cut back to its own first slot. After an error the ring restarts
+at the head, which is the end of the last whole trace.
 
 A ring works one cycle ahead wherever a take would otherwise wait for a sum.
 The master's address register holds each burst for at least a cycle, so a

@@ -246,6 +246,29 @@ reserved bits and padding clear. WAVE_TAKEN, WAVE_SKIPPED and WAVE_SEQUENCE
 must equal the model's, and WRITTEN plus the three drop counters of the trace
 ring must equal the traces taken.
 
+The DMA unit bench in ``dv/unit/dma`` checks ``kp_dma`` against its own
+reference of the two rings, and two of its tests disable the trace ring
+while a trace is split between a burst and staging. In both, the host walks
+every trace it reads header by header and compares it sample by sample with
+the trace that was sent, and a HEAD that falls inside a trace fails the test.
+
+``dma_trace_cut`` is directed. A trace of 80 samples is written at 0x000 to
+0x0BF with ``FLUSH_TIMEOUT`` 600. A trace of 51 samples follows, whose slots
+at 0x0C0 and 0x0E0 go out in a burst while its last three slots wait in
+staging. The ring is then disabled, DROP_DISABLED must count that trace, and
+300 cycles later the ring is enabled and a third trace of 51 samples is
+sent, which must be written from 0x0C0 and leave HEAD at 0x160. The case is
+run again with the header of another trace staged behind the split one, and
+a third time with a disable and enable back to back before that trace's next
+beat, whose rest must still be discarded.
+
+``dma_trace_toggle`` disables the trace ring 300 times, with the bus stalling
+and bursts in flight, and enables it again after 0 to 300 cycles. Each
+disable waits for one of four states: any moment, a split trace whose last
+slot is staged, a split trace still arriving, and an open trace behind a
+split one. Each state must be hit at least ten times, and at least 50 traces
+must be cut after a burst took some of their slots.
+
 Use case 3 reference
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2522,9 +2545,10 @@ properties do not: an induction step can start from a state that no reset
 reaches, such as a queue entry that disagrees with the burst the harness
 saw. The harness therefore also asserts helper invariants, which are proved
 with the properties. They tie the harness's queue of bursts to the entries of
-the ring's own response queue, keep the record ring free of partial items and
-the trace ring empty, and keep the head, the bursts in flight, the issue
-offset and the write offset in ring order from the tail with one slot free.
+the ring's own response queue, keep the record ring free of partial items (so
+the end of the last record taken is the issue offset) and the trace ring
+empty, and keep the head, the bursts in flight, the issue offset and the
+write offset in ring order from the tail with one slot free.
 Because they name registers of the unit, a change of the ring's RTL can break
 a helper without breaking the properties, and the proof then fails until the
 helper is updated.
