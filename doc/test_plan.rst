@@ -1178,6 +1178,45 @@ The build column gives the shipped builds a test runs on.
        written.
      - Waveform capture, Register map
      - passing
+   * - ``trace_cut_rewrite``
+     - full
+     - A 4 KiB trace ring with FLUSH_TIMEOUT 600 and one selected channel.
+       An 80-sample trace fills slots 0x000 to 0x0BF and HEAD reads 0x0C0. A
+       51-sample trace follows. Its first two slots close the 256-byte block
+       and are answered OKAY, HEAD stays at 0x0C0, and its last three slots
+       are staged. ENABLE is cleared with no trace burst in flight, which
+       counts the trace once in DROP_DISABLED, and set again 300 cycles
+       later. A third 51-sample trace must then be written from 0x0C0 with
+       HEAD 0x160 after it, and the host must read the first and third traces
+       whole and equal to the port samples. HEAD is read after each step.
+     - Trace format, Host rings
+     - failing: the third trace is written from 0x100 and HEAD reaches 0x1A0
+   * - ``trace_cut_open``
+     - full
+     - As ``trace_cut_rewrite``, with a 32-sample trace from 0x0C0 whose first
+       block is answered and whose last slot is staged, then a 256-sample
+       trace from 0x120 that is cut 16 cycles after its capture ends, with its
+       header and first beats staged and none of its slots in a burst. Both
+       traces count in DROP_DISABLED, HEAD stays at 0x0C0, and the next trace
+       must be written from 0x0C0.
+     - Trace format, Host rings
+     - failing: the next trace is written from 0x100 and HEAD reaches 0x1A0
+   * - ``trace_ring_toggle``
+     - full
+     - Poisson pulses on eight selected channels for 125,000 cycles, traces
+       of seven shapes from 1 to 700 samples, AXI ready low half the time and
+       a trace ring FLUSH_TIMEOUT of 200. ENABLE of the trace ring is cleared
+       every 300 to 2,800 cycles, at once, once a trace burst is in flight or
+       once slots are staged with none in flight (RING_STATUS tells), and set
+       again 0 to 800 cycles later. Section Capture checks on every trace the
+       host reads. Every trace taken is read once or is missing, the missing
+       ones equal DROP_DISABLED, and each of them must have met a cleared
+       ENABLE between its capture's end and the last beat of the next trace
+       read. Corners: 200 traces taken, ten disables with bursts in flight and
+       ten with slots staged, ten traces dropped while disabled.
+     - Trace format, Host rings; use case 5
+     - failing: the host loses the trace framing and reads traces with
+       foreign samples
 
 Histograms, rates and coincidence
 ---------------------------------

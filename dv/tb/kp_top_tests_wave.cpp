@@ -7,13 +7,8 @@
 
 namespace kp {
 
-namespace {
-
-constexpr bool kWaveBuilt = TB_ENABLE_WAVE;
-
-// Standard channels with CAPTURE on the selected ones, bank 1 active, both rings running
-void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t trace_ring_bytes,
-                   bool trace_enable = true, uint32_t trace_flush = 64) {
+void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t trace_ring_bytes, bool trace_enable,
+                   uint32_t trace_flush) {
     h.reset();
     for (int c = 0; c < kNumChannels; c++) {
         ChannelSetup setup = standard_channel(h.lanes[c].offset());
@@ -28,14 +23,17 @@ void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t tra
     h.set_run(true);
 }
 
-void capture_finish(Harness& h, TraceRing& trace, const TraceCheckOptions& options = {},
-                    const CheckOptions& records = {}) {
+void capture_finish(Harness& h, TraceRing& trace, const TraceCheckOptions& options, const CheckOptions& records) {
     h.drain();
     trace.drain();
     trace.check(options);
     h.check_records(records);
     h.check_counters(records);
 }
+
+namespace {
+
+constexpr bool kWaveBuilt = TB_ENABLE_WAVE;
 
 // Traces of the given length, and whether any held an invalid or an over-range sample
 struct TraceCensus {

@@ -80,4 +80,11 @@ class TraceRing {
     uint64_t next_poll_ = 0;
 };
 
+// Shared steps of the capture tests: standard channels with CAPTURE on the selected ones, bank 1 active and both
+// rings running; then the drain and every check
+void capture_setup(Harness& h, TraceRing& trace, uint32_t selected, uint32_t trace_ring_bytes,
+                   bool trace_enable = true, uint32_t trace_flush = 64);
+void capture_finish(Harness& h, TraceRing& trace, const TraceCheckOptions& options = {},
+                    const CheckOptions& records = {});
+
 }  // namespace kp

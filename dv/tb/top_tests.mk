@@ -54,6 +54,10 @@ TOP_FULL += bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_ca
     capture_poisson_ready:31 capture_meets:32 reconfigure:26
 TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26 capture_minimal:30
 
+# Traces cut by clearing the trace ring's ENABLE, directed and at random
+TOP_TB += dv/tb/kp_top_tests_trace_cut.cpp
+TOP_FULL += trace_cut_rewrite:141 trace_cut_open:142 trace_ring_toggle:143
+
 # Histograms, rates and coincidence
 TOP_FULL += hist_poisson:31 hist_boundary_swap:32 hist_clear:34 hist_reset_clear:35 \
     rate_counters:41 coinc_window:51 coinc_window_255:52 coinc_all_channels:53 coinc_paddle:54 \
