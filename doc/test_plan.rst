@@ -1213,7 +1213,7 @@ The build column gives the shipped builds a test runs on.
        HEAD 0x160 after it, and the host must read the first and third traces
        whole and equal to the port samples. HEAD is read after each step.
      - Trace format, Host rings
-     - failing: the third trace is written from 0x100 and HEAD reaches 0x1A0
+     - passing
    * - ``trace_cut_open``
      - full
      - As ``trace_cut_rewrite``, with a 32-sample trace from 0x0C0 whose first
@@ -1223,7 +1223,7 @@ The build column gives the shipped builds a test runs on.
        traces count in DROP_DISABLED, HEAD stays at 0x0C0, and the next trace
        must be written from 0x0C0.
      - Trace format, Host rings
-     - failing: the next trace is written from 0x100 and HEAD reaches 0x1A0
+     - passing
    * - ``trace_ring_toggle``
      - full
      - Poisson pulses on eight selected channels for 125,000 cycles, traces
@@ -1238,8 +1238,8 @@ The build column gives the shipped builds a test runs on.
        read. Corners: 200 traces taken, ten disables with bursts in flight and
        ten with slots staged, ten traces dropped while disabled.
      - Trace format, Host rings; use case 5
-     - failing: the host loses the trace framing and reads traces with
-       foreign samples
+     - passing (62 disables, 31 with bursts in flight and 23 with slots
+       staged; 242 traces taken, 157 read, 85 dropped while disabled)
 
 Histograms, rates and coincidence
 ---------------------------------
