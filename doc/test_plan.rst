@@ -1236,10 +1236,12 @@ The build column gives the shipped builds a test runs on.
        ones equal DROP_DISABLED, and each of them must have met a cleared
        ENABLE between its capture's end and the last beat of the next trace
        read. Corners: 200 traces taken, ten disables with bursts in flight and
-       ten with slots staged, ten traces dropped while disabled.
+       ten with slots staged, five re-enables with bursts from before still in
+       flight, ten traces dropped while disabled.
      - Trace format, Host rings; use case 5
-     - passing (62 disables, 31 with bursts in flight and 23 with slots
-       staged; 242 traces taken, 157 read, 85 dropped while disabled)
+     - passing (62 disables, 30 with bursts in flight and 24 with slots
+       staged, 12 re-enables with bursts in flight; 239 traces taken, 158
+       read, 81 dropped while disabled)
 
 Histograms, rates and coincidence
 ---------------------------------

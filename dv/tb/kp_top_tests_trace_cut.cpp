@@ -52,7 +52,7 @@ int64_t capture(Harness& h, TraceRing& trace, int length) {
     return pulse_trigger(h, 0) - kPre + length + kWaveCaptureEnd;
 }
 
-// Last beat of a trace of length samples at the earliest, then the flush timeout and the response
+// An edge by which a trace of length samples is flushed and answered, with the bus always ready
 int64_t flushed(int64_t capture_end, int length, int flush_timeout) {
     const int beats = 2 + 2 * ((length + 15) / 16);
     return capture_end + 2 * beats + 2 + flush_timeout + 200;
@@ -212,7 +212,7 @@ void trace_ring_toggle(Harness& h) {
 
     // Disabled edges, from the clearing write to the setting one
     std::vector<std::pair<int64_t, int64_t>> disabled;
-    int in_flight = 0, staged = 0, idle = 0;
+    int in_flight = 0, staged = 0, idle = 0, enabled_in_flight = 0;
     int64_t next_shape = first, next_toggle = first + 500;
     while (h.model.index() < first + kCycles) {
         if (h.model.index() >= next_shape) {
@@ -243,6 +243,7 @@ void trace_ring_toggle(Harness& h) {
 
         const ApbAccess off = h.write(trace_register(KP_RING_CTRL), 0);
         h.run(random() % 4 == 0 ? 0 : random() % 800);
+        enabled_in_flight += KP_RING_STATUS_INFLIGHT(h.read(trace_register(KP_RING_STATUS))) != 0;
         const ApbAccess on = h.write(trace_register(KP_RING_CTRL), KP_RING_CTRL_ENABLE);
         h.bench.check(!off.slverr && !on.slverr, "trace ring ENABLE write refused");
         disabled.push_back({off.index, on.index});
@@ -291,13 +292,14 @@ void trace_ring_toggle(Harness& h) {
                   "%llu traces missing at the host; DROP_DISABLED %u, DROP_FULL %u, DROP_ERROR %u",
                   (unsigned long long)missing, r.drop_disabled, r.drop_full, r.drop_error);
 
-    std::printf("%zu toggles (%d with trace bursts in flight, %d with slots staged, %d idle); %llu traces taken, "
-                "%zu read, %u dropped while disabled\n",
-                disabled.size(), in_flight, staged, idle, (unsigned long long)trace.wave.taken(), trace.traces.size(),
-                r.drop_disabled);
+    std::printf("%zu toggles (%d with trace bursts in flight, %d with slots staged, %d idle, %d set again with bursts "
+                "in flight); %llu traces taken, %zu read, %u dropped while disabled\n",
+                disabled.size(), in_flight, staged, idle, enabled_in_flight, (unsigned long long)trace.wave.taken(),
+                trace.traces.size(), r.drop_disabled);
     expect_corner(h, trace.wave.taken() >= 200, "at least 200 traces taken");
     expect_corner(h, in_flight >= 10 && staged >= 10, "ten disables with trace bursts in flight and ten with slots staged");
     expect_corner(h, r.drop_disabled >= 10, "ten traces dropped while disabled");
+    expect_corner(h, enabled_in_flight >= 5, "five re-enables with trace bursts from before still in flight");
 }
 
 const TopTestEntry kTests[] = {
