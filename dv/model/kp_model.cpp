@@ -147,10 +147,27 @@ int ChannelConfig::first_gate_start() const {
     return start;
 }
 
-int slot_release_bound(const ChannelConfig& config, const BuildOptions& build) {
-    // Class latency, admission queue and the late fields, with margin
-    const int late = std::max(config.pu_post + kGuard, build.coinc ? build.coinc_window : 0);
-    return std::max(late, 48) + 48;
+// Slot release
+//
+// A slot falls due at edge max(A + 4, K + 5). Of the edges that make up K, only the coincidence
+// result's (t + W + 12) is exact. The specification counts PU_POST, SHIFT and the class from the
+// close or from the edge the span's last sample is integrated, lags it fixes without giving, and
+// places admission A only within 40 edges of the close. The model therefore bounds the close, A,
+// PU_POST, SHIFT and the class, and knows the due edge only when the coincidence result surely comes
+// last. The close comes more than 31 edges after index t + E (section Input faults) and at most 81
+// after t + Eclose, since the integrators take index k in cycle k + 75 (design description, section
+// Pile-up recovery) and the close follows five cycles after the integration. The class is taken as
+// known within 104 edges of the close, the largest entry of the latency table (eight closes, five
+// tests after close), which the model does not check for larger bursts.
+constexpr int kCloseLagMax = 81;
+constexpr int kCloseAfterSpan = 32;
+constexpr int kAdmitLagMax = 40;
+constexpr int kClassLagMax = 104;
+constexpr int kCoincDue = 17;
+
+int slot_release_bound(const ChannelConfig& config) {
+    const int pileup = std::max(kShiftSamples + kShiftGuard, config.pu_post + 1);
+    return kCloseLagMax + std::max({kAdmitLagMax + 4, pileup, kClassLagMax + 5});
 }
 
 // Recovery fractions and substitute stream
@@ -503,10 +520,23 @@ void ChannelModel::step(int64_t n, const LaneSample& lane, bool run, int active_
             }
         }
 
+        // Due edges without the coincidence result, which the block model adds
+        int64_t first = std::max(event.close + 1, n + 5);
+        const int span_last = latched.span_last();
+        if (span_last != INT_MIN && !event.pu_off) {
+            const int64_t integrated = event.t + 2 * int64_t(span_last) - latched.close_offset() + kCloseAfterSpan - 5 -
+                                       (event.scale ? kScaleLag : 0);
+            first = std::max(first, integrated + std::max(kShiftSamples + kShiftGuard, latched.pu_post + 1) + 5);
+        }
         free_slot->used = true;
         free_slot->bank = active_bank;
-        free_slot->held_until = event.close;
-        free_slot->maybe_until = event.close + slot_release_bound(config, build_);
+        free_slot->t = event.t;
+        free_slot->own_first = first;
+        free_slot->own_last = std::max(first, event.close + slot_release_bound(latched));
+        free_slot->due_first = free_slot->own_first;
+        free_slot->due_last = free_slot->own_last;
+        free_slot->held_until = free_slot->due_first - 1;
+        free_slot->maybe_until = free_slot->due_last + kFreeQueue - 1;
         end_event(std::max(event.t + config.holdoff, event.t + latched.end_offset() + 65));
         last_trigger_edge = n;
         last_t_ = event.t;
@@ -899,6 +929,7 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     pps_[1] = pps_[2];
     pps_[2] = pps;
 
+    settle_releases();
     led_.begin_edge(index_, time_);
     const size_t before = done_.size();
     for (int c = 0; c < kNumChannels; c++) {
@@ -909,6 +940,10 @@ void BlockModel::step(const LaneSample lanes[kNumChannels], bool pps) {
     }
     previous_time_ = time_;
     led_window_index(index_);
+    for (ChannelModel& c : channel_)
+        if (c.last_trigger_edge == index_)
+            for (ChannelModel::Slot& s : c.slot)
+                if (s.used && s.t == index_ - 1) bound_slot(s);
 
     // Late fields of the events that just finished, then their admission in close order
     for (size_t i = before; i < done_.size(); i++) {
@@ -952,6 +987,35 @@ uint64_t BlockModel::ambiguous() const {
     return total;
 }
 
+// The coincidence result at t + W + 12, with W as it stands at edge t + 11
+void BlockModel::bound_slot(ChannelModel::Slot& slot) const {
+    slot.due_first = slot.own_first;
+    slot.due_last = slot.own_last;
+    if (build.coinc) {
+        const int64_t due = slot.t + coinc.window_for(slot.t) + kCoincDue;
+        slot.due_first = std::max(slot.due_first, due);
+        slot.due_last = std::max(slot.due_last, due);
+    }
+    slot.held_until = slot.due_first - 1;
+    slot.maybe_until = slot.due_last + kFreeQueue - 1;
+}
+
+// A slot whose due edge is exact is freed there when no other slot can be waiting at that edge.
+// Every slot that could is known two edges ahead, since a later trigger falls due five edges on at
+// the earliest.
+void BlockModel::settle_releases() {
+    for (ChannelModel& c : channel_)
+        for (ChannelModel::Slot& s : c.slot) {
+            const int64_t due = s.due_first;
+            if (!s.used || s.due_last != due || s.maybe_until < due || due > index_ + 2) continue;
+            bool waiting = false;
+            for (const ChannelModel& other : channel_)
+                for (const ChannelModel::Slot& o : other.slot)
+                    waiting |= &o != &s && o.used && o.due_first <= due && o.maybe_until + 1 >= due;
+            if (!waiting) s.maybe_until = due - 1;
+        }
+}
+
 // 0 not held, 1 held, 2 may be held; the old bank is held for 32 cycles after a swap
 int BlockModel::bank_held(int bank) const {
     const int64_t edge = index_ - 1;
@@ -977,7 +1041,12 @@ bool BlockModel::apb_write(uint32_t address, uint32_t data) {
         run_ = data & 1;
         return true;
     }
-    if (address == 0x05000 && build.coinc) coinc.write_window(index_ - 1, data);
+    if (address == 0x05000 && build.coinc) {
+        coinc.write_window(index_ - 1, data);
+        for (ChannelModel& c : channel_)
+            for (ChannelModel::Slot& s : c.slot)
+                if (s.used && s.t + 11 >= index_ - 1) bound_slot(s);
+    }
     if (address == 0x00C) {
         // A COMMIT completing by edge j + 2 is served by the take at j, as a shadow write is
         if (data & 1)

@@ -323,8 +323,12 @@ constexpr int kLaneStatusBits = 18;
 constexpr int kStuckLag = 6;
 constexpr int kOverrangeLag = 4;
 
-// A slot is surely held up to its close and may be held up to this many cycles later
-int slot_release_bound(const ChannelConfig& config, const BuildOptions& build);
+// Edges after the close index t + Eclose (+ S with SCALE) at which an event's slot may still fall due,
+// the coincidence result aside
+int slot_release_bound(const ChannelConfig& config);
+
+// Edges a due slot may wait behind the other 31
+constexpr int kFreeQueue = 31;
 
 class ChannelModel {
   public:
@@ -357,9 +361,16 @@ class ChannelModel {
     uint64_t ambiguous = 0;
     int64_t last_trigger_edge = -1;
 
+    // A slot falls due at an edge from due_first to due_last and is freed then or behind other due
+    // slots. It is surely held through held_until and may be held through maybe_until.
     struct Slot {
         bool used = false;
         int bank = 0;
+        int64_t t = 0;
+        int64_t own_first = 0;
+        int64_t own_last = -1;
+        int64_t due_first = 0;
+        int64_t due_last = -1;
         int64_t held_until = -1;
         int64_t maybe_until = -1;
     };
@@ -532,6 +543,8 @@ class BlockModel {
     void clear_bank(int bank);
     bool fit_write(uint32_t address, uint32_t data);
     bool writable(int bank) const { return bank != active_bank_ && bank_held(bank) == 0; }
+    void bound_slot(ChannelModel::Slot& slot) const;
+    void settle_releases();
     int64_t swap_edge_ = INT64_MIN / 2;
 
     ChannelModel channel_[kNumChannels];

@@ -1,11 +1,14 @@
 // Top-level testbench of kp_top: drivers, host ring, model in lockstep and record checks
 //
-// Slots. The specification leaves the cycle a slot is freed inside the design, so the model
-// holds a slot surely until its close and possibly for slot_release_bound() cycles more. When a
-// channel could arm only if such a slot were free, the stimulus is ambiguous: the model counts
-// it, and a test fails on it unless it states that it expects it. Random stimulus keeps clear of
-// it because an event lasts at least 65 samples past its close, so a third pulse meets an
-// uncertain slot only with post-gate or coincidence windows far longer than the tests use.
+// Slots. The specification gives the coincidence result's edge, but not the lags of the close,
+// the integrators and admission from which the other late fields and the class are counted. So the
+// model knows the edge a slot is freed only when the coincidence result comes last and no other
+// slot can be due with it. Otherwise it holds the slot surely up to the earliest edge the figures
+// allow and possibly up to the latest, plus the wait behind 31 other slots. When a channel could
+// arm only if such a slot were free, the stimulus is ambiguous: the model counts it, and a test
+// fails on it unless it states that it expects it. Random stimulus keeps clear of it because an
+// event lasts at least 65 samples past its close, so a third pulse meets an uncertain slot only
+// with short gates, long late fields and pulses close together (top_slot_free_late).
 #pragma once
 
 #include <deque>
