@@ -124,15 +124,22 @@ Slot release
 ~~~~~~~~~~~~
 
 A slot is held from its trigger until the edge given in section Late fields
-of the interface specification. The model does not follow that edge. It holds
-a slot surely until its close and possibly for a bounded time after it (the
-larger of 48 cycles and the post-gate window plus 16, plus 48). The slots are seen as
-they stand two cycles after the index that could arm. A pulse that would
-arm only if such a slot were free makes the stimulus ambiguous. The model
-counts those cases and a test fails on any unless it says it expects them. An
-event lasts at least 65 samples past its close, so random stimulus reaches
-this case only with post-gate or coincidence windows far longer than the
-tests use.
+of the interface specification. The specification gives the coincidence
+result's edge, but counts PU_POST, SHIFT and the class from the close or from
+the edge the span's last sample is integrated, and places admission only
+within 40 edges of the close. The model therefore knows the free edge only
+when the coincidence result comes last and no other slot can be due with it.
+Otherwise it bounds the due edge with the figures of the specification and
+adds the wait behind up to 31 other slots. The close is taken at most 81
+edges after index ``t + Eclose``, from the integrators' delay line in the
+design description, and the class within 104 edges of the close.
+
+The slots are seen as they stand two cycles after the index that could arm. A
+pulse that would arm only if a slot in its band were free makes the stimulus
+ambiguous. The model counts those cases and a test fails on any unless it says
+it expects them. An event lasts at least 65 samples past its close, so random
+stimulus reaches this case only with short gates, long late fields and pulses
+close together, which ``slot_free_late`` sets up on purpose.
 
 Commits under a valid gap
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1113,6 +1120,21 @@ The build column gives the shipped builds a test runs on.
        leave in channel order for the first and in close order for the second,
        so a design that sorts by channel alone fails.
      - Event order and drops, Requests that meet
+     - passing
+   * - ``slot_free_late``
+     - both
+     - Gates ending at sample 23, holdoff 125, and three noise-free pulses a
+       case: the second arms two indices after the first event ends and the
+       third in turn at every index of a sweep. Post-gate windows of 223 and
+       255 (coincidence window 255 on the full build), with the third pulse
+       from ``P + 29`` to ``P + 113`` edges past the first close: the design
+       never arms where the model holds the slot surely and always arms where
+       the model has freed it, frees it at one edge, and frees it 32 edges
+       later for the longer window. On the full build also no post-gate window
+       and a coincidence window of 255, with the third pulse at ``t + 264`` to
+       ``t + 276``: the slot is freed at ``t + 272``, and every record, count
+       and live and dead time equals the model's with no ambiguous case.
+     - Late fields, Arm, Coincidence
      - passing
    * - ``reconfigure``
      - both

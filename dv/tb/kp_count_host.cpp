@@ -117,6 +117,14 @@ LatchedSet read_latched(Harness& h) {
     return set;
 }
 
+void RateHost::latch_and_check() {
+    const int64_t edge = h_.model.index() + 10;
+    pps_pulse(h_, edge);
+    read_after(edge);
+    count_ring_drops_from_host();
+    check(rob_drop_total(h_));
+}
+
 uint64_t rob_drop_total(Harness& h) {
     uint64_t total = 0;
     for (int c = 0; c < kNumChannels; c++)

@@ -258,6 +258,10 @@ class RateHost {
     // Ring drops by sequence number, for runs whose host ring saw every written record
     void count_ring_drops_from_host() { ring_drops_from_host_ = true; }
 
+    // Latches the drained run with a PPS edge ten cycles on, then checks every set read, with the
+    // ring drops counted from the host
+    void latch_and_check();
+
     void check(uint64_t rob_drops_total = 0) {
         const std::vector<Event> records = h_.model.events();
         std::vector<uint8_t> received;

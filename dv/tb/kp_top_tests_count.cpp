@@ -280,11 +280,7 @@ void rate_counters(Harness& h) {
     }
     run_until(h, first + 60500);
     finish_checks(h);
-    const int64_t edge = h.model.index() + 10;
-    pps_pulse(h, edge);
-    host.read_after(edge);
-    host.count_ring_drops_from_host();
-    host.check(rob_drop_total(h));
+    host.latch_and_check();
     expect_corner(h, host.intervals_checked() == 5, "five latched sets read");
 }
 
@@ -362,11 +358,7 @@ void rate_pps_ring_full(Harness& h) {
     h.drain();
     h.check_records(CheckOptions{false, false});
     h.check_counters(CheckOptions{false, false});
-    const int64_t edge = h.model.index() + 10;
-    pps_pulse(h, edge);
-    host.read_after(edge);
-    host.count_ring_drops_from_host();
-    host.check(rob_drop_total(h));
+    host.latch_and_check();
     std::printf("%d latches with the ring full, %d split a burst, %llu ring drops\n", full_at_latch,
                 splits_inside_bursts(host), (unsigned long long)host.ring_drops_seen());
     expect_corner(h, full_at_latch == rounds - 2, "record ring full at every latch from round 2");

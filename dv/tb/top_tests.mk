@@ -119,6 +119,11 @@ TOP_LED_UC := led_use_case_rate_short:21 led_use_case_faults:26 led_reconfigure:
 TOP_FULL += $(TOP_LED_UC) led_live_time_step:27
 TOP_MINIMAL += $(TOP_LED_UC) led_live_time_step:22 led_drift_short:22
 
+# Slot release after late fields far longer than the event, with a third pulse around the free edge
+TOP_TB += dv/tb/kp_top_tests_slot.cpp
+TOP_FULL += slot_free_late:141
+TOP_MINIMAL += slot_free_late:141
+
 top_test = $(word 1,$(subst :, ,$(1)))
 top_seed = $(word 2,$(subst :, ,$(1)))
 $(foreach test,$(TOP_FULL),$(call add_test,top_$(call top_test,$(test)),kp_top,$(TOP_TB),,$(call top_seed,$(test))))
