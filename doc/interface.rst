@@ -536,9 +536,64 @@ off.
   and rises by 411, more than 256, so bit 9 is stuck for the event. No lower
   bit is, because each of them changed.
 
-  A bit that sticks or comes free inside the span changes value there, so the
-  rules above miss it. For the bits that the lane noise moves at random there
-  is one more test over the event, the hold window. ``NOISE_BITS``
+  A bit that sticks or comes free inside the span changes value there, so
+  the rules above do not apply to it. Three more rules judge the part of the
+  span that such a bit leaves behind. They read the judged samples of the
+  span, those with ``v = 1`` and the over-range bit clear, use ``PU_THR`` of
+  the set latched at the trigger, and are off when it is 0.
+
+  * Stuck to the end. For each bit ``i`` (0 to 12) with
+    ``2^(i+1) > PU_THR``, let ``u`` be the last judged sample whose bit ``i``
+    differs from that of the judged sample before it, or the first judged
+    sample when there is none. Bit ``i`` is stuck when the judged samples
+    from ``u`` to the end of the span have a range ``max(x) - min(x)`` of
+    more than ``2^(i+1)``.
+  * Sudden fall. Two consecutive indices ``j-1`` and ``j`` of the span, both
+    judged, have ``x[j-1] - x[j] > PU_THR`` and
+    ``128*(x[j-1] - x[j]) > y[j-1]``, a fall of more than the pile-up
+    threshold and more than half the height above the baseline.
+  * Spike. Three consecutive indices ``j-1``, ``j`` and ``j+1`` of the span,
+    all judged, have ``y[j-1]`` and ``y[j+1]`` both above ``-32*PU_THR`` and
+    below ``32*PU_THR``, while ``8*(x[j] - x[j-1]) > 5*PU_THR`` and
+    ``8*(x[j] - x[j+1]) > 5*PU_THR``, or ``8*(x[j-1] - x[j]) > 5*PU_THR``
+    and ``8*(x[j+1] - x[j]) > 5*PU_THR``. The middle sample stands more than
+    5/8 of the pile-up threshold above or below both neighbours, which lie
+    within half the threshold of the baseline.
+
+  Each of them gives reason STUCK at close like the rules above and sets no
+  bit of ``CH_LANE_STATUS``. A recovered event judges them over the indices
+  of its span before the cut, like the range and step rules.
+
+  The rules rest on the shape of a scintillator pulse. Its slow decay falls
+  through every block of ``2^i`` codes on the way back to the baseline, so a
+  bit that stays at one value to the end of the span while the signal spans
+  more than two blocks is stuck. A pulse falls by about 30% of its height per
+  sample at most, and it never comes back to its old level one sample after a
+  step, while a bit that comes free drops the lane by its whole weight and a
+  bit stuck at 1 over noise at its edge gives a one-sample spike of nearly its
+  weight. The pile-up threshold keeps noise out, and the spike threshold of
+  25 LSB at a ``PU_THR`` of 40 is about eight times the rms noise of the use
+  cases. A second pulse that starts in the last samples of the span can meet
+  the first rule, but such an event also has PU_IN. A bit whose weight is
+  below the pile-up threshold and that sticks or comes free on a falling tail
+  leaves only steps smaller than the threshold, and none of the rules sees it
+  unless it makes a spike.
+
+  For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
+  at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
+  between samples of 162 and 163. Both neighbours lie within 20 LSB of the
+  baseline and 190 stands 28 and 27 LSB above them, more than 25, so the
+  event is STUCK. With bit 11 stuck at 1 the same lane reads 2,209 LSB, which
+  arms an event of its own. When the bit comes free inside that event's span
+  the lane falls by 2,048 in one sample, more than 40 and more than half of
+  the 2,048 LSB it stood above the frozen baseline, so that event is STUCK
+  too. And when bit 6 sticks at 1 at ``t + 30`` under the tail of a neutron
+  and stays stuck, the samples from ``t + 30`` on keep bit 6 set while the
+  tail falls from about 600 to 225 LSB, a range of more than 128, so bit 6 is
+  stuck although it changed earlier in the span.
+
+  For the bits that the lane noise moves at random there is one more test
+  over the event, the hold window. ``NOISE_BITS``
   (``CH_FAULT[25:24]``) of the set latched at the trigger gives how many low
   bits it judges, and 0 turns it off. The window ending at index ``m`` is the
   32 indices ``m - 31`` to ``m``, and it counts only when each of them has
