@@ -537,7 +537,7 @@ off.
   bit is, because each of them changed.
 
   A bit that sticks or comes free inside the span changes value there, so
-  the rules above do not apply to it. Three more rules judge the part of the
+  the rules above do not apply to it. Four more rules judge the part of the
   span that such a bit leaves behind. They read the judged samples of the
   span, those with ``v = 1`` and the over-range bit clear, use ``PU_THR`` of
   the set latched at the trigger, and are off when it is 0.
@@ -548,6 +548,11 @@ off.
     sample when there is none. Bit ``i`` is stuck when the judged samples
     from ``u`` to the end of the span have a range ``max(x) - min(x)`` of
     more than ``2^(i+1)``.
+  * Sawtooth. For each such bit ``i``, a fall ``x[j-1] - x[j]`` is followed
+    by a rise ``x[k] - x[k-1]`` with ``j < k``, both more than ``3*2^(i-2)``
+    and less than ``5*2^(i-2)``, while bit ``i`` has one value on every
+    judged sample from ``j-1`` to ``k``. Each step is taken between two
+    consecutive indices that are both judged.
   * Sudden fall. Two consecutive indices ``j-1`` and ``j`` of the span, both
     judged, have ``x[j-1] - x[j] > PU_THR`` and
     ``128*(x[j-1] - x[j]) > y[j-1]``, a fall of more than the pile-up
@@ -567,17 +572,23 @@ off.
   The rules rest on the shape of a scintillator pulse. Its slow decay falls
   through every block of ``2^i`` codes on the way back to the baseline, so a
   bit that stays at one value to the end of the span while the signal spans
-  more than two blocks is stuck. A pulse falls by about 30% of its height per
-  sample at most, and it never comes back to its old level one sample after a
-  step, while a bit that comes free drops the lane by its whole weight and a
-  bit stuck at 1 over noise at its edge gives a one-sample spike of nearly its
-  weight. The pile-up threshold keeps noise out, and the spike threshold of
-  25 LSB at a ``PU_THR`` of 40 is about eight times the rms noise of the use
-  cases. A second pulse that starts in the last samples of the span can meet
-  the first rule, but such an event also has PU_IN. A bit whose weight is
-  below the pile-up threshold and that sticks or comes free on a falling tail
-  leaves only steps smaller than the threshold, and none of the rules sees it
-  unless it makes a spike.
+  more than two blocks is stuck. While a bit is stuck over a falling tail,
+  the lane jumps against the trend where the true signal crosses into a
+  block of the other value, which gives the sawtooth. A clean tail rises
+  only by noise, and a rise of more than ``3*2^(i-2)`` is at least 24 LSB,
+  about eight times the rms noise of the use cases. A pulse falls by about
+  30% of its height per sample at most, and it never comes back to its old
+  level one sample after a step, while a bit that comes free drops the lane
+  by its whole weight and a bit stuck at 1 over noise at its edge gives a
+  one-sample spike of nearly its weight. The pile-up threshold keeps noise
+  out of the sudden fall, and the spike threshold of 25 LSB at a ``PU_THR``
+  of 40 is again about eight times the noise. A second pulse that starts in
+  the last samples of the span can meet the first rule, and one that rises
+  on a steep tail can meet the sawtooth or the sudden fall, but such an
+  event almost always has PU_IN as well. A bit whose weight is below the
+  pile-up threshold that sticks or comes free where the tail is too flat to
+  cross a block leaves a single step smaller than the threshold, and none of
+  the rules sees it unless it makes a spike.
 
   For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
   at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
@@ -587,10 +598,15 @@ off.
   arms an event of its own. When the bit comes free inside that event's span
   the lane falls by 2,048 in one sample, more than 40 and more than half of
   the 2,048 LSB it stood above the frozen baseline, so that event is STUCK
-  too. And when bit 6 sticks at 1 at ``t + 30`` under the tail of a neutron
+  too. When bit 6 sticks at 1 at ``t + 30`` under the tail of a neutron
   and stays stuck, the samples from ``t + 30`` on keep bit 6 set while the
   tail falls from about 600 to 225 LSB, a range of more than 128, so bit 6 is
-  stuck although it changed earlier in the span.
+  stuck although it changed earlier in the span. And when bit 5 sticks at 0
+  for a while under a tail that falls from 230 to 150 LSB, the true samples
+  191 and 160 lose 32. A true step from 192 to 191 arrives as a fall from
+  192 to 159, and one from 160 to 159 as a rise from 128 to 159. Both steps
+  lie between 24 and 40 and bit 5 is 0 on every sample between them, so bit
+  5 is stuck.
 
   For the bits that the lane noise moves at random there is one more test
   over the event, the hold window. ``NOISE_BITS``
