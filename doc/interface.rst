@@ -558,8 +558,8 @@ off.
     ``128*(x[j-1] - x[j]) > y[j-1]``, a fall of more than the pile-up
     threshold and more than half the height above the baseline.
   * Spike. Three consecutive indices ``j-1``, ``j`` and ``j+1`` of the span,
-    all judged, have ``y[j-1]`` and ``y[j+1]`` both above ``-32*PU_THR`` and
-    below ``32*PU_THR``, while ``8*(x[j] - x[j-1]) > 5*PU_THR`` and
+    all judged, have ``y[j-1]`` and ``y[j+1]`` both at least ``-32*PU_THR``
+    and below ``32*PU_THR``, while ``8*(x[j] - x[j-1]) > 5*PU_THR`` and
     ``8*(x[j] - x[j+1]) > 5*PU_THR``, or ``8*(x[j-1] - x[j]) > 5*PU_THR``
     and ``8*(x[j+1] - x[j]) > 5*PU_THR``. The middle sample stands more than
     5/8 of the pile-up threshold above or below both neighbours, which lie
