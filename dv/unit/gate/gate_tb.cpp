@@ -4,6 +4,7 @@
 #include <cmath>
 #include <map>
 
+#include "../trig/kp_stuck_model.h"
 #include "Vdut.h"
 #include "kp_tb.h"
 
@@ -149,6 +150,7 @@ enum Cover {
   kCoverSpanStuck,
   kCoverRiseStuck,
   kCoverHoldStuck,
+  kCoverInsideStuck,
   kCoverDrift,
   kCoverClean,
   kCoverBackToBack,
@@ -162,11 +164,11 @@ constexpr const char* kCoverNames[kCoverCount] = {
     "events",         "gate from -64", "1,024-sample gate", "disabled gate",
     "no gate",        "peak window over 32", "peak not positive", "rise above 0",
     "GAP",            "OVERRANGE",     "NONPOS",            "NEG_TAIL",
-    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "STUCK by a hold window", "DRIFT", "no reason",
+    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "STUCK by a hold window", "STUCK inside the span alone", "DRIFT", "no reason",
     "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot",
     "peak search behind a rise"};
 constexpr int kCoverMin[kCoverCount] = {2000, 20, 5, 50, 5, 20, 20, 200, 20, 20, 20, 20,
-                                        20,   20, 20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
+                                        20,   20, 20, 20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
 
 class Reference {
  public:
@@ -272,7 +274,8 @@ class Reference {
   // Stuck bits over the valid raw samples of a span, with the largest fall and
   // the largest rise from a sample more than half the pile-up threshold below
   // the baseline
-  bool span_stuck(int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr) const {
+  bool span_stuck(int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr,
+                  bool with_inside = true) const {
     bool any = false;
     unsigned all_and = 0, all_or = 0;
     int low = 0, high = 0;
@@ -303,7 +306,19 @@ class Reference {
       by_rise = by_rise || 2 * rise > (1 << i) || 2 * fall > (1 << i);
     }
     if (by_rise_only != nullptr) *by_rise_only = by_rise && !by_range;
-    return by_range || by_rise;
+    return by_range || by_rise || (with_inside && inside_stuck(first, last, pu_thr));
+  }
+
+  // A bit that sticks or comes free inside the span, by the channel benches'
+  // reference on a copy of the span
+  bool inside_stuck(int64_t first, int64_t last, int pu_thr) const {
+    std::vector<kp::Sample> span;
+    for (int64_t j = first; j <= last; ++j) {
+      const Sample sample = at(j);
+      span.push_back(kp::Sample{sample.x, !sample.gap, sample.ovr});
+    }
+    auto y = [&](int64_t k) { return static_cast<int64_t>(at(first + k).y); };
+    return kp::inside_stuck(span, y, 0, last - first, pu_thr, last - first + 1).stuck;
   }
 
   // A low bit kept over a window of 32 clean samples while a higher bit
@@ -352,6 +367,17 @@ class Reference {
     const bool any = span_of(event.cfg, &first, &last);
     return any && (event.flags & 1u) == 0 && !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr) &&
            hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits);
+  }
+
+  // The event is STUCK by a rule for a bit that moved inside the span and by nothing else
+  bool stuck_by_inside_only(const Event& event) const {
+    int first = 0;
+    int last = 0;
+    const bool any = span_of(event.cfg, &first, &last);
+    return any && (event.flags & 1u) == 0 &&
+           !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr, nullptr, false) &&
+           !hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits) &&
+           inside_stuck(event.t + first, event.t + last, event.cfg.pu_thr);
   }
 
   // The event is STUCK by a step alone
@@ -916,6 +942,7 @@ int main(int argc, char** argv) {
         count_cover(*event, &cover);
         if (reference.stuck_by_rise_only(*event)) ++cover[kCoverRiseStuck];
         if (reference.stuck_by_hold_only(*event)) ++cover[kCoverHoldStuck];
+        if (reference.stuck_by_inside_only(*event)) ++cover[kCoverInsideStuck];
       }
     }
     bench.check(dut.slot_close == expected_close, "slot_close %u, expected %u", dut.slot_close,

@@ -496,15 +496,24 @@ Plan fit_plan() {
                             return r.gap == (rel <= 139) && r.result.abstain == (rel > 139);
                           }});
   }
-  // The flat level and the pulse top leave bits 0 to 2 and 4 at 0, and the
-  // pulse's fall of 1000 LSB sticks bit 10, so the span is STUCK unless a
-  // staircase from 2047 LSB down in it moves bits 0 to 10 without a fall of
-  // half of bit 11
+  // The flat level, the pulse top and a tail of multiples of 8 with bit 4
+  // clear leave bits 0 to 2 and 4 at 0, so the span is STUCK unless a
+  // staircase from 2047 LSB down in it moves them without a fall of half of
+  // bit 11. Neither falls by more than the pile-up threshold and more than
+  // half its height in one sample, because such a fall is STUCK wherever it
+  // lies in the span. The staircase's last sample in the span at 136 changes
+  // every bit from 6 to 9, so that no bit stays at one value from a change to
+  // the end of the span over more than two of its blocks.
   for (int rel : {96, 136, 140}) {
     late.cases.push_back({"fit stuck, staircase at " + std::to_string(rel),
                           [=](Canvas& canvas, int64_t t) {
-                            const int steps[4] = {2047, 1500, 1000, 500};
-                            for (int i = 0; i < 4; ++i) canvas.block(t + rel + i, 1, steps[i]);
+                            const int tail[] = {712, 520, 392, 264, 200, 136, 104, 72, 40, 8};
+                            const int steps[] = {2047, 1024, 512, 451, 330, 240, 175, 128, 94, 68, 50,
+                                                 36,   26,   19,  14,  10,  7,   5,   3,   2,  1};
+                            int64_t at = t + kMainLength - kTriggerAfterArm;
+                            for (int level : tail) canvas.block(at++, 1, level);
+                            at = t + rel;
+                            for (int level : steps) canvas.block(at++, 1, level);
                           },
                           [=](const Reference& r) { return r.stuck == (rel > 136); }});
   }
