@@ -147,6 +147,9 @@ trig_stuck_loose.args := +test=loose
 $(call add_test,trig_stuck_hold_edges,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
 trig_stuck_hold_edges.rtl := $(CHANNEL_RTL)
 trig_stuck_hold_edges.args := +test=hold_edges
+$(call add_test,trig_stuck_inside,kp_channel,dv/unit/trig/trig_stuck_span_tb.cpp,,1)
+trig_stuck_inside.rtl := $(CHANNEL_RTL)
+trig_stuck_inside.args := +test=inside
 SIM_TESTS += fe_faults trig_drift
 
 # Pile-up inspector, inside the channel

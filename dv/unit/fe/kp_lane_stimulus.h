@@ -51,6 +51,11 @@ class Stream {
     pulses_.push_back(pulse);
   }
 
+  // A pulse of a given rise and decay, for shapes built of several exponentials
+  void add_pulse(double delay, double amplitude, double rise, double decay) {
+    pulses_.push_back(Pulse{static_cast<double>(index_) + delay, amplitude, rise, decay});
+  }
+
   void step_level(double change) { level_ += change; }
 
   // Rise times of the pulses added from now on

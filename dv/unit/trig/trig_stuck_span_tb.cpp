@@ -4,7 +4,8 @@
 // under pulses just below and just above each edge of its block. loose: a bit
 // that sticks and comes free wherever the pulses are. hold_edges: bit 2
 // sticking or coming free just before and after each edge of a span and of the
-// hold windows that reach it.
+// hold windows that reach it. inside: bits 5 to 12 sticking and coming free
+// across the span under pulses of the use-case shapes, and clean pulses.
 #include "../fe/kp_fault_model.h"
 #include "../fe/kp_fe_check.h"
 #include "Vdut.h"
@@ -23,6 +24,14 @@ constexpr int kPuThrLsb = 16;
 constexpr int kPuThrMask = 0x3fff;
 constexpr int kFaultWord = 15;
 constexpr int kNoiseBitsLsb = 24;
+
+// The use cases' pulses: rise 1, fast 3 and slow 40 samples, with 5% of the
+// gamma and 25% of the neutron in the slow part
+constexpr double kShapeRise = 1.0;
+constexpr double kShapeFast = 3.0;
+constexpr double kShapeSlow = 40.0;
+constexpr double kGammaSlow = 0.05;
+constexpr double kNeutronSlow = 0.25;
 
 // The settings of the use-case tests: 200-sample total gate from -8, short
 // gate to 12, tails from 13, 30 and 60, peak window [-4, 20]
@@ -76,9 +85,12 @@ struct EventSeen {
 // One run of the channel from reset with one set, pulses started at their
 // cycles and a bit forced from fault_at on. The reference gives the triggers
 // and the baselines, and each trigger is matched to its close in order.
+// With shapes given, pulse i has the use-case neutron shape where it is set
+// and the gamma shape where it is clear; otherwise the stream draws one.
 std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
                                    kp::Stream& stream, const std::vector<std::pair<int64_t, double>>& pulses,
-                                   int64_t cycles, const StuckFault& fault) {
+                                   int64_t cycles, const StuckFault& fault,
+                                   const std::vector<bool>* neutron = nullptr) {
   Vdut& dut = *bench.dut;
   kp::reset_channel(bench);
   kp::ChannelState state;
@@ -95,7 +107,14 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
   for (int64_t k = 0; k <= cycles; ++k) {
     const int64_t cycle = k - 1;
     while (next_pulse < pulses.size() && pulses[next_pulse].first == k) {
-      stream.add_pulse(0.5, pulses[next_pulse].second);
+      const double amplitude = pulses[next_pulse].second;
+      if (neutron == nullptr) {
+        stream.add_pulse(0.5, amplitude);
+      } else {
+        const double slow = (*neutron)[next_pulse] ? kNeutronSlow : kGammaSlow;
+        stream.add_pulse(0.5, amplitude * (1 - slow), kShapeRise, kShapeFast);
+        stream.add_pulse(0.5, amplitude * slow, kShapeRise, kShapeSlow);
+      }
       ++next_pulse;
     }
     kp::Sample sample = stream.next();
@@ -545,14 +564,123 @@ void stuck_hold_edges(kp::Bench<Vdut>& bench) {
               unharmed_stuck, harmed_late);
 }
 
+// Bits 5 to 12 stuck at 0 and at 1 under a pulse every 1,000 samples on lanes
+// at the use-case levels, with PU_THR at 40 LSB. Bits 5 and 6 sit on lanes a
+// few LSB from an edge of the bit, where the noise crosses it. For each pulse the bit sticks
+// at an offset from it and stays stuck, comes free there after 300 stuck
+// samples, or sticks there and comes free 20 to 150 samples later. The offsets
+// sweep the span. The pulses take both use-case shapes at 60 to 3,000 LSB.
+// Two more runs force bit 5 for a single sample, at 1 on a lane at 150 LSB
+// and at 0 on one at 180 LSB, which gives a lone spike of 32 LSB.
+// Every event must match the reference, and each rule for a bit that moved
+// inside the span must decide some events on its own. A last run without a
+// fault must give no STUCK event at all.
+void stuck_inside(kp::Bench<Vdut>& bench) {
+  constexpr int64_t kSpacing = 1000;
+  constexpr int64_t kFirstPulse = 2000;
+  constexpr int kPulses = 48;
+  constexpr int kCleanPulses = 400;
+  constexpr int64_t kStretch = 300;
+  const int offsets[] = {-12, -8, -6, -3, 0, 2, 4, 8, 15, 30, 60, 100, 140, 180, 195, 200, 203};
+  constexpr int kOffsets = sizeof(offsets) / sizeof(offsets[0]);
+  const double amplitudes[] = {60, 90, 150, 250, 400, 700, 1200, 2000, 3000};
+  constexpr int kAmplitudes = sizeof(amplitudes) / sizeof(amplitudes[0]);
+  std::mt19937_64 rng(bench.random());
+  int harmed_count = 0, stuck = 0, unflagged = 0;
+  int alone_tail = 0, alone_saw = 0, alone_fall = 0, alone_spike = 0;
+
+  auto shaped_pulses = [&](int count, int64_t spacing, std::vector<std::pair<int64_t, double>>& pulses,
+                           std::vector<bool>& neutron) {
+    for (int k = 0; k < count; ++k) {
+      pulses.push_back({kFirstPulse + k * spacing, amplitudes[rng() % kAmplitudes]});
+      neutron.push_back((rng() & 1) != 0);
+    }
+  };
+
+  constexpr int kSpikeRuns = 2;
+  for (int bit = 5; bit <= 12 + kSpikeRuns; ++bit) {
+    for (int value = 0; value <= 1; ++value) {
+      const bool spikes = bit > 12;
+      if (spikes && value != bit - 13) continue;
+      const int weight = 1 << bit;
+      const int edge_level = 2 * weight * (1 + 127 / (2 * weight)) + weight + (value != 0 ? 2 : -3);
+      const int level = spikes ? (value != 0 ? 150 : 180) : bit <= 6 ? edge_level : 100 + static_cast<int>(rng() % 106);
+      kp::Stream stream = lane_stream(rng, level, 3);
+      std::vector<std::pair<int64_t, double>> pulses;
+      std::vector<bool> neutron;
+      shaped_pulses(kPulses, kSpacing, pulses, neutron);
+      StuckFault fault{spikes ? 5 : bit, value != 0, {}};
+      for (int k = 0; k < kPulses; ++k) {
+        const int64_t edge = pulses[static_cast<size_t>(k)].first + offsets[(k / 3) % kOffsets];
+        const int mode = spikes ? 3 : k % 3;
+        if (mode == 3) fault.stretches.push_back({edge, edge});
+        if (mode == 0) fault.stretches.push_back({edge, edge + kStretch - 1});
+        if (mode == 1) fault.stretches.push_back({edge - kStretch, edge - 1});
+        if (mode == 2) fault.stretches.push_back({edge, edge + 19 + static_cast<int64_t>(rng() % 131)});
+      }
+
+      const int64_t cycles = kFirstPulse + kPulses * kSpacing + 500;
+      const std::vector<EventSeen> events =
+          run_segment(bench, rng, hold_config(level, 3), stream, pulses, cycles, fault, &neutron);
+      int seen_harmed = 0, seen_stuck = 0;
+      for (const EventSeen& event : events) {
+        const kp::SpanVerdict& want = event.want;
+        if (!want.by_whole && !want.by_hold) {
+          const int rules = want.by_tail + want.by_saw + want.by_fall + want.by_spike;
+          if (rules == 1) {
+            alone_tail += want.by_tail;
+            alone_saw += want.by_saw;
+            alone_fall += want.by_fall;
+            alone_spike += want.by_spike;
+          }
+        }
+        if (!harmed(event)) continue;
+        ++seen_harmed;
+        seen_stuck += event.stuck;
+      }
+      harmed_count += seen_harmed;
+      stuck += seen_stuck;
+      unflagged += seen_harmed - seen_stuck;
+      std::printf("bit %2d at %d%s, lane at %3d LSB: %d events, %d harmed, %d of them STUCK\n", fault.bit, value,
+                  spikes ? " for one sample" : "", level, static_cast<int>(events.size()), seen_harmed, seen_stuck);
+      if (bench.errors() > 20) bench.fatal("too many mismatches");
+    }
+  }
+
+  // Clean pulses of both shapes, some of them piled up
+  const int level = 100 + static_cast<int>(rng() % 106);
+  kp::Stream stream = lane_stream(rng, level, 3);
+  std::vector<std::pair<int64_t, double>> pulses;
+  std::vector<bool> neutron;
+  shaped_pulses(kCleanPulses, 600, pulses, neutron);
+  const int64_t cycles = kFirstPulse + kCleanPulses * 600 + 500;
+  const std::vector<EventSeen> events =
+      run_segment(bench, rng, hold_config(level, 3), stream, pulses, cycles, StuckFault{}, &neutron);
+  int clean_stuck = 0;
+  for (const EventSeen& event : events) {
+    clean_stuck += event.stuck;
+    bench.check(!event.stuck, "clean lane at %d LSB: event at sample %" PRId64 " is STUCK", level, event.t);
+  }
+
+  std::printf("harmed %d, STUCK %d, without STUCK %d; decided alone by stuck to the end %d, sawtooth %d, sudden"
+              " fall %d, spike %d\n",
+              harmed_count, stuck, unflagged, alone_tail, alone_saw, alone_fall, alone_spike);
+  std::printf("clean lane at %d LSB: %d events, %d STUCK\n", level, static_cast<int>(events.size()), clean_stuck);
+  bench.check(alone_tail >= 10 && alone_saw >= 5 && alone_fall >= 5 && alone_spike >= 5,
+              "a rule decided too few events alone: %d, %d, %d, %d", alone_tail, alone_saw, alone_fall,
+              alone_spike);
+  bench.check(events.size() >= 300, "clean lane: only %d events", static_cast<int>(events.size()));
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   kp::Bench<Vdut> bench(argc, argv, "trig_stuck_span",
-                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540);
+                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540 + 18 * 50540 + 242540);
   const kp::TestList tests = {{"span", [&] { stuck_span(bench); }},
                               {"edges", [&] { stuck_edges(bench); }},
                               {"loose", [&] { stuck_loose(bench); }},
-                              {"hold_edges", [&] { stuck_hold_edges(bench); }}};
+                              {"hold_edges", [&] { stuck_hold_edges(bench); }},
+                              {"inside", [&] { stuck_inside(bench); }}};
   return kp::run_tests(bench, tests);
 }
