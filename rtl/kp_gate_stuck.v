@@ -389,19 +389,20 @@ module kp_gate_stuck #(
   wire [STUCK_BITS-1:0] saw_base = step_first_reg ? {STUCK_BITS{1'b0}} : saw_reg;
   wire [STUCK_BITS-1:0] fell_next;
   wire [STUCK_BITS-1:0] saw_next;
-  wire signed [RANGE_W+1:0] fall_four = {fall_reg, 2'b00};
-  wire signed [RANGE_W+1:0] rise_four = {step_reg, 2'b00};
+  wire signed [RANGE_W+1:0] fall_four = $signed({fall_reg, 2'b00});
+  wire signed [RANGE_W+1:0] rise_four = $signed({step_reg, 2'b00});
 
   generate
     for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_saw
       localparam signed [RANGE_W+1:0] SAW_LOW = 3 << bit_index;
       localparam signed [RANGE_W+1:0] SAW_HIGH = 5 << bit_index;
-      wire kept = step_judged_reg && !step_changed_reg[bit_index];
+      wire changed = step_changed_reg[bit_index];
+      wire kept = step_judged_reg && !changed;
       wire fall_in = kept && (fall_four > SAW_LOW) && (fall_four < SAW_HIGH);
       wire rise_in = kept && (rise_four > SAW_LOW) && (rise_four < SAW_HIGH);
 
-      assign fell_next[bit_index] = !step_changed_reg[bit_index] && (fell_base[bit_index] || fall_in);
-      assign saw_next[bit_index] = saw_base[bit_index] || (rise_in && fell_base[bit_index]);
+      assign fell_next[bit_index] = !changed && (fell_base[bit_index] || fall_in);
+      assign saw_next[bit_index]  = saw_base[bit_index] || (rise_in && fell_base[bit_index]);
     end
   endgenerate
 
@@ -419,10 +420,10 @@ module kp_gate_stuck #(
   // above the baseline in one step
   reg sudden_reg;
   wire sudden_base = !step_first_reg && sudden_reg;
-  wire signed [RANGE_W-1:0] fall_signed = fall_reg;
-  wire signed [RANGE_W-1:0] fall_limit = {1'b0, pu_thr};
-  wire signed [Y_W:0] fall_height = {fall_reg, {(FRAC_W + 1) {1'b0}}};
-  wire signed [Y_W:0] step_height = {step_y_reg[Y_W-1], step_y_reg};
+  wire signed [RANGE_W-1:0] fall_signed = $signed(fall_reg);
+  wire signed [RANGE_W-1:0] fall_limit = $signed({1'b0, pu_thr});
+  wire signed [Y_W:0] fall_height = $signed({fall_reg, {(FRAC_W + 1) {1'b0}}});
+  wire signed [Y_W:0] step_height = $signed({step_y_reg[Y_W-1], step_y_reg});
   wire sudden_hit = step_judged_reg && (fall_signed > fall_limit) && (fall_height > step_height);
   wire sudden_next = sudden_base || sudden_hit;
 
@@ -445,9 +446,11 @@ module kp_gate_stuck #(
   reg back_quiet_reg;
   reg back2_quiet_reg;
   reg spike_reg;
-  wire signed [RANGE_W+2:0] rise_eight = {step_reg, 3'b000};
-  wire signed [RANGE_W+2:0] fall_eight = {fall_reg, 3'b000};
-  wire signed [RANGE_W+2:0] spike_limit = {{(RANGE_W + 3 - SPIKE_W) {1'b0}}, spike_level_reg};
+  wire signed [RANGE_W+2:0] rise_eight = $signed({step_reg, 3'b000});
+  wire signed [RANGE_W+2:0] fall_eight = $signed({fall_reg, 3'b000});
+  wire signed [RANGE_W+2:0] spike_limit = $signed(
+      {{(RANGE_W + 3 - SPIKE_W) {1'b0}}, spike_level_reg}
+  );
   wire big_rise = step_judged_reg && (rise_eight > spike_limit);
   wire big_fall = step_judged_reg && (fall_eight > spike_limit);
   wire spike_hit = step_quiet_reg && back2_quiet_reg &&
