@@ -425,35 +425,58 @@ On clean lanes the same test sees no event flagged by the window at 3 LSB
 comes free across the first and last samples of the span and the last index
 a window may end on, on lanes just below and above an edge of the bit.
 
-What is left are bits 5 to 12, whose stuck part often shows only as a step.
-A bit 12 stuck at 1 on a lane whose level has it clear lifts the lane by 4,096
-LSB in one sample, and that step triggers an event of its own whose pulse
-never decays. A bit 5 or 7 stuck at 1 on a lane whose noise now and then
-reaches codes with the bit clear turns each such sample into a spike of
-``2^i``, which can trigger too. A bit 5 stuck at 0 on a lane whose level has it
-set moves the whole lane down by 32 LSB. A bit 7 stuck at 0 on a lane at its
-edge gives the noise steps that the fall rule looks for, but only in the last
-samples of the span. SHIFT rejects most of these events, but not all.
+Bits 5 to 12 lie far above the noise, and a stuck part of them often shows
+only as a step. A bit 12 stuck at 1 on a lane whose level has it clear lifts
+the lane by 4,096 LSB in one sample, and that step triggers an event of its
+own. A bit 5 or 7 stuck at 1 on a lane whose noise now and then reaches codes
+with the bit clear turns each such sample into a spike of ``2^i``. A bit stuck
+over a falling tail folds it into a sawtooth: wherever the true signal crosses
+into a block of the other value, the lane jumps back by about ``2^i``. Four
+rules of the span look for what such a bit leaves behind, all off with
+``PU_THR`` at 0 and all reading only valid samples without over-range:
 
-We tried a few rules for them, and none is in the design:
+* Stuck to the end. A clean pulse's slow tail falls through every block of
+  ``2^i`` codes on its way back to the baseline. So a bit that keeps one value
+  from its last change to the end of the span, while those samples spread
+  over more than two of its blocks, is stuck. This catches a bit that sticks
+  inside the span and stays stuck.
+* Sawtooth. A fall and a later rise, each between 3/4 and 5/4 of ``2^i``, with
+  the bit at one value between them. A clean tail only rises by noise, and 24
+  LSB (the smallest such rise, for bit 5) is about eight times the noise.
+* Sudden fall. A fall of more than ``PU_THR`` that is also more than half the
+  height above the baseline. A scintillator pulse falls by about 30% of its
+  height per sample at most, and the release of a high bit stuck at 1 drops
+  the lane by the whole lift.
+* Spike. One sample more than 5/8 of ``PU_THR`` above or below both
+  neighbours, which lie within half of ``PU_THR`` of the baseline. A pulse
+  never comes back to its old level one sample after a step.
 
-* A stretch of small steps cannot work. If every step of a stretch is at most
-  ``2^i`` and bit ``i`` keeps one value, the samples stay inside one block of
-  ``2^i`` codes, because reaching the next block with the same value needs a
-  step over a whole block of the other value. The range then stays under
-  ``2^i``, whether the bit is stuck or not.
-* Counting falls of more than ``2^(i-1)`` inside a window where bit ``i`` held
-  catches the noise steps at an edge, but the fast decay of a large pulse
-  skips whole blocks and can land on the held value several samples in a row.
-* A step of about ``2^i`` that flips bit ``i`` and is followed by a flat
-  stretch catches the lifted lane, but a small pulse is flat enough. For
-  example, a 70 LSB pulse on a lane at 184 LSB reads 176, 226, 251, 248 and
-  then decays by only 49 LSB over 16 samples, all within ``2^(i-1)`` of 226
-  for bit 6.
-* A spike rule (one sample far above both neighbours, which stand at the
-  baseline) should catch the triggered spikes and no clean pulse, because the
-  use-case pulses are round at the top, but we did not measure it and it
-  covers only one of the cases.
+The first two judge bits whose weight is above half the pile-up threshold,
+bits 5 to 12 at the use-case ``PU_THR`` of 40 LSB. Lower bits are left to the
+hold window, because noise alone jumps over their blocks.
+
+In ``kp_gate_stuck`` they run beside the other span figures as the delay line
+hands out the span. For each bit we keep the least and largest judged sample
+since the bit last changed between two judged samples, and a flag for a
+sawtooth fall that waits for its rise. The sudden fall and the spike need only
+the step registers that the fold rules already have, the previous sample's
+``y`` and the quiet band of the two samples around a spike. In the stage
+before the verdict the extremes become a range per bit, and every flag joins
+the verdict in its third stage, so the class waits for the same verdicts as
+before. That costs about 750 flops per channel, most of them the 26 extremes
+and their 13 ranges.
+
+``make test-trig_stuck_inside`` sticks each bit from 5 to 12 at 0 and at 1,
+sticking and coming free across the span under pulses of both use-case
+shapes from 60 to 3,000 LSB, and checks every event against the reference.
+At its seed 493 of 569 harmed events are STUCK, each of the four rules
+decides at least 14 events on its own, and 335 events on a clean lane get
+none. What still escapes is mostly bit 5. Its weight is below the pile-up
+threshold, so where the tail is too flat to cross a block while the bit is
+stuck, the bit leaves a single step of 32 LSB that only SHIFT can see. A
+second pulse that starts in the last samples of a span can meet the first
+rule, and one that rises on a steep tail the sawtooth or the sudden fall,
+but such an event nearly always has PU_IN as well.
 
 Class rules
 -----------
