@@ -200,6 +200,15 @@ clean pulses of up to 3,000 LSB never reach:
      - From sample 60, noise drives the tail of a 300 LSB pulse negative
        about one time in fifty.
 
+The tests of ramps after the trigger and of bits that stick inside the span
+load the band forest in bank 1 instead. Tree ``i`` (0 to 7) first tests
+``PEAK >= 64*(100 + 10i)`` and scores 0 when it fails, then tests
+``(200 + 3i)*tail1 >= 100*total`` and scores +1 or -1, with
+``NEUTRON_THR`` 4 and ``GAMMA_THR`` -4. Its pulses rise over 0.8 samples and
+decay over 5 and 40 samples, with 6% of the amplitude in the slow part for a
+gamma and 25% for a neutron, so a clean gamma has a tail1-to-total ratio of
+about 0.3, a clean neutron about 0.55, and the trees cut near 0.5.
+
 Harm check
 ~~~~~~~~~~
 
@@ -1016,6 +1025,56 @@ The build column gives the shipped builds a test runs on.
      - Input faults; use case 2
      - passing with NOISE_BITS 3: all 361 harmed events REJECT, 313 STUCK
        and the 48 others rejected by another reason, SHIFT among them
+   * - ``fault_ramp_after_trigger_case``
+     - both
+     - Use-case settings with the band forest (section Use-case settings). A 2,033 LSB gamma on
+       every channel, and from ``t + 5`` a ramp of 0.363 LSB a sample up to
+       +200 LSB and back down at the same slope. The trigger ``t`` is found
+       before the run by copies of the model and the lanes. Every event must
+       be REJECT with a reason, and every record equals the model's.
+     - Pile-up inspector; use case 2
+     - failing: 10 of 16 events NEUTRON with no reason, PU_POST set and the
+       SHIFT field 0x8000
+   * - ``fault_ramp_after_trigger_1`` to ``_4``
+     - both
+     - Use-case settings with the band forest, four seeds. 112 gamma and
+       neutron pulses of 300 to 3,000 LSB, seven a channel, each followed 0
+       to 40 samples after its start by a ramp of 0.1 to 1 LSB a sample, up
+       to +200 or down to -200 LSB and back. Every harmed event (section Harm
+       check) must be REJECT with a reason and never NEUTRON, every pulse
+       must give a harmed event, and the reason counts are read from the rate
+       unit. The run prints the outcomes of the ramp events and of the other
+       events that a ramp harms, by class and by reason.
+     - Pile-up inspector; use case 2
+     - failing: 3, 3, 3 and 4 ramp events NEUTRON (0, 2, 2 and 2 of them
+       gamma pulses) and one AMBIGUOUS with no reason, all on rising ramps
+   * - ``fault_stuck_inside_span_case``
+     - both
+     - Use-case settings with the band forest. On eight channels whose level
+       keeps bit 5 set, bit 5 sticks at 1 from ``t - 52`` to ``t + 177`` under
+       a 1,253 LSB gamma and comes free inside the span, with ``t`` found
+       before the run as above. On the other eight, bit 12 sticks at 1 for
+       146 samples, its step arms the event, a 2,900 LSB neutron starts 20
+       samples later, and the bit comes free inside the span (a raw TOTAL of
+       about 635,000 LSB-samples).
+       Every event must be REJECT with a reason, and every record equals the
+       model's.
+     - Input faults; use case 2
+     - failing: all eight bit-12 events NEUTRON with no reason, one bit-5
+       event GAMMA with no reason
+   * - ``fault_stuck_inside_span_1`` to ``_4``
+     - both
+     - Use-case settings with the band forest, four seeds. 368 gamma and
+       neutron pulses of 300 to 3,000 LSB, 1,000 to 1,400 samples apart on
+       each channel. At every pulse one bit of 5 to 12 sticks at 0 or 1 for
+       20 to 400 samples, starting from 60 samples before the pulse to 150
+       after it. An event is harmed when the bit harms it as in
+       ``fault_stuck_sweep``, or when the harm check finds another harm, such
+       as a baseline that the bit moved. Every harmed event must be REJECT
+       with a reason and never NEUTRON, and at least 200 events are harmed.
+     - Input faults; use case 2
+     - failing: of 251, 265, 255 and 258 harmed events, 7, 11, 9 and 12
+       NEUTRON and 9, 15, 9 and 9 GAMMA or AMBIGUOUS with no reason
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

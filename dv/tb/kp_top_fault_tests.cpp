@@ -141,14 +141,15 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
 }
 
 // Use-case settings on every channel, then the run
-void start_use_case(Harness& h, uint32_t ring_bytes = 16384, const RecoverySettings* recovery = nullptr) {
+void start_use_case(Harness& h, uint32_t ring_bytes = 16384, const RecoverySettings* recovery = nullptr,
+                    const ForestBank& forest = shape_forest(8, false)) {
     start_with(
         h,
         [&h, recovery](int c, ChannelSetup& s) {
             s = use_case_channel(h.lanes[size_t(c)].offset());
             if (recovery != nullptr) set_recovery(s, *recovery);
         },
-        ring_bytes);
+        ring_bytes, forest);
 }
 
 // Undershoot after the pulse drives the late tail gates negative: NEG_TAIL, never NEUTRON
@@ -1004,6 +1005,329 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
     expect_corner(h, good >= 100, "good events");
 }
 
+// Use case 2: ramps that start after the trigger, and bits that stick or come free inside the span
+
+// Eight trees, each a peak band and then tail1 against total with leaves of +1 and -1
+ForestBank band_forest() {
+    ForestBank bank{};
+    bank.trees = kNumTrees;
+    bank.neutron_thr = 4;
+    bank.gamma_thr = -4;
+    for (int i = 0; i < kNumTrees; i++) {
+        bank.node[i][0] = node_threshold(5, 64 * (100 + 10 * i), child_node(1), child_leaf(0));
+        bank.node[i][1] = node_ratio(2, 0, uint16_t(200 + 3 * i), 100, child_leaf(1), child_leaf(-1));
+    }
+    return bank;
+}
+
+// Pulses that fall faster than the harness's own: a gamma of 94% over 5 samples and 6% over 40, rising over
+// 0.8, and a neutron with 25% over 40
+Pulse fast_pulse(double start, double amplitude, bool neutron) {
+    Pulse pulse;
+    pulse.start = start;
+    pulse.amplitude = amplitude;
+    pulse.shape = PulseShape{0.8, 5.0, 40.0, neutron ? 0.25 : 0.06};
+    pulse.neutron = neutron;
+    return pulse;
+}
+
+// The trigger t of the first event of each channel from now to `until`, -1 where there is none. Copies of
+// the model and of the lanes run ahead, which is exact because the harness's ring polling touches no channel.
+std::array<int64_t, kNumChannels> triggers_ahead(const Harness& h, std::vector<Lane> lanes, int64_t until) {
+    BlockModel model = h.model;
+    std::array<int64_t, kNumChannels> t;
+    int64_t before[kNumChannels];
+    for (int c = 0; c < kNumChannels; c++) {
+        t[size_t(c)] = -1;
+        before[c] = model.channel(c).last_trigger_edge;
+    }
+    LaneSample samples[kNumChannels];
+    while (model.index() < until) {
+        for (int c = 0; c < kNumChannels; c++)
+            samples[c] = lanes[size_t(c)].sample(model.index());
+        model.step(samples);
+        for (int c = 0; c < kNumChannels; c++)
+            if (t[size_t(c)] < 0 && model.channel(c).last_trigger_edge != before[c])
+                t[size_t(c)] = model.channel(c).last_trigger_edge - 1;
+    }
+    return t;
+}
+
+// Harmed events by their records' outcome
+struct Outcomes {
+    int harmed = 0;
+    int by_class[4] = {};
+    int gamma_neutron = 0;
+    int by_reason[12] = {};
+};
+
+// A harmed event must be REJECT with a reason, so never NEUTRON
+void judge_harmed(Harness& h, const Event& event, const uint32_t* w, bool gamma_pulse, const char* what,
+                  Outcomes& out) {
+    const unsigned cls = KP_REC_CLASS(w);
+    const uint32_t reasons = KP_REC_REASONS(w);
+    out.harmed++;
+    out.by_class[cls]++;
+    out.gamma_neutron += cls == KP_CLASS_NEUTRON && gamma_pulse;
+    if (cls == KP_CLASS_REJECT)
+        for (int bit = 0; bit < 12; bit++)
+            out.by_reason[bit] += (reasons >> bit) & 1;
+    h.bench.check(cls == KP_CLASS_REJECT && reasons != 0,
+                  "channel %d t %lld %s: class %u reasons 0x%03x PU_POST %u SHIFT 0x%04x TOTAL %d, %s pulse",
+                  event.channel, (long long)event.t, what, cls, reasons, KP_REC_PU_POST(w), KP_REC_SHIFT(w) & 0xFFFF,
+                  KP_REC_TOTAL(w), gamma_pulse ? "gamma" : "no gamma");
+}
+
+void print_outcomes(const char* what, const Outcomes& out) {
+    static const char* const kNames[12] = {"STUCK",  "GAP",   "OVERRANGE", "DRIFT",  "NONPOS", "NEG_TAIL",
+                                           "PU_PRE", "PU_IN", "SHIFT",     "FOREST", "TABLE",  "PADDLE"};
+    std::printf("%s: %d harmed, REJECT %d, NEUTRON %d (%d of them gamma pulses), GAMMA %d, AMBIGUOUS %d\n", what,
+                out.harmed, out.by_class[KP_CLASS_REJECT], out.by_class[KP_CLASS_NEUTRON], out.gamma_neutron,
+                out.by_class[KP_CLASS_GAMMA], out.by_class[KP_CLASS_AMBIGUOUS]);
+    std::printf("%s: REJECT by reason", what);
+    for (int bit = 0; bit < 12; bit++)
+        if (out.by_reason[bit] != 0) std::printf(" %s %d", kNames[bit], out.by_reason[bit]);
+    std::printf("\n");
+}
+
+std::map<std::pair<int, uint64_t>, Record> records_by_event(const Harness& h) {
+    std::map<std::pair<int, uint64_t>, Record> by_event;
+    for (const Record& record : h.received)
+        by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
+    return by_event;
+}
+
+bool gamma_pulse(const Harness& h, const Event& event) {
+    const Pulse* own = own_pulse(h.lanes[size_t(event.channel)].pulses(), event.t);
+    return own != nullptr && !own->neutron;
+}
+
+// A ramp from t + 5 at 0.363 LSB a sample up to +200 LSB and back, after a 2,033 LSB gamma on every channel
+void ramp_after_trigger_case(Harness& h) {
+    constexpr double kSlope = 0.363;
+    h.reset();
+    start_use_case(h, 16384, nullptr, band_forest());
+    const double base = double(h.model.index()) + 400;
+    for (int c = 0; c < kNumChannels; c++)
+        h.lanes[size_t(c)].add_pulse(fast_pulse(base + 1500.0 * c + 0.17 * c, 2033, false));
+    const auto t = triggers_ahead(h, h.lanes, int64_t(base) + 1500 * kNumChannels);
+    const int64_t length = std::lround(200 / kSlope);
+    for (int c = 0; c < kNumChannels; c++) {
+        expect_corner(h, t[size_t(c)] >= 0, "a trigger on every pulse ahead of the run");
+        const int64_t first = t[size_t(c)] + 5;
+        h.lanes[size_t(c)].add_fault(Fault{Fault::kRamp, first, first + length, 0, 0, kSlope, 0});
+        h.lanes[size_t(c)].add_fault(Fault{Fault::kRamp, first + length, first + 2 * length, 0, 0, -kSlope, 0});
+    }
+    h.run(1500 * kNumChannels + 1000);
+    finish_checks(h);
+
+    const auto by_event = records_by_event(h);
+    Outcomes out;
+    int found = 0;
+    for (const Event& event : h.model.events()) {
+        const auto record = by_event.find({event.channel, event.timestamp});
+        if (record == by_event.end() || event.t != t[size_t(event.channel)]) continue;
+        found++;
+        judge_harmed(h, event, record->second.data(), true, "ramp from t + 5", out);
+    }
+    expect_corner(h, found == kNumChannels, "a record for every ramp case");
+    print_outcomes("ramps from t + 5", out);
+}
+
+double draw(std::mt19937_64& random, double low, double high) {
+    return low + (high - low) * double(random() >> 11) / double(uint64_t(1) << 53);
+}
+
+// Gamma and neutron pulses of 300 to 3,000 LSB on every channel at the use-case settings with the band forest,
+// the first 300 to 800 samples from now. faults(channel, start) adds the faults of the pulse at start and
+// returns the start of the next one. The run then drains and the reason counts are checked.
+void band_pulses(Harness& h, std::mt19937_64& random, int per_channel,
+                 const std::function<double(int, double)>& faults) {
+    h.reset();
+    start_use_case(h, 16384, nullptr, band_forest());
+    int64_t end = 0;
+    for (int c = 0; c < kNumChannels; c++) {
+        double at = double(h.model.index()) + 300 + draw(random, 0, 500);
+        for (int k = 0; k < per_channel; k++) {
+            const bool neutron = draw(random, 0, 1) < 0.5;
+            h.lanes[size_t(c)].add_pulse(fast_pulse(at, draw(random, 300, 3000), neutron));
+            at = faults(c, at);
+        }
+        end = std::max(end, int64_t(at));
+    }
+    h.run(uint64_t(end - h.model.index()) + 500);
+    finish_checks(h);
+    check_reason_counts(h);
+}
+
+// 112 pulses, each followed 0 to 40 samples after its start by a ramp of 0.1 to 1 LSB a sample to +200 or
+// -200 LSB and back; every harmed event REJECT with a reason
+void ramp_after_trigger_random(Harness& h) {
+    std::mt19937_64 random(named_seed("ramp_after_trigger", h.seed));
+    std::vector<RampCase> cases;
+    band_pulses(h, random, 7, [&](int c, double at) {
+        const double magnitude = draw(random, 0.1, 1.0);
+        const double slope = draw(random, 0, 1) < 0.5 ? magnitude : -magnitude;
+        const int64_t first = int64_t(std::ceil(at)) + int64_t(draw(random, 0, 41));
+        const int64_t length = std::lround(200 / std::fabs(slope));
+        h.lanes[size_t(c)].add_fault(Fault{Fault::kRamp, first, first + length, 0, 0, slope, 0});
+        h.lanes[size_t(c)].add_fault(Fault{Fault::kRamp, first + length, first + 2 * length, 0, 0, -slope, 0});
+        cases.push_back(RampCase{c, at, slope, false});
+        return double(first + 2 * length) + draw(random, 1500, 2000);
+    });
+
+    const auto by_event = records_by_event(h);
+    Outcomes ramp_events, other_events;
+    int found = 0, rising_neutron = 0, falling_neutron = 0;
+    for (const Event& event : h.model.events()) {
+        const auto record = by_event.find({event.channel, event.timestamp});
+        if (record == by_event.end()) continue;
+        const Pulse* own = own_pulse(h.lanes[size_t(event.channel)].pulses(), event.t);
+        const RampCase* ramp = nullptr;
+        for (const RampCase& candidate : cases)
+            if (own != nullptr && candidate.channel == event.channel && candidate.pulse == own->start) ramp = &candidate;
+        if (ramp != nullptr) found++;
+        if (harm(h, event) == 0) continue;
+        const uint32_t* w = record->second.data();
+        judge_harmed(h, event, w, gamma_pulse(h, event), ramp != nullptr ? "ramp after the pulse" : "during a ramp",
+                     ramp != nullptr ? ramp_events : other_events);
+        if (ramp != nullptr && KP_REC_CLASS(w) == KP_CLASS_NEUTRON) (ramp->slope > 0 ? rising_neutron : falling_neutron)++;
+    }
+    print_outcomes("events with a ramp after their pulse", ramp_events);
+    print_outcomes("other events harmed by a ramp", other_events);
+    std::printf("NEUTRON with a rising ramp %d, with a falling ramp %d\n", rising_neutron, falling_neutron);
+    expect_corner(h, found == int(cases.size()), "a record for every pulse with a ramp");
+    expect_corner(h, ramp_events.harmed == int(cases.size()), "every ramp harms its event");
+}
+
+// An episode of a stuck bit in a lane
+struct StuckEpisode {
+    int channel;
+    int64_t first;
+    int64_t last;
+    int bit;
+    int value;
+};
+
+// A stuck bit harms the event as the stuck sweep judges it, and the baseline it leaves behind as use case 2 does
+bool stuck_episode_harms(const Harness& h, const Event& event, const std::vector<StuckEpisode>& episodes) {
+    const ChannelConfig& config = h.model.channel(event.channel).config;
+    const int64_t first = event.t + config.first_gate_start();
+    const int64_t last = event.t + config.last_gate_end();
+    for (const StuckEpisode& episode : episodes)
+        if (episode.channel == event.channel && episode.first <= last && episode.last >= first &&
+            stuck_harms(h, event, StuckCase{episode.bit, episode.value, 0, 0}))
+            return true;
+    return (harm(h, event) & ~kHarmStuck) != 0;
+}
+
+// Bit 5 at 1 from t - 52 to t + 177 under a 1,253 LSB gamma, and bit 12 at 1 for 146 samples from 20 samples
+// before a 2,900 LSB neutron, whose step arms the event. The gammas go to the lanes whose level keeps bit 5 set,
+// because elsewhere the stuck bit lifts the level by 32 LSB and noise arms the channel before the pulse.
+void stuck_inside_span_case(Harness& h) {
+    constexpr int kGammaChannels[8] = {0, 1, 2, 3, 9, 10, 11, 12};
+    constexpr int kStepChannels[8] = {4, 5, 6, 7, 8, 13, 14, 15};
+    h.reset();
+    start_use_case(h, 16384, nullptr, band_forest());
+    const double base = double(h.model.index()) + 400;
+    std::vector<StuckEpisode> episodes;
+    for (int c : kGammaChannels)
+        h.lanes[size_t(c)].add_pulse(fast_pulse(base + 97.0 * c + 0.31, 1253, false));
+    for (int c : kStepChannels) {
+        const int64_t first = int64_t(base) + 97 * c;
+        h.lanes[size_t(c)].add_pulse(fast_pulse(double(first) + 20.0, 2900, true));
+        h.lanes[size_t(c)].add_fault(Fault{Fault::kStuckBit, first, first + 145, 12, 1, 0, 0});
+        episodes.push_back(StuckEpisode{c, first, first + 145, 12, 1});
+    }
+
+    // The fault starts before the trigger and can move it, so the trigger is found again until it holds
+    std::array<int64_t, kNumChannels> t = triggers_ahead(h, h.lanes, int64_t(base) + 2000);
+    for (int round = 0; round < 8; round++) {
+        std::vector<Lane> lanes = h.lanes;
+        for (int c : kGammaChannels)
+            lanes[size_t(c)].add_fault(Fault{Fault::kStuckBit, t[size_t(c)] - 52, t[size_t(c)] + 177, 5, 1, 0, 0});
+        const auto again = triggers_ahead(h, lanes, int64_t(base) + 2000);
+        bool same = true;
+        for (int c : kGammaChannels)
+            same = same && again[size_t(c)] == t[size_t(c)];
+        t = again;
+        if (same) break;
+    }
+    for (int c : kGammaChannels) {
+        const int64_t at = t[size_t(c)];
+        expect_corner(h, at >= 0 && at - 52 > h.model.index(), "each gamma's trigger found ahead of its fault");
+        h.lanes[size_t(c)].add_fault(Fault{Fault::kStuckBit, at - 52, at + 177, 5, 1, 0, 0});
+        episodes.push_back(StuckEpisode{c, at - 52, at + 177, 5, 1});
+    }
+    h.run(97 * kNumChannels + 2000);
+    finish_checks(h);
+
+    const auto by_event = records_by_event(h);
+    Outcomes gamma_case, step_case;
+    int gamma_found = 0, step_found = 0;
+    for (const Event& event : h.model.events()) {
+        const auto record = by_event.find({event.channel, event.timestamp});
+        if (record == by_event.end()) continue;
+        const uint32_t* w = record->second.data();
+        const bool is_gamma = std::find(std::begin(kGammaChannels), std::end(kGammaChannels), event.channel) !=
+                              std::end(kGammaChannels);
+        if (is_gamma && event.t == t[size_t(event.channel)]) {
+            gamma_found++;
+            expect_corner(h, h.lanes[size_t(event.channel)].altered(event.t - 8, event.t + 177),
+                          "bit 5 changes samples of the gamma's span");
+            judge_harmed(h, event, w, true, "bit 5 free from t + 178", gamma_case);
+            continue;
+        }
+        bool step = false;
+        for (const StuckEpisode& episode : episodes)
+            if (!is_gamma && episode.channel == event.channel && event.arm == episode.first) {
+                step = true;
+                step_found++;
+                expect_corner(h, event.t + 199 > episode.last, "bit 12 comes free inside the span");
+                std::printf("channel %d t %lld: raw TOTAL %.0f LSB-samples\n", event.channel, (long long)event.t,
+                            event.raw[0] / 64.0);
+                judge_harmed(h, event, w, false, "armed by bit 12", step_case);
+            }
+        if (!step && stuck_episode_harms(h, event, episodes))
+            h.bench.check(KP_REC_CLASS(w) == KP_CLASS_REJECT, "channel %d t %lld harmed: class %u", event.channel,
+                          (long long)event.t, KP_REC_CLASS(w));
+    }
+    expect_corner(h, gamma_found == 8 && step_found == 8, "a record for every case");
+    print_outcomes("gamma with bit 5 coming free in the span", gamma_case);
+    print_outcomes("neutron armed by bit 12 that comes free in the span", step_case);
+}
+
+// At every pulse, 1,000 to 1,400 samples apart, one bit of 5 to 12 sticks at 0 or 1 for 20 to 400 samples from
+// 60 samples before the pulse to 150 after it; every harmed event REJECT with a reason
+void stuck_inside_span_random(Harness& h) {
+    constexpr int kPerChannel = 23;
+    std::mt19937_64 random(named_seed("stuck_inside_span", h.seed));
+    auto integer = [&random](int low, int high) { return low + int(random() % uint64_t(high - low + 1)); };
+    std::vector<StuckEpisode> episodes;
+    band_pulses(h, random, kPerChannel, [&](int c, double at) {
+        const int64_t first = int64_t(std::floor(at)) + integer(-60, 150);
+        const StuckEpisode episode{c, first, first + integer(20, 400) - 1, integer(5, 12), integer(0, 1)};
+        h.lanes[size_t(c)].add_fault(
+            Fault{Fault::kStuckBit, episode.first, episode.last, episode.bit, episode.value, 0, 0});
+        episodes.push_back(episode);
+        return at + draw(random, 1000, 1400);
+    });
+
+    const auto by_event = records_by_event(h);
+    Outcomes out;
+    int events = 0;
+    for (const Event& event : h.model.events()) {
+        const auto record = by_event.find({event.channel, event.timestamp});
+        if (record == by_event.end()) continue;
+        events++;
+        if (!stuck_episode_harms(h, event, episodes)) continue;
+        judge_harmed(h, event, record->second.data(), gamma_pulse(h, event), "stuck bit", out);
+    }
+    std::printf("%d events from %d pulses\n", events, kPerChannel * kNumChannels);
+    print_outcomes("events harmed by a stuck bit", out);
+    expect_corner(h, out.harmed >= 200, "harmed events");
+}
+
 const TopTestEntry kTests[] = {
     {"stuck_window_edges", stuck_window_edges, 100000},
     {"fault_muon", fault_muon, 200000},
@@ -1021,6 +1345,16 @@ const TopTestEntry kTests[] = {
     {"fault_gap", fault_gap, 200000},
     {"fault_drift", fault_drift, 200000},
     {"fault_baseline_ramp_after_trigger", fault_baseline_ramp_after_trigger, 200000},
+    {"fault_ramp_after_trigger_case", ramp_after_trigger_case, 100000},
+    {"fault_ramp_after_trigger_1", ramp_after_trigger_random, 200000},
+    {"fault_ramp_after_trigger_2", ramp_after_trigger_random, 200000},
+    {"fault_ramp_after_trigger_3", ramp_after_trigger_random, 200000},
+    {"fault_ramp_after_trigger_4", ramp_after_trigger_random, 200000},
+    {"fault_stuck_inside_span_case", stuck_inside_span_case, 100000},
+    {"fault_stuck_inside_span_1", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_2", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_3", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_4", stuck_inside_span_random, 200000},
 };
 
 }  // namespace

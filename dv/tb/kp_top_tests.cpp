@@ -48,14 +48,15 @@ void start(Harness& h, uint32_t ring_bytes) {
 }
 
 // Standard set-up with changes per channel, then the run
-void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes) {
+void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes,
+                const ForestBank& forest) {
     for (int c = 0; c < kNumChannels; c++) {
         ChannelSetup setup = standard_channel(h.lanes[c].offset());
         change(c, setup);
         h.configure_channel(c, setup);
     }
     h.commit();
-    h.load_bank(1, shape_forest(8, false));
+    h.load_bank(1, forest);
     h.expect_write(KP_TREE_CTRL, KP_TREE_CMD_SWAP, false, "swap to bank 1");
     h.start_ring(ring_bytes);
     h.set_run(true);

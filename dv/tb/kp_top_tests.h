@@ -46,7 +46,8 @@ Pulse make_pulse(double start, double amplitude, bool neutron);
 void add_tail_pairs(Harness& h, double base, bool alternate_neutron);
 void quiet_lanes(Harness& h);
 void start(Harness& h, uint32_t ring_bytes = 8192);
-void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes = 16384);
+void start_with(Harness& h, const std::function<void(int, ChannelSetup&)>& change, uint32_t ring_bytes = 16384,
+                const ForestBank& forest = shape_forest(8, false));
 void finish_checks(Harness& h, const CheckOptions& options = {});
 void expect_corner(Harness& h, bool reached, const char* corner);
 std::vector<Record> records_of(const Harness& h, int channel);
