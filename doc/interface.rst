@@ -667,17 +667,35 @@ these holds:
 
 * the ``PU_THR`` latched at the trigger is 0;
 * one of the 16 samples is not valid;
-* the detector finds an edge from ``t + E + 1`` to ``t + E + 18``.
+* the detector finds a steep edge from ``t + E + 1`` to ``t + E + 18``.
+
+An edge at ``n`` is steep when ``y[n-4] < r + T/2``, with ``r`` the
+detector's reference level before its update at ``n`` and ``T`` the
+threshold it uses at ``n``. ``y[n-4]`` is the conditioned sample four indices
+earlier, which is 0 at an index with ``v = 0`` and at an index before the
+reset. A pulse of the use cases rises within about a sample, so four samples
+before its edge the signal still stands near ``r``. A baseline ramp of up to
+about 1 LSB a sample needs 40 samples or more to climb a ``PU_THR`` of 40 LSB,
+so four samples before its edge it already stands close to ``r + T``. Only the
+shift test tells steep edges apart. PU_PRE, PU_IN, PU_POST and pile-up
+recovery take every edge.
 
 When the test abstains, the record field SHIFT reads ``0x8000`` and reason SHIFT
 is clear. Otherwise SHIFT reads ``M`` clamped to -32767..32767, and reason SHIFT
 is set when ``SHIFT_LIMIT`` is not 0 and ``M > SHIFT_LIMIT`` or
-``M < -SHIFT_LIMIT``. A later pulse that gives an edge in the 18 samples makes
-the test abstain, so it cannot turn a good event into a SHIFT reject. The guard
-samples catch a pulse that starts just before ``t + E + 16`` and reaches ``T``
-a sample or two later. A pulse too small to give an edge can still move ``M``,
-by up to about ``T/2`` for the pulse shapes of the use cases, so
-``SHIFT_LIMIT`` above ``32*PU_THR`` keeps those out too. ``M`` also holds
+``M < -SHIFT_LIMIT``. A later pulse that gives a steep edge in the 18 samples
+makes the test abstain, so it cannot turn a good event into a SHIFT reject.
+Its edge is steep wherever the event's own tail falls by less than ``T/2`` over
+four samples, which holds unless the last gate closes within a few decay times
+of the pulse. The guard samples catch a pulse that starts just before
+``t + E + 16`` and reaches ``T`` a sample or two later.
+
+A ramp that gives its edge in the 18 samples does not make the test abstain,
+and ``M`` then holds the ramp's level, which is at least about ``T/2`` at
+slopes up to 1 LSB a sample. A pulse too small to give an edge can also move
+``M``, by up to about ``T/2`` for the pulse shapes of the use cases. A
+``SHIFT_LIMIT`` below ``32*PU_THR`` rejects such a ramp and may reject such a
+pulse, and one above it keeps the pulse but may pass the ramp. ``M`` also holds
 the event's own tail, so ``SHIFT_LIMIT`` has to stand above the tail of the
 largest clean pulse at the end of the gate. For example, a 3000 LSB pulse with
 a slow component of 25% and 40 samples stands about 5 LSB high 200 samples
