@@ -72,6 +72,7 @@ module kp_pu #(
   // guard of the shift test looks GUARD_AHEAD samples further
   localparam RISE_DELAY = 74;
   localparam GUARD_AHEAD = 2;
+  localparam STEEP_DELAY = RISE_DELAY - GUARD_AHEAD;
 
   // The cut search lags the detector by as many cycles as the trigger lags
   // its sample, so that index t arrives just after its trigger
@@ -243,6 +244,7 @@ module kp_pu #(
   // Edge detector on the live stream
   wire               rise_live;
   wire               peak_live;
+  wire               steep_live;
   wire [LEVEL_W-1:0] rise_level_live;
 
   kp_pu_edge u_edge (
@@ -253,21 +255,26 @@ module kp_pu #(
       .threshold (threshold),
       .rise      (rise_live),
       .peak      (peak_live),
+      .steep     (steep_live),
       .rise_level(rise_level_live)
   );
 
   // Rises and peaks delayed to the delay-line stream. The line is cleared at
-  // reset, so no index before it holds a rise.
-  reg [RISE_DELAY-1:0] rise_line_reg;
-  reg [RISE_DELAY-1:0] peak_line_reg;
+  // reset, so no index before it holds a rise. Steep rises only go as far as
+  // the shift guard's tap.
+  reg [ RISE_DELAY-1:0] rise_line_reg;
+  reg [ RISE_DELAY-1:0] peak_line_reg;
+  reg [STEEP_DELAY-1:0] steep_line_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rise_line_reg <= {RISE_DELAY{1'b0}};
-      peak_line_reg <= {RISE_DELAY{1'b0}};
+      rise_line_reg  <= {RISE_DELAY{1'b0}};
+      peak_line_reg  <= {RISE_DELAY{1'b0}};
+      steep_line_reg <= {STEEP_DELAY{1'b0}};
     end else begin
-      rise_line_reg <= {rise_line_reg[RISE_DELAY-2:0], rise_live};
-      peak_line_reg <= {peak_line_reg[RISE_DELAY-2:0], peak_live};
+      rise_line_reg  <= {rise_line_reg[RISE_DELAY-2:0], rise_live};
+      peak_line_reg  <= {peak_line_reg[RISE_DELAY-2:0], peak_live};
+      steep_line_reg <= {steep_line_reg[STEEP_DELAY-2:0], steep_live};
     end
   end
 
@@ -313,7 +320,7 @@ module kp_pu #(
 
   wire rise_now = rise_line_reg[RISE_DELAY-1];
   wire peak_now = peak_line_reg[RISE_DELAY-1];
-  wire rise_ahead = rise_line_reg[RISE_DELAY-1-GUARD_AHEAD];
+  wire steep_ahead = steep_line_reg[STEEP_DELAY-1];
 
   // Samples since the last rise, the current one included
   reg [WINDOW_W-1:0] quiet_reg;
@@ -361,7 +368,7 @@ module kp_pu #(
           .valid          (valid_reg),
           .rise           (rise_now),
           .peak           (peak_now),
-          .rise_ahead     (rise_ahead),
+          .steep_ahead    (steep_ahead),
           .quiet          (quiet),
           .pu_pre         (pre_flag),
           .pu_in          (in_flag),

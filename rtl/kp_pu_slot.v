@@ -33,12 +33,12 @@ module kp_pu_slot #(
     input wire [          SUM_W-1:0] cfg_above_start,
     input wire [          SUM_W-1:0] cfg_below_start,
 
-    // Delayed stream, the rise two samples ahead, and samples since the last rise
+    // Delayed stream, a steep rise two samples ahead, and samples since the last rise
     input wire [        `KP_Y_W-1:0] y,
     input wire                       valid,
     input wire                       rise,
     input wire                       peak,
-    input wire                       rise_ahead,
+    input wire                       steep_ahead,
     input wire [`KP_PU_WINDOW_W-1:0] quiet,
 
     // Results, held until the slot is released
@@ -178,7 +178,7 @@ module kp_pu_slot #(
       if (in_shift && !valid) begin
         gap_reg <= 1'b1;
       end
-      if (in_guard && rise_ahead) begin
+      if (in_guard && steep_ahead) begin
         guard_hit_reg <= 1'b1;
       end
       if (shift_end) begin

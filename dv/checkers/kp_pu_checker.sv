@@ -7,6 +7,7 @@ module kp_pu_checker #(
     input logic                  rst_n,
     input logic                  rise,
     input logic                  peak,
+    input logic                  steep,
     input logic [           1:0] slot_trigger,
     input logic [           1:0] slot_release,
     input logic [2*REASON_W-1:0] slot_reason,
@@ -49,6 +50,8 @@ module kp_pu_checker #(
   // Detector
   a_rise_or_peak :
   assert property (!(rise && peak));
+  a_steep_is_rise :
+  assert property (steep |-> rise);
 
   for (genvar slot = 0; slot < 2; slot++) begin : g_slot
     // Only the two pile-up reasons
@@ -93,6 +96,7 @@ bind kp_pu kp_pu_checker u_kp_pu_checker (
     .rst_n       (rst_n),
     .rise        (rise_live),
     .peak        (peak_live),
+    .steep       (steep_live),
     .slot_trigger(slot_trigger),
     .slot_release(slot_release),
     .slot_reason (slot_reason),

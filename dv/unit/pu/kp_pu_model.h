@@ -2,6 +2,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <vector>
 
@@ -42,8 +43,10 @@ class EdgeDetector {
   // Feeds index n with the threshold in effect for it
   void step(int64_t y, bool valid, unsigned threshold) {
     bool edge = false;
+    bool steep = false;
     bool peak = false;
     const int64_t step = int64_t{64} * threshold;
+    const int64_t back = back_[static_cast<size_t>(size() % kBack)];
     levels_.push_back(level_);
     if (threshold == 0) {
       rising_ = false;
@@ -52,6 +55,7 @@ class EdgeDetector {
       if (!rising_) {
         if (y >= level_ + step) {
           edge = true;
+          steep = back < level_ + step / 2;
           rising_ = true;
           level_ = y;
         } else {
@@ -67,12 +71,15 @@ class EdgeDetector {
         }
       }
     }
+    back_[static_cast<size_t>(size() % kBack)] = valid ? y : 0;
     edges_.push_back(edge);
+    steeps_.push_back(steep);
     peaks_.push_back(peak);
   }
 
   bool edge(int64_t n) const { return n >= 0 && n < size() && edges_[static_cast<size_t>(n)]; }
   bool peak(int64_t n) const { return n >= 0 && n < size() && peaks_[static_cast<size_t>(n)]; }
+  bool steep(int64_t n) const { return edge(n) && steeps_[static_cast<size_t>(n)]; }
   // The reference r as it stood just before index n
   int64_t level_before(int64_t n) const { return levels_[static_cast<size_t>(n)]; }
   int64_t size() const { return static_cast<int64_t>(edges_.size()); }
@@ -84,10 +91,21 @@ class EdgeDetector {
     return false;
   }
 
+  bool any_steep(int64_t first, int64_t last) const {
+    for (int64_t n = first; n <= last; ++n) {
+      if (steep(n)) return true;
+    }
+    return false;
+  }
+
  private:
+  // y of the last four indices, 0 where not valid and before the first
+  static constexpr int64_t kBack = 4;
+  std::array<int64_t, kBack> back_{};
   bool rising_ = false;
   int64_t level_ = 0;
   std::vector<bool> edges_;
+  std::vector<bool> steeps_;
   std::vector<bool> peaks_;
   std::vector<int64_t> levels_;
 };
@@ -137,7 +155,7 @@ PileupResult judge_event(int64_t t, const PileupSettings& s, const EdgeDetector&
   }
   // Floor division by 16
   r.mean = sum >= 0 ? sum / 16 : -((-sum + 15) / 16);
-  r.abstain = s.threshold == 0 || gap || detector.any_edge(g1 + 1, g1 + 18);
+  r.abstain = s.threshold == 0 || gap || detector.any_steep(g1 + 1, g1 + 18);
   if (r.abstain) {
     r.field = -32768;
     r.shift = false;

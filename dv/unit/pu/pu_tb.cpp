@@ -63,8 +63,15 @@ struct Reference {
   bool stuck = false;
   bool recovered = false;
 
+  std::function<int64_t(int64_t)> y;
+
   bool edge_at(int rel) const { return detector->edge(t + rel); }
   bool peak_at(int rel) const { return detector->peak(t + rel); }
+  bool steep_at(int rel) const { return detector->steep(t + rel); }
+  // y[n-4] - (r + T/2) for the edge n = t + rel, negative when it is steep
+  int64_t lean_at(int rel) const {
+    return y(t + rel - 4) - detector->level_before(t + rel) - int64_t{32} * settings.threshold;
+  }
 };
 
 // A directed event: the arm index of its main pulse and the corner it must reach
@@ -274,6 +281,7 @@ Plan windows_plan() {
     ChannelConfig config;
     int spacing;
     std::vector<Case> cases;
+    bool odd_baseline = false;
   };
   std::vector<Phase> phases;
   auto flags = [](bool pre, bool in, bool post) {
@@ -309,6 +317,53 @@ Plan windows_plan() {
     base.cases.push_back({"follow " + std::to_string(rel), small_at(rel, 3), [=](const Reference& r) {
                             const bool in_guard = rel >= 100 && rel <= 117;
                             return r.edge_at(rel) && r.result.abstain == in_guard;
+                          }});
+  }
+
+  // Steep and slow edges after the last gate. T/2 is 50 LSB here. Every level
+  // drops back to 0 by t + 164, the end of the event, so that the baseline
+  // stays 0 for the cases after it.
+  for (int rel = 100; rel <= 117; ++rel) {
+    base.cases.push_back({"ramp edge " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) {
+                            for (int j = 1; rel - 50 + j <= 150; ++j) {
+                              canvas.block(t + rel - 50 + j, 1, std::min(2 * j, 120));
+                            }
+                          },
+                          [=](const Reference& r) {
+                            return r.edge_at(rel) && !r.steep_at(rel) && !r.result.abstain && r.result.shift &&
+                                   r.result.field != -32768;
+                          }});
+  }
+  for (int rel : {100, 108, 117, 118}) {
+    base.cases.push_back({"just over T " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) { canvas.block(t + rel, 2, 101); },
+                          [=](const Reference& r) {
+                            return r.edge_at(rel) && r.steep_at(rel) && r.result.abstain == (rel <= 117);
+                          }});
+  }
+  for (int rel : {100, 117, 118, 0}) {
+    base.cases.push_back({"on the tail " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) {
+                            for (int j = 0; j < 150; ++j) canvas.block(t + 7 + j, 1, 100 - j / 2);
+                            if (rel != 0) canvas.block(t + rel, 3, 150);
+                          },
+                          [=](const Reference& r) {
+                            const bool later = rel != 0;
+                            return (!later || (r.edge_at(rel) && r.steep_at(rel))) &&
+                                   r.result.abstain == (later && rel <= 117) &&
+                                   r.result.shift == !r.result.abstain;
+                          }});
+  }
+  for (int rel : {100, 117}) {
+    base.cases.push_back({"lean 0 at " + std::to_string(rel),
+                          [=](Canvas& canvas, int64_t t) {
+                            canvas.block(t + rel - 4, 1, 50);
+                            canvas.block(t + rel, 2, 101);
+                          },
+                          [=](const Reference& r) {
+                            return r.edge_at(rel) && r.lean_at(rel) == 0 && !r.steep_at(rel) &&
+                                   !r.result.abstain && r.result.field != -32768;
                           }});
   }
   base.cases.push_back({"post 139 last", small_at(139, 1),
@@ -405,6 +460,27 @@ Plan windows_plan() {
                           [](const Reference& r) { return !r.edge_at(250) && !r.result.pu_post; }});
   phases.push_back(commit);
 
+  // A baseline of 1/64 LSB: with a 64-sample average, one sample of 1 LSB in
+  // every 64 quiet ones gives B = 1, the flat level reads y = -1 and r stays
+  // 0. Only then can y[n-4] stand exactly one below r + T/2.
+  Phase fraction{directed_config(), 600, {}, true};
+  fraction.config.bl_log2 = 6;
+  for (int rel : {100, 117}) {
+    for (int level : {50, 51}) {
+      const int64_t lean = 64 * level - 1 - 3200;
+      fraction.cases.push_back({"lean " + std::to_string(lean) + " at " + std::to_string(rel),
+                                [=](Canvas& canvas, int64_t t) {
+                                  canvas.block(t + rel - 4, 1, level);
+                                  canvas.block(t + rel, 2, 101);
+                                },
+                                [=](const Reference& r) {
+                                  return r.edge_at(rel) && r.lean_at(rel) == lean &&
+                                         r.steep_at(rel) == (lean < 0) && r.result.abstain == (lean < 0);
+                                }});
+    }
+  }
+  phases.push_back(fraction);
+
   // Lay out the phases, with a commit before each
   int64_t length = 2000;
   for (const Phase& phase : phases) length += 1000 + static_cast<int64_t>(phase.cases.size()) * phase.spacing;
@@ -412,9 +488,17 @@ Plan windows_plan() {
   int64_t at = 200;
   for (const Phase& phase : phases) {
     plan.commits.push_back({at, phase.config});
+    if (phase.odd_baseline) {
+      for (int64_t n = at + 64 - at % 64; n < at + 800; n += 64) canvas.block(n, 1, 1);
+    }
     at += 800;
     for (const Case& c : phase.cases) {
       const int64_t arm = at + (phase.config.gate_start[0] < -300 ? 400 : 100);
+      if (phase.odd_baseline) {
+        for (int64_t n = at + 64 - at % 64; n < at + phase.spacing; n += 64) {
+          if (n < arm || n > arm + 250) canvas.block(n, 1, 1);
+        }
+      }
       canvas.block(arm, kMainLength, kMain);
       c.draw(canvas, arm + kTriggerAfterArm);
       plan.corners.push_back({arm, c.label, c.reached});
@@ -1216,6 +1300,7 @@ int main(int argc, char** argv) {
   int peak_before_count = 0;
   int edge_boundary_count = 0;
   int early_edge_count = 0;
+  int slow_guard_count = 0;
   int stuck_count = 0;
   int stuck_recovered_count = 0;
   int peak_boundary_count = 0;
@@ -1229,6 +1314,7 @@ int main(int argc, char** argv) {
     ref.t = trigger.t;
     ref.settings = settings_of(trigger_sets[i]);
     ref.detector = &detector;
+    ref.y = y_of;
     ref.bank = bank_of(trigger.t);
     set_fit(ref.settings, fit_setting_of(trigger.t));
     ref.eclose = trigger_sets[i].end_max();
@@ -1238,6 +1324,10 @@ int main(int argc, char** argv) {
       ref.elast = std::max(ref.elast, ref.settings.fit_end);
     }
     ref.result = kp::judge_event(trigger.t, ref.settings, detector, y_of, valid_of);
+    if (ref.result.has_span) {
+      const int64_t end = trigger.t + ref.result.span_last;
+      slow_guard_count += detector.any_edge(end + 1, end + 18) && !detector.any_steep(end + 1, end + 18);
+    }
     if (ref.result.has_span && fitting) {
       const int64_t first = trigger.t + ref.result.span_first;
       const int64_t last = trigger.t + ref.result.span_last;
@@ -1424,6 +1514,7 @@ int main(int argc, char** argv) {
   }
   std::printf("events %d of %zu: PU_PRE %d, PU_IN %d, PU_POST %d, SHIFT %d, abstained %d\n", compared,
               model.triggers().size(), counts[0], counts[1], counts[2], counts[3], counts[4]);
+  std::printf("only slow edges in the shift guard %d\n", slow_guard_count);
 
   // Each directed event reached its corner
   int triggering_corners = 0;
