@@ -489,8 +489,23 @@ by each limit), so the SHIFT verdict is the sign of a register, 17 cycles
 after the last gate sample is integrated. That is the forest's own latency for
 an event alone with two tests after close, so only forests with fewer tests
 after close get slower (``top_close_two_min`` went from 13 to 17 cycles), and
-bursts stay dominated by the forest. The two guard samples of the shift test come from
-a tap two samples further up the delay.
+bursts stay dominated by the forest.
+
+Only a steep edge makes the shift test abstain. A baseline ramp that starts
+after the trigger climbs the threshold above the low point of the tail
+somewhere after the last gate, and an abstain on that edge would pass exactly
+the event that the test is there to reject. So the detector also compares the
+sample four indices back with its level plus half the threshold, in a second
+carry chain beside the edge compare, and marks the edge steep when the sample
+stands below. A use-case pulse rises within about a sample, so four samples
+before its edge the signal still sits near the level. A ramp of up to 1 LSB a
+sample already stands within a few LSB of the full threshold there. The steep
+mark runs in a line of its own to a tap two samples ahead of the delay-line
+output, which gives the two guard samples, so the verdict keeps its timing.
+PU_PRE, PU_IN, PU_POST and the recovery cut still take every edge. Note that a
+later pulse on a tail that still falls by half the threshold over four samples
+is not steep, which only happens when the last gate closes within a few decay
+times of the pulse.
 
 Pile-up recovery
 ----------------
