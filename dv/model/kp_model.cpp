@@ -737,7 +737,8 @@ void ChannelModel::pileup_detector(int64_t n, const Past& now) {
     const int32_t threshold = 64 * pu_thr_;
     if (!rising_) {
         if (now.y >= level_ + threshold) {
-            mark.pileup = kPileupEdge;
+            const bool steep = y_at(n - 4) < level_ + threshold / 2;
+            mark.pileup = uint8_t(kPileupEdge | (steep ? kPileupSteep : 0));
             rising_ = true;
             level_ = now.y;
         } else {
@@ -760,6 +761,7 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
     const int64_t first = event.t + config.span_first();
     const int64_t last = event.t + last_end;
     auto edge = [this](int64_t j) { return (pileup_at(j) & kPileupEdge) != 0; };
+    auto steep = [this](int64_t j) { return (pileup_at(j) & kPileupSteep) != 0; };
 
     for (int64_t j = first - config.pu_pre; j < first; j++)
         if (edge(j)) event.reasons |= 1u << kPileupPre;
@@ -774,7 +776,7 @@ void ChannelModel::inspect_pileup(Event& event, const ChannelConfig& config) con
     bool abstain = event.pu_off || event.recovered();
     int64_t sum = 0;
     for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
-        abstain |= edge(j);
+        abstain |= steep(j);
         if (j > last + kShiftSamples) continue;
         abstain |= !at(j).valid;
         sum += at(j).y;

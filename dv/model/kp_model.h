@@ -299,9 +299,10 @@ struct BuildOptions {
     bool fit = true;
 };
 
-// Pile-up detector marks per index
+// Pile-up detector marks per index; only a steep edge makes the shift test abstain
 constexpr int kPileupEdge = 1;
 constexpr int kPileupPeak = 2;
+constexpr int kPileupSteep = 4;
 
 // Why an index was busy for the restorer
 constexpr int kBusyInvalid = 1;

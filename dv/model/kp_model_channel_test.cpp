@@ -1,4 +1,6 @@
-// Hand-worked cases of the channel model: the examples of sections Baseline restorer, Input faults and Pile-up recovery
+// Hand-worked cases of the channel model: the examples of sections Baseline restorer, Input faults, Pile-up
+// inspector and Pile-up recovery
+#include <algorithm>
 #include <climits>
 #include <cmath>
 #include <cstdio>
@@ -822,6 +824,41 @@ void recovery_decay_negative() {
     expect(events[2].recovered(), name, "P = -1852 rounded down, A - P = -64 within 1 LSB");
 }
 
+// The steep edge of the shift test. A 200 LSB pulse at 300 that decays over 4 samples triggers at t = 303, so
+// the shift samples are 334 to 349 and the guards 350 and 351. On channel 0 a ramp of 4 LSB a sample from 330
+// gives its edge at 340, where y[336] = 24 LSB already stands at r + T/2 = 20 LSB or above, so the test does
+// not abstain: M = 64 * 4 * 11.5 = 2,944 and SHIFT is set. On channel 1 a 100 LSB pulse at 340 gives a steep
+// edge (y[336] = 0) and the test abstains.
+int steep_lane(int channel, int64_t n) {
+    auto decay = [n](int64_t from, double height) {
+        return n >= from ? height * std::exp(-double(n - from) / 4.0) : 0.0;
+    };
+    const double later = channel == 0 ? 4.0 * double(std::clamp<int64_t>(n - 330, 0, 20)) : decay(340, 100);
+    return int(std::lround(decay(300, 200) + later));
+}
+
+void shift_steep_edge() {
+    const char* name = "shift_steep_edge";
+    BlockModel model;
+    load_leaf_bank(model);
+    for (int c = 0; c < 2; c++) {
+        configure(model, c, 1024, 40, 0);
+        model.apb_write(channel_address(c, 0x38), 10 * 64);
+    }
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 600, [](int c, int64_t n) { return LaneSample{int16_t(c < 2 ? steep_lane(c, n) : 0), true, false}; });
+
+    const std::vector<Event> events = by_channel(model, 2);
+    expect(events.size() == 2 && events[0].t == 303 && events[1].t == 303, name, "one trigger a channel at t = 303");
+    if (events.size() != 2) return;
+    expect((model.channel(0).pileup_at(340) & (kPileupEdge | kPileupSteep)) == kPileupEdge, name,
+           "the ramp's edge at 340 is not steep");
+    expect((model.channel(1).pileup_at(340) & kPileupSteep) != 0, name, "the pulse's edge at 340 is steep");
+    expect(events[0].shift == 2944 && events[0].reasons == 1u << kShift, name, "the ramp gives SHIFT 2,944");
+    expect(events[1].shift == kShiftAbstain && events[1].reasons == 0, name, "the pulse makes the test abstain");
+}
+
 }  // namespace
 
 int main() {
@@ -840,6 +877,7 @@ int main() {
     step_cfd(false);
     freeze_half(true);
     freeze_half(false);
+    shift_steep_edge();
     recovery_registers();
     recovery_prediction();
     recovery_recursion();

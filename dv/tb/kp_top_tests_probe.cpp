@@ -126,8 +126,8 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
     return facts;
 }
 
-// Pile-up edge detector, run over the logged samples of one channel; a set taken at index j
-// reaches the detector at j + 2
+// Pile-up edge detector, run over the logged samples of one channel, with steep edges marked; a set taken at
+// index j reaches the detector at j + 2
 std::vector<uint8_t> detector_marks(const PortLog& log, int c) {
     std::vector<uint8_t> marks(size_t(log.size()), 0);
     const auto& taken = log.taken(c);
@@ -147,7 +147,9 @@ std::vector<uint8_t> detector_marks(const PortLog& log, int c) {
         if (!sample.valid) continue;
         const int32_t y = 64 * sample.x - log.baseline(c, n);
         if (!rising && y >= level + threshold) {
-            marks[size_t(n)] = kPileupEdge;
+            const bool earlier_valid = n >= 4 && log.sample(c, n - 4).valid;
+            const int32_t earlier = earlier_valid ? 64 * log.sample(c, n - 4).x - log.baseline(c, n - 4) : 0;
+            marks[size_t(n)] = uint8_t(kPileupEdge | (earlier < level + threshold / 2 ? kPileupSteep : 0));
             rising = true;
             level = y;
         } else if (!rising) {
@@ -201,7 +203,7 @@ PileupFacts pileup_facts(const PortLog& log, const std::vector<uint8_t>& marks, 
     bool abstain = config.pu_thr == 0;
     int64_t sum = 0;
     for (int64_t j = last + 1; j <= last + kShiftSamples + kShiftGuard; j++) {
-        abstain |= edge(j);
+        abstain |= (marks[size_t(j)] & kPileupSteep) != 0;
         if (j > last + kShiftSamples) continue;
         abstain |= !log.sample(c, j).valid;
         sum += 64 * log.sample(c, j).x - log.baseline(c, j);
