@@ -626,7 +626,8 @@ void ChannelModel::close_event(Event& event, const ChannelConfig& config, const 
             else if (at(j).overrange)
                 reasons |= 1u << kOverrange;
         }
-    if ((event.reasons & (1u << kStuck)) || stuck_over_span(config, t, judged)) reasons |= 1u << kStuck;
+    if ((event.reasons & (1u << kStuck)) || stuck_over_span(config, t, judged) || stuck_inside_span(config, t, judged))
+        reasons |= 1u << kStuck;
     if (event.drift_distance || event.drift_slope) reasons |= 1u << kDrift;
     if (event.feature[0] <= 0) reasons |= 1u << kNonPositive;
     for (int g = 2; g < 5; g++)
@@ -692,6 +693,63 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, i
             stuck |= uint16_t(1u << bit);
     }
     return stuck;
+}
+
+// A bit that sticks or comes free inside the span, judged on the valid samples without over-range up to last:
+// stuck to the end, sawtooth, sudden fall and spike
+bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int64_t last) const {
+    if (!build_.stuck_inside || config.pu_thr == 0 || config.span_last() == INT_MIN) return false;
+    const int threshold = config.pu_thr;
+    const int64_t first = std::max<int64_t>(0, t + config.span_first());
+    auto judged = [this, first, last](int64_t j) { return j >= first && j <= last && at(j).valid && !at(j).overrange; };
+    auto near_baseline = [threshold](int32_t y) { return y >= -32 * threshold && y < 32 * threshold; };
+
+    // Sudden fall and spike
+    for (int64_t j = first + 1; j <= last; j++) {
+        if (!judged(j - 1) || !judged(j)) continue;
+        const int fall = at(j - 1).x - at(j).x;
+        if (fall > threshold && 128 * int64_t(fall) > at(j - 1).y) return true;
+        if (!judged(j + 1) || !near_baseline(at(j - 1).y) || !near_baseline(at(j + 1).y)) continue;
+        const int over_before = at(j).x - at(j - 1).x;
+        const int over_after = at(j).x - at(j + 1).x;
+        if (8 * over_before > 5 * threshold && 8 * over_after > 5 * threshold) return true;
+        if (-8 * over_before > 5 * threshold && -8 * over_after > 5 * threshold) return true;
+    }
+
+    // Stuck to the end and sawtooth, for the bits whose two blocks exceed PU_THR
+    for (int bit = 0; bit <= 12; bit++) {
+        if ((2 << bit) <= threshold) continue;
+        auto value = [this, bit](int64_t j) { return (uint32_t(uint16_t(at(j).x)) >> bit) & 1; };
+        int64_t previous = -1;
+        int low = 0, high = 0;
+        bool fall_seen = false;
+        for (int64_t j = first; j <= last; j++) {
+            if (!judged(j)) continue;
+            const int x = at(j).x;
+
+            // A change of the bit starts the range and the sawtooth afresh
+            if (previous < 0 || value(j) != value(previous)) {
+                low = high = x;
+                fall_seen = false;
+                previous = j;
+                continue;
+            }
+            low = std::min(low, x);
+            high = std::max(high, x);
+
+            // Steps of 3/4 to 5/4 of the bit's weight, in quarters
+            if (previous == j - 1) {
+                const int64_t step = 4 * int64_t(x - at(j - 1).x);
+                const int64_t lower = int64_t(3) << bit;
+                const int64_t upper = int64_t(5) << bit;
+                if (fall_seen && step > lower && step < upper) return true;
+                if (-step > lower && -step < upper) fall_seen = true;
+            }
+            previous = j;
+        }
+        if (previous >= 0 && high - low > (2 << bit)) return true;
+    }
+    return false;
 }
 
 // Low bits held over 32 valid samples without over-range while a higher bit moves, in a window that

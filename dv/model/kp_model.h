@@ -295,6 +295,8 @@ struct BuildOptions {
     bool step_cfd = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
     bool stuck_hold = true;
+    // Span verdict: a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden fall, spike)
+    bool stuck_inside = true;
     // ENABLE_FIT: fit tables, features 8 to 11, CH_CTRL.FIT_RECORD and the CLEAR walk
     bool fit = true;
 };
@@ -397,6 +399,7 @@ class ChannelModel {
     void pileup_detector(int64_t n, const Past& now);
     uint16_t stuck_over_span(const ChannelConfig& latched, int64_t t, int64_t last) const;
     uint16_t stuck_hold_window(const ChannelConfig& latched, int64_t t) const;
+    bool stuck_inside_span(const ChannelConfig& latched, int64_t t, int64_t last) const;
     void close_event(Event& event, const ChannelConfig& latched, const std::vector<uint32_t>& weights,
                      const BankView banks[2], const LedModel& led);
     void inspect_pileup(Event& event, const ChannelConfig& latched) const;

@@ -29,10 +29,12 @@ void configure(BlockModel& model, int channel, int arm_freeze, int pileup_thresh
     model.apb_write(channel_address(channel, 0x2C), uint32_t(pileup_threshold) << 16);
 }
 
+// The fold cases judge the fold rules alone, without the rules for a bit that changes inside the span
 BuildOptions rules(bool tail_hold, bool stuck_fold) {
     BuildOptions build;
     build.tail_hold = tail_hold;
     build.stuck_fold = stuck_fold;
+    build.stuck_inside = false;
     return build;
 }
 
@@ -559,12 +561,14 @@ void recovery_peak_window() {
            name, "peak one before c - L");
 }
 
-// A lane at 200 LSB with a 290 LSB pulse from 997 to 1039, and a level after it given by later, run
-// to 1600 with RUN set at 200, once the restorer has found the lane
+// A lane at 200 LSB with a 290 LSB pulse from 997 to 1039, 87 LSB high there, which then falls by 16 LSB a
+// sample until it meets the level given by later, run to 1600 with RUN set at 200, once the restorer has
+// found the lane. The glide keeps every fall under PU_THR, so that no case meets the sudden-fall rule.
 void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
     model.apb_write(0x00C, 1);
     const auto lane = [&later](int, int64_t n) {
-        const int excess = n < 997 ? 0 : (n < 1040 ? decayed(290, 997, n) : later(n));
+        const int glide = decayed(290, 997, 1039) - 16 * int(n - 1039);
+        const int excess = n < 997 ? 0 : (n < 1040 ? decayed(290, 997, n) : std::max(later(n), glide));
         return LaneSample{int16_t(200 + excess), true, false};
     };
     run_lanes(model, 200, lane);
@@ -572,8 +576,8 @@ void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
     run_lanes(model, 1600, lane);
 }
 
-// A lane at 200 LSB, a 290 LSB pulse arming at 997 (peak at 1003) that undershoots to 170 LSB from
-// 1040 and to 171 LSB at 1099, and a 300 LSB pulse from n = 1100. With CUT_BACK 0 the cut is 1100,
+// A lane at 200 LSB, a 290 LSB pulse arming at 997 (peak at 1003) that glides down to 170 LSB by
+// 1047 and stands at 171 LSB at 1099, and a 300 LSB pulse from n = 1100. With CUT_BACK 0 the cut is 1100,
 // m = 0, and the level is -1916 with FIT_LOG2 4 (15 samples of -1920 and one of -1856) and -1856 with
 // FIT_LOG2 0. With F = 60000, 50000, 40000 and R3 = 30000, FIT_LOG2 4 gives z = floor(-1754.2) =
 // -1755, floor(-1461.8) = -1462, then z[c + 3] = floor(-1755 * 30000 / 65536) = -804 and z[c + 6] =
@@ -616,7 +620,7 @@ void recovery_negative_level() {
 }
 
 // The lane and first pulse of recovery_negative_level, a level of 10 LSB under the baseline from
-// 1040, and a flat 1100 LSB second pulse from n = 1195 to the end of the span. Bit 9 is 0 on every
+// 1046, and a flat 1100 LSB second pulse from n = 1195 to the end of the span. Bit 9 is 0 on every
 // sample and bit 10 is set only from 1195, so only the higher-order rule makes bit 9 stuck, and only
 // when the samples from the cut on are judged. The rise starts 10 LSB under the baseline, above half
 // PU_THR, so the rise rule stays out of it.
