@@ -103,8 +103,8 @@ void tail_hold_take() {
 // A folded pulse on channel 0 and the same pulse unfolded on channel 1, on a flat lane with PU_THR 40:
 // the first event is STUCK only with the rule on, the second never
 void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>& folded,
-                const std::vector<int>& clean) {
-    BlockModel model(rules(false, enabled));
+                const std::vector<int>& clean, const BuildOptions& build) {
+    BlockModel model(build);
     load_leaf_bank(model);
     for (int c = 0; c < 2; c++)
         configure(model, c, 0, 40, 0);
@@ -122,7 +122,7 @@ void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>
     expect(events.size() == 2, name, "one event a channel");
     for (const Event& event : events) {
         const bool stuck = (event.reasons >> kStuck) & 1;
-        if (event.channel == 0) expect(stuck == enabled, name, "the folded pulse STUCK only with the rule");
+        if (event.channel == 0) expect(stuck == enabled, name, "the faulty pulse STUCK only with the rule");
         if (event.channel == 1) expect(!stuck, name, "the clean pulse not STUCK");
     }
 }
@@ -132,7 +132,8 @@ void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>
 void stuck_rise(bool enabled) {
     judge_fold(enabled ? "stuck_rise" : "stuck_rise_off", enabled, 177,
                {181, 136, 180, 96, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181},
-               {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181});
+               {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181},
+               rules(false, enabled));
 }
 
 // Bit 12 stuck at 0 on a lane at 170 LSB under a 5,000 LSB pulse: the top folds to 904 and 404, above
@@ -142,7 +143,46 @@ void stuck_fall(bool enabled) {
                {170, 3000, 904, 404, 3800, 3000, 2300, 1800, 1400, 1100, 900, 700, 560, 450, 370, 300, 250, 215,
                 190, 178, 172, 170},
                {170, 3000, 5000, 4500, 3800, 3000, 2300, 1800, 1400, 1100, 900, 700, 560, 450, 370, 300, 250, 215,
-                190, 178, 172, 170});
+                190, 178, 172, 170},
+               rules(false, enabled));
+}
+
+BuildOptions inside_rules(bool enabled) {
+    BuildOptions build;
+    build.stuck_inside = enabled;
+    return build;
+}
+
+// The spike example on a lane at 161 LSB: a 440 LSB pulse at 400 (t = 403) decays by a quarter a sample back to
+// the lane, and bit 5 sticks at 1 at 420, where 158 arrives as 190 between 162 and 163. Only the spike makes
+// the event STUCK, and the clean pulse's dip to 158 is too small for one.
+void stuck_spike(bool enabled) {
+    std::vector<int> clean;
+    for (int k = 0; k < 19; k++)
+        clean.push_back(161 + int(std::lround(440 * std::pow(0.75, k))));
+    for (int x : {162, 158, 163, 161, 161, 161, 161})
+        clean.push_back(x);
+    std::vector<int> spiked = clean;
+    spiked[20] = 190;
+    judge_fold(enabled ? "stuck_spike" : "stuck_spike_off", enabled, 161, spiked, clean, inside_rules(enabled));
+}
+
+// The sawtooth example on a lane at 150 LSB: a 600 LSB pulse at 400 (t = 403) falls fast to 292 LSB, then to 230
+// at 408, 192 at 409 and 3 LSB a sample to 150 at 423. Bit 5 stuck at 0 from 410 to 420 takes 32 off 189 to 162,
+// so 192 falls to 157 and 130 rises to 159, each step between 24 and 40 with bit 5 at 0 from the fall to the
+// rise. From 192, where bit 5 last changes, the lane spans 62 LSB, so only the sawtooth makes the event STUCK.
+void stuck_sawtooth(bool enabled) {
+    std::vector<int> clean;
+    for (int k = 0; k < 6; k++)
+        clean.push_back(150 + int(std::lround(600 * std::pow(0.75, k))));
+    for (int x : {240, 235, 230})
+        clean.push_back(x);
+    for (int x = 192; x >= 150; x -= 3)
+        clean.push_back(x);
+    std::vector<int> stuck = clean;
+    for (int& x : stuck)
+        if (x >= 160 && x < 192) x -= 32;
+    judge_fold(enabled ? "stuck_sawtooth" : "stuck_sawtooth_off", enabled, 150, stuck, clean, inside_rules(enabled));
 }
 
 // The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
@@ -873,6 +913,10 @@ int main() {
     stuck_rise(false);
     stuck_fall(true);
     stuck_fall(false);
+    stuck_spike(true);
+    stuck_spike(false);
+    stuck_sawtooth(true);
+    stuck_sawtooth(false);
     step_arm(true);
     step_arm(false);
     stuck_hold(true);
