@@ -491,6 +491,7 @@ module kp_gate #(
       .s0_valid     (event_open_reg),
       .s0_x         (s0_x),
       .s0_y         (s0_y),
+      .s0_ovr       (s0_ovr),
       .s0_in_span   (s0_in_span),
       .s0_span_valid(s0_span_valid),
       .s1_valid     (s1_valid_reg),

@@ -4,7 +4,9 @@
 // line until the delay line hands out their samples. Over the span we keep the
 // AND, OR, least and largest of the valid raw samples, the largest fall, the
 // largest rise out of a dip and the marked noise bits, and judge them in three
-// stages after the last sample.
+// stages after the last sample. For a bit that sticks or comes free inside the
+// span we also keep, per bit, the extremes since the bit last changed and a
+// fall-then-rise flag, and over the lane a sudden fall and a quiet spike.
 `include "kp_defs.vh"
 
 module kp_gate_stuck #(
@@ -22,6 +24,7 @@ module kp_gate_stuck #(
     input  wire                        s0_valid,
     input  wire [    `KP_SAMPLE_W-1:0] s0_x,
     input  wire [         `KP_Y_W-1:0] s0_y,
+    input  wire                        s0_ovr,
     input  wire                        s0_in_span,
     input  wire                        s0_span_valid,
     // Stage 1 of the walk, shared with the integrators
@@ -157,20 +160,33 @@ module kp_gate_stuck #(
 
   assign s0_hold = {HOLD_BITS{s0_in_span}} & hold_judged & mark_out;
 
+  // Judged samples, and the band within half the pile-up threshold of the
+  // baseline that a spike's neighbours must lie in
+  wire s0_judged = s0_span_valid && !s0_ovr;
+  wire s0_below = $signed(~s0_y) >= $signed(dip_level);
+  wire s0_above = $signed(s0_y) >= $signed(dip_level);
+
   // Stage 1 registers
   reg s1_span_valid_reg;
   reg s1_dip_reg;
+  reg s1_judged_reg;
+  reg s1_quiet_reg;
   reg [HOLD_BITS-1:0] s1_hold_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
+  reg [Y_W-1:0] s1_y_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       s1_span_valid_reg <= 1'b0;
       s1_dip_reg        <= 1'b0;
+      s1_judged_reg     <= 1'b0;
+      s1_quiet_reg      <= 1'b0;
       s1_hold_reg       <= {HOLD_BITS{1'b0}};
     end else begin
       s1_span_valid_reg <= s0_span_valid;
       s1_dip_reg        <= s0_span_valid && s0_dip;
+      s1_judged_reg     <= s0_judged;
+      s1_quiet_reg      <= !s0_below && !s0_above;
       s1_hold_reg       <= s0_hold;
     end
   end
@@ -178,6 +194,7 @@ module kp_gate_stuck #(
   always @(posedge clk) begin
     if (s0_valid) begin
       s1_x_reg <= s0_x;
+      s1_y_reg <= s0_y;
     end
   end
 
@@ -234,6 +251,53 @@ module kp_gate_stuck #(
     end
   end
 
+  // Per bit, the least and largest judged sample since the bit last changed
+  // between two judged samples. The first judged sample of the span restarts
+  // every bit.
+  localparam STUCK_BITS = SAMPLE_W - 1;
+
+  reg judged_seen_reg;
+  reg [STUCK_BITS-1:0] last_judged_x_reg;
+  reg [SAMPLE_W-1:0] tail_min_reg[0:STUCK_BITS-1];
+  reg [SAMPLE_W-1:0] tail_max_reg[0:STUCK_BITS-1];
+  wire judged_seen = !s1_first && judged_seen_reg;
+  wire judged_seen_next = judged_seen || s1_judged_reg;
+  wire [STUCK_BITS-1:0] bit_changed =
+      {STUCK_BITS{s1_judged_reg && judged_seen}} & (s1_x_reg[STUCK_BITS-1:0] ^ last_judged_x_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      judged_seen_reg <= 1'b0;
+    end else if (s1_valid) begin
+      judged_seen_reg <= judged_seen_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid && s1_judged_reg) begin
+      last_judged_x_reg <= s1_x_reg[STUCK_BITS-1:0];
+    end
+  end
+
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_tail
+      wire restart = !judged_seen || bit_changed[bit_index];
+      wire below = $signed(s1_x_reg) < $signed(tail_min_reg[bit_index]);
+      wire above = $signed(s1_x_reg) > $signed(tail_max_reg[bit_index]);
+
+      always @(posedge clk) begin
+        if (s1_valid && s1_judged_reg) begin
+          if (restart || below) begin
+            tail_min_reg[bit_index] <= s1_x_reg;
+          end
+          if (restart || above) begin
+            tail_max_reg[bit_index] <= s1_x_reg;
+          end
+        end
+      end
+    end
+  endgenerate
+
   // Steps between consecutive valid span samples: the largest fall, and the
   // largest rise from a sample below half the pile-up threshold, each a cycle
   // after its step. A stuck bit turns noise at its edge into falls, and makes a
@@ -241,13 +305,20 @@ module kp_gate_stuck #(
   localparam RANGE_W = SAMPLE_W + 1;
 
   reg [SAMPLE_W-1:0] prev_x_reg;
+  reg [Y_W-1:0] prev_y_reg;
   reg prev_valid_reg;
   reg prev_dip_reg;
+  reg prev_judged_reg;
   reg step_valid_reg;
   reg step_first_reg;
   reg step_pair_reg;
   reg step_dip_reg;
+  reg step_judged_reg;
+  reg step_quiet_reg;
+  reg [STUCK_BITS-1:0] step_changed_reg;
+  reg [Y_W-1:0] step_y_reg;
   reg [RANGE_W-1:0] step_reg;
+  reg [RANGE_W-1:0] fall_reg;
   reg [RANGE_W-1:0] dip_rise_max_reg;
   reg [RANGE_W-1:0] step_min_reg;
   wire [RANGE_W-1:0] dip_rise_base;
@@ -257,28 +328,39 @@ module kp_gate_stuck #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      prev_valid_reg <= 1'b0;
-      prev_dip_reg   <= 1'b0;
-      step_valid_reg <= 1'b0;
-      step_first_reg <= 1'b0;
-      step_pair_reg  <= 1'b0;
-      step_dip_reg   <= 1'b0;
+      prev_valid_reg   <= 1'b0;
+      prev_dip_reg     <= 1'b0;
+      prev_judged_reg  <= 1'b0;
+      step_valid_reg   <= 1'b0;
+      step_first_reg   <= 1'b0;
+      step_pair_reg    <= 1'b0;
+      step_dip_reg     <= 1'b0;
+      step_judged_reg  <= 1'b0;
+      step_quiet_reg   <= 1'b0;
+      step_changed_reg <= {STUCK_BITS{1'b0}};
     end else begin
       if (s1_valid) begin
-        prev_valid_reg <= s1_span_valid_reg;
-        prev_dip_reg   <= s1_dip_reg;
+        prev_valid_reg  <= s1_span_valid_reg;
+        prev_dip_reg    <= s1_dip_reg;
+        prev_judged_reg <= s1_judged_reg;
       end
-      step_valid_reg <= s1_valid;
-      step_first_reg <= s1_first;
-      step_pair_reg  <= s1_valid && !s1_first && prev_valid_reg && s1_span_valid_reg;
-      step_dip_reg   <= prev_dip_reg;
+      step_valid_reg   <= s1_valid;
+      step_first_reg   <= s1_first;
+      step_pair_reg    <= s1_valid && !s1_first && prev_valid_reg && s1_span_valid_reg;
+      step_dip_reg     <= prev_dip_reg;
+      step_judged_reg  <= s1_valid && !s1_first && prev_judged_reg && s1_judged_reg;
+      step_quiet_reg   <= s1_quiet_reg;
+      step_changed_reg <= bit_changed;
     end
   end
 
   always @(posedge clk) begin
     if (s1_valid) begin
       prev_x_reg <= s1_x_reg;
+      prev_y_reg <= s1_y_reg;
+      step_y_reg <= prev_y_reg;
       step_reg   <= {s1_x_reg[SAMPLE_W-1], s1_x_reg} - {prev_x_reg[SAMPLE_W-1], prev_x_reg};
+      fall_reg   <= {prev_x_reg[SAMPLE_W-1], prev_x_reg} - {s1_x_reg[SAMPLE_W-1], s1_x_reg};
     end
   end
 
@@ -298,10 +380,109 @@ module kp_gate_stuck #(
     end
   end
 
+  // Sawtooth: per bit, a fall and a later rise of 3/4 to 5/4 of its weight
+  // between judged neighbours while the bit keeps one value. A change of the
+  // bit between two judged samples forgets the fall.
+  reg [STUCK_BITS-1:0] fell_reg;
+  reg [STUCK_BITS-1:0] saw_reg;
+  wire [STUCK_BITS-1:0] fell_base = step_first_reg ? {STUCK_BITS{1'b0}} : fell_reg;
+  wire [STUCK_BITS-1:0] saw_base = step_first_reg ? {STUCK_BITS{1'b0}} : saw_reg;
+  wire [STUCK_BITS-1:0] fell_next;
+  wire [STUCK_BITS-1:0] saw_next;
+  wire signed [RANGE_W+1:0] fall_four = {fall_reg, 2'b00};
+  wire signed [RANGE_W+1:0] rise_four = {step_reg, 2'b00};
+
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_saw
+      localparam signed [RANGE_W+1:0] SAW_LOW = 3 << bit_index;
+      localparam signed [RANGE_W+1:0] SAW_HIGH = 5 << bit_index;
+      wire kept = step_judged_reg && !step_changed_reg[bit_index];
+      wire fall_in = kept && (fall_four > SAW_LOW) && (fall_four < SAW_HIGH);
+      wire rise_in = kept && (rise_four > SAW_LOW) && (rise_four < SAW_HIGH);
+
+      assign fell_next[bit_index] = !step_changed_reg[bit_index] && (fell_base[bit_index] || fall_in);
+      assign saw_next[bit_index] = saw_base[bit_index] || (rise_in && fell_base[bit_index]);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fell_reg <= {STUCK_BITS{1'b0}};
+      saw_reg  <= {STUCK_BITS{1'b0}};
+    end else if (step_valid_reg) begin
+      fell_reg <= fell_next;
+      saw_reg  <= saw_next;
+    end
+  end
+
+  // Sudden fall: more than the pile-up threshold and more than half the height
+  // above the baseline in one step
+  reg sudden_reg;
+  wire sudden_base = !step_first_reg && sudden_reg;
+  wire signed [RANGE_W-1:0] fall_signed = fall_reg;
+  wire signed [RANGE_W-1:0] fall_limit = {1'b0, pu_thr};
+  wire signed [Y_W:0] fall_height = {fall_reg, {(FRAC_W + 1) {1'b0}}};
+  wire signed [Y_W:0] step_height = {step_y_reg[Y_W-1], step_y_reg};
+  wire sudden_hit = step_judged_reg && (fall_signed > fall_limit) && (fall_height > step_height);
+  wire sudden_next = sudden_base || sudden_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sudden_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      sudden_reg <= sudden_next;
+    end
+  end
+
+  // Quiet spike: a sample more than 5/8 of the pile-up threshold above or below
+  // both judged neighbours, which lie within half the threshold of the
+  // baseline. We judge it at the step after the spike.
+  localparam SPIKE_W = PU_THR_W + 3;
+
+  reg [SPIKE_W-1:0] spike_level_reg;
+  reg back_rise_reg;
+  reg back_fall_reg;
+  reg back_quiet_reg;
+  reg back2_quiet_reg;
+  reg spike_reg;
+  wire signed [RANGE_W+2:0] rise_eight = {step_reg, 3'b000};
+  wire signed [RANGE_W+2:0] fall_eight = {fall_reg, 3'b000};
+  wire signed [RANGE_W+2:0] spike_limit = {{(RANGE_W + 3 - SPIKE_W) {1'b0}}, spike_level_reg};
+  wire big_rise = step_judged_reg && (rise_eight > spike_limit);
+  wire big_fall = step_judged_reg && (fall_eight > spike_limit);
+  wire spike_hit = step_quiet_reg && back2_quiet_reg &&
+      ((back_rise_reg && big_fall) || (back_fall_reg && big_rise));
+  wire spike_next = (!step_first_reg && spike_reg) || spike_hit;
+
+  always @(posedge clk) begin
+    spike_level_reg <= {1'b0, pu_thr, 2'b00} + {3'b000, pu_thr};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      back_rise_reg   <= 1'b0;
+      back_fall_reg   <= 1'b0;
+      back_quiet_reg  <= 1'b0;
+      back2_quiet_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      back_rise_reg   <= big_rise;
+      back_fall_reg   <= big_fall;
+      back_quiet_reg  <= step_quiet_reg;
+      back2_quiet_reg <= back_quiet_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      spike_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      spike_reg <= spike_next;
+    end
+  end
+
   // Stuck verdict in three stages after the last sample: the span's figures,
   // its range and moved bits, then the rule per bit. The steps lag the other
   // figures by a cycle and join at the second stage.
-  localparam STUCK_BITS = SAMPLE_W - 1;
   localparam [RANGE_W-1:0] RANGE_ONE = 1;
 
   reg stuck2_valid_reg;
@@ -312,6 +493,7 @@ module kp_gate_stuck #(
   reg [SAMPLE_W-1:0] stuck2_min_reg;
   reg [SAMPLE_W-1:0] stuck2_max_reg;
   reg stuck2_steps_on_reg;
+  reg [STUCK_BITS-1:0] stuck2_high_reg;
   reg stuck3_valid_reg;
   reg stuck3_slot_reg;
   reg stuck3_seen_reg;
@@ -321,7 +503,22 @@ module kp_gate_stuck #(
   reg [RANGE_W-1:0] stuck3_dip_rise_reg;
   reg [RANGE_W-1:0] stuck3_step_min_reg;
   reg stuck3_steps_on_reg;
+  reg [STUCK_BITS-1:0] stuck3_high_reg;
+  reg [RANGE_W-1:0] stuck3_tail_range_reg[0:STUCK_BITS-1];
+  reg [STUCK_BITS-1:0] stuck3_saw_reg;
+  reg stuck3_sudden_reg;
+  reg stuck3_spike_reg;
   wire [STUCK_BITS-1:0] stuck_bits;
+  wire [STUCK_BITS-1:0] inside_bits;
+  wire [STUCK_BITS-1:0] high_bits;
+
+  // Bits above half the pile-up threshold, 2^(i+1) > PU_THR
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_high
+      localparam [PU_THR_W:0] HIGH_WEIGHT = 2 << bit_index;
+      assign high_bits[bit_index] = {1'b0, pu_thr} < HIGH_WEIGHT;
+    end
+  endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -342,6 +539,7 @@ module kp_gate_stuck #(
       stuck2_min_reg <= stuck_min_next;
       stuck2_max_reg <= stuck_max_next;
       stuck2_steps_on_reg <= steps_on;
+      stuck2_high_reg <= high_bits & {STUCK_BITS{judged_seen_next}};
     end
   end
 
@@ -356,8 +554,26 @@ module kp_gate_stuck #(
       stuck3_dip_rise_reg <= dip_rise_max_next;
       stuck3_step_min_reg <= step_min_next;
       stuck3_steps_on_reg <= stuck2_steps_on_reg;
+      stuck3_high_reg <= stuck2_high_reg;
+      stuck3_saw_reg <= saw_next;
+      stuck3_sudden_reg <= sudden_next;
+      stuck3_spike_reg <= spike_next;
     end
   end
+
+  // The trackers hold still until the next event's first sample, which comes
+  // at least two cycles after this one
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_tail_range
+      always @(posedge clk) begin
+        if (stuck2_valid_reg) begin
+          stuck3_tail_range_reg[bit_index] <=
+              {tail_max_reg[bit_index][SAMPLE_W-1], tail_max_reg[bit_index]} -
+              {tail_min_reg[bit_index][SAMPLE_W-1], tail_min_reg[bit_index]};
+        end
+      end
+    end
+  endgenerate
 
   generate
     for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_stuck_bit
@@ -373,8 +589,18 @@ module kp_gate_stuck #(
     end
   endgenerate
 
+  generate
+    for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_inside_bit
+      localparam [RANGE_W-1:0] TAIL_LIMIT = 2 << bit_index;
+
+      assign inside_bits[bit_index] = stuck3_high_reg[bit_index] &&
+          ((stuck3_tail_range_reg[bit_index] > TAIL_LIMIT) || stuck3_saw_reg[bit_index]);
+    end
+  endgenerate
+
   assign verdict_valid = stuck3_valid_reg;
-  assign verdict_slot  = stuck3_slot_reg;
-  assign verdict_stuck = |stuck_bits;
+  assign verdict_slot = stuck3_slot_reg;
+  assign verdict_stuck = (|stuck_bits) ||
+      (stuck3_steps_on_reg && ((|inside_bits) || stuck3_sudden_reg || stuck3_spike_reg));
 
 endmodule

@@ -149,6 +149,7 @@ enum Cover {
   kCoverSpanStuck,
   kCoverRiseStuck,
   kCoverHoldStuck,
+  kCoverInsideStuck,
   kCoverDrift,
   kCoverClean,
   kCoverBackToBack,
@@ -162,11 +163,11 @@ constexpr const char* kCoverNames[kCoverCount] = {
     "events",         "gate from -64", "1,024-sample gate", "disabled gate",
     "no gate",        "peak window over 32", "peak not positive", "rise above 0",
     "GAP",            "OVERRANGE",     "NONPOS",            "NEG_TAIL",
-    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "STUCK by a hold window", "DRIFT", "no reason",
+    "PADDLE",         "STUCK",         "STUCK over the span", "STUCK by a step", "STUCK by a hold window", "STUCK inside the span alone", "DRIFT", "no reason",
     "back to back",   "both slots busy", "trigger after reset", "reset with a busy slot",
     "peak search behind a rise"};
 constexpr int kCoverMin[kCoverCount] = {2000, 20, 5, 50, 5, 20, 20, 200, 20, 20, 20, 20,
-                                        20,   20, 20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
+                                        20,   20, 20, 20, 20, 20, 20, 200, 20, 50, 2,  2, 5};
 
 class Reference {
  public:
@@ -272,7 +273,8 @@ class Reference {
   // Stuck bits over the valid raw samples of a span, with the largest fall and
   // the largest rise from a sample more than half the pile-up threshold below
   // the baseline
-  bool span_stuck(int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr) const {
+  bool span_stuck(int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr,
+                  bool with_inside = true) const {
     bool any = false;
     unsigned all_and = 0, all_or = 0;
     int low = 0, high = 0;
@@ -303,7 +305,60 @@ class Reference {
       by_rise = by_rise || 2 * rise > (1 << i) || 2 * fall > (1 << i);
     }
     if (by_rise_only != nullptr) *by_rise_only = by_rise && !by_range;
-    return by_range || by_rise;
+    return by_range || by_rise || (with_inside && inside_stuck(first, last, pu_thr));
+  }
+
+  // A bit that sticks or comes free inside the span, over the valid samples
+  // without over-range: stuck to the end, sawtooth, sudden fall and spike
+  bool inside_stuck(int64_t first, int64_t last, int pu_thr) const {
+    if (pu_thr == 0) return false;
+    auto judged = [&](int64_t j) { return j >= first && j <= last && !at(j).gap && !at(j).ovr; };
+    auto bit_of = [&](int64_t j, int i) { return (static_cast<unsigned>(at(j).x) >> i) & 1u; };
+    for (int i = 0; i < kStuckBits; ++i) {
+      if ((2 << i) <= pu_thr) continue;
+      int64_t from = -1;
+      int64_t before = -1;
+      for (int64_t j = first; j <= last; ++j) {
+        if (!judged(j)) continue;
+        if (before < 0 || bit_of(j, i) != bit_of(before, i)) from = j;
+        before = j;
+      }
+      if (from >= 0) {
+        int low = at(from).x;
+        int high = low;
+        for (int64_t j = from; j <= last; ++j) {
+          if (!judged(j)) continue;
+          low = std::min(low, at(j).x);
+          high = std::max(high, at(j).x);
+        }
+        if (high - low > (2 << i)) return true;
+      }
+      auto sized = [&](int step) { return 4 * step > (3 << i) && 4 * step < (5 << i); };
+      bool fell = false;
+      int64_t prior = -1;
+      for (int64_t j = first; j <= last; ++j) {
+        if (!judged(j)) continue;
+        const bool changed = prior >= 0 && bit_of(prior, i) != bit_of(j, i);
+        const bool pair = prior == j - 1 && !changed;
+        if (changed) fell = false;
+        if (pair && fell && sized(at(j).x - at(j - 1).x)) return true;
+        if (pair && sized(at(j - 1).x - at(j).x)) fell = true;
+        prior = j;
+      }
+    }
+    for (int64_t j = first + 1; j <= last; ++j) {
+      if (!judged(j) || !judged(j - 1)) continue;
+      const int fall = at(j - 1).x - at(j).x;
+      if (fall > pu_thr && 128 * static_cast<int64_t>(fall) > at(j - 1).y) return true;
+      if (!judged(j + 1)) continue;
+      auto quiet = [&](int64_t k) { return at(k).y >= -32 * pu_thr && at(k).y < 32 * pu_thr; };
+      const int back = at(j).x - at(j - 1).x;
+      const int ahead = at(j).x - at(j + 1).x;
+      const bool up = 8 * back > 5 * pu_thr && 8 * ahead > 5 * pu_thr;
+      const bool down = -8 * back > 5 * pu_thr && -8 * ahead > 5 * pu_thr;
+      if (quiet(j - 1) && quiet(j + 1) && (up || down)) return true;
+    }
+    return false;
   }
 
   // A low bit kept over a window of 32 clean samples while a higher bit
@@ -352,6 +407,17 @@ class Reference {
     const bool any = span_of(event.cfg, &first, &last);
     return any && (event.flags & 1u) == 0 && !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr) &&
            hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits);
+  }
+
+  // The event is STUCK by a rule for a bit that moved inside the span and by nothing else
+  bool stuck_by_inside_only(const Event& event) const {
+    int first = 0;
+    int last = 0;
+    const bool any = span_of(event.cfg, &first, &last);
+    return any && (event.flags & 1u) == 0 &&
+           !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr, nullptr, false) &&
+           !hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits) &&
+           inside_stuck(event.t + first, event.t + last, event.cfg.pu_thr);
   }
 
   // The event is STUCK by a step alone
@@ -916,6 +982,7 @@ int main(int argc, char** argv) {
         count_cover(*event, &cover);
         if (reference.stuck_by_rise_only(*event)) ++cover[kCoverRiseStuck];
         if (reference.stuck_by_hold_only(*event)) ++cover[kCoverHoldStuck];
+        if (reference.stuck_by_inside_only(*event)) ++cover[kCoverInsideStuck];
       }
     }
     bench.check(dut.slot_close == expected_close, "slot_close %u, expected %u", dut.slot_close,
