@@ -685,10 +685,13 @@ is clear. Otherwise SHIFT reads ``M`` clamped to -32767..32767, and reason SHIFT
 is set when ``SHIFT_LIMIT`` is not 0 and ``M > SHIFT_LIMIT`` or
 ``M < -SHIFT_LIMIT``. A later pulse that gives a steep edge in the 18 samples
 makes the test abstain, so it cannot turn a good event into a SHIFT reject.
-Its edge is steep wherever the event's own tail falls by less than ``T/2`` over
-four samples, which holds unless the last gate closes within a few decay times
-of the pulse. The guard samples catch a pulse that starts just before
-``t + E + 16`` and reaches ``T`` a sample or two later.
+Its edge is steep unless the signal under it still falls by ``T/2`` or more
+over four samples. That happens on the fast fall of the event's own pulse, when
+the last gate closes within a few decay times of it, and on the fall of a
+pile-up pulse whose edge lies in the span. An event of the second kind
+already has PU_IN set, and often gets SHIFT as well. The guard samples catch a
+pulse that starts just before ``t + E + 16`` and reaches ``T`` a sample or two
+later.
 
 A ramp that gives its edge in the 18 samples does not make the test abstain,
 and ``M`` then holds the ramp's level, which is at least about ``T/2`` at
