@@ -1002,7 +1002,9 @@ The build column gives the shipped builds a test runs on.
        APB must count every STUCK record and at least the harmed events that
        owe STUCK, every reason counter must equal the model's, and the run
        prints the harmed events without STUCK by bit. STUCK on a clean
-       channel or before the fault is an error. An event the bit left
+       channel or before the fault is an error unless the event also has
+       PU_IN, because the rules for a bit that changes inside the span can
+       take a second pulse for one. An event the bit left
        unchanged may carry STUCK once the fault has shown on its lane, and is
        otherwise classed as its samples say, so some of them are NEUTRON
        (small pulses under bits 11 and 12 stuck at 0, for example). The bit
@@ -1013,8 +1015,9 @@ The build column gives the shipped builds a test runs on.
        changed samples and harmed at least two events, bits 2 and 5 harmed
        small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - passing, 578 harmed events, 546 STUCK and 32 without STUCK (bits 11
-       and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
+     - passing, 578 harmed events, 576 STUCK and 2 without STUCK rejected by
+       another reason, and three pile-up events on clean lanes or before the
+       fault STUCK beside PU_IN
    * - ``fault_stuck_loose``
      - both
      - The ``fault_stuck_sweep`` run with an intermittent bit, a probe beyond
@@ -1023,8 +1026,8 @@ The build column gives the shipped builds a test runs on.
        it also sticks or comes free inside a span. Same checks, and at least
        20 harmed events with such an edge inside their span (83 in the run).
      - Input faults; use case 2
-     - passing with NOISE_BITS 3: all 361 harmed events REJECT, 313 STUCK
-       and the 48 others rejected by another reason, SHIFT among them
+     - passing with NOISE_BITS 3: all 361 harmed events REJECT, 352 STUCK
+       and the 9 others rejected by another reason, SHIFT among them
    * - ``fault_ramp_after_trigger_case``
      - both
      - Use-case settings with the band forest (section Use-case settings). A 2,033 LSB gamma on
@@ -1033,8 +1036,7 @@ The build column gives the shipped builds a test runs on.
        before the run by copies of the model and the lanes. Every event must
        be REJECT with a reason, and every record equals the model's.
      - Pile-up inspector; use case 2
-     - failing: 10 of 16 events NEUTRON with no reason, PU_POST set and the
-       SHIFT field 0x8000
+     - passing: all 16 events REJECT with SHIFT, 5 of them with PU_IN
    * - ``fault_ramp_after_trigger_1`` to ``_4``
      - both
      - Use-case settings with the band forest, four seeds. 112 gamma and
@@ -1046,8 +1048,8 @@ The build column gives the shipped builds a test runs on.
        unit. The run prints the outcomes of the ramp events and of the other
        events that a ramp harms, by class and by reason.
      - Pile-up inspector; use case 2
-     - failing: 3, 3, 3 and 4 ramp events NEUTRON (0, 2, 2 and 2 of them
-       gamma pulses) and one AMBIGUOUS with no reason, all on rising ramps
+     - passing: all 448 ramp events REJECT with SHIFT, and the 5 to 8 other
+       events a ramp harms in each run REJECT with DRIFT and SHIFT
    * - ``fault_stuck_inside_span_case``
      - both
      - Use-case settings with the band forest. On eight channels whose level
@@ -1060,8 +1062,7 @@ The build column gives the shipped builds a test runs on.
        Every event must be REJECT with a reason, and every record equals the
        model's.
      - Input faults; use case 2
-     - failing: all eight bit-12 events NEUTRON with no reason, one bit-5
-       event GAMMA with no reason
+     - passing: all 16 events REJECT with STUCK
    * - ``fault_stuck_inside_span_1`` to ``_4``
      - both
      - Use-case settings with the band forest, four seeds. 368 gamma and
@@ -1073,8 +1074,10 @@ The build column gives the shipped builds a test runs on.
        as a baseline that the bit moved. Every harmed event must be REJECT
        with a reason and never NEUTRON, and at least 200 events are harmed.
      - Input faults; use case 2
-     - failing: of 251, 265, 255 and 258 harmed events, 7, 11, 9 and 12
-       NEUTRON and 9, 15, 9 and 9 GAMMA or AMBIGUOUS with no reason
+     - failing: of 251, 265, 255 and 258 harmed events, 5, 2, 4 and 2 carry
+       no reason, 7 of the 13 NEUTRON (none a gamma pulse). Most are bit 5,
+       or a bit that sticks or comes free within a few samples of the
+       trigger.
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

@@ -850,7 +850,7 @@ double own_peak(const Harness& h, const Event& event) {
 // first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
 // 60 to 200 LSB and of a large band. Every harmed event must be REJECT, never NEUTRON, and STUCK
 // unless another close-time reason or SHIFT rejects it. A STUCK flag on a clean channel, or before the fault,
-// is an error. An intermittent bit instead sticks and comes free every 500 to 3,000 samples from a
+// is an error unless the event also has PU_IN. An intermittent bit instead sticks and comes free every 500 to 3,000 samples from a
 // third of the run on, wherever the pulses are.
 void fault_stuck_sweep(Harness& h, bool intermittent) {
     constexpr int64_t kCycles = 60000;
@@ -964,8 +964,10 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
             later_clean_neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
             continue;
         }
-        h.bench.check(!(reasons & KP_REASON_STUCK), "channel %d t %lld: STUCK with no stuck bit (reasons 0x%03x)", c,
-                      (long long)event.t, reasons);
+        // The span rules for a bit that changes inside the span can take a second pulse in the span for
+        // one, so STUCK is allowed beside PU_IN
+        h.bench.check(!(reasons & KP_REASON_STUCK) || (reasons & KP_REASON_PU_IN),
+                      "channel %d t %lld: STUCK with no stuck bit (reasons 0x%03x)", c, (long long)event.t, reasons);
         if (harm(h, event) == 0 && quiet(h, event)) {
             good++;
             if (reasons != 0 && good_flagged++ < 10)
@@ -1321,7 +1323,21 @@ void stuck_inside_span_random(Harness& h) {
         if (record == by_event.end()) continue;
         events++;
         if (!stuck_episode_harms(h, event, episodes)) continue;
-        judge_harmed(h, event, record->second.data(), gamma_pulse(h, event), "stuck bit", out);
+        const uint32_t* w = record->second.data();
+        judge_harmed(h, event, w, gamma_pulse(h, event), "stuck bit", out);
+        if (KP_REC_CLASS(w) == KP_CLASS_REJECT) continue;
+
+        // The episode and the pulse behind a miss, relative to the trigger
+        const Pulse* own = own_pulse(h.lanes[size_t(event.channel)].pulses(), event.t);
+        for (const StuckEpisode& episode : episodes)
+            if (episode.channel == event.channel && episode.last >= event.t - 100 && episode.first <= event.t + 250)
+                std::printf("  channel %d t %lld: bit %d at %d from t %+lld to t %+lld, lane %d LSB, %s pulse of %.0f "
+                            "LSB, model reasons 0x%03x\n",
+                            event.channel, (long long)event.t, episode.bit, episode.value,
+                            (long long)(episode.first - event.t), (long long)(episode.last - event.t),
+                            h.lanes[size_t(event.channel)].offset(),
+                            own == nullptr ? "no own" : (own->neutron ? "neutron" : "gamma"),
+                            own == nullptr ? 0.0 : own->amplitude, event.reasons);
     }
     std::printf("%d events from %d pulses\n", events, kPerChannel * kNumChannels);
     print_outcomes("events harmed by a stuck bit", out);
