@@ -1,4 +1,6 @@
-// Hand-worked cases of the channel model: the examples of sections Baseline restorer, Input faults and Pile-up recovery
+// Hand-worked cases of the channel model: the examples of sections Baseline restorer, Input faults, Pile-up
+// inspector and Pile-up recovery
+#include <algorithm>
 #include <climits>
 #include <cmath>
 #include <cstdio>
@@ -27,10 +29,12 @@ void configure(BlockModel& model, int channel, int arm_freeze, int pileup_thresh
     model.apb_write(channel_address(channel, 0x2C), uint32_t(pileup_threshold) << 16);
 }
 
+// The fold cases judge the fold rules alone, without the rules for a bit that changes inside the span
 BuildOptions rules(bool tail_hold, bool stuck_fold) {
     BuildOptions build;
     build.tail_hold = tail_hold;
     build.stuck_fold = stuck_fold;
+    build.stuck_inside = false;
     return build;
 }
 
@@ -99,8 +103,8 @@ void tail_hold_take() {
 // A folded pulse on channel 0 and the same pulse unfolded on channel 1, on a flat lane with PU_THR 40:
 // the first event is STUCK only with the rule on, the second never
 void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>& folded,
-                const std::vector<int>& clean) {
-    BlockModel model(rules(false, enabled));
+                const std::vector<int>& clean, const BuildOptions& build) {
+    BlockModel model(build);
     load_leaf_bank(model);
     for (int c = 0; c < 2; c++)
         configure(model, c, 0, 40, 0);
@@ -118,7 +122,7 @@ void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>
     expect(events.size() == 2, name, "one event a channel");
     for (const Event& event : events) {
         const bool stuck = (event.reasons >> kStuck) & 1;
-        if (event.channel == 0) expect(stuck == enabled, name, "the folded pulse STUCK only with the rule");
+        if (event.channel == 0) expect(stuck == enabled, name, "the faulty pulse STUCK only with the rule");
         if (event.channel == 1) expect(!stuck, name, "the clean pulse not STUCK");
     }
 }
@@ -128,7 +132,8 @@ void judge_fold(const char* name, bool enabled, int lane, const std::vector<int>
 void stuck_rise(bool enabled) {
     judge_fold(enabled ? "stuck_rise" : "stuck_rise_off", enabled, 177,
                {181, 136, 180, 96, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181},
-               {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181});
+               {181, 648, 692, 608, 507, 435, 380, 330, 290, 260, 235, 215, 200, 190, 185, 181},
+               rules(false, enabled));
 }
 
 // Bit 12 stuck at 0 on a lane at 170 LSB under a 5,000 LSB pulse: the top folds to 904 and 404, above
@@ -138,7 +143,46 @@ void stuck_fall(bool enabled) {
                {170, 3000, 904, 404, 3800, 3000, 2300, 1800, 1400, 1100, 900, 700, 560, 450, 370, 300, 250, 215,
                 190, 178, 172, 170},
                {170, 3000, 5000, 4500, 3800, 3000, 2300, 1800, 1400, 1100, 900, 700, 560, 450, 370, 300, 250, 215,
-                190, 178, 172, 170});
+                190, 178, 172, 170},
+               rules(false, enabled));
+}
+
+BuildOptions inside_rules(bool enabled) {
+    BuildOptions build;
+    build.stuck_inside = enabled;
+    return build;
+}
+
+// The spike example on a lane at 161 LSB: a 440 LSB pulse at 400 (t = 403) decays by a quarter a sample back to
+// the lane, and bit 5 sticks at 1 at 420, where 158 arrives as 190 between 162 and 163. Only the spike makes
+// the event STUCK, and the clean pulse's dip to 158 is too small for one.
+void stuck_spike(bool enabled) {
+    std::vector<int> clean;
+    for (int k = 0; k < 19; k++)
+        clean.push_back(161 + int(std::lround(440 * std::pow(0.75, k))));
+    for (int x : {162, 158, 163, 161, 161, 161, 161})
+        clean.push_back(x);
+    std::vector<int> spiked = clean;
+    spiked[20] = 190;
+    judge_fold(enabled ? "stuck_spike" : "stuck_spike_off", enabled, 161, spiked, clean, inside_rules(enabled));
+}
+
+// The sawtooth example on a lane at 150 LSB: a 600 LSB pulse at 400 (t = 403) falls fast to 292 LSB, then to 230
+// at 408, 192 at 409 and 3 LSB a sample to 150 at 423. Bit 5 stuck at 0 from 410 to 420 takes 32 off 189 to 162,
+// so 192 falls to 157 and 130 rises to 159, each step between 24 and 40 with bit 5 at 0 from the fall to the
+// rise. From 192, where bit 5 last changes, the lane spans 62 LSB, so only the sawtooth makes the event STUCK.
+void stuck_sawtooth(bool enabled) {
+    std::vector<int> clean;
+    for (int k = 0; k < 6; k++)
+        clean.push_back(150 + int(std::lround(600 * std::pow(0.75, k))));
+    for (int x : {240, 235, 230})
+        clean.push_back(x);
+    for (int x = 192; x >= 150; x -= 3)
+        clean.push_back(x);
+    std::vector<int> stuck = clean;
+    for (int& x : stuck)
+        if (x >= 160 && x < 192) x -= 32;
+    judge_fold(enabled ? "stuck_sawtooth" : "stuck_sawtooth_off", enabled, 150, stuck, clean, inside_rules(enabled));
 }
 
 // The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
@@ -557,12 +601,14 @@ void recovery_peak_window() {
            name, "peak one before c - L");
 }
 
-// A lane at 200 LSB with a 290 LSB pulse from 997 to 1039, and a level after it given by later, run
-// to 1600 with RUN set at 200, once the restorer has found the lane
+// A lane at 200 LSB with a 290 LSB pulse from 997 to 1039, 87 LSB high there, which then falls by 16 LSB a
+// sample until it meets the level given by later, run to 1600 with RUN set at 200, once the restorer has
+// found the lane. The glide keeps every fall under PU_THR, so that no case meets the sudden-fall rule.
 void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
     model.apb_write(0x00C, 1);
     const auto lane = [&later](int, int64_t n) {
-        const int excess = n < 997 ? 0 : (n < 1040 ? decayed(290, 997, n) : later(n));
+        const int glide = decayed(290, 997, 1039) - 16 * int(n - 1039);
+        const int excess = n < 997 ? 0 : (n < 1040 ? decayed(290, 997, n) : std::max(later(n), glide));
         return LaneSample{int16_t(200 + excess), true, false};
     };
     run_lanes(model, 200, lane);
@@ -570,8 +616,8 @@ void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
     run_lanes(model, 1600, lane);
 }
 
-// A lane at 200 LSB, a 290 LSB pulse arming at 997 (peak at 1003) that undershoots to 170 LSB from
-// 1040 and to 171 LSB at 1099, and a 300 LSB pulse from n = 1100. With CUT_BACK 0 the cut is 1100,
+// A lane at 200 LSB, a 290 LSB pulse arming at 997 (peak at 1003) that glides down to 170 LSB by
+// 1047 and stands at 171 LSB at 1099, and a 300 LSB pulse from n = 1100. With CUT_BACK 0 the cut is 1100,
 // m = 0, and the level is -1916 with FIT_LOG2 4 (15 samples of -1920 and one of -1856) and -1856 with
 // FIT_LOG2 0. With F = 60000, 50000, 40000 and R3 = 30000, FIT_LOG2 4 gives z = floor(-1754.2) =
 // -1755, floor(-1461.8) = -1462, then z[c + 3] = floor(-1755 * 30000 / 65536) = -804 and z[c + 6] =
@@ -614,7 +660,7 @@ void recovery_negative_level() {
 }
 
 // The lane and first pulse of recovery_negative_level, a level of 10 LSB under the baseline from
-// 1040, and a flat 1100 LSB second pulse from n = 1195 to the end of the span. Bit 9 is 0 on every
+// 1046, and a flat 1100 LSB second pulse from n = 1195 to the end of the span. Bit 9 is 0 on every
 // sample and bit 10 is set only from 1195, so only the higher-order rule makes bit 9 stuck, and only
 // when the samples from the cut on are judged. The rise starts 10 LSB under the baseline, above half
 // PU_THR, so the rise rule stays out of it.
@@ -822,6 +868,41 @@ void recovery_decay_negative() {
     expect(events[2].recovered(), name, "P = -1852 rounded down, A - P = -64 within 1 LSB");
 }
 
+// The steep edge of the shift test. A 200 LSB pulse at 300 that decays over 4 samples triggers at t = 303, so
+// the shift samples are 334 to 349 and the guards 350 and 351. On channel 0 a ramp of 4 LSB a sample from 330
+// gives its edge at 340, where y[336] = 24 LSB already stands at r + T/2 = 20 LSB or above, so the test does
+// not abstain: M = 64 * 4 * 11.5 = 2,944 and SHIFT is set. On channel 1 a 100 LSB pulse at 340 gives a steep
+// edge (y[336] = 0) and the test abstains.
+int steep_lane(int channel, int64_t n) {
+    auto decay = [n](int64_t from, double height) {
+        return n >= from ? height * std::exp(-double(n - from) / 4.0) : 0.0;
+    };
+    const double later = channel == 0 ? 4.0 * double(std::clamp<int64_t>(n - 330, 0, 20)) : decay(340, 100);
+    return int(std::lround(decay(300, 200) + later));
+}
+
+void shift_steep_edge() {
+    const char* name = "shift_steep_edge";
+    BlockModel model;
+    load_leaf_bank(model);
+    for (int c = 0; c < 2; c++) {
+        configure(model, c, 1024, 40, 0);
+        model.apb_write(channel_address(c, 0x38), 10 * 64);
+    }
+    model.apb_write(0x00C, 1);
+    model.apb_write(0x008, 1);
+    run_lanes(model, 600, [](int c, int64_t n) { return LaneSample{int16_t(c < 2 ? steep_lane(c, n) : 0), true, false}; });
+
+    const std::vector<Event> events = by_channel(model, 2);
+    expect(events.size() == 2 && events[0].t == 303 && events[1].t == 303, name, "one trigger a channel at t = 303");
+    if (events.size() != 2) return;
+    expect((model.channel(0).pileup_at(340) & (kPileupEdge | kPileupSteep)) == kPileupEdge, name,
+           "the ramp's edge at 340 is not steep");
+    expect((model.channel(1).pileup_at(340) & kPileupSteep) != 0, name, "the pulse's edge at 340 is steep");
+    expect(events[0].shift == 2944 && events[0].reasons == 1u << kShift, name, "the ramp gives SHIFT 2,944");
+    expect(events[1].shift == kShiftAbstain && events[1].reasons == 0, name, "the pulse makes the test abstain");
+}
+
 }  // namespace
 
 int main() {
@@ -832,6 +913,10 @@ int main() {
     stuck_rise(false);
     stuck_fall(true);
     stuck_fall(false);
+    stuck_spike(true);
+    stuck_spike(false);
+    stuck_sawtooth(true);
+    stuck_sawtooth(false);
     step_arm(true);
     step_arm(false);
     stuck_hold(true);
@@ -840,6 +925,7 @@ int main() {
     step_cfd(false);
     freeze_half(true);
     freeze_half(false);
+    shift_steep_edge();
     recovery_registers();
     recovery_prediction();
     recovery_recursion();
