@@ -407,20 +407,25 @@ channel:
      - 40
    * - bit 5 stuck at 0, level 114 LSB
      - 52
-     - 42
-     - 42
+     - 52
+     - 52
    * - bit 7 stuck at 0, level 128 LSB
      - 106
-     - 92
-     - 92
+     - 102
+     - 102
    * - bit 12 stuck at 1, level 177 LSB
      - 27
-     - 22
-     - 22
+     - 27
+     - 27
 
-On clean lanes the same test sees no event flagged by the window at 3 LSB
-(611 events) and 2 LSB (604 events) with ``NOISE_BITS`` at 3, nor at 1.5 LSB
-(583 events) with ``NOISE_BITS`` at 2, where 3 would have flagged 2.
+Bits 5 to 12 are caught by the rules for a bit that sticks or comes free
+inside the span (below). On clean lanes the same test sees no event flagged
+by the window at 3 LSB (611 events) and 2 LSB (604 events) with
+``NOISE_BITS`` at 3, nor at 1.5 LSB (583 events) with ``NOISE_BITS`` at 2,
+where 3 would have flagged 2. Seven clean events of the three lanes are
+STUCK by the rule of a bit stuck to the end, each with a second pulse of
+more than 1,000 LSB that starts in the last 4 to 11 samples of the span and
+is PU_IN by the inspector's rule.
 ``make test-trig_stuck_hold_edges`` moves the point where bit 2 sticks or
 comes free across the first and last samples of the span and the last index
 a window may end on, on lanes just below and above an edge of the bit.
