@@ -407,53 +407,89 @@ channel:
      - 40
    * - bit 5 stuck at 0, level 114 LSB
      - 52
-     - 42
-     - 42
+     - 52
+     - 52
    * - bit 7 stuck at 0, level 128 LSB
      - 106
-     - 92
-     - 92
+     - 102
+     - 102
    * - bit 12 stuck at 1, level 177 LSB
      - 27
-     - 22
-     - 22
+     - 27
+     - 27
 
-On clean lanes the same test sees no event flagged by the window at 3 LSB
-(611 events) and 2 LSB (604 events) with ``NOISE_BITS`` at 3, nor at 1.5 LSB
-(583 events) with ``NOISE_BITS`` at 2, where 3 would have flagged 2.
+Bits 5 to 12 are caught by the rules for a bit that sticks or comes free
+inside the span (below). On clean lanes the same test sees no event flagged
+by the window at 3 LSB (611 events) and 2 LSB (604 events) with
+``NOISE_BITS`` at 3, nor at 1.5 LSB (583 events) with ``NOISE_BITS`` at 2,
+where 3 would have flagged 2. Seven clean events of the three lanes are
+STUCK by the rule of a bit stuck to the end, each with a second pulse of
+more than 1,000 LSB that starts in the last 4 to 11 samples of the span and
+is PU_IN by the inspector's rule.
 ``make test-trig_stuck_hold_edges`` moves the point where bit 2 sticks or
 comes free across the first and last samples of the span and the last index
 a window may end on, on lanes just below and above an edge of the bit.
 
-What is left are bits 5 to 12, whose stuck part often shows only as a step.
-A bit 12 stuck at 1 on a lane whose level has it clear lifts the lane by 4,096
-LSB in one sample, and that step triggers an event of its own whose pulse
-never decays. A bit 5 or 7 stuck at 1 on a lane whose noise now and then
-reaches codes with the bit clear turns each such sample into a spike of
-``2^i``, which can trigger too. A bit 5 stuck at 0 on a lane whose level has it
-set moves the whole lane down by 32 LSB. A bit 7 stuck at 0 on a lane at its
-edge gives the noise steps that the fall rule looks for, but only in the last
-samples of the span. SHIFT rejects most of these events, but not all.
+Bits 5 to 12 lie far above the noise, and a stuck part of them often shows
+only as a step. A bit 12 stuck at 1 on a lane whose level has it clear lifts
+the lane by 4,096 LSB in one sample, and that step triggers an event of its
+own. A bit 5 or 7 stuck at 1 on a lane whose noise now and then reaches codes
+with the bit clear turns each such sample into a spike of ``2^i``. A bit stuck
+over a falling tail folds it into a sawtooth: wherever the true signal crosses
+into a block of the other value, the lane jumps back by about ``2^i``. Four
+rules of the span look for what such a bit leaves behind, all off with
+``PU_THR`` at 0 and all reading only valid samples without over-range:
 
-We tried a few rules for them, and none is in the design:
+* Stuck to the end. A clean pulse's slow tail falls through every block of
+  ``2^i`` codes on its way back to the baseline. So a bit that keeps one value
+  from its last change to the end of the span, while those samples spread
+  over more than two of its blocks, is stuck. This catches a bit that sticks
+  inside the span and stays stuck.
+* Sawtooth. A fall and a later rise, each between 3/4 and 5/4 of ``2^i``, with
+  the bit at one value between them. A clean tail only rises by noise, and 24
+  LSB (the smallest such rise, for bit 5) is about eight times the noise.
+* Sudden fall. A fall of more than ``PU_THR`` that is also more than half the
+  height above the baseline. A scintillator pulse falls by about 30% of its
+  height per sample at most, and the release of a high bit stuck at 1 drops
+  the lane by the whole lift.
+* Spike. One sample more than 5/8 of ``PU_THR`` above or below both
+  neighbours, which lie within half of ``PU_THR`` of the baseline. A pulse
+  never comes back to its old level one sample after a step.
 
-* A stretch of small steps cannot work. If every step of a stretch is at most
-  ``2^i`` and bit ``i`` keeps one value, the samples stay inside one block of
-  ``2^i`` codes, because reaching the next block with the same value needs a
-  step over a whole block of the other value. The range then stays under
-  ``2^i``, whether the bit is stuck or not.
-* Counting falls of more than ``2^(i-1)`` inside a window where bit ``i`` held
-  catches the noise steps at an edge, but the fast decay of a large pulse
-  skips whole blocks and can land on the held value several samples in a row.
-* A step of about ``2^i`` that flips bit ``i`` and is followed by a flat
-  stretch catches the lifted lane, but a small pulse is flat enough. For
-  example, a 70 LSB pulse on a lane at 184 LSB reads 176, 226, 251, 248 and
-  then decays by only 49 LSB over 16 samples, all within ``2^(i-1)`` of 226
-  for bit 6.
-* A spike rule (one sample far above both neighbours, which stand at the
-  baseline) should catch the triggered spikes and no clean pulse, because the
-  use-case pulses are round at the top, but we did not measure it and it
-  covers only one of the cases.
+The first two judge bits whose weight is above half the pile-up threshold,
+bits 5 to 12 at the use-case ``PU_THR`` of 40 LSB. Lower bits are left to the
+hold window, because noise alone jumps over their blocks.
+
+In ``kp_gate_stuck`` they run beside the other span figures as the delay line
+hands out the span. For each bit we keep the least and largest judged sample
+since the bit last changed between two judged samples, and a flag for a
+sawtooth fall that waits for its rise. The sudden fall and the spike need only
+the step registers that the fold rules already have, the previous sample's
+``y`` and the quiet band of the two samples around a spike. In the stage
+before the verdict the extremes become a range per bit, and every flag joins
+the verdict in its third stage, so the class waits for the same verdicts as
+before. That costs about 750 flops per channel, most of them the 26 extremes
+and their 13 ranges.
+
+``make test-trig_stuck_inside`` sticks each bit from 5 to 12 at 0 and at 1,
+sticking and coming free across the span under pulses of both use-case
+shapes from 60 to 3,000 LSB, and checks every event against the reference.
+At its seed 493 of 569 harmed events are STUCK, each of the four rules
+decides at least 14 events on its own, and 335 events on a clean lane get
+none.
+
+At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_4`` stick
+one bit of 5 to 12 at every pulse, for 20 to 400 samples from 60 samples
+before the pulse to 150 after it. Of 1,029 harmed events on the four seeds,
+13 carry no reason and 7 of those are NEUTRON, the same on both builds, and
+every record equals the model's. Nine of the 13 are bit 5, whose weight is
+below the pile-up threshold. Where the tail is too flat to cross a block
+while it is stuck, it leaves a single step of 32 LSB that only SHIFT can
+see. Eight of the 13 stick or come free within six samples of the trigger,
+where the pulse's own large steps hide the step of the bit. One of them is a
+bit 10 stuck at 1 for 22 samples, whose lift armed the event. A second pulse that starts in the last samples of a span can
+meet the first rule, and one that rises on a steep tail the sawtooth or the
+sudden fall, but such an event nearly always has PU_IN as well.
 
 Class rules
 -----------
@@ -489,8 +525,23 @@ by each limit), so the SHIFT verdict is the sign of a register, 17 cycles
 after the last gate sample is integrated. That is the forest's own latency for
 an event alone with two tests after close, so only forests with fewer tests
 after close get slower (``top_close_two_min`` went from 13 to 17 cycles), and
-bursts stay dominated by the forest. The two guard samples of the shift test come from
-a tap two samples further up the delay.
+bursts stay dominated by the forest.
+
+Only a steep edge makes the shift test abstain. A baseline ramp that starts
+after the trigger climbs the threshold above the low point of the tail
+somewhere after the last gate, and an abstain on that edge would pass exactly
+the event that the test is there to reject. So the detector also compares the
+sample four indices back with its level plus half the threshold, in a second
+carry chain beside the edge compare, and marks the edge steep when the sample
+stands below. A use-case pulse rises within about a sample, so four samples
+before its edge the signal still sits near the level. A ramp of up to 1 LSB a
+sample already stands within a few LSB of the full threshold there. The steep
+mark runs in a line of its own to a tap two samples ahead of the delay-line
+output, which gives the two guard samples, so the verdict keeps its timing.
+PU_PRE, PU_IN, PU_POST and the recovery cut still take every edge. Note that a
+later pulse on a tail that still falls by half the threshold over four samples
+is not steep, which only happens when the last gate closes within a few decay
+times of the pulse.
 
 Pile-up recovery
 ----------------

@@ -207,6 +207,15 @@ clean pulses of up to 3,000 LSB never reach:
      - From sample 60, noise drives the tail of a 300 LSB pulse negative
        about one time in fifty.
 
+The tests of ramps after the trigger and of bits that stick inside the span
+load the band forest in bank 1 instead. Tree ``i`` (0 to 7) first tests
+``PEAK >= 64*(100 + 10i)`` and scores 0 when it fails, then tests
+``(200 + 3i)*tail1 >= 100*total`` and scores +1 or -1, with
+``NEUTRON_THR`` 4 and ``GAMMA_THR`` -4. Its pulses rise over 0.8 samples and
+decay over 5 and 40 samples, with 6% of the amplitude in the slow part for a
+gamma and 25% for a neutron, so a clean gamma has a tail1-to-total ratio of
+about 0.3, a clean neutron about 0.55, and the trees cut near 0.5.
+
 Harm check
 ~~~~~~~~~~
 
@@ -1035,7 +1044,9 @@ The build column gives the shipped builds a test runs on.
        APB must count every STUCK record and at least the harmed events that
        owe STUCK, every reason counter must equal the model's, and the run
        prints the harmed events without STUCK by bit. STUCK on a clean
-       channel or before the fault is an error. An event the bit left
+       channel or before the fault is an error unless the event also has
+       PU_IN, because the rules for a bit that changes inside the span can
+       take a second pulse for one. An event the bit left
        unchanged may carry STUCK once the fault has shown on its lane, and is
        otherwise classed as its samples say, so some of them are NEUTRON
        (small pulses under bits 11 and 12 stuck at 0, for example). The bit
@@ -1046,8 +1057,9 @@ The build column gives the shipped builds a test runs on.
        changed samples and harmed at least two events, bits 2 and 5 harmed
        small pulses, and bit 9 at 0 harmed a pulse peaking below 1,024 LSB.
      - Input faults, Counts; use case 2
-     - passing, 578 harmed events, 546 STUCK and 32 without STUCK (bits 11
-       and 12, and one of bit 9 at 1) rejected by PU_IN, SHIFT or DRIFT
+     - passing, 578 harmed events, 576 STUCK and 2 without STUCK rejected by
+       another reason, and three pile-up events on clean lanes or before the
+       fault STUCK beside PU_IN
    * - ``fault_stuck_loose``
      - both
      - The ``fault_stuck_sweep`` run with an intermittent bit, a probe beyond
@@ -1056,8 +1068,58 @@ The build column gives the shipped builds a test runs on.
        it also sticks or comes free inside a span. Same checks, and at least
        20 harmed events with such an edge inside their span (83 in the run).
      - Input faults; use case 2
-     - passing with NOISE_BITS 3: all 361 harmed events REJECT, 313 STUCK
-       and the 48 others rejected by another reason, SHIFT among them
+     - passing with NOISE_BITS 3: all 361 harmed events REJECT, 352 STUCK
+       and the 9 others rejected by another reason, SHIFT among them
+   * - ``fault_ramp_after_trigger_case``
+     - both
+     - Use-case settings with the band forest (section Use-case settings). A 2,033 LSB gamma on
+       every channel, and from ``t + 5`` a ramp of 0.363 LSB a sample up to
+       +200 LSB and back down at the same slope. The trigger ``t`` is found
+       before the run by copies of the model and the lanes. Every event must
+       be REJECT with a reason, and every record equals the model's.
+     - Pile-up inspector; use case 2
+     - passing: all 16 events REJECT with SHIFT, 5 of them with PU_IN
+   * - ``fault_ramp_after_trigger_1`` to ``_4``
+     - both
+     - Use-case settings with the band forest, four seeds. 112 gamma and
+       neutron pulses of 300 to 3,000 LSB, seven a channel, each followed 0
+       to 40 samples after its start by a ramp of 0.1 to 1 LSB a sample, up
+       to +200 or down to -200 LSB and back. Every harmed event (section Harm
+       check) must be REJECT with a reason and never NEUTRON, every pulse
+       must give a harmed event, and the reason counts are read from the rate
+       unit. The run prints the outcomes of the ramp events and of the other
+       events that a ramp harms, by class and by reason.
+     - Pile-up inspector; use case 2
+     - passing: all 448 ramp events REJECT with SHIFT, and the 5 to 8 other
+       events a ramp harms in each run REJECT with DRIFT and SHIFT
+   * - ``fault_stuck_inside_span_case``
+     - both
+     - Use-case settings with the band forest. On eight channels whose level
+       keeps bit 5 set, bit 5 sticks at 1 from ``t - 52`` to ``t + 177`` under
+       a 1,253 LSB gamma and comes free inside the span, with ``t`` found
+       before the run as above. On the other eight, bit 12 sticks at 1 for
+       146 samples, its step arms the event, a 2,900 LSB neutron starts 20
+       samples later, and the bit comes free inside the span (a raw TOTAL of
+       about 635,000 LSB-samples).
+       Every event must be REJECT with a reason, and every record equals the
+       model's.
+     - Input faults; use case 2
+     - passing: all 16 events REJECT with STUCK
+   * - ``fault_stuck_inside_span_1`` to ``_4``
+     - both
+     - Use-case settings with the band forest, four seeds. 368 gamma and
+       neutron pulses of 300 to 3,000 LSB, 1,000 to 1,400 samples apart on
+       each channel. At every pulse one bit of 5 to 12 sticks at 0 or 1 for
+       20 to 400 samples, starting from 60 samples before the pulse to 150
+       after it. An event is harmed when the bit harms it as in
+       ``fault_stuck_sweep``, or when the harm check finds another harm, such
+       as a baseline that the bit moved. Every harmed event must be REJECT
+       with a reason and never NEUTRON, and at least 200 events are harmed.
+     - Input faults; use case 2
+     - failing: of 251, 265, 255 and 258 harmed events, 5, 2, 4 and 2 carry
+       no reason, 7 of the 13 NEUTRON (none a gamma pulse). Most are bit 5,
+       or a bit that sticks or comes free within a few samples of the
+       trigger.
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
