@@ -891,7 +891,8 @@ void shift_steep_edge() {
     }
     model.apb_write(0x00C, 1);
     model.apb_write(0x008, 1);
-    run_lanes(model, 600, [](int c, int64_t n) { return LaneSample{int16_t(c < 2 ? steep_lane(c, n) : 0), true, false}; });
+    run_lanes(model, 600,
+              [](int c, int64_t n) { return LaneSample{int16_t(c < 2 ? steep_lane(c, n) : 0), true, false}; });
 
     const std::vector<Event> events = by_channel(model, 2);
     expect(events.size() == 2 && events[0].t == 303 && events[1].t == 303, name, "one trigger a channel at t = 303");

@@ -849,9 +849,9 @@ double own_peak(const Harness& h, const Event& event) {
 // A bit of each weight from 2 to 12 sticks at 0 on one channel and at 1 on another, each in the
 // first wide gap between two events after a third of the run, under Poisson pulses at 1 Mcps of
 // 60 to 200 LSB and of a large band. Every harmed event must be REJECT, never NEUTRON, and STUCK
-// unless another close-time reason or SHIFT rejects it. A STUCK flag on a clean channel, or before the fault,
-// is an error unless the event also has PU_IN. An intermittent bit instead sticks and comes free every 500 to 3,000 samples from a
-// third of the run on, wherever the pulses are.
+// unless another close-time reason or SHIFT rejects it. A STUCK flag on a clean channel, or before
+// the fault, is an error unless the event also has PU_IN. An intermittent bit instead sticks and
+// comes free every 500 to 3,000 samples from a third of the run on, wherever the pulses are.
 void fault_stuck_sweep(Harness& h, bool intermittent) {
     constexpr int64_t kCycles = 60000;
     h.reset();
@@ -1187,13 +1187,15 @@ void ramp_after_trigger_random(Harness& h) {
         const Pulse* own = own_pulse(h.lanes[size_t(event.channel)].pulses(), event.t);
         const RampCase* ramp = nullptr;
         for (const RampCase& candidate : cases)
-            if (own != nullptr && candidate.channel == event.channel && candidate.pulse == own->start) ramp = &candidate;
+            if (own != nullptr && candidate.channel == event.channel && candidate.pulse == own->start)
+                ramp = &candidate;
         if (ramp != nullptr) found++;
         if (harm(h, event) == 0) continue;
         const uint32_t* w = record->second.data();
         judge_harmed(h, event, w, gamma_pulse(h, event), ramp != nullptr ? "ramp after the pulse" : "during a ramp",
                      ramp != nullptr ? ramp_events : other_events);
-        if (ramp != nullptr && KP_REC_CLASS(w) == KP_CLASS_NEUTRON) (ramp->slope > 0 ? rising_neutron : falling_neutron)++;
+        if (ramp != nullptr && KP_REC_CLASS(w) == KP_CLASS_NEUTRON)
+            (ramp->slope > 0 ? rising_neutron : falling_neutron)++;
     }
     print_outcomes("events with a ramp after their pulse", ramp_events);
     print_outcomes("other events harmed by a ramp", other_events);
