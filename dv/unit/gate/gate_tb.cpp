@@ -4,6 +4,7 @@
 #include <cmath>
 #include <map>
 
+#include "../trig/kp_stuck_model.h"
 #include "Vdut.h"
 #include "kp_tb.h"
 
@@ -308,57 +309,16 @@ class Reference {
     return by_range || by_rise || (with_inside && inside_stuck(first, last, pu_thr));
   }
 
-  // A bit that sticks or comes free inside the span, over the valid samples
-  // without over-range: stuck to the end, sawtooth, sudden fall and spike
+  // A bit that sticks or comes free inside the span, by the channel benches'
+  // reference on a copy of the span
   bool inside_stuck(int64_t first, int64_t last, int pu_thr) const {
-    if (pu_thr == 0) return false;
-    auto judged = [&](int64_t j) { return j >= first && j <= last && !at(j).gap && !at(j).ovr; };
-    auto bit_of = [&](int64_t j, int i) { return (static_cast<unsigned>(at(j).x) >> i) & 1u; };
-    for (int i = 0; i < kStuckBits; ++i) {
-      if ((2 << i) <= pu_thr) continue;
-      int64_t from = -1;
-      int64_t before = -1;
-      for (int64_t j = first; j <= last; ++j) {
-        if (!judged(j)) continue;
-        if (before < 0 || bit_of(j, i) != bit_of(before, i)) from = j;
-        before = j;
-      }
-      if (from >= 0) {
-        int low = at(from).x;
-        int high = low;
-        for (int64_t j = from; j <= last; ++j) {
-          if (!judged(j)) continue;
-          low = std::min(low, at(j).x);
-          high = std::max(high, at(j).x);
-        }
-        if (high - low > (2 << i)) return true;
-      }
-      auto sized = [&](int step) { return 4 * step > (3 << i) && 4 * step < (5 << i); };
-      bool fell = false;
-      int64_t prior = -1;
-      for (int64_t j = first; j <= last; ++j) {
-        if (!judged(j)) continue;
-        const bool changed = prior >= 0 && bit_of(prior, i) != bit_of(j, i);
-        const bool pair = prior == j - 1 && !changed;
-        if (changed) fell = false;
-        if (pair && fell && sized(at(j).x - at(j - 1).x)) return true;
-        if (pair && sized(at(j - 1).x - at(j).x)) fell = true;
-        prior = j;
-      }
+    std::vector<kp::Sample> span;
+    for (int64_t j = first; j <= last; ++j) {
+      const Sample sample = at(j);
+      span.push_back(kp::Sample{sample.x, !sample.gap, sample.ovr});
     }
-    for (int64_t j = first + 1; j <= last; ++j) {
-      if (!judged(j) || !judged(j - 1)) continue;
-      const int fall = at(j - 1).x - at(j).x;
-      if (fall > pu_thr && 128 * static_cast<int64_t>(fall) > at(j - 1).y) return true;
-      if (!judged(j + 1)) continue;
-      auto quiet = [&](int64_t k) { return at(k).y >= -32 * pu_thr && at(k).y < 32 * pu_thr; };
-      const int back = at(j).x - at(j - 1).x;
-      const int ahead = at(j).x - at(j + 1).x;
-      const bool up = 8 * back > 5 * pu_thr && 8 * ahead > 5 * pu_thr;
-      const bool down = -8 * back > 5 * pu_thr && -8 * ahead > 5 * pu_thr;
-      if (quiet(j - 1) && quiet(j + 1) && (up || down)) return true;
-    }
-    return false;
+    auto y = [&](int64_t k) { return static_cast<int64_t>(at(first + k).y); };
+    return kp::inside_stuck(span, y, 0, last - first, pu_thr, last - first + 1).stuck;
   }
 
   // A low bit kept over a window of 32 clean samples while a higher bit
