@@ -471,12 +471,20 @@ sticking and coming free across the span under pulses of both use-case
 shapes from 60 to 3,000 LSB, and checks every event against the reference.
 At its seed 493 of 569 harmed events are STUCK, each of the four rules
 decides at least 14 events on its own, and 335 events on a clean lane get
-none. What still escapes is mostly bit 5. Its weight is below the pile-up
-threshold, so where the tail is too flat to cross a block while the bit is
-stuck, the bit leaves a single step of 32 LSB that only SHIFT can see. A
-second pulse that starts in the last samples of a span can meet the first
-rule, and one that rises on a steep tail the sawtooth or the sudden fall,
-but such an event nearly always has PU_IN as well.
+none.
+
+At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_4`` stick
+one bit of 5 to 12 at every pulse, for 20 to 400 samples from 60 samples
+before the pulse to 150 after it. Of 1,029 harmed events on the four seeds,
+13 carry no reason and 7 of those are NEUTRON, the same on both builds, and
+every record equals the model's. Nine of the 13 are bit 5, whose weight is
+below the pile-up threshold. Where the tail is too flat to cross a block
+while it is stuck, it leaves a single step of 32 LSB that only SHIFT can
+see. Seven of the 13 stick or come free within six samples of the trigger,
+where the pulse's own large steps hide the step of the bit, and one is a bit
+10 stuck at 1 for 22 samples whose lift armed the event. A second pulse that starts in the last samples of a span can
+meet the first rule, and one that rises on a steep tail the sawtooth or the
+sudden fall, but such an event nearly always has PU_IN as well.
 
 Class rules
 -----------
