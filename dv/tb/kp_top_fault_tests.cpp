@@ -1075,10 +1075,10 @@ void judge_harmed(Harness& h, const Event& event, const uint32_t* w, bool gamma_
     if (cls == KP_CLASS_REJECT)
         for (int bit = 0; bit < 12; bit++)
             out.by_reason[bit] += (reasons >> bit) & 1;
-    h.bench.check(cls == KP_CLASS_REJECT && reasons != 0,
-                  "channel %d t %lld %s: class %u reasons 0x%03x PU_POST %u SHIFT 0x%04x TOTAL %d, %s pulse",
-                  event.channel, (long long)event.t, what, cls, reasons, KP_REC_PU_POST(w), KP_REC_SHIFT(w) & 0xFFFF,
-                  KP_REC_TOTAL(w), gamma_pulse ? "gamma" : "no gamma");
+    h.bench.check_named("harm", cls == KP_CLASS_REJECT && reasons != 0,
+                        "channel %d t %lld %s: class %u reasons 0x%03x PU_POST %u SHIFT 0x%04x TOTAL %d, %s pulse",
+                        event.channel, (long long)event.t, what, cls, reasons, KP_REC_PU_POST(w),
+                        KP_REC_SHIFT(w) & 0xFFFF, KP_REC_TOTAL(w), gamma_pulse ? "gamma" : "no gamma");
 }
 
 void print_outcomes(const char* what, const Outcomes& out) {
