@@ -428,7 +428,10 @@ void fit_span_faults(Harness& h) {
         const uint32_t reason = want_reason[p.channel % 3];
         inside += in_span;
         const uint32_t reasons = KP_REC_REASONS(found->second.data());
-        if (((reasons & reason) != 0) != in_span || (reasons & ~(reason | KP_REASON_FOREST)) != 0) {
+        // A pulse in the last samples of the span can also meet the stuck-to-the-end rule
+        const uint32_t stuck = reason == KP_REASON_PU_IN && in_span ? KP_REASON_STUCK : 0;
+        const uint32_t allowed = reason | KP_REASON_FOREST | stuck;
+        if (((reasons & reason) != 0) != in_span || (reasons & ~allowed) != 0) {
             if (wrong++ < 10)
                 std::printf("  channel %d t %lld fault at %+d, fit %d: reasons 0x%03x\n", p.channel, (long long)p.t,
                             p.offset, p.fit, reasons);

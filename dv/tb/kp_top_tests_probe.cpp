@@ -80,9 +80,71 @@ struct SpanFacts {
     bool gap = false;
     bool overrange = false;
     uint16_t stuck_bits = 0;
+    bool stuck_inside = false;  // a rule for a bit that sticks or comes free inside the span
 };
 
 int bit_of(int x, int i) { return (x >> i) & 1; }
+
+// The four rules for a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden
+// fall, spike), over the judged samples of the span: valid and not over range
+bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t first, int64_t last) {
+    const int thr = config.pu_thr;
+    if (thr == 0) return false;
+    auto judged = [&](int64_t j) {
+        const LaneSample& s = log.sample(c, j);
+        return s.valid && !s.overrange;
+    };
+    auto x = [&](int64_t j) { return int(log.sample(c, j).x); };
+    auto y = [&](int64_t j) { return 64 * log.sample(c, j).x - log.baseline(c, j); };
+    auto bit = [&](int64_t j, int i) { return bit_of(x(j) & 0x3FFF, i); };
+
+    for (int i = 0; i <= 12; i++) {
+        if ((2 << i) <= thr) continue;
+        // Stuck to the end: the range from the last change of bit i to the end of the span
+        int64_t u = INT64_MIN, previous = INT64_MIN;
+        for (int64_t j = first; j <= last; j++) {
+            if (!judged(j)) continue;
+            if (u == INT64_MIN || bit(j, i) != bit(previous, i)) u = j;
+            previous = j;
+        }
+        if (u == INT64_MIN) return false;
+        int low = INT_MAX, high = INT_MIN;
+        for (int64_t j = u; j <= last; j++) {
+            if (!judged(j)) continue;
+            low = std::min(low, x(j));
+            high = std::max(high, x(j));
+        }
+        if (high - low > (2 << i)) return true;
+        // Sawtooth: a fall and a later rise of about three quarters of the bit's weight while bit i holds
+        bool fall = false;
+        previous = INT64_MIN;
+        for (int64_t j = first; j <= last; j++) {
+            if (!judged(j)) continue;
+            if (previous != INT64_MIN && bit(j, i) != bit(previous, i)) {
+                fall = false;
+            } else if (previous == j - 1) {
+                const int step = x(j) - x(j - 1);
+                const bool size = 4 * std::abs(step) > (3 << i) && 4 * std::abs(step) < (5 << i);
+                if (size && step > 0 && fall) return true;
+                fall |= size && step < 0;
+            }
+            previous = j;
+        }
+    }
+    for (int64_t j = first + 1; j <= last; j++) {
+        if (!judged(j - 1) || !judged(j)) continue;
+        // Sudden fall: more than the threshold and more than half the height above the baseline
+        const int drop = x(j - 1) - x(j);
+        if (drop > thr && 128 * int64_t(drop) > y(j - 1)) return true;
+        // Spike: a middle sample 5/8 of the threshold off both neighbours, which lie near the baseline
+        if (j + 1 > last || !judged(j + 1)) continue;
+        auto near = [&](int64_t k) { return y(k) >= -32 * thr && y(k) < 32 * thr; };
+        if (!near(j - 1) || !near(j + 1)) continue;
+        const int up = 8 * (x(j) - x(j - 1)), down = 8 * (x(j) - x(j + 1));
+        if ((up > 5 * thr && down > 5 * thr) || (-up > 5 * thr && -down > 5 * thr)) return true;
+    }
+    return false;
+}
 
 // GAP, OVERRANGE and the stuck verdict over an event's span, from the driven samples
 SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int64_t t) {
@@ -123,6 +185,7 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
         }
         if (stuck) facts.stuck_bits |= uint16_t(1u << i);
     }
+    facts.stuck_inside = stuck_inside_span(log, c, config, first, last);
     return facts;
 }
 
@@ -267,8 +330,10 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
         fail(((reasons & KP_REASON_OVERRANGE) != 0) == facts.overrange, event,
              "OVERRANGE against the samples of the span", reasons);
         if (facts.stuck_bits) fail(reasons & KP_REASON_STUCK, event, "a bit held over the span without STUCK", reasons);
+        if (facts.stuck_inside)
+            fail(reasons & KP_REASON_STUCK, event, "a bit stuck or free inside the span without STUCK", reasons);
         if (((windows_off >> c) & 1) && config.noise_bits == 0)
-            fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0), event,
+            fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0 || facts.stuck_inside), event,
                  "STUCK against the span verdict", reasons);
         fail(((reasons & KP_REASON_PADDLE) != 0) == config.paddle, event, "PADDLE against CH_CTRL", reasons);
         fail((reasons != 0) == (KP_REC_CLASS(w) == KP_CLASS_REJECT), event, "REJECT exactly when a reason is set",
