@@ -3,8 +3,10 @@
 // Each APB transfer is captured in its setup cycle and then either answered
 // here or forwarded to the register port of the unit that owns the address,
 // whose ready and error become pready and pslverr. Our own registers and refused accesses answer
-// without wait states. A read returns the value at the edge that completes the
-// transfer, and a write takes effect at that edge.
+// without wait states. A read returns the value held before the edge that
+// completes the transfer, and a write takes effect at that edge. The DMA, rate
+// and histogram units register their read data, so their pages read one edge
+// earlier.
 `include "kp_defs.vh"
 
 module kp_csr #(

@@ -2,7 +2,8 @@
 //
 // Every access takes at least one wait state. The access is captured first,
 // node reads then wait for a free read cycle of the evaluator that holds the
-// tree, and the response cycle applies a write at the edge that completes it.
+// tree, and the response cycle returns a read as held before the edge that
+// completes it and applies a write at that edge.
 // Refusals that depend on the held banks are decided in that response cycle,
 // so that a slot released meanwhile no longer blocks the write. With the fit,
 // fit accesses, VALIDATE and CLEAR first wait out a CLEAR walk, and weight
@@ -347,8 +348,8 @@ module kp_tree_table #(
     end
   end
 
-  // Capture and read data. Registers read their value in the response
-  // cycle, so that a read returns it as of the completing edge.
+  // Capture and read data. Registers are read in the response cycle, so a
+  // read returns the value held before the completing edge.
   wire read_refused;
   reg [31:0] read_value;
 
