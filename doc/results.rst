@@ -150,6 +150,33 @@ pulses, and the remaining rows check that clean pulses stay clean.
      - none classed NEUTRON
      - ``make test-top_fault_baseline_ramp_after_trigger_min``
      - 42f3e41
+   * - Use case 2, a ramp of 0.363 LSB a sample up to +200 LSB and back
+       from 5 samples after the trigger of a 2,033 LSB gamma on each of the
+       16 channels, band forest, fit off
+     - all 16 events REJECT with SHIFT (5 of them also PU_IN) and every
+       record equal to the model's, on both builds
+     - every affected event flagged and counted, none NEUTRON
+     - ``make test-top_fault_ramp_after_trigger_case`` (also ``_min``)
+     - 839a21e
+   * - Use case 2, 112 pulses of 300 to 3,000 LSB, each followed 0 to 40
+       samples after its start by a ramp of 0.1 to 1 LSB a sample to +200
+       or -200 LSB and back, four seeds, band forest, fit off
+     - all 448 ramp events REJECT with SHIFT, none NEUTRON, and the 27 other
+       events that a ramp harms REJECT with DRIFT and SHIFT; 475 records and
+       the reason counters read over APB equal to the model's, the same on
+       both builds
+     - every affected event flagged and counted, none NEUTRON
+     - ``make test-top_fault_ramp_after_trigger_1`` to ``_4`` (also
+       ``_min``)
+     - 839a21e
+   * - Use case 2, a bit stuck at 1 that comes free inside the span: bit 5
+       under a 1,253 LSB gamma on eight channels, and bit 12 on the other
+       eight, whose step arms the event before a 2,900 LSB neutron
+     - all 16 events REJECT with STUCK (5 of the gammas also PU_IN) and
+       every record equal to the model's, on both builds
+     - every affected event flagged and counted, none NEUTRON
+     - ``make test-top_fault_stuck_inside_span_case`` (also ``_min``)
+     - 839a21e
 
 Use case 3
 ----------
@@ -299,6 +326,36 @@ Waveform capture
      - 0 ps or better
      - ``make synth-full TOP=kp_wave``
      - 323b7a8
+   * - Traces cut by clearing the trace ring's ``ENABLE``: a trace split
+       between an answered burst and staging, and the same followed by a
+       trace whose header and first beats are staged
+     - the cut traces counted once in DROP_DISABLED, HEAD left at the end of
+       the last whole trace, the next trace written from the first cut
+       slot, and every trace the host reads equal to the port samples
+     - every sample matches
+     - ``make test-top_trace_cut_rewrite``, ``make test-top_trace_cut_open``
+     - 839a21e
+   * - Use case 5 with the trace ring disabled every 300 to 2,800 cycles and
+       enabled 0 to 800 cycles later, Poisson pulses on eight channels,
+       traces of 1 to 700 samples, AXI ready low half the time, 125,000
+       cycles
+     - 158 traces compared bit for bit with the port samples, and the 81
+       traces taken but not read equal to DROP_DISABLED, each of them met by
+       a disable; 62 disables, 30 with trace bursts in flight and 24 with
+       slots staged, 12 re-enables with bursts still in flight
+     - every sample matches
+     - ``make test-top_trace_ring_toggle``
+     - 839a21e
+   * - DMA unit alone: the trace ring disabled 300 times with the bus
+       stalling and enabled again after 0 to 300 cycles, 126,265 cycles
+     - 859 traces read whole and equal to those sent, 279 of the 1,152
+       dropped while disabled cut after a burst took some of their slots,
+       HEAD never inside a trace; each of the four disable states hit 67 to
+       84 times
+     - every trace read is whole
+     - ``make test-dma_trace_toggle`` (directed cases in ``make
+       test-dma_trace_cut``)
+     - 839a21e
 
 Synthesis and timing
 --------------------

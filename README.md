@@ -147,10 +147,12 @@ commit 42f3e41 is the release RTL.
 | Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles | `make top-long` | 42f3e41 |
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,134 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | 42f3e41 |
+| Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | 42f3e41 |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0044% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | 42f3e41 |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
+| Use case 5, trace ring disabled and enabled at random | every sample matches | 158 traces equal to the port samples bit for bit over 62 disables, and the 81 traces not read counted in DROP_DISABLED | `make test-top_trace_ring_toggle` | 839a21e |
 | Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | 42f3e41 |
 | Coverage | 90% of lines and branches, every cover point | 99.9% of lines, 99.7% of branches, 40 of 40 points | `make coverage` | f0fcc22, f24f776 |
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
