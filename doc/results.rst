@@ -1213,7 +1213,7 @@ opens the window at the trigger sample from 60c88f0 on and at -8 before it.
        none NEUTRON; the residual tree rejects 1,305 events, 1,287 of them
        harmed, among them the three close pairs of
        ``top_use_case_faults_recover`` and a ramp after the trigger that no
-       other reason rejects (section Known issues). With the earlier window
+       other reason rejected on that RTL. With the earlier window
        from -8 and a ratio of an eighth, 3 harmed events were classified and
        1 of them NEUTRON (9e202d1)
      - every harmed event REJECT, none NEUTRON
@@ -1422,7 +1422,12 @@ Known issues
 ------------
 
 A test that fails for one of these reasons stays in the suite and is listed
-in ``dv/known_issues.txt``.
+in ``dv/known_issues.txt`` as ``TEST | CHECK | REASON``. The summary of
+``make test`` counts such a test as known only when it fails, its only
+failing check is the one named and that check's error count equals the
+run's. Any other outcome (another check, a time-out, a model that did not
+build or a missing result) fails the run, and a listed test that passes is
+reported so that its line can be removed.
 
 .. list-table::
    :header-rows: 1
@@ -1430,23 +1435,6 @@ in ``dv/known_issues.txt``.
 
    * - Item
      - Reason
-   * - Ramp after the trigger without the fit
-     - A baseline ramp that starts after the trigger can stay less than
-       ``PU_THR`` above the lowest point of the tail inside the span and give
-       its pile-up edge in the 18 samples after the last gate. PU_IN needs the
-       edge inside the span, the shift test takes the edge for a later pulse
-       and abstains, and DRIFT judges the baseline at the trigger, before the
-       ramp, so no close-time reason rejects the event, in the design or in
-       the model. In ``top_use_case_faults_fit`` a neutron of 2,084 LSB under
-       a ramp of +0.5 LSB a sample from 18 samples after its trigger is such
-       an event (channel 14, trigger at 175,878, SHIFT field ``0x8000``,
-       PU_POST set). The use-case residual tree rejects it, with 1.32% of
-       ``FIT_ENERGY`` in its residual (``make top-long-fit`` at f537a50). With
-       the earlier window from -8 it left 1.11%, far under that window's ratio
-       of an eighth, and the event was NEUTRON (9e202d1). In
-       ``top_use_case_faults_recover`` the same pulse and ramp come 1,997
-       samples earlier, on other noise, and give the edge later, so SHIFT
-       rejects the event there.
    * - Synthesis effort and aim
      - The full build with the fit meets 2,000 ps at the synthesis effort of 3
        (113 ps to spare) and misses by 44 ps at effort 2, on a 26-bit
@@ -1540,6 +1528,22 @@ in ``dv/known_issues.txt``.
        may or may not be free. Under AXI back-pressure that is about half the
        candidates (``make test-top_capture_poisson``), with the bus always
        ready 2 % (``make test-top_capture_poisson_ready``).
+   * - Slot free edge in the model
+     - The specification frees a slot at edge ``F = max(A + 4, K + 5)``,
+       which the arm sees from ``F - 2``, and frees at most one slot an edge
+       in round-robin order. It places admission only within 40 edges of the
+       close and counts PU_POST, SHIFT and the class from other edges, so the
+       reference model knows ``F`` exactly only when the coincidence result
+       comes last and no other slot is due with it. Otherwise the model
+       bounds ``F`` between an edge where the slot is surely held and one
+       where it is surely free, and two figures of that bound are the
+       model's own, not derived from the specification: the close at most 81
+       edges after index ``t + Eclose`` and the class at most 104 edges after
+       the close. A pulse that would arm only on a slot inside the bound is
+       counted as ambiguous, and a test fails on any unless it expects them.
+       ``make test-top_slot_free_late`` and ``make
+       test-top_slot_free_late_min`` put pulses across the bound on purpose
+       and pass (839a21e).
    * - Class latency for large bursts
      - A burst of seven events closing together with k = 2 takes 37 cycles
        after close, which with the 5-cycle close lag can reach 42 cycles from
@@ -1634,15 +1638,27 @@ in ``dv/known_issues.txt``.
        span. A second pulse that starts in the last one to four samples of the
        span can jump over a whole block of a middle bit, so that this bit keeps
        one value while a higher bit changes, and an event on a clean lane gets
-       STUCK. The event also has PU_IN, so it is REJECT either way, but it is
-       counted under the wrong reason. The stuck tests report it as a STUCK on
-       a clean lane at some seeds, for example the binary of ``make
-       test-top_fault_stuck_loose_min`` run with ``+seed=44`` (channel 15).
+       STUCK. The rule of a bit stuck to the end reaches further back. A
+       second pulse that rises in the last samples of the span can leave a
+       bit at one value from its last change to the end while those samples
+       spread over more than two of the bit's blocks, and one that rises on a
+       steep tail can meet the sawtooth or the sudden fall. Such an event
+       almost always has PU_IN as well, so it is REJECT either way, but it is
+       counted under the wrong reason. The top-level stuck tests therefore
+       accept STUCK beside PU_IN on a clean lane or before the fault. On the
+       three clean lanes of ``make test-trig_stuck_loose`` the span rules set
+       STUCK on 7 of 1,798 events and the hold window on none (f1e51af),
+       each with a second pulse late in its span (design description,
+       section Intermittent stuck bits).
    * - Step rules and pulse shape
-     - The fall rule assumes that a pulse falls by less than half its height
-       between two samples. A detector with a faster decay at 500 MS/s would
-       see its own large pulses flagged STUCK when they stay inside one block
-       of a bit. Both step rules are off with ``PU_THR`` at 0.
+     - The fall rule and the sudden-fall rule of the span verdict assume that
+       a pulse falls by less than half its height between two samples, and
+       the spike rule that no pulse comes back to the baseline one sample
+       after it rises. A detector with a faster decay at 500 MS/s would see
+       its own large pulses flagged STUCK, by the fall rule when they stay
+       inside one block of a bit and by the sudden-fall rule when the fall
+       is also larger than ``PU_THR``. Every step rule of the span is off
+       with ``PU_THR`` at 0.
    * - Gate-level model of the whole block
      - The second simulator's own check of its build gave no verdict on either
        whole-block netlist, so the gate-level model is checked only by the

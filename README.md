@@ -201,10 +201,12 @@ four runs with the level re-arm alone stay in the suite as known failures.
 ## Known issues
 
 Each line links to its full text in `doc/results.rst`, section Known issues.
-The tests that fail for a known reason are listed in `dv/known_issues.txt`, each
-with the one check it may fail, and any other failure of such a test fails the run.
+The tests that fail for a known reason are listed in `dv/known_issues.txt` as
+`TEST | CHECK | REASON`. Such a test counts as known only when it fails, its only
+failing check is the one named and that check's error count equals the run's.
+Any other outcome (another check, a time-out, a model that did not build or a
+missing result) fails the run.
 
-- [Ramp after the trigger without the fit](doc/results.rst#known-issues). A ramp that gives its pile-up edge in the 18 samples after the last gate gets no close-time reason; in use case 2 only the fit's residual tree rejects such an event.
 - [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 100 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
 - [Gain scaling with the fit's residual tests](doc/results.rst#known-issues). With scaling on, an event whose fit window ends last can take 53 cycles with two residual tests.
 - [Drift run on the full build](doc/results.rst#known-issues). The drift run ran on the minimal build only; the fit's record select is checked at fixed gains.
@@ -217,6 +219,7 @@ with the one check it may fail, and any other failure of such a test fails the r
 - [Pulses under the arm threshold](doc/results.rst#known-issues). A pulse that stays below the freeze level is averaged into the baseline.
 - [Small pile-up](doc/results.rst#known-issues). A pulse that never stands `PU_THR` above the tail it rides on sets no pile-up reason.
 - [Capture outcomes under back-pressure](doc/results.rst#known-issues). The top-level checker lets the design settle about half the capture candidates under AXI back-pressure.
+- [Slot free edge in the model](doc/results.rst#known-issues). The model knows the edge at which a pile-up slot is freed exactly only when the coincidence result comes last, and otherwise bounds it with two figures of its own (close at most 81 edges after `t + Eclose`, class at most 104 after the close) that are not derived from the specification.
 - [Class latency for large bursts](doc/results.rst#known-issues). Seven events closing together with k = 2 can take 42 cycles from the last gate, and three can take 43 with the LED's scaling on.
 - [Coverage of continuous assignments](doc/results.rst#known-issues). Line and branch coverage does not measure continuous assignments, and toggle and expression coverage were not run.
 - [Bounded formal proofs](doc/results.rst#known-issues). The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20.
@@ -225,8 +228,8 @@ with the one check it may fail, and any other failure of such a test fails the r
 - [Stuck bit folding a large pulse](doc/results.rst#known-issues). Bits 11 and 12 folding pulses of 4,000 LSB and more give no STUCK, and PU_IN rejects those events.
 - [Stuck bit outside the span](doc/results.rst#known-issues). A pulse late in the gate can fold after the span ends and leave no step inside it.
 - [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks or comes free inside a span can leave an event without a reason, which can be NEUTRON.
-- [STUCK on pile-up at the end of a span](doc/results.rst#known-issues). A second pulse in the last samples of a span can set STUCK on a clean lane, so a REJECT is counted under the wrong reason.
-- [Step rules and pulse shape](doc/results.rst#known-issues). The fall rule assumes that a pulse falls by less than half its height between two samples.
+- [STUCK on pile-up at the end of a span](doc/results.rst#known-issues). A second pulse in the last samples of a span can set STUCK on a clean lane, by the higher-bit rule or the rule of a bit stuck to the end, almost always beside PU_IN, so a REJECT is counted under the wrong reason.
+- [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, and the spike rule that no pulse returns to the baseline one sample after it rises.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
 - [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2.
 - [Timing margins before layout](doc/results.rst#known-issues). The whole block's synthesis slack is not a margin, so the unit margins stand in for it.
