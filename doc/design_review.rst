@@ -134,8 +134,11 @@ of the plan added findings R1 to R6.
        frozen baseline, and an excess is reason SHIFT, which makes the event
        REJECT before the class is fixed.
      - ``top_fault_baseline_ramp_after_trigger_min`` (all eight ramp events
-       SHIFT and REJECT, the eight without a ramp classed as before) and
-       ``pu_windows`` (mean at the limit and one step past it, both signs).
+       SHIFT and REJECT, the eight without a ramp classed as before),
+       ``pu_windows`` (mean at the limit and one step past it, both signs),
+       and ``top_fault_ramp_after_trigger_case`` and ``_1`` to ``_4`` on both
+       builds (ramps of 0.1 to 1 LSB a sample from up to 40 samples after
+       the pulse, every ramp event SHIFT and REJECT).
    * - R2
      - high
      - With baseline -70, a stuck bit 12 reads 4,096 high on small positive
@@ -314,17 +317,22 @@ of the plan added findings R1 to R6.
        the space its header reserved is cut the same way.
      - ``dma_disable``, ``dma_error`` and ``dma_full`` (traces cut by a
        disable, by errors and by overlong sources, host memory checked up to
-       every head read), and ``top_capture_ring_cases`` for an error on the
-       trace ring at the top level.
+       every head read), ``dma_trace_cut`` and ``dma_trace_toggle`` (disables
+       with a split trace staged or still arriving), and
+       ``top_capture_ring_cases``, ``top_trace_cut_rewrite``,
+       ``top_trace_cut_open`` and ``top_trace_ring_toggle`` at the top level.
    * - P1
      - high
      - A pulse that follows the event inside the 16 shift samples raises their
        mean past ``SHIFT_LIMIT``, so a good event becomes a SHIFT reject. A
        pulse starting just before the last shift sample reaches the threshold
        only a sample or two later.
-     - The shift test abstains when the edge detector finds an edge in the 16
-       samples or the two after them, and on a gap among the 16. An
-       abstained test reads ``0x8000`` and sets no reason.
+     - The shift test abstains when the edge detector finds a steep edge in
+       the 16 samples or the two after them, and on a gap among the 16. An
+       edge is steep when the sample four indices before it stands less than
+       half the threshold above the detector's level, so a slow ramp does not
+       make the test abstain. An abstained test reads ``0x8000`` and sets no
+       reason.
      - ``pu_windows`` (a following pulse at every offset from 95 to 120
        after the trigger, gaps at both ends of the samples and in the guard).
    * - P2
