@@ -161,10 +161,10 @@ pulses, and the remaining rows check that clean pulses stay clean.
    * - Use case 2, 112 pulses of 300 to 3,000 LSB, each followed 0 to 40
        samples after its start by a ramp of 0.1 to 1 LSB a sample to +200
        or -200 LSB and back, four seeds, band forest, fit off
-     - all 448 ramp events REJECT with SHIFT, none NEUTRON, and the 27 other
-       events that a ramp harms REJECT with DRIFT and SHIFT; 475 records and
-       the reason counters read over APB equal to the model's, the same on
-       both builds
+     - all 448 ramp events REJECT with SHIFT and none NEUTRON, and the 27
+       other events that a ramp harms REJECT with DRIFT and SHIFT. The 475
+       records and the reason counters read over APB equal the model's, the
+       same on both builds
      - every affected event flagged and counted, none NEUTRON
      - ``make test-top_fault_ramp_after_trigger_1`` to ``_4`` (also
        ``_min``)
@@ -341,17 +341,17 @@ Waveform capture
        cycles
      - 158 traces compared bit for bit with the port samples, and the 81
        traces taken but not read equal to DROP_DISABLED, each of them met by
-       a disable; 62 disables, 30 with trace bursts in flight and 24 with
-       slots staged, 12 re-enables with bursts still in flight
+       a disable. Of the 62 disables, 30 met trace bursts in flight and 24
+       staged slots, and 12 re-enables met bursts still in flight
      - every sample matches
      - ``make test-top_trace_ring_toggle``
      - 839a21e
    * - DMA unit alone: the trace ring disabled 300 times with the bus
        stalling and enabled again after 0 to 300 cycles, 126,265 cycles
-     - 859 traces read whole and equal to those sent, 279 of the 1,152
-       dropped while disabled cut after a burst took some of their slots,
-       HEAD never inside a trace; each of the four disable states hit 67 to
-       84 times
+     - 859 traces read whole and equal to those sent, and HEAD never inside
+       a trace. Of the 1,152 traces dropped while disabled, 279 were cut
+       after a burst took some of their slots, and each of the four disable
+       states was hit 67 to 84 times
      - every trace read is whole
      - ``make test-dma_trace_toggle`` (directed cases in ``make
        test-dma_trace_cut``)
