@@ -1531,15 +1531,17 @@ reported so that its line can be removed.
    * - Slot free edge in the model
      - The specification frees a slot at edge ``F = max(A + 4, K + 5)``,
        which the arm sees from ``F - 2``, and frees at most one slot an edge
-       in round-robin order. It places admission only within 40 edges of the
-       close and counts PU_POST, SHIFT and the class from other edges, so the
-       reference model knows ``F`` exactly only when the coincidence result
-       comes last and no other slot is due with it. Otherwise the model
-       bounds ``F`` between an edge where the slot is surely held and one
-       where it is surely free, and two figures of that bound are the
-       model's own, not derived from the specification: the close at most 81
-       edges after index ``t + Eclose`` and the class at most 104 edges after
-       the close. A pulse that would arm only on a slot inside the bound is
+       in round-robin order. It gives the edge of the coincidence result, but
+       times PU_POST, SHIFT and the class from the close or from the
+       integration of the span's last sample, and places admission only
+       within 40 edges of the close. The reference model therefore knows
+       ``F`` exactly only when the coincidence result comes last and no
+       other slot is due with it. Otherwise the model bounds ``F`` between
+       an edge where the slot is surely held and one where it is surely
+       free, and two figures of that bound are the model's own, not derived
+       from the specification: the close at most 81 edges after index
+       ``t + Eclose`` and the class at most 104 edges after the close. A
+       pulse that would arm only on a slot inside the bound is
        counted as ambiguous, and a test fails on any unless it expects them.
        ``make test-top_slot_free_late`` and ``make
        test-top_slot_free_late_min`` put pulses across the bound on purpose
