@@ -147,10 +147,12 @@ commit 42f3e41 is the release RTL.
 | Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles | `make top-long` | 42f3e41 |
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,134 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | 42f3e41 |
+| Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | 42f3e41 |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0044% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | 42f3e41 |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
+| Use case 5, trace ring disabled and enabled at random | every sample matches | 158 traces equal to the port samples bit for bit over 62 disables, and the 81 traces not read counted in DROP_DISABLED | `make test-top_trace_ring_toggle` | 839a21e |
 | Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | 42f3e41 |
 | Coverage | 90% of lines and branches, every cover point | 99.9% of lines, 99.7% of branches, 40 of 40 points | `make coverage` | f0fcc22, f24f776 |
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
@@ -199,10 +201,12 @@ four runs with the level re-arm alone stay in the suite as known failures.
 ## Known issues
 
 Each line links to its full text in `doc/results.rst`, section Known issues.
-The tests that fail for a known reason are listed in `dv/known_issues.txt`, each
-with the one check it may fail, and any other failure of such a test fails the run.
+The tests that fail for a known reason are listed in `dv/known_issues.txt` as
+`TEST | CHECK | REASON`. Such a test counts as known only when it fails, its only
+failing check is the one named and that check's error count equals the run's.
+Any other outcome (another check, a time-out, a model that did not build or a
+missing result) fails the run.
 
-- [Ramp after the trigger without the fit](doc/results.rst#known-issues). A ramp that gives its pile-up edge in the 18 samples after the last gate gets no close-time reason; in use case 2 only the fit's residual tree rejects such an event.
 - [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 100 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
 - [Gain scaling with the fit's residual tests](doc/results.rst#known-issues). With scaling on, an event whose fit window ends last can take 53 cycles with two residual tests.
 - [Drift run on the full build](doc/results.rst#known-issues). The drift run ran on the minimal build only; the fit's record select is checked at fixed gains.
@@ -215,6 +219,7 @@ with the one check it may fail, and any other failure of such a test fails the r
 - [Pulses under the arm threshold](doc/results.rst#known-issues). A pulse that stays below the freeze level is averaged into the baseline.
 - [Small pile-up](doc/results.rst#known-issues). A pulse that never stands `PU_THR` above the tail it rides on sets no pile-up reason.
 - [Capture outcomes under back-pressure](doc/results.rst#known-issues). The top-level checker lets the design settle about half the capture candidates under AXI back-pressure.
+- [Slot free edge in the model](doc/results.rst#known-issues). The model knows the edge at which a pile-up slot is freed exactly only when the coincidence result comes last, and otherwise bounds it with two figures of its own (close at most 81 edges after `t + Eclose`, class at most 104 after the close) that are not derived from the specification.
 - [Class latency for large bursts](doc/results.rst#known-issues). Seven events closing together with k = 2 can take 42 cycles from the last gate, and three can take 43 with the LED's scaling on.
 - [Coverage of continuous assignments](doc/results.rst#known-issues). Line and branch coverage does not measure continuous assignments, and toggle and expression coverage were not run.
 - [Bounded formal proofs](doc/results.rst#known-issues). The forest proof holds to 16 cycles after reset and the reorder-buffer proof to 20.
@@ -223,8 +228,8 @@ with the one check it may fail, and any other failure of such a test fails the r
 - [Stuck bit folding a large pulse](doc/results.rst#known-issues). Bits 11 and 12 folding pulses of 4,000 LSB and more give no STUCK, and PU_IN rejects those events.
 - [Stuck bit outside the span](doc/results.rst#known-issues). A pulse late in the gate can fold after the span ends and leave no step inside it.
 - [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks or comes free inside a span can leave an event without a reason, which can be NEUTRON.
-- [STUCK on pile-up at the end of a span](doc/results.rst#known-issues). A second pulse in the last samples of a span can set STUCK on a clean lane, so a REJECT is counted under the wrong reason.
-- [Step rules and pulse shape](doc/results.rst#known-issues). The fall rule assumes that a pulse falls by less than half its height between two samples.
+- [STUCK on pile-up at the end of a span](doc/results.rst#known-issues). A second pulse in the last samples of a span can set STUCK on a clean lane, by the higher-bit rule or the rule of a bit stuck to the end, almost always beside PU_IN, so a REJECT is counted under the wrong reason.
+- [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, and the spike rule that no pulse returns to the baseline one sample after it rises.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
 - [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2.
 - [Timing margins before layout](doc/results.rst#known-issues). The whole block's synthesis slack is not a margin, so the unit margins stand in for it.
