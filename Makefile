@@ -6,10 +6,9 @@ SHELL := /bin/bash
 BUILD_DIR := build
 TOP := kp_top
 
-# Shipped builds and the top parameters of each
+# Shipped builds; their parameters, and those of each unit, are in syn/units.mk
 BUILDS := full minimal
-BUILD_PARAMS.full :=
-BUILD_PARAMS.minimal := ENABLE_WAVE=0 ENABLE_PSD_MAP=0 ENABLE_COINC=0 ENABLE_FIT=0
+include syn/units.mk
 RTL_LIST.full := rtl/full.f
 RTL_LIST.minimal := rtl/minimal.f
 DESIGN_LIST := rtl/design.f

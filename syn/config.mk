@@ -12,9 +12,10 @@ export PLATFORM = asap7
 export VERILOG_FILES = $(addprefix $(KP_ROOT)/,$(shell cd $(KP_ROOT) && mk/list_files.sh rtl/$(KP_BUILD).f))
 export VERILOG_INCLUDE_DIRS = $(KP_ROOT)/rtl
 export SDC_FILE = $(KP_ROOT)/syn/constraints.sdc
-ifeq ($(KP_BUILD),minimal)
-export VERILOG_TOP_PARAMS = ENABLE_WAVE 0 ENABLE_PSD_MAP 0 ENABLE_COINC 0 ENABLE_FIT 0
-endif
+
+# The parameters of KP_TOP in the build, as synthesis takes them
+include $(KP_ROOT)/syn/units.mk
+export VERILOG_TOP_PARAMS = $(subst =, ,$(call top_params,$(KP_BUILD),$(KP_TOP)))
 
 # Macros, at both corners
 export ADDITIONAL_LEFS = $(foreach macro,$(KP_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
