@@ -75,9 +75,12 @@ SYNTH_EFFORT ?= 3
 SYNTH_AIM ?= 0.9
 SYNTH_SDC ?= syn/synth.sdc
 
-# Parameters of a unit built at reduced size (TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16).
-# Synthesis, the reference of equivalence and every folder of the run take them.
+# A unit takes the parameters with which the build instantiates it
+# (syn/units.mk). UNIT_PARAMS sets others, or builds it at reduced size
+# (TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16): synthesis, layout, the reference of
+# equivalence and every folder of the run take them.
 UNIT_PARAMS ?=
+REFUSE_UNIT = @$(if $(call unit_refusal,$(1),$(TOP)),echo "$(call unit_refusal,$(1),$(TOP))"; exit 1,true)
 UNIT_SUFFIX = $(subst $(eval) ,,$(foreach param,$(UNIT_PARAMS),_$(subst =,,$(param))))
 
 # Units kept apart in synthesis of the whole block, so that cells and area are
@@ -91,20 +94,39 @@ SYNTH_KEEP = $(if $(filter kp_top,$(TOP)),$(SYNTH_UNITS.$(1)))
 synth: $(addprefix synth-,$(BUILDS))
 
 $(addprefix synth-,$(BUILDS)): synth-%: check-lists
+	$(call REFUSE_UNIT,$*)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@command -v $(SYNTH_TOOL) > /dev/null || { echo "$(SYNTH_TOOL) is not installed"; exit 1; }
 	@rm -rf $(call SYNTH_DIR,$*) && mkdir -p $(call SYNTH_DIR,$*)
 	@set +e; \
-	$(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
+	DESIGN_NAME=$(TOP) $(SYNTH_TOOL) --run-record $(call SYNTH_DIR,$*)/run.json --top $(TOP) \
 	    $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SYNTH_SDC) --sdc-dir $(dir $(SYNTH_SDC)) --same-polarity \
 	    --goal $(SYNTH_GOAL) --effort $(SYNTH_EFFORT) --figures 'aim $(SYNTH_AIM)' \
 	    --threads $(SYNTH_THREADS) --stages $(call SYNTH_DIR,$*)/stages \
 	    $(addprefix --keep ,$(call SYNTH_KEEP,$*)) \
 	    --stat $(call SYNTH_DIR,$*)/cells.txt -o $(call SYNTH_DIR,$*)/$(TOP).v \
-	    $(addprefix -G,$(BUILD_PARAMS.$*) $(UNIT_PARAMS)) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
+	    $(addprefix -G,$(call top_params,$*,$(TOP))) -f $(RTL_LIST.$*) > $(call SYNTH_DIR,$*)/synth.log 2>&1; \
 	code=$$?; set -e; \
 	python3 tools/run_verdict.py synthesis $(call SYNTH_DIR,$*)/run.json \
 	    $(call SYNTH_DIR,$*)/synth.log $$code
+
+# Port-to-port paths of a unit, outside CI: the router's timer lists them from
+# the synthesized netlist, and syn/port_paths.tcl fails where a port on such a
+# path is not in one of the classes that the constraints budget for it.
+# Layout checks them first.
+PORT_PATHS_FILE = $(call SYNTH_DIR,$(1))/port_paths.txt
+
+define PORT_PATHS
+	@DESIGN_NAME=$(TOP) KP_NETLIST=$(call SYNTH_DIR,$(1))/$(TOP).v KP_LIBS='$(SYNTH_LIBS)' \
+	    $(ROUTER_TOOL) -no_init -exit syn/port_paths.tcl > $(call PORT_PATHS_FILE,$(1)) 2>&1; \
+	code=$$?; grep '^$(TOP): ' $(call PORT_PATHS_FILE,$(1)) || tail -5 $(call PORT_PATHS_FILE,$(1)); exit $$code
+endef
+
+.PHONY: $(addprefix port-paths-,$(BUILDS))
+
+$(addprefix port-paths-,$(BUILDS)): port-paths-%: synth-%
+	@command -v $(ROUTER_TOOL) > /dev/null || { echo "$(ROUTER_TOOL) is not installed"; exit 1; }
+	$(call PORT_PATHS,$*)
 
 # Place and route under the stock OpenROAD flow with laypnr in place of
 # openroad, from the synthesized netlist, outside CI. TOP and the build pick
@@ -121,11 +143,13 @@ pnr: $(addprefix pnr-,$(BUILDS))
 
 $(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
 	@command -v $(ROUTER_TOOL) > /dev/null || { echo "$(ROUTER_TOOL) is not installed"; exit 1; }
+	$(call PORT_PATHS,$*)
 	@rm -rf $(foreach folder,results logs reports objects,$(call PNR_FLOW_DIR,$*,$(folder)))
 	@mkdir -p $(call PNR_DIR,$*)
 	@start=$$(date +%s); \
 	$(MAKE) -C $(call PNR_DIR,$*) -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(abspath syn/config.mk) KP_BUILD=$* KP_TOP=$(TOP) NUM_CORES=$(PNR_CORES) \
+	    DESIGN_CONFIG=$(abspath syn/config.mk) KP_BUILD=$* KP_TOP=$(TOP) UNIT_PARAMS='$(UNIT_PARAMS)' \
+	    NUM_CORES=$(PNR_CORES) \
 	    OPENROAD_EXE=$$(command -v $(ROUTER_TOOL)) \
 	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v) \
 	    > $(call PNR_DIR,$*)/$(TOP).log 2>&1 || { tail -30 $(call PNR_DIR,$*)/$(TOP).log; exit 1; }; \
@@ -156,13 +180,14 @@ EQUIV_GOLDEN_X ?= free
 equiv: $(addprefix equiv-,$(BUILDS))
 
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
+	$(call REFUSE_UNIT,$*)
 	@command -v $(EQUIV_TOOL) > /dev/null || { echo "$(EQUIV_TOOL) is not installed"; exit 1; }
 	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make pnr-$* TOP=$(TOP) first"; exit 1; }
 	@test -d $(call SYNTH_DIR,$*)/stages || { echo "no synthesis stages in $(call SYNTH_DIR,$*)"; exit 1; }
 	@rm -rf $(call EQUIV_DIR,$*) && mkdir -p $(call EQUIV_DIR,$*)/in
 	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	    --findings $(call EQUIV_DIR,$*)/in/findings.txt -o $(call EQUIV_DIR,$*)/in/ref.v \
-	    $(addprefix -G,$(BUILD_PARAMS.$*) $(UNIT_PARAMS)) -f $(RTL_LIST.$*)
+	    $(addprefix -G,$(call top_params,$*,$(TOP))) -f $(RTL_LIST.$*)
 	cp $(call NETLIST_FILE,$*) $(call EQUIV_DIR,$*)/in/net.v
 	cp -r $(call SYNTH_DIR,$*)/stages $(call EQUIV_DIR,$*)/in/stages
 	tools/equiv_job.sh $(TOP) $(EQUIV_WALL) $(EQUIV_THREADS) $(EQUIV_RESET) $(EQUIV_UNSET) $(EQUIV_GOLDEN_X) $(SYNTH_LIBS) > $(call EQUIV_DIR,$*)/job.yaml
@@ -180,6 +205,7 @@ RESET_X_DIR = $(BUILD_DIR)/reset_x/$(1)_$(TOP)_$(NETLIST)$(UNIT_SUFFIX)
 .PHONY: $(addprefix reset-x-,$(BUILDS))
 
 $(addprefix reset-x-,$(BUILDS)): reset-x-%: $(NETLIST_PREREQ)
+	$(call REFUSE_UNIT,$*)
 	@command -v $(SIM_TOOL) > /dev/null || { echo "$(SIM_TOOL) is not installed"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make pnr-$* TOP=$(TOP) first"; exit 1; }
@@ -210,14 +236,15 @@ GATE_FIRST = $(firstword $(call GATE_TESTS,$(1)))
 GATE_TIMER ?= /usr/bin/time
 
 # A test is refused unless it is registered, its top is TOP, it shares the
-# first test's testbench and parameters, and on kp_top its parameters are the
-# build's own.
+# first test's testbench and parameters, and its parameters are those of TOP
+# in the build (on kp_top exactly those).
 gate_refusal = $(strip \
     $(if $($(2).top),,$(2) is not a registered test.) \
     $(if $(filter-out $(TOP),$($(2).top)),$(2) tests $($(2).top) rather than $(TOP).) \
     $(if $(filter-out $($(call GATE_FIRST,$(1)).tb),$($(2).tb))$(filter-out $($(2).tb),$($(call GATE_FIRST,$(1)).tb)),$(2) has another testbench than $(call GATE_FIRST,$(1)).) \
     $(if $(filter-out $($(call GATE_FIRST,$(1)).params),$($(2).params))$(filter-out $($(2).params),$($(call GATE_FIRST,$(1)).params)),$(2) has other parameters than $(call GATE_FIRST,$(1)).) \
-    $(if $(filter kp_top,$(TOP)),$(if $(filter-out $(BUILD_PARAMS.$(1)),$($(2).params))$(filter-out $($(2).params),$(BUILD_PARAMS.$(1))),$(2) is not a test of the $(1) build.)))
+    $(if $(filter kp_top,$(TOP)),$(if $(filter-out $(BUILD_PARAMS.$(1)),$($(2).params))$(filter-out $($(2).params),$(BUILD_PARAMS.$(1))),$(2) is not a test of the $(1) build.)) \
+    $(if $(filter-out kp_top,$(TOP)),$(if $(filter-out $($(2).params),$(call top_params,$(1),$(TOP))),$(2) does not take the parameters of $(TOP) in the $(1) build.)))
 
 GATE_REFUSALS = $(strip $(foreach test,$(call GATE_TESTS,$(1)),$(call gate_refusal,$(1),$(test))))
 
@@ -280,7 +307,7 @@ margin: check-lists
 	@mkdir -p $(MARGIN_DIR)
 	@rm -f $(MARGIN_DIR)/$(TOP).json $(MARGIN_DIR)/$(TOP).log $(MARGIN_DIR)/$(TOP).txt
 	@set +e; \
-	$(SYNTH_TOOL) --run-record $(MARGIN_DIR)/$(TOP).json tools/margin.tcl $(TOP) $(MARGIN_PS) $(SYNTH_SDC) \
+	DESIGN_NAME=$(TOP) $(SYNTH_TOOL) --run-record $(MARGIN_DIR)/$(TOP).json tools/margin.tcl $(TOP) $(MARGIN_PS) $(SYNTH_SDC) \
 	    $(SYNTH_LIBS) +incdir+rtl $$(mk/list_files.sh $(RTL_LIST.full)) > $(MARGIN_DIR)/$(TOP).out 2>&1; \
 	code=$$?; set -e; \
 	grep -E '^(worst slack|Endpoint |no path is found)' $(MARGIN_DIR)/$(TOP).out > $(MARGIN_DIR)/$(TOP).txt || true; \
