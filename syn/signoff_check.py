@@ -43,7 +43,7 @@ def main():
             failures.append(f"{text}: {figures[name]}")
 
     columns = ["cells", "cell_area_um2", "setup_WC_wns_ps", "setup_WC_tns_ps", "hold_BC_wns_ps",
-               "hold_BC_tns_ps", "route_drc", "unrouted_nets"]
+               "hold_BC_tns_ps", "setup_BC_wns_ps", "hold_WC_wns_ps", "route_drc", "unrouted_nets"]
     print("| unit | " + " | ".join(columns) + " | run time, s |")
     print(f"| {top} | " + " | ".join(figures.get(name, "?") for name in columns) + f" | {elapsed} |")
     for failure in failures:
