@@ -82,7 +82,8 @@ set port_budgets {
 #   The address, write and data of a register access go through a unit to its
 #   read data and error over two cycles. kp_csr holds them from the first
 #   cycle of the access to its last, and every unit gates its answer with a
-#   busy register that is set at the earliest in the second cycle.
+#   busy register that is set at the earliest in the second cycle. The bound
+#   checker kp_reg_timing_checker asserts both on every unit in every test.
 #   rst_n gates the valid and ready outputs of several units (kp_csr
 #   m_*_reg_valid, kp_dma s_rec_ready) so that no port takes a transfer in
 #   reset. The unit that reads them is reset by the same rst_n in the same
