@@ -540,7 +540,7 @@ off.
   bit is, because each of them changed.
 
   A bit that sticks or comes free inside the span changes value there, so
-  the rules above do not apply to it. Four more rules judge the part of the
+  the rules above do not apply to it. Six more rules judge the part of the
   span that such a bit leaves behind. They read the judged samples of the
   span, those with ``v = 1`` and the over-range bit clear, use ``PU_THR`` of
   the set latched at the trigger, and are off when it is 0.
@@ -552,8 +552,8 @@ off.
     from ``u`` to the end of the span have a range ``max(x) - min(x)`` of
     more than ``2^(i+1)``.
   * Sawtooth. For each such bit ``i``, a fall ``x[j-1] - x[j]`` is followed
-    by a rise ``x[k] - x[k-1]`` with ``j < k``, both more than ``3*2^(i-2)``
-    and less than ``5*2^(i-2)``, while bit ``i`` has one value on every
+    by a rise ``x[k] - x[k-1]`` with ``j < k``, both more than ``2^(i-1)``
+    and less than ``3*2^(i-1)``, while bit ``i`` has one value on every
     judged sample from ``j-1`` to ``k``. Each step is taken between two
     consecutive indices that are both judged.
   * Sudden fall. Two consecutive indices ``j-1`` and ``j`` of the span, both
@@ -567,6 +567,14 @@ off.
     and ``8*(x[j+1] - x[j]) > 5*PU_THR``. The middle sample stands more than
     5/8 of the pile-up threshold above or below both neighbours, which lie
     within half the threshold of the baseline.
+  * Flat top. Eight consecutive indices ``j-7`` to ``j`` of the span, all
+    judged, have ``y > 512*PU_THR`` (more than eight times the pile-up
+    threshold above the baseline), and ``4*|x[j] - x[j-k]| < PU_THR`` for
+    every ``k`` from 1 to 7 (each of the seven earlier samples lies within a
+    quarter of the threshold of the last one).
+  * Sunken start. Two consecutive indices ``j-1`` and ``j`` of the span, both
+    judged and both before the trigger sample (``j < t``), have
+    ``y[j-1] < -32*PU_THR`` and ``y[j] < -32*PU_THR``.
 
   Each of them gives reason STUCK at close like the rules above and sets no
   bit of ``CH_LANE_STATUS``. A recovered event judges them over the indices
@@ -577,9 +585,13 @@ off.
   bit that stays at one value to the end of the span while the signal spans
   more than two blocks is stuck. While a bit is stuck over a falling tail,
   the lane jumps against the trend where the true signal crosses into a
-  block of the other value, which gives the sawtooth. A clean tail rises
-  only by noise, and a rise of more than ``3*2^(i-2)`` is at least 24 LSB,
-  about eight times the rms noise of the use cases. A pulse falls by about
+  block of the other value, which gives the sawtooth. Its steps are the
+  bit's weight plus or minus the tail's own fall in one sample, so the band
+  is wide. A clean tail rises only by noise, and a rise of more than
+  ``2^(i-1)`` is at least 16 LSB at a ``PU_THR`` of 40, over five times the
+  rms noise of the use cases. It must also follow a fall of that size while
+  the bit holds, and a clean tail falls that fast only on its steep part,
+  where the bit changes again within a sample or two. A pulse falls by about
   30% of its height per sample at most, and it never comes back to its old
   level one sample after a step, while a bit that comes free drops the lane
   by its whole weight and a bit stuck at 1 over noise at its edge gives a
@@ -588,10 +600,23 @@ off.
   of 40 is again about eight times the noise. A second pulse that starts in
   the last samples of the span can meet the first rule, and one that rises
   on a steep tail can meet the sawtooth or the sudden fall, but such an
-  event almost always has PU_IN as well. A bit whose weight is below the
-  pile-up threshold that sticks or comes free where the tail is too flat to
-  cross a block leaves a single step smaller than the threshold, and none of
-  the rules sees it unless it makes a spike.
+  event almost always has PU_IN as well.
+
+  The last two rules look at the level rather than the steps. Even the slow
+  decay of a scintillator pulse (40 samples in the use cases) loses 16% of
+  its height over seven samples. At eight times a ``PU_THR`` of 40 that is
+  51 LSB or more, against the 10 LSB the rule allows, so a clean pulse never
+  holds a flat top. Pile-up on a tail can bring the level back to where it
+  was seven samples before, but not keep the samples between within 10 LSB
+  of it. A high bit that sticks at 1 on a quiet lane lifts it by
+  the bit's weight, which arms an event on a flat shelf. Before the trigger
+  a clean lane sits at the frozen baseline within the noise, and a bit that
+  sticks at 0 there sinks it by the bit's weight, so two samples more than
+  half the pile-up threshold below it give the fault away even when the
+  pulse that follows hides the moment the bit comes free. A bit that sticks
+  or comes free only on a pulse's leading edge and first few samples of its
+  fall, or where the tail is too flat to cross a block, leaves steps that
+  the pulse's own steps hide, and none of the rules sees it.
 
   For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
   at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
@@ -608,8 +633,20 @@ off.
   for a while under a tail that falls from 230 to 150 LSB, the true samples
   191 and 160 lose 32. A true step from 192 to 191 arrives as a fall from
   192 to 159, and one from 160 to 159 as a rise from 128 to 159. Both steps
-  lie between 24 and 40 and bit 5 is 0 on every sample between them, so bit
+  lie between 16 and 48 and bit 5 is 0 on every sample between them, so bit
   5 is stuck.
+
+  As an example of the last two rules, take ``PU_THR`` of 40 LSB and bit 10
+  stuck at 1 from ``t - 2`` on a quiet lane at 149 LSB. The lane steps up to
+  about 1,173 LSB and arms an event, and its samples from ``t - 2`` to
+  ``t + 5`` read 1,173, 1,178, 1,174, 1,181, 1,171, 1,174, 1,172 and 1,172.
+  All eight stand more than 320 LSB above the baseline, and each of the
+  first seven lies within 9 LSB of the last, 1,172, which is less than 10,
+  so the event is STUCK by the flat top. On a lane at 184 LSB whose bit 5
+  sticks at 0 from ``t - 15``, the span's samples at ``t - 8`` and ``t - 7``
+  read 155 and 151, about 30 LSB under the frozen baseline of 184 and so
+  below the 20 LSB limit, and the event is STUCK by the sunken start
+  whatever its pulse does afterwards.
 
   For the bits that the lane noise moves at random there is one more test
   over the event, the hold window. ``NOISE_BITS``
