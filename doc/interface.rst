@@ -568,7 +568,7 @@ off.
     5/8 of the pile-up threshold above or below both neighbours, which lie
     within half the threshold of the baseline.
   * Flat top. Eight consecutive indices ``j-7`` to ``j`` of the span, all
-    judged, have ``y > 512*PU_THR`` (more than eight times the pile-up
+    judged, have ``y > 1024*PU_THR`` (more than sixteen times the pile-up
     threshold above the baseline), and ``4*|x[j] - x[j-k]| < PU_THR`` for
     every ``k`` from 1 to 7 (each of the seven earlier samples lies within a
     quarter of the threshold of the last one).
@@ -604,8 +604,8 @@ off.
 
   The last two rules look at the level rather than the steps. Even the slow
   decay of a scintillator pulse (40 samples in the use cases) loses 16% of
-  its height over seven samples. At eight times a ``PU_THR`` of 40 that is
-  51 LSB or more, against the 10 LSB the rule allows, so a clean pulse never
+  its height over seven samples. At sixteen times a ``PU_THR`` of 40 that is
+  102 LSB or more, against the 10 LSB the rule allows, so a clean pulse never
   holds a flat top. Pile-up on a tail can bring the level back to where it
   was seven samples before, but not keep the samples between within 10 LSB
   of it. A high bit that sticks at 1 on a quiet lane lifts it by
@@ -640,7 +640,7 @@ off.
   stuck at 1 from ``t - 2`` on a quiet lane at 149 LSB. The lane steps up to
   about 1,173 LSB and arms an event, and its samples from ``t - 2`` to
   ``t + 5`` read 1,173, 1,178, 1,174, 1,181, 1,171, 1,174, 1,172 and 1,172.
-  All eight stand more than 320 LSB above the baseline, and each of the
+  All eight stand more than 640 LSB above the baseline, and each of the
   first seven lies within 9 LSB of the last, 1,172, which is less than 10,
   so the event is STUCK by the flat top. On a lane at 184 LSB whose bit 5
   sticks at 0 from ``t - 15``, the span's samples at ``t - 8`` and ``t - 7``
