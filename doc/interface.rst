@@ -540,7 +540,7 @@ off.
   bit is, because each of them changed.
 
   A bit that sticks or comes free inside the span changes value there, so
-  the rules above do not apply to it. Six more rules judge the part of the
+  the rules above do not apply to it. Five more rules judge the part of the
   span that such a bit leaves behind. They read the judged samples of the
   span, those with ``v = 1`` and the over-range bit clear, use ``PU_THR`` of
   the set latched at the trigger, and are off when it is 0.
@@ -572,9 +572,6 @@ off.
     threshold above the baseline), and ``4*|x[j] - x[j-k]| < PU_THR`` for
     every ``k`` from 1 to 7 (each of the seven earlier samples lies within a
     quarter of the threshold of the last one).
-  * Sunken start. Two consecutive indices ``j-1`` and ``j`` of the span, both
-    judged and both before the trigger sample (``j < t``), have
-    ``y[j-1] < -32*PU_THR`` and ``y[j] < -32*PU_THR``.
 
   Each of them gives reason STUCK at close like the rules above and sets no
   bit of ``CH_LANE_STATUS``. A recovered event judges them over the indices
@@ -602,21 +599,20 @@ off.
   on a steep tail can meet the sawtooth or the sudden fall, but such an
   event almost always has PU_IN as well.
 
-  The last two rules look at the level rather than the steps. Even the slow
+  The flat top looks at the level rather than the steps. Even the slow
   decay of a scintillator pulse (40 samples in the use cases) loses 16% of
   its height over seven samples. At sixteen times a ``PU_THR`` of 40 that is
   102 LSB or more, against the 10 LSB the rule allows, so a clean pulse never
   holds a flat top. Pile-up on a tail can bring the level back to where it
   was seven samples before, but not keep the samples between within 10 LSB
-  of it. A high bit that sticks at 1 on a quiet lane lifts it by
-  the bit's weight, which arms an event on a flat shelf. Before the trigger
-  a clean lane sits at the frozen baseline within the noise, and a bit that
-  sticks at 0 there sinks it by the bit's weight, so two samples more than
-  half the pile-up threshold below it give the fault away even when the
-  pulse that follows hides the moment the bit comes free. A bit that sticks
-  or comes free only on a pulse's leading edge and first few samples of its
-  fall, or where the tail is too flat to cross a block, leaves steps that
-  the pulse's own steps hide, and none of the rules sees it.
+  of it. A high bit that sticks at 1 on a quiet lane lifts it by the bit's
+  weight, which arms an event on a flat shelf. A bit that sticks or comes
+  free only on a pulse's leading edge and first few samples of its fall, or
+  where the tail is too flat to cross a block, leaves steps that the pulse's
+  own steps hide, and none of the rules sees it. Neither do they see a bit
+  that sticks at 0 just before a pulse and sinks the samples before the
+  trigger under the frozen baseline, because a baseline that has taken in
+  the tail of an earlier pulse gives the same picture.
 
   For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
   at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
@@ -636,17 +632,13 @@ off.
   lie between 16 and 48 and bit 5 is 0 on every sample between them, so bit
   5 is stuck.
 
-  As an example of the last two rules, take ``PU_THR`` of 40 LSB and bit 10
+  As an example of the flat top, take ``PU_THR`` of 40 LSB and bit 10
   stuck at 1 from ``t - 2`` on a quiet lane at 149 LSB. The lane steps up to
   about 1,173 LSB and arms an event, and its samples from ``t - 2`` to
   ``t + 5`` read 1,173, 1,178, 1,174, 1,181, 1,171, 1,174, 1,172 and 1,172.
   All eight stand more than 640 LSB above the baseline, and each of the
   first seven lies within 9 LSB of the last, 1,172, which is less than 10,
-  so the event is STUCK by the flat top. On a lane at 184 LSB whose bit 5
-  sticks at 0 from ``t - 15``, the span's samples at ``t - 8`` and ``t - 7``
-  read 155 and 151, about 30 LSB under the frozen baseline of 184 and so
-  below the 20 LSB limit, and the event is STUCK by the sunken start
-  whatever its pulse does afterwards.
+  so the event is STUCK.
 
   For the bits that the lane noise moves at random there is one more test
   over the event, the hold window. ``NOISE_BITS``
