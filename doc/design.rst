@@ -422,10 +422,11 @@ Bits 5 to 12 are caught by the rules for a bit that sticks or comes free
 inside the span (below). On clean lanes the same test sees no event flagged
 by the window at 3 LSB (611 events) and 2 LSB (604 events) with
 ``NOISE_BITS`` at 3, nor at 1.5 LSB (583 events) with ``NOISE_BITS`` at 2,
-where 3 would have flagged 2. Seven clean events of the three lanes are
-STUCK by the rule of a bit stuck to the end, each with a second pulse of
-more than 1,000 LSB that starts in the last 4 to 11 samples of the span and
-is PU_IN by the inspector's rule.
+where 3 would have flagged 2. Eight clean events of the three lanes are
+STUCK. Seven of them meet the rule of a bit stuck to the end, each with a
+second pulse of more than 1,000 LSB that starts in the last 4 to 11 samples
+of the span and is PU_IN by the inspector's rule, and one meets the
+sawtooth.
 ``make test-trig_stuck_hold_edges`` moves the point where bit 2 sticks or
 comes free across the first and last samples of the span and the last index
 a window may end on, on lanes just below and above an edge of the bit.
@@ -436,7 +437,7 @@ the lane by 4,096 LSB in one sample, and that step triggers an event of its
 own. A bit 5 or 7 stuck at 1 on a lane whose noise now and then reaches codes
 with the bit clear turns each such sample into a spike of ``2^i``. A bit stuck
 over a falling tail folds it into a sawtooth: wherever the true signal crosses
-into a block of the other value, the lane jumps back by about ``2^i``. Four
+into a block of the other value, the lane jumps back by about ``2^i``. Five
 rules of the span look for what such a bit leaves behind, all off with
 ``PU_THR`` at 0 and all reading only valid samples without over-range:
 
@@ -445,9 +446,13 @@ rules of the span look for what such a bit leaves behind, all off with
   from its last change to the end of the span, while those samples spread
   over more than two of its blocks, is stuck. This catches a bit that sticks
   inside the span and stays stuck.
-* Sawtooth. A fall and a later rise, each between 3/4 and 5/4 of ``2^i``, with
-  the bit at one value between them. A clean tail only rises by noise, and 24
-  LSB (the smallest such rise, for bit 5) is about eight times the noise.
+* Sawtooth. A fall and a later rise, each between 1/2 and 3/2 of ``2^i``, with
+  the bit at one value between them. Each step is the bit's weight plus or
+  minus the tail's own fall in one sample, and where the true signal leaves a
+  block the noise has usually helped it across, so the rise comes out short.
+  A clean tail only rises by noise, 16 LSB (the smallest such rise, for bit 5)
+  is over five times the noise, and the rise must follow a fall of the same
+  size with the bit held, which a clean tail gives only on its steep part.
 * Sudden fall. A fall of more than ``PU_THR`` that is also more than half the
   height above the baseline. A scintillator pulse falls by about 30% of its
   height per sample at most, and the release of a high bit stuck at 1 drops
@@ -455,6 +460,11 @@ rules of the span look for what such a bit leaves behind, all off with
 * Spike. One sample more than 5/8 of ``PU_THR`` above or below both
   neighbours, which lie within half of ``PU_THR`` of the baseline. A pulse
   never comes back to its old level one sample after a step.
+* Flat top. Eight samples in a row more than sixteen times ``PU_THR`` above
+  the baseline, the first seven within a quarter of ``PU_THR`` of the last. A
+  high bit stuck at 1 on a quiet lane lifts it onto a flat shelf, which arms
+  an event of its own, while even the slow decay of a pulse loses 16% of its
+  height in seven samples.
 
 The first two judge bits whose weight is above half the pile-up threshold,
 bits 5 to 12 at the use-case ``PU_THR`` of 40 LSB. Lower bits are left to the
@@ -469,13 +479,21 @@ the step registers that the fold rules already have, the previous sample's
 before the verdict the extremes become a range per bit, and every flag joins
 the verdict in its third stage, so the class waits for the same verdicts as
 before. That costs about 750 flops per channel, most of them the 26 extremes
-and their 13 ranges.
+and their 13 ranges. The flat top keeps the seven judged samples before the
+newest and their differences to it, which takes two stages, a count of
+high samples in a row, and the pile-up threshold and its negative. Its flag
+joins the verdict in the third stage like the sudden fall, for about 240
+flops more.
 
 ``make test-trig_stuck_inside`` sticks each bit from 5 to 12 at 0 and at 1,
 sticking and coming free across the span under pulses of both use-case
 shapes from 60 to 3,000 LSB, and checks every event against the reference.
-At its seed 493 of 569 harmed events are STUCK, each of the four rules
-decides at least 14 events on its own, and 335 events on a clean lane get
+Two more runs lift the tails for good with bit 9 at a ``PU_THR`` of 96 LSB,
+where its 512 LSB shelf stays under the flat top's level, so that the rule
+of a bit stuck to the end still decides events on its own. At its seed 508
+of 569 harmed events in the main runs are STUCK, each of the five rules
+decides at least 7 events on its own (stuck to the end 32, sawtooth 20,
+sudden fall 31, spike 26, flat top 7), and 335 events on a clean lane get
 none.
 
 At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_4`` stick

@@ -6,7 +6,8 @@
 // largest rise out of a dip and the marked noise bits, and judge them in three
 // stages after the last sample. For a bit that sticks or comes free inside the
 // span we also keep, per bit, the extremes since the bit last changed and a
-// fall-then-rise flag, and over the lane a sudden fall and a quiet spike.
+// fall-then-rise flag, and over the lane a sudden fall, a quiet spike and a
+// flat top.
 `include "kp_defs.vh"
 
 module kp_gate_stuck #(
@@ -166,11 +167,19 @@ module kp_gate_stuck #(
   wire s0_below = $signed(~s0_y) >= $signed(dip_level);
   wire s0_above = $signed(s0_y) >= $signed(dip_level);
 
+  // More than sixteen times the pile-up threshold above the baseline, for the
+  // flat top. The level needs more bits than y has.
+  localparam TOP_W = PU_THR_W + FRAC_W + 5;
+  wire signed [TOP_W-1:0] top_level = $signed({1'b0, pu_thr, {(FRAC_W + 4) {1'b0}}});
+  wire signed [TOP_W-1:0] top_y = $signed({{(TOP_W - Y_W) {s0_y[Y_W-1]}}, s0_y});
+  wire s0_high = s0_judged && (top_y > top_level);
+
   // Stage 1 registers
   reg s1_span_valid_reg;
   reg s1_dip_reg;
   reg s1_judged_reg;
   reg s1_quiet_reg;
+  reg s1_high_reg;
   reg [HOLD_BITS-1:0] s1_hold_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
   reg [Y_W-1:0] s1_y_reg;
@@ -181,12 +190,14 @@ module kp_gate_stuck #(
       s1_dip_reg        <= 1'b0;
       s1_judged_reg     <= 1'b0;
       s1_quiet_reg      <= 1'b0;
+      s1_high_reg       <= 1'b0;
       s1_hold_reg       <= {HOLD_BITS{1'b0}};
     end else begin
       s1_span_valid_reg <= s0_span_valid;
       s1_dip_reg        <= s0_span_valid && s0_dip;
       s1_judged_reg     <= s0_judged;
       s1_quiet_reg      <= !s0_below && !s0_above;
+      s1_high_reg       <= s0_high;
       s1_hold_reg       <= s0_hold;
     end
   end
@@ -380,7 +391,7 @@ module kp_gate_stuck #(
     end
   end
 
-  // Sawtooth: per bit, a fall and a later rise of 3/4 to 5/4 of its weight
+  // Sawtooth: per bit, a fall and a later rise of 1/2 to 3/2 of its weight
   // between judged neighbours while the bit keeps one value. A change of the
   // bit between two judged samples forgets the fall.
   reg [STUCK_BITS-1:0] fell_reg;
@@ -394,8 +405,8 @@ module kp_gate_stuck #(
 
   generate
     for (bit_index = 0; bit_index < STUCK_BITS; bit_index = bit_index + 1) begin : g_saw
-      localparam signed [RANGE_W+1:0] SAW_LOW = 3 << bit_index;
-      localparam signed [RANGE_W+1:0] SAW_HIGH = 5 << bit_index;
+      localparam signed [RANGE_W+1:0] SAW_LOW = 2 << bit_index;
+      localparam signed [RANGE_W+1:0] SAW_HIGH = 6 << bit_index;
       wire changed = step_changed_reg[bit_index];
       wire kept = step_judged_reg && !changed;
       wire fall_in = kept && (fall_four > SAW_LOW) && (fall_four < SAW_HIGH);
@@ -483,6 +494,80 @@ module kp_gate_stuck #(
     end
   end
 
+  // Flat top: eight consecutive judged samples high above the baseline, the
+  // first seven within a quarter of the pile-up threshold of the last. The
+  // run counts the high samples before this one, up to seven.
+  localparam FLAT_PAST = 7;
+  localparam FLAT_W = RANGE_W + 2;
+  localparam RUN_COUNT_W = 3;
+  localparam [RUN_COUNT_W-1:0] RUN_COUNT_FULL = FLAT_PAST;
+  localparam [RUN_COUNT_W-1:0] RUN_COUNT_ONE = 1;
+
+  reg [SAMPLE_W-1:0] recent_x_reg[0:FLAT_PAST-1];
+  reg [RUN_COUNT_W-1:0] high_run_reg;
+  reg flat_window_reg;
+  reg [RANGE_W-1:0] flat_diff_reg[0:FLAT_PAST-1];
+  reg signed [FLAT_W-1:0] flat_limit_reg;
+  reg signed [FLAT_W-1:0] flat_limit_neg_reg;
+  reg flat_reg;
+  wire [RUN_COUNT_W-1:0] high_run_base = s1_first ? {RUN_COUNT_W{1'b0}} : high_run_reg;
+  wire high_run_full = high_run_base == RUN_COUNT_FULL;
+  wire [FLAT_PAST-1:0] flat_near;
+  integer recent_index;
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      recent_x_reg[0] <= s1_x_reg;
+      for (recent_index = 1; recent_index < FLAT_PAST; recent_index = recent_index + 1) begin
+        recent_x_reg[recent_index] <= recent_x_reg[recent_index-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      high_run_reg    <= {RUN_COUNT_W{1'b0}};
+      flat_window_reg <= 1'b0;
+    end else begin
+      if (s1_valid) begin
+        high_run_reg <= !s1_high_reg ? {RUN_COUNT_W{1'b0}} :
+            high_run_full ? RUN_COUNT_FULL : high_run_base + RUN_COUNT_ONE;
+      end
+      flat_window_reg <= s1_valid && s1_high_reg && high_run_full;
+    end
+  end
+
+  generate
+    for (bit_index = 0; bit_index < FLAT_PAST; bit_index = bit_index + 1) begin : g_flat
+      wire signed [FLAT_W-1:0] diff_four = $signed({flat_diff_reg[bit_index], 2'b00});
+
+      always @(posedge clk) begin
+        if (s1_valid) begin
+          flat_diff_reg[bit_index] <= {s1_x_reg[SAMPLE_W-1], s1_x_reg} -
+              {recent_x_reg[bit_index][SAMPLE_W-1], recent_x_reg[bit_index]};
+        end
+      end
+
+      assign flat_near[bit_index] = (diff_four < flat_limit_reg) && (diff_four > flat_limit_neg_reg);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    flat_limit_reg     <= $signed({{(FLAT_W - PU_THR_W) {1'b0}}, pu_thr});
+    flat_limit_neg_reg <= -$signed({{(FLAT_W - PU_THR_W) {1'b0}}, pu_thr});
+  end
+
+  wire flat_hit = flat_window_reg && (&flat_near);
+  wire flat_next = (!step_first_reg && flat_reg) || flat_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flat_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      flat_reg <= flat_next;
+    end
+  end
+
   // Stuck verdict in three stages after the last sample: the span's figures,
   // its range and moved bits, then the rule per bit. The steps lag the other
   // figures by a cycle and join at the second stage.
@@ -511,6 +596,7 @@ module kp_gate_stuck #(
   reg [STUCK_BITS-1:0] stuck3_saw_reg;
   reg stuck3_sudden_reg;
   reg stuck3_spike_reg;
+  reg stuck3_flat_reg;
   wire [STUCK_BITS-1:0] stuck_bits;
   wire [STUCK_BITS-1:0] inside_bits;
   wire [STUCK_BITS-1:0] high_bits;
@@ -561,6 +647,7 @@ module kp_gate_stuck #(
       stuck3_saw_reg <= saw_next;
       stuck3_sudden_reg <= sudden_next;
       stuck3_spike_reg <= spike_next;
+      stuck3_flat_reg <= flat_next;
     end
   end
 
@@ -604,6 +691,7 @@ module kp_gate_stuck #(
   assign verdict_valid = stuck3_valid_reg;
   assign verdict_slot = stuck3_slot_reg;
   assign verdict_stuck = (|stuck_bits) ||
-      (stuck3_steps_on_reg && ((|inside_bits) || stuck3_sudden_reg || stuck3_spike_reg));
+      (stuck3_steps_on_reg && ((|inside_bits) || stuck3_sudden_reg || stuck3_spike_reg ||
+      stuck3_flat_reg));
 
 endmodule

@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdint>
+#include <cstdlib>
 #include <functional>
 #include <vector>
 
@@ -25,11 +26,12 @@ struct SpanVerdict {
   bool by_saw = false;
   bool by_fall = false;
   bool by_spike = false;
-  bool inside() const { return by_tail || by_saw || by_fall || by_spike; }
+  bool by_flat = false;
+  bool inside() const { return by_tail || by_saw || by_fall || by_spike || by_flat; }
 };
 
-// Stuck to the end, sawtooth, sudden fall and spike over the judged samples
-// (valid, without over-range) of a span, up to judged_end
+// Stuck to the end, sawtooth, sudden fall, spike and flat top over the judged
+// samples (valid, without over-range) of a span, up to judged_end
 inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::function<int64_t(int64_t)>& y,
                                 int64_t first, int64_t last, int pu_thr, int64_t judged_end) {
   SpanVerdict verdict;
@@ -65,8 +67,8 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
       verdict.by_tail = verdict.by_tail || high - low > (2 << i);
     }
 
-    // A fall and a later rise of 3/4 to 5/4 of 2^i with bit i held between
-    auto sized = [&](int step) { return 4 * step > (3 << i) && 4 * step < (5 << i); };
+    // A fall and a later rise of 1/2 to 3/2 of 2^i with bit i held between
+    auto sized = [&](int step) { return 4 * step > (2 << i) && 4 * step < (6 << i); };
     for (int64_t j = from + 1; j <= to; ++j) {
       if (!judged(j) || !judged(j - 1) || !sized(x(j - 1) - x(j))) continue;
       const unsigned held = bit_of(j - 1, i);
@@ -89,6 +91,15 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
     const bool up = 8 * back > 5 * threshold && 8 * ahead > 5 * threshold;
     const bool down = -8 * back > 5 * threshold && -8 * ahead > 5 * threshold;
     if (quiet(j - 1) && quiet(j + 1) && (up || down)) verdict.by_spike = true;
+  }
+
+  // Eight judged samples more than 16*PU_THR high, the first seven within
+  // PU_THR/4 of the last
+  for (int64_t j = from + 7; j <= to; ++j) {
+    bool flat = true;
+    for (int64_t k = 0; k <= 7 && flat; ++k)
+      flat = judged(j - k) && y(j - k) > 1024 * threshold && 4 * std::abs(x(j) - x(j - k)) < threshold;
+    if (flat) verdict.by_flat = true;
   }
   verdict.stuck = verdict.inside();
   return verdict;

@@ -5,7 +5,8 @@
 // that sticks and comes free wherever the pulses are. hold_edges: bit 2
 // sticking or coming free just before and after each edge of a span and of the
 // hold windows that reach it. inside: bits 5 to 12 sticking and coming free
-// across the span under pulses of the use-case shapes, and clean pulses.
+// across the span under pulses of the use-case shapes, bit 9 lifting tails for
+// good, and clean pulses.
 #include "../fe/kp_fault_model.h"
 #include "../fe/kp_fe_check.h"
 #include "Vdut.h"
@@ -587,7 +588,7 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
   constexpr int kAmplitudes = sizeof(amplitudes) / sizeof(amplitudes[0]);
   std::mt19937_64 rng(bench.random());
   int harmed_count = 0, stuck = 0, unflagged = 0;
-  int alone_tail = 0, alone_saw = 0, alone_fall = 0, alone_spike = 0;
+  int alone_tail = 0, alone_saw = 0, alone_fall = 0, alone_spike = 0, alone_flat = 0;
 
   auto shaped_pulses = [&](int count, int64_t spacing, std::vector<std::pair<int64_t, double>>& pulses,
                            std::vector<bool>& neutron) {
@@ -626,12 +627,13 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
       for (const EventSeen& event : events) {
         const kp::SpanVerdict& want = event.want;
         if (!want.by_whole && !want.by_hold) {
-          const int rules = want.by_tail + want.by_saw + want.by_fall + want.by_spike;
+          const int rules = want.by_tail + want.by_saw + want.by_fall + want.by_spike + want.by_flat;
           if (rules == 1) {
             alone_tail += want.by_tail;
             alone_saw += want.by_saw;
             alone_fall += want.by_fall;
             alone_spike += want.by_spike;
+            alone_flat += want.by_flat;
           }
         }
         if (!harmed(event)) continue;
@@ -662,13 +664,50 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
     bench.check(!event.stuck, "clean lane at %d LSB: event at sample %" PRId64 " is STUCK", level, event.t);
   }
 
+  // A high bit that lifts the tail for good under a pile-up threshold above a
+  // sixteenth of its weight, where no flat top can form
+  auto count_alone = [&](const std::vector<EventSeen>& seen) {
+    for (const EventSeen& event : seen) {
+      const kp::SpanVerdict& want = event.want;
+      if (want.by_whole || want.by_hold) continue;
+      const int rules = want.by_tail + want.by_saw + want.by_fall + want.by_spike + want.by_flat;
+      if (rules != 1) continue;
+      alone_tail += want.by_tail;
+      alone_saw += want.by_saw;
+      alone_fall += want.by_fall;
+      alone_spike += want.by_spike;
+      alone_flat += want.by_flat;
+    }
+  };
+  const int lift_offsets[] = {15, 30, 60, 100};
+  for (int value = 0; value <= 1; ++value) {
+    const int lift_level = 100 + static_cast<int>(rng() % 106);
+    kp::Stream lift_stream = lane_stream(rng, lift_level, 3);
+    std::vector<std::pair<int64_t, double>> lift_pulses;
+    std::vector<bool> lift_neutron;
+    shaped_pulses(kPulses, kSpacing, lift_pulses, lift_neutron);
+    StuckFault lift{9, value != 0, {}};
+    for (int k = 0; k < kPulses; ++k) {
+      const int64_t edge = lift_pulses[static_cast<size_t>(k)].first + lift_offsets[k % 4];
+      lift.stretches.push_back({edge, edge + kStretch - 1});
+    }
+    kp::ChannelConfig lift_config = hold_config(lift_level, 3);
+    lift_config.other[11] = 96u << kPuThrLsb;
+    const int64_t lift_cycles = kFirstPulse + kPulses * kSpacing + 500;
+    const std::vector<EventSeen> lifted =
+        run_segment(bench, rng, lift_config, lift_stream, lift_pulses, lift_cycles, lift, &lift_neutron);
+    count_alone(lifted);
+    std::printf("bit  9 at %d under tails with PU_THR 96, lane at %3d LSB: %d events\n", value, lift_level,
+                static_cast<int>(lifted.size()));
+  }
+
   std::printf("harmed %d, STUCK %d, without STUCK %d; decided alone by stuck to the end %d, sawtooth %d, sudden"
-              " fall %d, spike %d\n",
-              harmed_count, stuck, unflagged, alone_tail, alone_saw, alone_fall, alone_spike);
+              " fall %d, spike %d, flat top %d\n",
+              harmed_count, stuck, unflagged, alone_tail, alone_saw, alone_fall, alone_spike, alone_flat);
   std::printf("clean lane at %d LSB: %d events, %d STUCK\n", level, static_cast<int>(events.size()), clean_stuck);
-  bench.check(alone_tail >= 10 && alone_saw >= 5 && alone_fall >= 5 && alone_spike >= 5,
-              "a rule decided too few events alone: %d, %d, %d, %d", alone_tail, alone_saw, alone_fall,
-              alone_spike);
+  bench.check(alone_tail >= 10 && alone_saw >= 5 && alone_fall >= 5 && alone_spike >= 5 && alone_flat >= 5,
+              "a rule decided too few events alone: %d, %d, %d, %d, %d", alone_tail, alone_saw, alone_fall,
+              alone_spike, alone_flat);
   bench.check(events.size() >= 300, "clean lane: only %d events", static_cast<int>(events.size()));
 }
 
@@ -676,7 +715,7 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
 
 int main(int argc, char** argv) {
   kp::Bench<Vdut> bench(argc, argv, "trig_stuck_span",
-                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540 + 18 * 50540 + 242540);
+                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540 + 20 * 50540 + 242540);
   const kp::TestList tests = {{"span", [&] { stuck_span(bench); }},
                               {"edges", [&] { stuck_edges(bench); }},
                               {"loose", [&] { stuck_loose(bench); }},
