@@ -726,7 +726,7 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, i
 }
 
 // A bit that sticks or comes free inside the span, judged on the valid samples without over-range up to last:
-// stuck to the end, sawtooth, sudden fall and spike
+// stuck to the end, sawtooth, sudden fall, spike, flat top and sunken start
 bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int64_t last) const {
     if (!build_.stuck_inside || config.pu_thr == 0 || config.span_last() == INT_MIN) return false;
     const int threshold = config.pu_thr;
@@ -744,6 +744,19 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         const int over_after = at(j).x - at(j + 1).x;
         if (8 * over_before > 5 * threshold && 8 * over_after > 5 * threshold) return true;
         if (-8 * over_before > 5 * threshold && -8 * over_after > 5 * threshold) return true;
+    }
+
+    // Sunken start, two samples before the trigger sample under half the threshold below the baseline
+    for (int64_t j = first + 1; j <= last && j < t; j++)
+        if (judged(j - 1) && judged(j) && at(j - 1).y < -32 * threshold && at(j).y < -32 * threshold) return true;
+
+    // Flat top, eight samples over eight thresholds within a quarter threshold of the last
+    for (int64_t j = first + 7; j <= last; j++) {
+        bool flat = true;
+        for (int64_t k = 0; k <= 7 && flat; k++)
+            flat = judged(j - k) && at(j - k).y > 512 * threshold &&
+                   4 * std::abs(int(at(j).x) - int(at(j - k).x)) < threshold;
+        if (flat) return true;
     }
 
     // Stuck to the end and sawtooth, for the bits whose two blocks exceed PU_THR
@@ -767,11 +780,11 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
             low = std::min(low, x);
             high = std::max(high, x);
 
-            // Steps of 3/4 to 5/4 of the bit's weight, in quarters
+            // Steps of 1/2 to 3/2 of the bit's weight, in halves
             if (previous == j - 1) {
-                const int64_t step = 4 * int64_t(x - at(j - 1).x);
-                const int64_t lower = int64_t(3) << bit;
-                const int64_t upper = int64_t(5) << bit;
+                const int64_t step = 2 * int64_t(x - at(j - 1).x);
+                const int64_t lower = int64_t(1) << bit;
+                const int64_t upper = int64_t(3) << bit;
                 if (fall_seen && step > lower && step < upper) return true;
                 if (-step > lower && -step < upper) fall_seen = true;
             }

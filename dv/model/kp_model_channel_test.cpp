@@ -185,6 +185,53 @@ void stuck_sawtooth(bool enabled) {
     judge_fold(enabled ? "stuck_sawtooth" : "stuck_sawtooth_off", enabled, 150, stuck, clean, inside_rules(enabled));
 }
 
+// The sawtooth on a steeper tail, on a lane at 150 LSB: the tail falls 12 LSB a sample through 262 to 150, and
+// bit 5 stuck at 0 takes 32 off 250, 238 and 226. The fall 262 to 218 is 44 and the rise 194 to 214 is 20, both
+// between 16 and 48 with bit 5 at 0 from the fall to the rise, and neither is a sudden fall or a spike.
+void stuck_sawtooth_steep(bool enabled) {
+    const std::vector<int> clean = {750, 600, 488, 403, 340, 298, 274, 262, 250, 238, 226,
+                                    214, 202, 190, 178, 168, 160, 155, 152, 151, 150};
+    std::vector<int> stuck = clean;
+    for (int& x : stuck)
+        if (x >= 224 && x < 256) x -= 32;
+    judge_fold(enabled ? "stuck_sawtooth_steep" : "stuck_sawtooth_steep_off", enabled, 150, stuck, clean,
+               inside_rules(enabled));
+}
+
+// The flat-top example on a lane at 149 LSB: bit 10 sticks at 1 at 400 and the lane reads about 1,172 for 20
+// samples, which arms the event. A 2,123 LSB gamma starts under the shelf at 419.75 and is already over 1,024 when
+// the bit comes free at 420, so the lane never falls by the bit's weight. The same gamma alone is not STUCK.
+void stuck_flat_top(bool enabled) {
+    const std::vector<int> shelf = {1173, 1178, 1174, 1181, 1171, 1174, 1172, 1172, 1170, 1176,
+                                    1170, 1168, 1175, 1168, 1171, 1169, 1175, 1172, 1172, 1170};
+    std::vector<int> tail = {1473, 1455, 1291, 1110, 958, 827, 722, 634, 563, 508, 459, 419,
+                             382,  357,  329,  311,  294, 283, 273, 261, 256, 243};
+    while (tail.back() > 152)
+        tail.push_back(149 + (tail.back() - 149) * 9 / 10);
+    std::vector<int> stuck = shelf, clean(shelf.size(), 149);
+    stuck.push_back(1714);
+    clean.push_back(690);
+    stuck.insert(stuck.end(), tail.begin(), tail.end());
+    clean.insert(clean.end(), tail.begin(), tail.end());
+    judge_fold(enabled ? "stuck_flat_top" : "stuck_flat_top_off", enabled, 149, stuck, clean, inside_rules(enabled));
+}
+
+// The sunken-start example on a lane at 184 LSB: bit 5 sticks at 0 at 400, so the lane reads 152 until a 2,000
+// LSB pulse at 415, and it comes free at 422 on the pulse's fall. The restorer has not taken any sample of 152
+// when the pulse arms, so the span's samples before the trigger sit 32 LSB under the baseline.
+void stuck_sunken_start(bool enabled) {
+    std::vector<int> clean(15, 184);
+    for (int x : {1773, 2157, 2047, 1843, 1656, 1498, 1352, 1242})
+        clean.push_back(x);
+    while (clean.back() > 186)
+        clean.push_back(184 + (clean.back() - 184) * 85 / 100);
+    std::vector<int> stuck = clean;
+    for (size_t k = 0; k < 22; k++)
+        stuck[k] &= ~32;
+    judge_fold(enabled ? "stuck_sunken_start" : "stuck_sunken_start_off", enabled, 184, stuck, clean,
+               inside_rules(enabled));
+}
+
 // The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
 // level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
 // triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
@@ -918,6 +965,12 @@ int main() {
     stuck_spike(false);
     stuck_sawtooth(true);
     stuck_sawtooth(false);
+    stuck_sawtooth_steep(true);
+    stuck_sawtooth_steep(false);
+    stuck_flat_top(true);
+    stuck_flat_top(false);
+    stuck_sunken_start(true);
+    stuck_sunken_start(false);
     step_arm(true);
     step_arm(false);
     stuck_hold(true);

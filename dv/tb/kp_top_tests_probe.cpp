@@ -85,9 +85,10 @@ struct SpanFacts {
 
 int bit_of(int x, int i) { return (x >> i) & 1; }
 
-// The four rules for a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden
-// fall, spike), over the judged samples of the span: valid and not over range
-bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t first, int64_t last) {
+// The six rules for a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden
+// fall, spike, flat top, sunken start), over the judged samples of the span: valid and not over range
+bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t t, int64_t first,
+                       int64_t last) {
     const int thr = config.pu_thr;
     if (thr == 0) return false;
     auto judged = [&](int64_t j) {
@@ -115,7 +116,7 @@ bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, i
             high = std::max(high, x(j));
         }
         if (high - low > (2 << i)) return true;
-        // Sawtooth: a fall and a later rise of about three quarters of the bit's weight while bit i holds
+        // Sawtooth: a fall and a later rise of half to one and a half of the bit's weight while bit i holds
         bool fall = false;
         previous = INT64_MIN;
         for (int64_t j = first; j <= last; j++) {
@@ -124,7 +125,7 @@ bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, i
                 fall = false;
             } else if (previous == j - 1) {
                 const int step = x(j) - x(j - 1);
-                const bool size = 4 * std::abs(step) > (3 << i) && 4 * std::abs(step) < (5 << i);
+                const bool size = 2 * std::abs(step) > (1 << i) && 2 * std::abs(step) < (3 << i);
                 if (size && step > 0 && fall) return true;
                 fall |= size && step < 0;
             }
@@ -142,6 +143,25 @@ bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, i
         if (!near(j - 1) || !near(j + 1)) continue;
         const int up = 8 * (x(j) - x(j - 1)), down = 8 * (x(j) - x(j + 1));
         if ((up > 5 * thr && down > 5 * thr) || (-up > 5 * thr && -down > 5 * thr)) return true;
+    }
+
+    // Sunken start: two neighbours before the trigger sample, both more than half the threshold low
+    int sunken = 0;
+    for (int64_t j = first; j < std::min(t, last + 1); j++) {
+        sunken = judged(j) && y(j) < -32 * thr ? sunken + 1 : 0;
+        if (sunken >= 2) return true;
+    }
+
+    // Flat top: the last of eight high samples with the seven before it within a quarter threshold
+    for (int64_t j = first + 7; j <= last; j++) {
+        int low = INT_MAX, high = INT_MIN;
+        bool high_enough = true;
+        for (int64_t k = j - 7; k <= j; k++) {
+            high_enough = high_enough && judged(k) && y(k) > 8 * 64 * thr;
+            low = std::min(low, x(k));
+            high = std::max(high, x(k));
+        }
+        if (high_enough && 4 * (x(j) - low) < thr && 4 * (high - x(j)) < thr) return true;
     }
     return false;
 }
@@ -185,7 +205,7 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
         }
         if (stuck) facts.stuck_bits |= uint16_t(1u << i);
     }
-    facts.stuck_inside = stuck_inside_span(log, c, config, first, last);
+    facts.stuck_inside = stuck_inside_span(log, c, config, t, first, last);
     return facts;
 }
 
