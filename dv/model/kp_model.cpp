@@ -750,11 +750,11 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
     for (int64_t j = first + 1; j <= last && j < t; j++)
         if (judged(j - 1) && judged(j) && at(j - 1).y < -32 * threshold && at(j).y < -32 * threshold) return true;
 
-    // Flat top, eight samples over eight thresholds within a quarter threshold of the last
+    // Flat top, eight samples over sixteen thresholds within a quarter threshold of the last
     for (int64_t j = first + 7; j <= last; j++) {
         bool flat = true;
         for (int64_t k = 0; k <= 7 && flat; k++)
-            flat = judged(j - k) && at(j - k).y > 512 * threshold &&
+            flat = judged(j - k) && at(j - k).y > 1024 * threshold &&
                    4 * std::abs(int(at(j).x) - int(at(j - k).x)) < threshold;
         if (flat) return true;
     }

@@ -200,8 +200,9 @@ void stuck_sawtooth_steep(bool enabled) {
 
 // The flat-top example on a lane at 149 LSB: bit 10 sticks at 1 at 400 and the lane reads about 1,172 for 20
 // samples, which arms the event. A 2,123 LSB gamma starts under the shelf at 419.75 and is already over 1,024 when
-// the bit comes free at 420, so the lane never falls by the bit's weight. The same gamma alone is not STUCK.
-void stuck_flat_top(bool enabled) {
+// the bit comes free at 420, so the lane never falls by the bit's weight. The same gamma alone is not STUCK. With
+// bit 9 instead the shelf stands 512 LSB high, under sixteen times PU_THR, and no rule sees it.
+void stuck_flat_top(bool enabled, int bit = 10) {
     const std::vector<int> shelf = {1173, 1178, 1174, 1181, 1171, 1174, 1172, 1172, 1170, 1176,
                                     1170, 1168, 1175, 1168, 1171, 1169, 1175, 1172, 1172, 1170};
     std::vector<int> tail = {1473, 1455, 1291, 1110, 958, 827, 722, 634, 563, 508, 459, 419,
@@ -209,11 +210,17 @@ void stuck_flat_top(bool enabled) {
     while (tail.back() > 152)
         tail.push_back(149 + (tail.back() - 149) * 9 / 10);
     std::vector<int> stuck = shelf, clean(shelf.size(), 149);
-    stuck.push_back(1714);
+    for (int& x : stuck)
+        x -= 1024 - (1 << bit);
+    stuck.push_back(690 | 1 << bit);
     clean.push_back(690);
     stuck.insert(stuck.end(), tail.begin(), tail.end());
     clean.insert(clean.end(), tail.begin(), tail.end());
-    judge_fold(enabled ? "stuck_flat_top" : "stuck_flat_top_off", enabled, 149, stuck, clean, inside_rules(enabled));
+    if (bit == 10)
+        judge_fold(enabled ? "stuck_flat_top" : "stuck_flat_top_off", enabled, 149, stuck, clean,
+                   inside_rules(enabled));
+    else
+        judge_fold("stuck_flat_top_low", false, 149, stuck, clean, inside_rules(enabled));
 }
 
 // The sunken-start example on a lane at 184 LSB: bit 5 sticks at 0 at 400, so the lane reads 152 until a 2,000
@@ -969,6 +976,7 @@ int main() {
     stuck_sawtooth_steep(false);
     stuck_flat_top(true);
     stuck_flat_top(false);
+    stuck_flat_top(true, 9);
     stuck_sunken_start(true);
     stuck_sunken_start(false);
     step_arm(true);

@@ -157,7 +157,7 @@ bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, i
         int low = INT_MAX, high = INT_MIN;
         bool high_enough = true;
         for (int64_t k = j - 7; k <= j; k++) {
-            high_enough = high_enough && judged(k) && y(k) > 8 * 64 * thr;
+            high_enough = high_enough && judged(k) && y(k) > 16 * 64 * thr;
             low = std::min(low, x(k));
             high = std::max(high, x(k));
         }
