@@ -726,7 +726,7 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, i
 }
 
 // A bit that sticks or comes free inside the span, judged on the valid samples without over-range up to last:
-// stuck to the end, sawtooth, sudden fall, spike, flat top and sunken start
+// stuck to the end, sawtooth, sudden fall, spike and flat top
 bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int64_t last) const {
     if (!build_.stuck_inside || config.pu_thr == 0 || config.span_last() == INT_MIN) return false;
     const int threshold = config.pu_thr;
@@ -745,10 +745,6 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         if (8 * over_before > 5 * threshold && 8 * over_after > 5 * threshold) return true;
         if (-8 * over_before > 5 * threshold && -8 * over_after > 5 * threshold) return true;
     }
-
-    // Sunken start, two samples before the trigger sample under half the threshold below the baseline
-    for (int64_t j = first + 1; j <= last && j < t; j++)
-        if (judged(j - 1) && judged(j) && at(j - 1).y < -32 * threshold && at(j).y < -32 * threshold) return true;
 
     // Flat top, eight samples over sixteen thresholds within a quarter threshold of the last
     for (int64_t j = first + 7; j <= last; j++) {

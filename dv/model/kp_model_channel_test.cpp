@@ -223,22 +223,6 @@ void stuck_flat_top(bool enabled, int bit = 10) {
         judge_fold("stuck_flat_top_low", false, 149, stuck, clean, inside_rules(enabled));
 }
 
-// The sunken-start example on a lane at 184 LSB: bit 5 sticks at 0 at 400, so the lane reads 152 until a 2,000
-// LSB pulse at 415, and it comes free at 422 on the pulse's fall. The restorer has not taken any sample of 152
-// when the pulse arms, so the span's samples before the trigger sit 32 LSB under the baseline.
-void stuck_sunken_start(bool enabled) {
-    std::vector<int> clean(15, 184);
-    for (int x : {1773, 2157, 2047, 1843, 1656, 1498, 1352, 1242})
-        clean.push_back(x);
-    while (clean.back() > 186)
-        clean.push_back(184 + (clean.back() - 184) * 85 / 100);
-    std::vector<int> stuck = clean;
-    for (size_t k = 0; k < 22; k++)
-        stuck[k] &= ~32;
-    judge_fold(enabled ? "stuck_sunken_start" : "stuck_sunken_start_off", enabled, 184, stuck, clean,
-               inside_rules(enabled));
-}
-
 // The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
 // level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
 // triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
@@ -977,8 +961,6 @@ int main() {
     stuck_flat_top(true);
     stuck_flat_top(false);
     stuck_flat_top(true, 9);
-    stuck_sunken_start(true);
-    stuck_sunken_start(false);
     step_arm(true);
     step_arm(false);
     stuck_hold(true);

@@ -85,10 +85,9 @@ struct SpanFacts {
 
 int bit_of(int x, int i) { return (x >> i) & 1; }
 
-// The six rules for a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden
-// fall, spike, flat top, sunken start), over the judged samples of the span: valid and not over range
-bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t t, int64_t first,
-                       int64_t last) {
+// The five rules for a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden
+// fall, spike, flat top), over the judged samples of the span: valid and not over range
+bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t first, int64_t last) {
     const int thr = config.pu_thr;
     if (thr == 0) return false;
     auto judged = [&](int64_t j) {
@@ -145,13 +144,6 @@ bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, i
         if ((up > 5 * thr && down > 5 * thr) || (-up > 5 * thr && -down > 5 * thr)) return true;
     }
 
-    // Sunken start: two neighbours before the trigger sample, both more than half the threshold low
-    int sunken = 0;
-    for (int64_t j = first; j < std::min(t, last + 1); j++) {
-        sunken = judged(j) && y(j) < -32 * thr ? sunken + 1 : 0;
-        if (sunken >= 2) return true;
-    }
-
     // Flat top: the last of eight high samples with the seven before it within a quarter threshold
     for (int64_t j = first + 7; j <= last; j++) {
         int low = INT_MAX, high = INT_MIN;
@@ -205,7 +197,7 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
         }
         if (stuck) facts.stuck_bits |= uint16_t(1u << i);
     }
-    facts.stuck_inside = stuck_inside_span(log, c, config, t, first, last);
+    facts.stuck_inside = stuck_inside_span(log, c, config, first, last);
     return facts;
 }
 
