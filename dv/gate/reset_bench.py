@@ -77,13 +77,20 @@ def write_bench(top, ports, data, out):
             "      errors++;",
             "    end",
         ]
+    # Each bit of a wide qualifier stands for its own equal slice of the data
+    widths = {name: width for _, name, width in ports}
     for name, qualifier in sorted(data.items()):
-        lines += [
-            f"    if ({qualifier} !== '0) begin",
-            f'      $display("cycle %0d after reset: {qualifier} qualifies {name} but is %b", cycle, {qualifier});',
-            "      errors++;",
-            "    end",
-        ]
+        bits = widths[qualifier] if widths[name] % widths[qualifier] == 0 else 1
+        slice_width = widths[name] // bits
+        for bit in range(bits):
+            flag = f"{qualifier}[{bit}]" if bits > 1 else qualifier
+            part = f"{name}[{bit * slice_width + slice_width - 1}:{bit * slice_width}]" if bits > 1 else name
+            lines += [
+                f"    if ($isunknown({flag}) || ({flag} != '0 && $isunknown({part}))) begin",
+                f'      $display("cycle %0d after reset: {flag} = %b qualifies {part} = %b", cycle, {flag}, {part});',
+                "      errors++;",
+                "    end",
+            ]
     lines += ["  endtask", ""]
 
     lines += ["  initial begin", "    clk = 1'b0;", "    rst_n = 1'b0;"]
