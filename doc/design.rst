@@ -499,13 +499,13 @@ none.
 At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_4`` stick
 one bit of 5 to 12 at every pulse, for 20 to 400 samples from 60 samples
 before the pulse to 150 after it. Of 1,029 harmed events on the four seeds,
-13 carry no reason and 7 of those are NEUTRON, the same on both builds, and
-every record equals the model's. Nine of the 13 are bit 5, whose weight is
-below the pile-up threshold. Where the tail is too flat to cross a block
-while it is stuck, it leaves a single step of 32 LSB that only SHIFT can
-see. Eight of the 13 stick or come free within six samples of the trigger,
-where the pulse's own large steps hide the step of the bit. One of them is a
-bit 10 stuck at 1 for 22 samples, whose lift armed the event. A second pulse that starts in the last samples of a span can
+6 carry no reason and 3 of those are NEUTRON, all true neutrons, the same on
+both builds, and every record equals the model's. Five of the six stick or
+come free on the pulse's leading edge or in the first samples of its fall,
+where the pulse's own large steps hide the step of the bit, and the sixth is
+a bit 5 stuck at 0 from before the span that sinks its first samples under
+the frozen baseline, which a baseline that took in an earlier tail also does.
+A second pulse that starts in the last samples of a span can
 meet the first rule, and one that rises on a steep tail the sawtooth or the
 sudden fall, but such an event nearly always has PU_IN as well.
 

@@ -516,297 +516,319 @@ Layout
 At about 750,000 cells the whole block is far past what one layout run takes,
 so it is laid out unit by unit, every unit from the same flow settings
 (``syn/config.mk``) and constraints (``syn/constraints.sdc``). Each unit is
-synthesized alone, placed and routed on ASAP7 at 2,000 ps, and timed on
-extracted wires at the slow (WC) and fast (BC) corners. Every port has its own
-minimum (50 ps) and maximum (400 ps) delay, counted from the clock edge at a
-register of the unit, and the reset is timed like any other input. A layout
-passes when every net is routed, the router leaves no DRC violation, no setup
-or hold slack is negative at either corner, and no port lacks either delay.
-``make equiv-full TOP=unit`` then proves the routed netlist equal to the RTL,
-and ``make reset-x-full TOP=unit`` starts the netlist from unknown state in the
+synthesized alone with the parameters that the shipped build gives it in
+``kp_top`` (table in ``syn/units.mk``), placed and routed on ASAP7 at 2,000 ps,
+and timed on extracted wires at the slow (WC) and fast (BC) corners. The
+minimal build sets other parameters on ``kp_csr``, ``kp_channel``, ``kp_tree``
+and ``kp_hist``, so these four are laid out in both builds. ``kp_rob``,
+``kp_dma``, ``kp_rate`` and ``kp_led`` take the same parameters in both, and
+``kp_coinc`` and ``kp_wave`` are only in the full build. A layout passes when
+every net is routed, the router leaves no DRC violation, no setup or hold
+slack is negative at either corner, and every port has both delays.
+``make equiv-BUILD TOP=unit`` then proves the routed netlist equal to the RTL,
+and ``make reset-x-BUILD TOP=unit`` starts it from unknown state in the
 simulator, holds reset for 16 cycles and checks for 16 cycles after it that
-every control output is known. With ``NETLIST=synth`` both run on the
-synthesized netlist instead.
+every control output is known.
 
-In the block every unit hangs off one balanced clock tree, so the register in
-the next unit that drives an input port, or takes an output, sees the clock
-edge when the registers of this unit do. A unit laid out alone builds its own
-tree, and on a large die that tree is slow. The 128 macros of ``kp_hist``
-spread its registers over a 1.2 mm die, and the clock reaches them 856 to
-900 ps after the clock port at WC. With the port delays counted from the clock
-port, the 50 ps minimum input delay had to be padded out to the insertion
-delay at BC with chains of about 30 hold buffers, and the worst of those input
-paths then missed setup at WC by 11.9 ps. The constraints therefore give every
-port delay against the clock at one register of the unit, which each corner
-times with its own tree. Before the tree is built the clock is ideal and the
-delays read as before. Every unit below was laid out again under these
-constraints.
+Port budgets
+~~~~~~~~~~~~
 
-A unit grows by half or more in layout, nearly all of it hold buffers. The
-50 ps clock uncertainty counts against hold too, so at the fast corner a
-register fed from another register through little or no logic needs one or
-two buffers. The times are wall-clock times on a shared 8-core machine with 3
-cores for the layout (``PNR_CORES=3``), and they moved by a factor of four
-with the load of the machine.
+A path between two units is timed in two halves, each in its own unit's
+layout, so the two port delays must add up to the period. The constraints
+sort every port of a unit into a class by its name, and each class has a
+time by which an output must have settled at its port or at which an input
+arrives. A registered output must settle by 550 ps, 150 ps are allowed for
+the wire and top-level glue to the next unit, and the receiving input
+arrives at 700 ps. The minimum delays mirror each other in the same way: an
+output may change no earlier than 25 ps after the edge, and an input is
+assumed to change no earlier than that. Every input is driven by a BUFx2
+cell and every output carries 3 fF. The pins of the block itself face the
+SoC and keep 400 ps both ways. Ports on a path through a unit, and registered
+outputs with deep logic behind them in the receiver, have classes of their
+own, so that every chain between units adds up to the period:
 
 .. list-table::
    :header-rows: 1
-   :widths: 9 9 7 8 8 7 6 7 8 7 24
+   :widths: 60 40
 
-   * - Unit
+   * - Chain
+     - Budget, ps
+   * - Registered output to a register of another unit
+     - 550 + 150 wire + 1,300 = 2,000
+   * - ``kp_csr`` address, write and data to the registers of a unit
+     - 600 + 150 + 1,250 = 2,000
+   * - A unit's read data through ``kp_csr`` to ``s_apb_prdata`` and the SoC
+     - 1,050 + 150 + 400 + 400 = 2,000
+   * - ``ch_status`` and the other sources that ``kp_csr`` reads through to
+       ``s_apb_prdata``
+     - 550 + 150 + 900 + 400 = 2,000
+   * - ``slot_busy`` through ``kp_led`` to its error and through ``kp_csr``
+       to ``s_apb_pslverr``
+     - 550 + 150 + 350 + 150 + 400 + 400 = 2,000
+   * - ``fit_host_valid`` of ``kp_tree`` and ``ch_cfg_pending`` of ``kp_csr``
+       through ``kp_channel`` to their answers
+     - 650 + 150 + 250 + 150 + 800 = 2,000
+   * - ``kp_csr`` register valid to ``kp_led``, ``slot_release`` and
+       ``slot_close`` to the leaf sums of ``kp_tree``
+     - 400 + 150 + 1,450 = 2,000
+   * - ``cleared`` of ``kp_hist`` to ``kp_csr``, trace data of ``kp_wave`` to
+       ``kp_dma``, status clears of ``kp_csr`` to ``kp_channel``
+     - 850 + 150 + 1,000 = 2,000
+
+Three kinds of path are exceptions. A register access holds its address,
+write and data from its first cycle until the unit answers, and no unit
+answers in the first cycle, so the paths from the request to the answer
+through a unit are timed over two cycles. The bound checker
+``kp_reg_timing_checker`` asserts both conditions on every unit with a
+register port in every test. The reset gates the valid and ready outputs of
+several units, and since the receiving unit is reset in the same cycle and
+the registers behind the gate hold their reset values, no path from
+``rst_n`` through such a gate to another unit is timed. Paths from ``rst_n``
+to the pins of the block stay timed. Finally, the LED unit's ``scale``
+changes only while no slot is held (checker ``kp_gain_checker``), so its
+paths through ``kp_channel`` are not timed. Before layout,
+``make port-paths-BUILD TOP=unit`` lists every port-to-port path of the
+synthesized unit and fails if a port on one is not in a class for such paths,
+so a new path through a unit cannot go without a budget.
+
+Every port delay counts from the clock edge at a register of the unit, not
+from the edge at its clock port. In the block every unit hangs off one
+balanced clock tree, so the register in the next unit that drives an input
+port, or takes an output, sees the clock edge when the registers of this unit
+do. A unit laid out alone builds its own tree, and on a large die that tree is
+slow: the 128 macros of ``kp_hist`` spread its registers over a 1.2 mm die,
+and the clock reaches them about 900 ps after the clock port at WC. Timed
+from the clock port, its inputs needed chains of about 30 hold buffers. Each
+corner times the reference register with its own tree, and before the tree
+is built the clock is ideal.
+
+Results
+~~~~~~~
+
+A unit grows by half or more in layout, nearly all of it hold buffers. The
+50 ps clock uncertainty counts against hold, and so does the 25 ps that each
+input may change after the edge, so at the fast corner a register fed from a
+port or from another register through little logic needs one or two
+buffers. The times are wall-clock times of the layout alone on a shared
+8-core machine with 3 cores for the layout (``PNR_CORES=3``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 9 7 7 7 7 6 5 6 6 7 23
+
+   * - Unit, build
      - Cells, synthesis / layout
      - Cell area, um^2
      - Setup WNS / TNS at WC, ps
      - Hold WNS / TNS at BC, ps
-     - Router DRC, unrouted nets
+     - Setup at BC / hold at WC, ps
+     - Die, um
      - Layout time
      - Equivalence, routed
-     - Reset from X, synthesized / routed
+     - Reset from X, routed
      - Commit
      - Measured by
-   * - ``kp_channel``
-     - 31,931 / 50,747
-     - 6,128
-     - 244 / 0
-     - 5.4 / 0
-     - 0, 0
-     - 4 min
-     - pass, 37 s
-     - pass / pass
-     - 529f626
-     - ``make pnr-full TOP=kp_channel``, ``make equiv-full TOP=kp_channel``,
-       ``make reset-x-full TOP=kp_channel`` (also ``NETLIST=synth``)
-   * - ``kp_rob``
-     - 20,580 / 40,377
-     - 5,101
-     - 786 / 0
-     - 5.0 / 0
-     - 0, 0
-     - 5 min
-     - pass, 75 s
-     - pass / pass
-     - 69e7c42
-     - ``make pnr-full TOP=kp_rob``, ``make equiv-full TOP=kp_rob``, ``make
-       reset-x-full TOP=kp_rob`` (also ``NETLIST=synth``)
-   * - ``kp_dma``
-     - 28,275 / 47,783
-     - 5,867
-     - 639 / 0
-     - 7.7 / 0
-     - 0, 0
+   * - ``kp_channel``, full
+     - 55,535 / 87,414
+     - 12,033
+     - 3.7 / 0
+     - **-3.4 / -3.4**
+     - 106.1 / 36.0
+     - 177.9
+     - 2.2 min
+     - pass
+     - pass
+     - 7ff99c4
+     - ``make pnr-full TOP=kp_channel``
+   * - ``kp_channel``, minimal
+     - 46,652 / 75,080
+     - 9,148
+     - 2.1 / 0
+     - 6.7 / 0
+     - 106.0 / 47.1
+     - 151.3
+     - 2.0 min
+     - pass
+     - pass
+     - 7ff99c4
+     - ``make pnr-minimal TOP=kp_channel``
+   * - ``kp_tree``, full
+     - 104,826 / 174,051
+     - 19,714
+     - 77.9 / 0
+     - 6.7 / 0
+     - 311.6 / 49.8
+     - 217.2
+     - 4.1 min
+     - pass, 50 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_tree OR_SEED=2 HOLD_SLACK_MARGIN=25``
+   * - ``kp_tree``, minimal
+     - 101,790 / 150,801
+     - 17,426
+     - 176.3 / 0
+     - 6.2 / 0
+     - 351.0 / 37.2
+     - 214.3
      - 3.5 min
-     - pass, 22 s
-     - pass / pass
-     - 323b7a8
-     - ``make pnr-full TOP=kp_dma``, ``make equiv-full TOP=kp_dma``, ``make
-       reset-x-full TOP=kp_dma`` (also ``NETLIST=synth``)
-   * - ``kp_csr``
-     - 33,122 / 54,108
-     - 5,656
-     - 502 / 0
-     - 7.1 / 0
-     - 0, 0
-     - 4 min
-     - pass, 42 s
-     - pass / pass
-     - 7c9100f
-     - ``make pnr-full TOP=kp_csr``, ``make equiv-full TOP=kp_csr``, ``make
-       reset-x-full TOP=kp_csr`` (also ``NETLIST=synth``)
+     - pass, 61 s
+     - pass
+     - 5477078
+     - ``make pnr-minimal TOP=kp_tree OR_SEED=2``
+   * - ``kp_rob``
+     - 21,964 / 45,360
+     - 5,597
+     - 101.7 / 0
+     - 3.5 / 0
+     - 232.8 / 57.3
+     - 113.5
+     - 2.0 min
+     - pass, 12 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_rob HOLD_SLACK_MARGIN=10``
+   * - ``kp_dma``
+     - 28,155 / 48,001
+     - 5,916
+     - 131.4 / 0
+     - 7.2 / 0
+     - 320.2 / 42.1
+     - 122.6
+     - 1.8 min
+     - pass, 12 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_dma``
+   * - ``kp_csr``, full
+     - 42,186 / 89,891
+     - 9,013
+     - 43.5 / 0
+     - 8.4 / 0
+     - 201.9 / 24.1
+     - 132.6
+     - 3.3 min
+     - pass, 16 s
+     - pass
+     - c95efc6
+     - ``make pnr-full TOP=kp_csr HOLD_SLACK_MARGIN=10``
+   * - ``kp_csr``, minimal
+     - 42,408 / 94,193
+     - 9,329
+     - 33.6 / 0
+     - 8.3 / 0
+     - 204.6 / 23.1
+     - 132.5
+     - 8.2 min
+     - pass, 20 s
+     - pass
+     - c95efc6
+     - ``make pnr-minimal TOP=kp_csr HOLD_SLACK_MARGIN=10``
    * - ``kp_rate``
-     - 33,775 / 50,081
-     - 6,120
-     - 433 / 0
+     - 41,015 / 62,334
+     - 7,568
+     - 268.3 / 0
      - 7.2 / 0
-     - 0, 0
-     - 8 min
-     - pass, 2 min
-     - pass / pass
-     - f18889d
-     - ``make pnr-full TOP=kp_rate``, ``make equiv-full TOP=kp_rate``, ``make
-       reset-x-full TOP=kp_rate`` (also ``NETLIST=synth``)
+     - 391.7 / 61.4
+     - 141.1
+     - 1.7 min
+     - pass, 16 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_rate``
+   * - ``kp_hist``, full
+     - 39,225 / 66,988
+     - 441,487
+     - 236.4 / 0
+     - 5.1 / 0
+     - 522.0 / 58.0
+     - 1,211.7
+     - 5.9 min
+     - pass, 20 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_hist``
+   * - ``kp_hist``, minimal
+     - 4,359 / 15,786
+     - 326,746
+     - **-113.1 / -799.5**
+     - 6.2 / 0
+     - 399.0 / 69.1
+     - 1,043.8
+     - 3.6 min
+     - pass, 6 s
+     - pass
+     - 5477078
+     - ``make pnr-minimal TOP=kp_hist OR_SEED=2``
    * - ``kp_coinc``
-     - 6,018 / 8,708
-     - 975
-     - 854 / 0
-     - 5.4 / 0
-     - 0, 0
-     - 4 min
-     - pass, 22 s
-     - pass / pass
-     - 69e7c42
-     - ``make pnr-full TOP=kp_coinc``, ``make equiv-full TOP=kp_coinc``, ``make
-       reset-x-full TOP=kp_coinc`` (also ``NETLIST=synth``)
+     - 5,885 / 9,295
+     - 1,031
+     - 244.0 / 0
+     - 5.9 / 0
+     - 380.3 / 43.8
+     - 52.3
+     - 1.1 min
+     - pass, 6 s
+     - pass
+     - c95efc6
+     - ``make pnr-full TOP=kp_coinc``
    * - ``kp_wave``
-     - 12,793 / 20,952
-     - 4,841
-     - 888 / 0
-     - 5.0 / 0
-     - 0, 0
-     - 4.5 min
-     - pass, 11 s
-     - pass / pass
-     - 323b7a8
-     - ``make pnr-full TOP=kp_wave``, ``make equiv-full TOP=kp_wave``, ``make
-       reset-x-full TOP=kp_wave`` (also ``NETLIST=synth``)
-   * - ``kp_hist``
-     - 39,852 / 70,133
-     - 441,666
-     - 282 / 0
-     - 1.2 / 0
-     - 0, 0
-     - 15 min
-     - pass, 47 s
-     - pass / pass
-     - f18889d
-     - ``make pnr-full TOP=kp_hist``, ``make equiv-full TOP=kp_hist``, ``make
-       reset-x-full TOP=kp_hist`` (also ``NETLIST=synth``)
-   * - ``kp_tree`` (16 slots)
-     - 56,194 / 77,368
-     - 9,714
-     - 282 / 0
-     - 4.6 / 0
-     - 0, 0
-     - 8 min
-     - pass, 3 min
-     - pass / pass
-     - f18889d
-     - ``make pnr-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16``, ``make
-       equiv-full TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16``, ``make reset-x-full
-       TOP=kp_tree UNIT_PARAMS=NUM_SLOTS=16`` (also ``NETLIST=synth``)
-   * - ``kp_tree``
-     - 88,246 / 125,336
-     - 14,843
-     - 263 / 0
-     - 3.3 / 0
-     - 0, 0
-     - 9 min
-     - pass, 82 s
-     - pass / pass
-     - 182e6cc
-     - ``make pnr-full TOP=kp_tree OR_SEED=2``, ``make equiv-full
-       TOP=kp_tree``, ``make reset-x-full TOP=kp_tree`` (also
-       ``NETLIST=synth``)
-   * - ``kp_channel`` with the fit
-     - 47,214 / 73,074
-     - 10,186
-     - 287 / 0
-     - 6.8 / 0
-     - 0, 0
-     - 4.3 min
-     - pass, 57 s
-     - pass / pass
-     - cd95e96
-     - ``make pnr-full TOP=kp_channel``, ``make equiv-full TOP=kp_channel``,
-       ``make reset-x-full TOP=kp_channel`` (also ``NETLIST=synth``)
-   * - ``kp_tree`` with the fit
-     - 104,779 / 155,285
-     - 17,902
-     - 342 / 0
-     - 6.0 / 0
-     - 0, 0
-     - 9.1 min
-     - pass, 143 s
-     - pass / pass
-     - cd95e96
-     - ``make pnr-full TOP=kp_tree``, ``make equiv-full TOP=kp_tree``, ``make
-       reset-x-full TOP=kp_tree`` (also ``NETLIST=synth``)
+     - 13,028 / 21,728
+     - 4,908
+     - 208.9 / 0
+     - 4.5 / 0
+     - 364.5 / 20.5
+     - 120.6
+     - 1.7 min
+     - pass, 7 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_wave OR_SEED=2``
    * - ``kp_led``
-     - 18,479 / 27,378
-     - 3,223
-     - 429 / 0
-     - 8.0 / 0
-     - 0, 0
-     - 2.6 min
-     - pass, 25 s
-     - pass / pass
-     - 24cecc5
-     - ``make pnr-full TOP=kp_led``, ``make equiv-full TOP=kp_led``, ``make
-       reset-x-full TOP=kp_led`` (also ``NETLIST=synth``)
-   * - ``kp_channel`` with the gain scaler
-     - 51,846 / 79,224
-     - 11,066
-     - 271 / 0
-     - 7.2 / 0
-     - 0, 0
-     - 3.0 min
-     - pass, 51 s
-     - pass / pass
-     - 7929697
-     - ``make pnr-full TOP=kp_channel HOLD_SLACK_MARGIN=10``, ``make
-       equiv-full TOP=kp_channel``, ``make reset-x-full TOP=kp_channel``
-       (also ``NETLIST=synth``)
+     - 18,952 / 28,257
+     - 3,294
+     - 106.6 / 0
+     - 2.5 / 0
+     - 208.5 / 46.6
+     - 93.9
+     - 1.6 min
+     - pass, 10 s
+     - pass
+     - 5477078
+     - ``make pnr-full TOP=kp_led``
 
-The cell counts and areas after layout include the memory macros of
-``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8) and ``kp_hist`` (128). Every
-row is at the sizes of the full build but the first ``kp_tree`` row, which has
-16 slots in place of 32 (``UNIT_PARAMS=NUM_SLOTS=16``). At full size
-``kp_tree`` routed every net with the router's default seed but left 12
-violations along the pin edge of one table macro on M4 (end-of-line and metal
-spacing, and two shorts on which extraction stopped). With the detailed
-router's seed set to 2 (``OR_SEED=2``) it routed clean. The RTL of each unit
-is the same at the commit of its row as in the release, so every row is a
-layout of the released unit. The rows of ``kp_channel``, ``kp_csr``,
-``kp_dma`` and ``kp_wave`` were run again for the release, because their RTL
-had changed since their earlier rows. The layout of ``kp_channel`` with
-pile-up recovery is in section Pile-up recovery. The last two rows hold the
-template fit: ``kp_channel`` with its four weight memories, and ``kp_tree``
-with twelve features and the fit tables, which routed clean with the router's
-default seed. Their counts and areas include the four macros of each, and the
-weight read data of the channel and the weight address of the tree are left
-unknown by reset behind their qualifiers, like the AXI write data.
+Each row was followed by ``make equiv-BUILD TOP=unit`` and ``make
+reset-x-BUILD TOP=unit`` with the same build and unit. Every row but the
+full ``kp_channel`` and the minimal ``kp_hist`` is clean. The cell counts and areas after layout include
+the memory macros of ``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8),
+``kp_hist`` (128 in the full build, 96 in the minimal one) and ``kp_channel``
+with the fit (4). The RTL of every unit is the same at the commit of its row
+as at the release of these figures but for comments in ``kp_csr`` and
+``kp_tree_table``, and so are the constraints but for a comment.
 
-The rows of ``kp_led`` and of ``kp_channel`` with the gain scaler hold the LED
-feature. The RTL of both units is the same at every commit from 24cecc5 to
-7929697, and it last changed in 728c171 for ``kp_led`` and in f9445d0 for the
-channel. Synthesized alone at the aim of 0.9, ``kp_led`` met 2,000 ps with 203
-ps to spare and the channel with 212 ps. Built for speed they leave 692 ps and
-595 ps, with no endpoint under 200 ps (``make margin TOP=kp_led``, ``make
-margin TOP=kp_channel``). The scaler takes the channel from 47,214 to 51,846
-cells in synthesis, and the channel's counts and area still include its four
-weight memories. The figures at both corners are below. Utilization is that of
-the finished core, which the floorplan sets at 30 % before the hold buffers.
+Some units need a setting of the flow on the command line. The hold repair
+works on the global routes, and the detailed routes then take up to about 14
+ps from a few short paths into macro pins and between neighbouring
+registers, so ``kp_csr`` and ``kp_rob`` repair hold to a margin of 10 ps
+(``HOLD_SLACK_MARGIN=10``) and the full ``kp_tree`` to 25 ps. With 10 ps the
+full ``kp_tree`` missed hold at BC by 4.4 ps on two table macro write-data
+pins, and with the flow's default by 6.7 ps. ``kp_tree`` and ``kp_wave``
+route clean with the detailed router's seed set to 2 (``OR_SEED=2``). The
+minimal ``kp_hist`` misses setup at WC by 113.1 ps with either seed, and
+the full ``kp_channel`` misses hold at BC by 3.4 ps on a path through the
+unit from port to port (section Known issues, Layout of the full
+``kp_channel`` and Layout of the minimal ``kp_hist``). The routed netlists of
+both are still equivalent and known after reset.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 18 14 19 19
-
-   * - Unit
-     - Die, um
-     - Utilization
-     - Setup WNS at WC / BC, ps
-     - Hold WNS at WC / BC, ps
-   * - ``kp_led``
-     - 93.3 x 93.3
-     - 39 %
-     - 429 / 812
-     - 21.8 / 8.0
-   * - ``kp_channel`` with the gain scaler
-     - 172.3 x 172.3
-     - 39 %
-     - 271 / 908
-     - 27.4 / 7.2
-
-``kp_led`` laid out clean with the flow's settings, and the channel took a
-second run. With the same settings it routed every net without a DRC
-violation, but one endpoint missed hold at BC by 0.6 ps. That path runs from
-``u_trig.fine_reg[5][5]`` through one OAI22 gate to the fit's
-``g_fit.event_phase_reg[1]``, whose clock arrives 13 ps after the launching
-register's. By its estimate on the global routes, the hold repair had left
-every endpoint at least 5.9 ps, and on the detailed routes this one lost 6.5 ps
-or more. We gave the flow's hold repair a margin of 10 ps
-(``HOLD_SLACK_MARGIN=10`` on the command line, like the router's seed of
-``kp_tree``), and the second run gave the row above for 231 more cells. A
-one-gate path between two registers is not a matter for the RTL, so the margin
-belongs to the layout.
-
-Reset from X leaves every control output of ``kp_led`` known (9 of 9), so it
-needs no data output in ``dv/gate/data_outputs.txt``. The channel's 16 control
-outputs are known, and its four data outputs stay behind their qualifiers as
-before.
+Reset from X was run on the routed netlists only. The runs on the
+synthesized netlists (``NETLIST=synth``) and the equivalence of the
+synthesized netlists were not repeated under these constraints. The layouts
+of earlier sections (pile-up recovery, the fit and the LED unit) were made
+under the earlier budgets of 400 ps and 50 ps on every port, which did not
+add up between units, and the table above replaces them.
 
 ``kp_top`` was not laid out as one, for its size. The unit layouts stand in
-for it, with the paths between units budgeted by the port delays of the
-constraints.
+for it, with the paths between units budgeted as above.
 
 Unit sizes
 ----------
@@ -1623,18 +1645,34 @@ reported so that its line can be removed.
        event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did
        (``make test-top_fault_stuck_sweep``).
    * - Intermittent stuck bit
-     - The hold window sees a bit inside the noise that sticks or comes free
-       inside a span, but a higher bit (5 to 12) that does so often leaves only
-       a step or a spike, which no rule sees. SHIFT rejects most such events,
-       and at the seed of ``make test-top_fault_stuck_loose`` all of them, but
-       not every one: a bit 11 or 12 stuck at 1 whose step triggers an event of
-       its own, or a bit 5 or 7 stuck at 1 that turns one noise sample into a
-       spike, can give an event without a reason, and it can be NEUTRON
-       (channel 9 of the binary of ``make test-top_fault_stuck_loose_min`` run
-       with ``+seed=42``; design description, section Intermittent stuck bits).
-       The hold window itself is only sound for bits inside the noise, so
-       ``NOISE_BITS`` must follow the lane's noise (``make
+     - The span rules see most bits of 5 to 12 that stick or come free inside
+       a span, but not one that does so on the pulse's leading edge or in the
+       first few samples of its fall, where the pulse's own steps are larger
+       than the bit's and the true signal has left the bit's block before the
+       bit comes free. Nor do they see a bit that sinks the samples before the
+       trigger and comes free under the pulse, since a baseline that took in
+       an earlier tail leaves the same samples. In the random runs that stick
+       one bit of 5 to 12 at every pulse (``make
+       test-top_fault_stuck_inside_span_1`` to ``_4``, also ``_min``), 6 of
+       1,029 harmed events carry no reason and 3 of them are NEUTRON, all
+       true neutrons. The fault moved TOTAL of these events by less than 9%
+       and changed none of their classes. Seed 2 passes, and seeds 1, 3 and 4
+       fail their harm check and are listed in ``dv/known_issues.txt``. The
+       hold window sees a bit inside the noise, and it is only sound for such
+       bits, so ``NOISE_BITS`` must follow the lane's noise (``make
        test-trig_stuck_loose``).
+   * - Sawtooth on noise
+     - The sawtooth rule takes a fall and a later rise of more than half a
+       bit's weight while the bit keeps its value. For bit 5 that is 16 LSB,
+       about five times the rms noise of the use cases, and a single noise
+       sample that stands about 18 LSB below both neighbours without moving
+       bit 5 meets it, so a clean event can get STUCK and be rejected. In
+       ``make test-top_use_case_faults_recover`` one event that no fault
+       touched is flagged this way (channel 7, trigger at 93,808, the lane at
+       149 LSB reading 159, 140 and 158), which brings the flagged good
+       events of that run to 289 of 1,696 at 7ff99c4 from 288 at 839a21e. The suite does
+       not measure the rate of such flags on clean noise, and
+       ``make test-top_clean_use_case`` flags none of its 662 clean events.
    * - STUCK on pile-up at the end of a span
      - The span verdict assumes that the event's own pulse decays inside the
        span. A second pulse that starts in the last one to four samples of the
@@ -1659,8 +1697,11 @@ reported so that its line can be removed.
        after it rises. A detector with a faster decay at 500 MS/s would see
        its own large pulses flagged STUCK, by the fall rule when they stay
        inside one block of a bit and by the sudden-fall rule when the fall
-       is also larger than ``PU_THR``. Every step rule of the span is off
-       with ``PU_THR`` at 0.
+       is also larger than ``PU_THR``. The flat-top rule assumes that a pulse
+       more than sixteen times ``PU_THR`` high loses more than a quarter of
+       ``PU_THR`` over seven samples, so a detector with a far slower decay
+       would see its own large pulses flagged. Every step rule of the span
+       is off with ``PU_THR`` at 0.
    * - Gate-level model of the whole block
      - The second simulator's own check of its build gave no verdict on either
        whole-block netlist, so the gate-level model is checked only by the
@@ -1672,12 +1713,44 @@ reported so that its line can be removed.
        the signals they watch. No test has run on a routed netlist of the whole
        block, which has no layout.
    * - Layout of ``kp_tree``
-     - At full size ``kp_tree`` routes clean only with the detailed router's
-       seed set to 2 (``make pnr-full TOP=kp_tree OR_SEED=2``). The default
-       seed left 12 violations at the pin edge of one table macro, and under
-       the earlier constraints, which timed the ports from the clock port, the
-       unit did not route at all (1,080 violations and unrouted nets). No seed
-       but these two has been tried.
+     - The full ``kp_tree`` routes clean only with the detailed router's seed
+       set to 2 and the hold repair's margin at 25 ps (``make pnr-full
+       TOP=kp_tree OR_SEED=2 HOLD_SLACK_MARGIN=25``). With a margin of 10 ps
+       the detailed routes left two table macro write-data pins 4.4 ps short
+       of hold at BC, and with the flow's default twelve pins 6.7 ps short.
+       The default seed once left 12 violations at the pin edge of one table
+       macro. No other seed has been tried.
+   * - Layout of the full ``kp_channel``
+     - The full ``kp_channel`` misses hold at BC by 3.4 ps on one path from
+       port to port, ``host_valid`` to ``host_ready``, with the flow's
+       settings (``make pnr-full TOP=kp_channel`` at 7ff99c4) and with the
+       router's seed at 2, and by 4.3 ps with the hold repair's margin at 25
+       ps. Its setup slack at WC is 3.7 ps, on ``cfg_pending`` to
+       ``cfg_take``, another path through the unit. The budget of such a
+       path leaves the unit 250 ps at WC, and its hold check asks for the 25
+       ps that its output must keep, the 50 ps of clock uncertainty and the
+       skew between the reference register's clock at the two corners, so
+       the window between the two corners is narrow and the hold repair
+       cannot add delay without breaking setup. The uncertainty is counted
+       in the unit that launches the signal and in the one that takes it as
+       well, so this check is stricter than the path between the registers
+       at its two ends, but the unit layout is not signed off as it stands. A wider budget for the paths
+       through ``kp_channel`` would take time from ``kp_tree`` and ``kp_csr``
+       and lay them out again, which was not done. The minimal
+       ``kp_channel`` meets both (2.1 ps of setup and 6.7 ps of hold slack).
+   * - Layout of the minimal ``kp_hist``
+     - The minimal ``kp_hist`` misses setup at WC by 113.1 ps (TNS -799.5 ps,
+       22 endpoints) with either router seed (``make pnr-minimal
+       TOP=kp_hist``, also ``OR_SEED=2``, at 5477078), so the minimal build's
+       histogram unit is not signed off at 2,000 ps. The worst paths run from
+       a bank's select register through the 48-to-1 read mux over the macros of
+       a 1 mm die to ``side_rdata_reg`` and ``stored_reg`` of the
+       read-modify-write stage, and one port path, ``s_reg_rdata[18]`` from
+       ``access_window_reg``, settles 13.9 ps after its budget of 1,050 ps.
+       The full build's ``kp_hist``, with the same mux over more macros,
+       meets by 236.4 ps. The next steps would be the placement settings of
+       the macros or a register in front of the read mux, which were not
+       tried. Its routed netlist is equivalent and known after reset.
    * - Timing margins before layout
      - Both builds meet 2,000 ps in the synthesis estimate, the full build by
        109 ps and the minimal build by 118 ps, with each unit built for 1,800
@@ -1699,7 +1772,7 @@ reported so that its line can be removed.
        library's slew limit, such as one gate driving the addresses of 48
        histogram macros) while the report still times them. Its own estimate
        with those buffers put the block's period at 1,517 ps. The unit figures
-       stand in for the block, with the paths between units budgeted by the 400
-       ps port delays of the constraints. These figures rest on estimated
-       wires, before layout.
+       stand in for the block, with the paths between units budgeted by the
+       port classes of the constraints (section Layout). These figures rest on
+       estimated wires, before layout.
 

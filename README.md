@@ -27,7 +27,8 @@ The RTL is Verilog-2005 in `rtl/`, the testbenches are C++ on Verilator in
 
 ## Builds
 
-Two builds are shipped, and both are linted, tested, synthesized and timed.
+Two builds are shipped, and both are linted, tested, synthesized and timed,
+and every unit is laid out with the parameters that each build gives it.
 The full build is `kp_top` with its default parameters. The minimal build sets
 `ENABLE_WAVE`, `ENABLE_PSD_MAP`, `ENABLE_COINC` and `ENABLE_FIT` to 0, which
 leaves out waveform capture (`kp_wave`), the PSD map of `kp_hist`,
@@ -148,6 +149,7 @@ commit 42f3e41 is the release RTL.
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,134 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | 42f3e41 |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
+| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 6 of 1,029 harmed events of four seeds carry no reason and 3 of them are NEUTRON (true neutrons), both builds (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_4` (also `_min`) | 7ff99c4 |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | 42f3e41 |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0044% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | 42f3e41 |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
@@ -158,24 +160,24 @@ commit 42f3e41 is the release RTL.
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
 | CI from a clean clone | about 30 minutes | about 53 minutes beside other runs on the same 8 cores; 358 tests passed and the 6 known failures failed | `bash .ci/run` | f0fcc22, f24f776 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
-| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 71 ps (minimal build with recovery) | `make synth-minimal` | d824bc9 |
-| Layout unit by unit at both corners | every net routed, no router DRC, no negative setup or hold slack | every unit of the release and `kp_channel` with recovery clean, least hold slack 1.2 ps (`kp_hist`), least setup slack 230 ps (`kp_channel` with recovery) | `make pnr-full TOP=unit` | f18889d, d824bc9 |
-| Routed netlists against their RTL | equivalent | every laid-out unit equivalent | `make equiv-full TOP=unit` | those of the layouts |
-| Reset from unknown state | every control output known after reset | known on every unit's synthesized and routed netlist and on both synthesized builds | `make reset-x-full TOP=unit` (also `NETLIST=synth`) | those of the layouts, 42f3e41 |
+| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 105 ps (full) and 119 ps (minimal) with the unit port budgets | `make synth-full`, `make synth-minimal` | 5477078 |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 12 of 14 unit layouts of both builds clean, least setup slack 2.1 ps (minimal `kp_channel`) and least hold slack 2.5 ps (`kp_led`); the full `kp_channel` misses hold by 3.4 ps on a path through it from port to port and the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, 7ff99c4 |
+| Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
+| Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
 | Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.59% against 96.64% | `make recover-pairs` | d824bc9 |
 | Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | caa5251 |
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 3 of 1,606 harmed events classified and 1 of them NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | d824bc9 |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
-| Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack | `make pnr-full TOP=kp_channel` | d824bc9 |
+| Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel` | d824bc9 |
 | Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 top-level tests on the full build, use case 4 with fit swaps among them, pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
 | Fit, use case 3 gammas classed NEUTRON | at most 0.1 point above the NumPy fit | 0.003% against 0.003% on the forest on the fit features, 0.000% against 0.000% on the forest on both discriminants | `make top-psd-fit` | 60c88f0 |
 | Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 2 of 104,000 (0.002%), and 0 of 960 in the short run | `make top-psd-fit`, `make test-top_use_case_psd_fit_short` | 60c88f0 |
 | Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | all 1,609 harmed events REJECT, none NEUTRON | `make top-long-fit` | f537a50 |
 | Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 60c88f0 |
 | Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 143 ps (full) and 124 ps (minimal) at effort 3, the whole block aimed at 0.85 of the period | `make synth-full`, `make synth-minimal` | f95bb2b |
-| Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
+| Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset, under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
 | LED, every event | records, gain updates, `LED_MEAN`, counts and alarms equal to the model's on both builds | 10 directed tests on each build pass, with the use-case runs below | `make test-top_led_smoke` and the other `top_led_*` tests | 6802d79 |
 | LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build) | `make top-long` | 0ebb621 |
 | LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
@@ -186,7 +188,7 @@ commit 42f3e41 is the release RTL.
 | LED, drift run: 5% step settled below 1% | within 4 updates, fixed before the run | below 1% from the third update | `make top-led-drift` | a505925 |
 | LED, drift run: use case 3 gammas classed NEUTRON | within 0.1 point of the run without drift | 0.366% against 0.412% (-0.046 point) | `make top-led-drift` | a505925 |
 | LED, synthesis of both builds at the aim of 0.9 | 0 ps or better at 2,000 ps | met by 86 ps (full) and 131 ps (minimal) | `make synth-full`, `make synth-minimal` | 3eb2955 |
-| LED, layout of `kp_led` and of `kp_channel` with the gain scaler | clean at both corners, equivalent, reset from X | clean, setup slack 429 and 271 ps, hold slack 8.0 and 7.2 ps, both equivalent and known after reset | `make pnr-full TOP=kp_led`, `make pnr-full TOP=kp_channel` | 24cecc5, 7929697 |
+| LED, layout of `kp_led` and of `kp_channel` with the gain scaler | clean at both corners, equivalent, reset from X | clean, setup slack 429 and 271 ps, hold slack 8.0 and 7.2 ps, both equivalent and known after reset, under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_led`, `make pnr-full TOP=kp_channel` | 24cecc5, 7929697 |
 | LED, mutant rows M057 to M064 | every row killed or proved | 7 killed, M061 proved equivalent | `make mutants`, `make mutant-proofs` | 41955a8, f2390f4 |
 
 ## Release 1.0
@@ -227,11 +229,14 @@ missing result) fails the run.
 - [Unit references share an author with the RTL](doc/results.rst#known-issues). Nine unit testbenches were written by the units' designers, and the top-level model checks the same units.
 - [Stuck bit folding a large pulse](doc/results.rst#known-issues). Bits 11 and 12 folding pulses of 4,000 LSB and more give no STUCK, and PU_IN rejects those events.
 - [Stuck bit outside the span](doc/results.rst#known-issues). A pulse late in the gate can fold after the span ends and leave no step inside it.
-- [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks or comes free inside a span can leave an event without a reason, which can be NEUTRON.
+- [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks or comes free on a pulse's leading edge or first samples of its fall leaves an event without a reason, which can be NEUTRON: 6 of 1,029 harmed events in the random runs, 3 of them NEUTRON.
+- [Sawtooth on noise](doc/results.rst#known-issues). A single noise sample about 18 LSB below both neighbours meets the sawtooth rule of bit 5, so a clean event can now and then be rejected as STUCK.
 - [STUCK on pile-up at the end of a span](doc/results.rst#known-issues). A second pulse in the last samples of a span can set STUCK on a clean lane, by the higher-bit rule or the rule of a bit stuck to the end, almost always beside PU_IN, so a REJECT is counted under the wrong reason.
-- [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, and the spike rule that no pulse returns to the baseline one sample after it rises.
+- [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, and the flat-top rule that a large pulse never holds its level for eight samples.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
-- [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2.
+- [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps.
+- [Layout of the full `kp_channel`](doc/results.rst#known-issues). The full build's `kp_channel` misses hold at the fast corner by 3.4 ps on the path from `host_valid` to `host_ready`, whose budget between the two corners is narrow, so that unit layout is not signed off.
+- [Layout of the minimal `kp_hist`](doc/results.rst#known-issues). The minimal build's `kp_hist` misses setup at WC by 113.1 ps on its read mux over 96 macros, so that unit of the minimal build is not signed off at 2,000 ps.
 - [Timing margins before layout](doc/results.rst#known-issues). The whole block's synthesis slack is not a margin, so the unit margins stand in for it.
 
 The tools and which step each runs are listed in `tools/README.rst`.
