@@ -1687,8 +1687,9 @@ reported so that its line can be removed.
        counted under the wrong reason. The top-level stuck tests therefore
        accept STUCK beside PU_IN on a clean lane or before the fault. On the
        three clean lanes of ``make test-trig_stuck_loose`` the span rules set
-       STUCK on 7 of 1,798 events and the hold window on none (f1e51af),
-       each with a second pulse late in its span (design description,
+       STUCK on 8 of 1,798 events and the hold window on none (7ff99c4). At
+       f1e51af, before the wider sawtooth band, they set it on 7, each with a
+       second pulse late in its span (design description,
        section Intermittent stuck bits).
    * - Step rules and pulse shape
      - The fall rule and the sudden-fall rule of the span verdict assume that
