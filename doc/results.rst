@@ -804,7 +804,7 @@ the memory macros of ``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8),
 ``kp_hist`` (128 in the full build, 96 in the minimal one) and ``kp_channel``
 with the fit (4). The RTL of every unit is the same at the commit of its row
 as at the release of these figures but for comments in ``kp_csr`` and
-``kp_tree_table``, and so are the constraints but for a comment.
+``kp_tree_table`` and a line break in ``kp_gate_stuck``, and so are the constraints but for a comment.
 
 Some units need a setting of the flow on the command line. The hold repair
 works on the global routes, and the detailed routes then take up to about 14

@@ -548,7 +548,8 @@ module kp_gate_stuck #(
         end
       end
 
-      assign flat_near[bit_index] = (diff_four < flat_limit_reg) && (diff_four > flat_limit_neg_reg);
+      assign flat_near[bit_index] = (diff_four < flat_limit_reg) &&
+          (diff_four > flat_limit_neg_reg);
     end
   endgenerate
 
