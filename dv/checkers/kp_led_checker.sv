@@ -147,15 +147,10 @@ bind kp_led kp_led_checker #(
     .tap_channel(u_track.channel_2_reg)
 );
 
-bind kp_led kp_reg_port_checker #(
-    .ADDR_W($bits(s_reg_addr))
-) u_kp_reg_port_checker (
+bind kp_led kp_reg_port_checker u_kp_reg_port_checker (
     .clk  (clk),
     .rst_n(rst_n),
     .valid(s_reg_valid),
-    .write(s_reg_write),
-    .addr (s_reg_addr),
-    .wdata(s_reg_wdata),
     .ready(s_reg_ready),
     .error(s_reg_error)
 );

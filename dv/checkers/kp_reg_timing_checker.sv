@@ -4,7 +4,8 @@
 // and data) to the answer (ready, read data and error) over two cycles. That
 // holds only while the request stays put until the answer and no unit answers
 // in the first cycle of a request, which these properties check on every unit
-// with a register port.
+// with a register port. kp_reg_port_checker adds the one-cycle answer of the
+// units that give it.
 module kp_reg_timing_checker #(
     parameter ADDR_W = 20
 ) (
@@ -24,7 +25,7 @@ module kp_reg_timing_checker #(
 
   a_no_answer_first :
   assert property (valid && (!$past(valid) || $past(ready)) |-> !ready);
-  a_request_steady :
+  a_request_held :
   assert property (valid && !ready |=> valid && $stable({write, addr, wdata}));
 
 endmodule
