@@ -141,18 +141,6 @@ HarmCount check_harm(Harness& h, bool good_unflagged) {
     return count;
 }
 
-// Use-case settings on every channel, then the run
-void start_use_case(Harness& h, uint32_t ring_bytes = 16384, const RecoverySettings* recovery = nullptr,
-                    const ForestBank& forest = shape_forest(8, false)) {
-    start_with(
-        h,
-        [&h, recovery](int c, ChannelSetup& s) {
-            s = use_case_channel(h.lanes[size_t(c)].offset());
-            if (recovery != nullptr) set_recovery(s, *recovery);
-        },
-        ring_bytes, forest);
-}
-
 // Undershoot after the pulse drives the late tail gates negative: NEG_TAIL, never NEUTRON
 void fault_undershoot(Harness& h) {
     start(h);
@@ -1008,7 +996,22 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
     expect_corner(h, good >= 100, "good events");
 }
 
-// Use case 2: ramps that start after the trigger, and bits that stick or come free inside the span
+}  // namespace
+
+// Steps of use case 2 that other files share
+
+namespace kp {
+
+// Use-case settings on every channel, then the run
+void start_use_case(Harness& h, uint32_t ring_bytes, const RecoverySettings* recovery, const ForestBank& forest) {
+    start_with(
+        h,
+        [&h, recovery](int c, ChannelSetup& s) {
+            s = use_case_channel(h.lanes[size_t(c)].offset());
+            if (recovery != nullptr) set_recovery(s, *recovery);
+        },
+        ring_bytes, forest);
+}
 
 // Eight trees, each a peak band and then tail1 against total with leaves of +1 and -1
 ForestBank band_forest() {
@@ -1034,35 +1037,36 @@ Pulse fast_pulse(double start, double amplitude, bool neutron) {
     return pulse;
 }
 
-// The trigger t of the first event of each channel from now to `until`, -1 where there is none. Copies of
-// the model and of the lanes run ahead, which is exact because the harness's ring polling touches no channel.
-std::array<int64_t, kNumChannels> triggers_ahead(const Harness& h, std::vector<Lane> lanes, int64_t until) {
+// A copy of the model runs ahead on the lanes, which is exact because the harness's ring polling touches no
+// channel. Each index goes to `each` once the copy has taken it.
+BlockModel run_ahead(const Harness& h, std::vector<Lane>& lanes, int64_t until,
+                     const std::function<void(int64_t, const BlockModel&, const LaneSample*)>& each) {
     BlockModel model = h.model;
+    LaneSample samples[kNumChannels];
+    while (model.index() < until) {
+        const int64_t n = model.index();
+        for (int c = 0; c < kNumChannels; c++)
+            samples[c] = lanes[size_t(c)].sample(n);
+        model.step(samples);
+        each(n, model, samples);
+    }
+    return model;
+}
+
+std::array<int64_t, kNumChannels> triggers_ahead(const Harness& h, std::vector<Lane> lanes, int64_t until) {
     std::array<int64_t, kNumChannels> t;
     int64_t before[kNumChannels];
     for (int c = 0; c < kNumChannels; c++) {
         t[size_t(c)] = -1;
-        before[c] = model.channel(c).last_trigger_edge;
+        before[c] = h.model.channel(c).last_trigger_edge;
     }
-    LaneSample samples[kNumChannels];
-    while (model.index() < until) {
-        for (int c = 0; c < kNumChannels; c++)
-            samples[c] = lanes[size_t(c)].sample(model.index());
-        model.step(samples);
+    run_ahead(h, lanes, until, [&t, &before](int64_t, const BlockModel& model, const LaneSample*) {
         for (int c = 0; c < kNumChannels; c++)
             if (t[size_t(c)] < 0 && model.channel(c).last_trigger_edge != before[c])
                 t[size_t(c)] = model.channel(c).last_trigger_edge - 1;
-    }
+    });
     return t;
 }
-
-// Harmed events by their records' outcome
-struct Outcomes {
-    int harmed = 0;
-    int by_class[4] = {};
-    int gamma_neutron = 0;
-    int by_reason[12] = {};
-};
 
 // A harmed event must be REJECT with a reason, so never NEUTRON
 void judge_harmed(Harness& h, const Event& event, const uint32_t* w, bool gamma_pulse, const char* what,
@@ -1099,6 +1103,12 @@ std::map<std::pair<int, uint64_t>, Record> records_by_event(const Harness& h) {
         by_event[{int(KP_REC_CHANNEL(record.data())), KP_REC_TIMESTAMP(record.data())}] = record;
     return by_event;
 }
+
+}  // namespace kp
+
+namespace {
+
+// Use case 2: ramps that start after the trigger, and bits that stick or come free inside the span
 
 bool gamma_pulse(const Harness& h, const Event& event) {
     const Pulse* own = own_pulse(h.lanes[size_t(event.channel)].pulses(), event.t);

@@ -62,4 +62,37 @@ PulseShape psd_neutron();
 ForestBank psd_forest();
 ChannelSetup psd_channel(int offset_lsb);
 
+// Use case 2: its channel set on every channel (each with the offset of its own lane), then the run
+void start_use_case(Harness& h, uint32_t ring_bytes = 16384, const RecoverySettings* recovery = nullptr,
+                    const ForestBank& forest = shape_forest(8, false));
+
+// Eight trees, each a peak band and then tail1 against total, NEUTRON_THR 4 and GAMMA_THR -4
+ForestBank band_forest();
+
+// A gamma of 94% over 5 samples and 6% over 40, or a neutron with 25% over 40, rising over 0.8
+Pulse fast_pulse(double start, double amplitude, bool neutron);
+
+// A copy of the model stepped with the given lanes from now to `until`, with a call after every index; the
+// result is the copy of the model at `until`, and the lanes are left there too
+BlockModel run_ahead(const Harness& h, std::vector<Lane>& lanes, int64_t until,
+                     const std::function<void(int64_t, const BlockModel&, const LaneSample*)>& each);
+
+// The trigger t of the first event of each channel from now to `until`, -1 where there is none, from a run ahead
+std::array<int64_t, kNumChannels> triggers_ahead(const Harness& h, std::vector<Lane> lanes, int64_t until);
+
+// Harmed events by their records' outcome
+struct Outcomes {
+    int harmed = 0;
+    int by_class[4] = {};
+    int gamma_neutron = 0;
+    int by_reason[12] = {};
+};
+
+// Counts a harmed event, which must be REJECT with a reason (named check "harm")
+void judge_harmed(Harness& h, const Event& event, const uint32_t* w, bool gamma_pulse, const char* what,
+                  Outcomes& out);
+void print_outcomes(const char* what, const Outcomes& out);
+
+std::map<std::pair<int, uint64_t>, Record> records_by_event(const Harness& h);
+
 }  // namespace kp
