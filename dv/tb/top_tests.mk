@@ -75,6 +75,12 @@ TOP_UC2_FAULTS := fault_ramp_after_trigger_case:141 fault_ramp_after_trigger_1:1
 TOP_FULL += $(TOP_UC2_FAULTS)
 TOP_MINIMAL += $(TOP_UC2_FAULTS)
 
+# Use case 2: bits that stick or come free inside the span where the span's stuck rules let the event through
+TOP_TB += dv/tb/kp_top_tests_stuck_cases.cpp
+TOP_STUCK_CASES := fault_stuck_span_a:171 fault_stuck_span_b:172 fault_stuck_span_c:173 fault_stuck_span_d:174
+TOP_FULL += $(TOP_STUCK_CASES)
+TOP_MINIMAL += $(TOP_STUCK_CASES)
+
 # Probes: combined faults, span edges, random settings, racing commands and resets
 TOP_TB += dv/tb/kp_top_tests_probe.cpp
 TOP_PROBES := probe_fault_mix:71 probe_span_edges:72 probe_random_settings:73 \
