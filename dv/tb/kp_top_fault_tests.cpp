@@ -1384,6 +1384,12 @@ const TopTestEntry kTests[] = {
     {"fault_stuck_inside_span_2", stuck_inside_span_random, 200000},
     {"fault_stuck_inside_span_3", stuck_inside_span_random, 200000},
     {"fault_stuck_inside_span_4", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_5", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_6", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_7", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_8", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_9", stuck_inside_span_random, 200000},
+    {"fault_stuck_inside_span_10", stuck_inside_span_random, 200000},
 };
 
 }  // namespace

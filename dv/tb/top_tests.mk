@@ -66,12 +66,14 @@ TOP_MINIMAL += hist_poisson:31 hist_snapshot_rate:33 hist_clear:34 hist_minimal_
     rate_counters:41 rate_pps_retire:42 rate_pps_ring_full:43 rate_back_to_back:44 rate_reset:45 \
     rate_alarm:46 coinc_minimal:55 live_time:22 live_time_offset:22 live_time_step:22 live_time_step_offset:22 step_arm:71 freeze_half:72
 
-# Use case 2: ramps that start after the trigger and bits that stick or come free inside the span, each
-# random test at four seeds
+# Use case 2: ramps that start after the trigger and bits that stick or come free inside the span, the
+# random ramps at four seeds and the random stuck bits at ten
 TOP_UC2_FAULTS := fault_ramp_after_trigger_case:141 fault_ramp_after_trigger_1:146 fault_ramp_after_trigger_2:143 \
     fault_ramp_after_trigger_3:144 fault_ramp_after_trigger_4:145 fault_stuck_inside_span_case:151 \
     fault_stuck_inside_span_1:152 fault_stuck_inside_span_2:153 fault_stuck_inside_span_3:154 \
-    fault_stuck_inside_span_4:155
+    fault_stuck_inside_span_4:155 fault_stuck_inside_span_5:156 fault_stuck_inside_span_6:157 \
+    fault_stuck_inside_span_7:158 fault_stuck_inside_span_8:159 fault_stuck_inside_span_9:160 \
+    fault_stuck_inside_span_10:161
 TOP_FULL += $(TOP_UC2_FAULTS)
 TOP_MINIMAL += $(TOP_UC2_FAULTS)
 
