@@ -540,10 +540,14 @@ off.
   bit is, because each of them changed.
 
   A bit that sticks or comes free inside the span changes value there, so
-  the rules above do not apply to it. Five more rules judge the part of the
+  the rules above do not apply to it. Ten more rules judge the part of the
   span that such a bit leaves behind. They read the judged samples of the
   span, those with ``v = 1`` and the over-range bit clear, use ``PU_THR`` of
-  the set latched at the trigger, and are off when it is 0.
+  the set latched at the trigger, and are off when it is 0. A group of
+  samples is flat when all of them are judged and their range
+  ``max(x) - min(x)`` is less than half the pile-up threshold
+  (``2*(max(x) - min(x)) < PU_THR``). Every index that a rule names must lie
+  in the span.
 
   * Stuck to the end. For each bit ``i`` (0 to 12) with
     ``2^(i+1) > PU_THR``, let ``u`` be the last judged sample whose bit ``i``
@@ -551,11 +555,14 @@ off.
     sample when there is none. Bit ``i`` is stuck when the judged samples
     from ``u`` to the end of the span have a range ``max(x) - min(x)`` of
     more than ``2^(i+1)``.
-  * Sawtooth. For each such bit ``i``, a fall ``x[j-1] - x[j]`` is followed
-    by a rise ``x[k] - x[k-1]`` with ``j < k``, both more than ``2^(i-1)``
-    and less than ``3*2^(i-1)``, while bit ``i`` has one value on every
-    judged sample from ``j-1`` to ``k``. Each step is taken between two
-    consecutive indices that are both judged.
+  * Sawtooth. For each such bit ``i``, take the steps ``x[j] - x[j-1]``
+    between two consecutive judged indices that are more than ``2^(i-1)``
+    and less than ``3*2^(i-1)`` in size. A fall of this size followed by a
+    rise of this size at a later index ``k`` marks the bit, and so does a
+    rise followed by a fall, while bit ``i`` has one value on every judged
+    sample from ``j-1`` to ``k``. A rise counts as the first step only when
+    it turns the signal back up from above the baseline, that is when
+    ``j-2`` is judged, ``x[j-2] > x[j-1]`` and ``y[j-1] > 32*PU_THR``.
   * Sudden fall. Two consecutive indices ``j-1`` and ``j`` of the span, both
     judged, have ``x[j-1] - x[j] > PU_THR`` and
     ``128*(x[j-1] - x[j]) > y[j-1]``, a fall of more than the pile-up
@@ -572,10 +579,32 @@ off.
     threshold above the baseline), and ``4*|x[j] - x[j-k]| < PU_THR`` for
     every ``k`` from 1 to 7 (each of the seven earlier samples lies within a
     quarter of the threshold of the last one).
+  * Offset start. The judged samples of the span at indices up to ``t - 5``,
+    before the event's own pulse, are flat, and the sum of their ``y`` is
+    more than ``16*n*PU_THR`` or less than ``-16*n*PU_THR``, where ``n`` is
+    their number. Their mean lies more than a quarter of the threshold above
+    or below the frozen baseline. The rule is off when there is no such
+    sample.
+  * Flat start. The eight indices ``t`` to ``t + 7`` are flat and each has
+    ``y > 64*PU_THR``.
+  * Fall between flats. Two consecutive indices ``j-1`` and ``j`` have
+    ``8*(x[j-1] - x[j]) > 5*PU_THR``, and both the four indices ``j-4`` to
+    ``j-1`` and the four indices ``j`` to ``j+3`` are flat.
+  * Spike between flats. One index ``j``, or two indices ``j`` and ``j+1``,
+    all judged, lie between the four indices before them and the four after
+    them, and both groups of four are flat. Each of the one or two middle
+    samples exceeds every sample of both groups by more than 3/8 of the
+    threshold (``8*(x[m] - x[k]) > 3*PU_THR``), or each falls short of
+    every sample of both groups by more than that.
+  * Concave fall. Let ``p`` be the first index of the largest judged sample
+    of the span. For some ``j`` from ``p + 3`` to ``p + 18``, the indices
+    ``j-1``, ``j`` and ``j+1`` are judged and
+    ``x[j-1] + x[j+1] - 2*x[j] < -PU_THR``.
 
   Each of them gives reason STUCK at close like the rules above and sets no
   bit of ``CH_LANE_STATUS``. A recovered event judges them over the indices
-  of its span before the cut, like the range and step rules.
+  of its span before the cut, like the range and step rules, so that its
+  span ends at the index before the cut.
 
   The rules rest on the shape of a scintillator pulse. Its slow decay falls
   through every block of ``2^i`` codes on the way back to the baseline, so a
@@ -584,20 +613,21 @@ off.
   the lane jumps against the trend where the true signal crosses into a
   block of the other value, which gives the sawtooth. Its steps are the
   bit's weight plus or minus the tail's own fall in one sample, so the band
-  is wide. A clean tail rises only by noise, and a rise of more than
-  ``2^(i-1)`` is at least 16 LSB at a ``PU_THR`` of 40, over five times the
-  rms noise of the use cases. It must also follow a fall of that size while
-  the bit holds, and a clean tail falls that fast only on its steep part,
-  where the bit changes again within a sample or two. A pulse falls by about
-  30% of its height per sample at most, and it never comes back to its old
-  level one sample after a step, while a bit that comes free drops the lane
-  by its whole weight and a bit stuck at 1 over noise at its edge gives a
-  one-sample spike of nearly its weight. The pile-up threshold keeps noise
-  out of the sudden fall, and the spike threshold of 25 LSB at a ``PU_THR``
-  of 40 is again about eight times the noise. A second pulse that starts in
-  the last samples of the span can meet the first rule, and one that rises
-  on a steep tail can meet the sawtooth or the sudden fall, but such an
-  event almost always has PU_IN as well.
+  is wide. A bit stuck at 0 gives the fall first, a bit stuck at 1 the rise
+  first, and a bit that sticks while the true sample already has its value
+  shows only the later step of the pair, so either order counts. A clean
+  tail rises only by noise, and a rise of more than ``2^(i-1)`` is at least
+  16 LSB at a ``PU_THR`` of 40, over five times the rms noise of the use
+  cases. It must also meet a step of the other sign while the bit holds,
+  and a clean tail falls that fast only on its steep part, where the bit
+  changes again within a sample or two. A rise that comes first must turn
+  the signal back up, which keeps the pulse's own leading edge out. A pulse
+  falls by about 30% of its height per sample at most, and it never comes
+  back to its old level one sample after a step, while a bit that comes
+  free drops the lane by its whole weight and a bit stuck at 1 over noise
+  at its edge gives a one-sample spike of nearly its weight. The pile-up
+  threshold keeps noise out of the sudden fall, and the spike threshold of
+  25 LSB at a ``PU_THR`` of 40 is again about eight times the noise.
 
   The flat top looks at the level rather than the steps. Even the slow
   decay of a scintillator pulse (40 samples in the use cases) loses 16% of
@@ -606,13 +636,38 @@ off.
   holds a flat top. Pile-up on a tail can bring the level back to where it
   was seven samples before, but not keep the samples between within 10 LSB
   of it. A high bit that sticks at 1 on a quiet lane lifts it by the bit's
-  weight, which arms an event on a flat shelf. A bit that sticks or comes
-  free only on a pulse's leading edge and first few samples of its fall, or
-  where the tail is too flat to cross a block, leaves steps that the pulse's
-  own steps hide, and none of the rules sees it. Neither do they see a bit
-  that sticks at 0 just before a pulse and sinks the samples before the
-  trigger under the frozen baseline, because a baseline that has taken in
-  the tail of an earlier pulse gives the same picture.
+  weight, which arms an event on a flat shelf.
+
+  The five rules that look at flats catch a bit whose steps the pulse hides
+  by what it leaves on the quiet parts of the span. With a ``PU_THR`` of 40
+  a flat group stays within 20 LSB, which four or eight samples of 3 LSB
+  rms noise almost never exceed. A bit that comes free on the pulse's
+  leading edge leaves the samples before the pulse one weight away from
+  the baseline that the restorer froze before the bit stuck. A shelf that
+  arms an event holds still after the trigger, where a pulse falls fast. A
+  bit that sticks or comes free on the quiet tail moves the level by its
+  weight between two flats, and one that sticks at the edge of its block
+  lifts or sinks single noise samples. A clean tail never falls by 25 LSB
+  between two flats, a pulse whose peak stands 15 LSB above the flat before
+  it falls by more than 20 LSB over the four samples after it, and after
+  the third sample past its peak a pulse's fall only slows down, so its
+  second difference stays above minus the threshold by about five times its
+  noise. A sample that a stuck bit lifts or sinks in the first fall breaks
+  that, and so does the top of a pulse that a shelf lifts. Pile-up also
+  meets these rules now and then (a small pulse before the trigger shifts
+  the start, and a pulse on the first fall makes it concave), but such an
+  event almost always has PU_PRE or PU_IN as well, or a second pulse in
+  its span.
+
+  A bit that sticks or comes free only inside a pulse's leading edge and
+  first fall, while the samples before the pulse and its tail already have
+  the bit's stuck value, shifts a few samples of a steep fall by its weight
+  and leaves nothing else. Such a pulse looks like a clean pulse of
+  slightly other shape, and none of the rules sees it. Neither do they see
+  a bit that sticks at 0 just before a pulse and sinks the samples before
+  the trigger under the frozen baseline when the restorer has not yet taken
+  in the samples from before the bit stuck, because then the samples
+  before the pulse and the baseline agree.
 
   For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
   at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
@@ -639,6 +694,27 @@ off.
   All eight stand more than 640 LSB above the baseline, and each of the
   first seven lies within 9 LSB of the last, 1,172, which is less than 10,
   so the event is STUCK.
+
+  Four more examples, each with ``PU_THR`` of 40 LSB. Bit 9 sticks at 1
+  from ``t - 2`` on a quiet lane at 172 LSB, so the lane reads about 684 LSB
+  and arms an event, and a gamma pulse starts at ``t + 27`` on the shelf.
+  The samples from ``t`` to ``t + 7`` stay within 20 LSB of each other more
+  than 40 LSB above the baseline, so the flat start makes the event STUCK,
+  although the bit comes free under the pulse where nothing shows. Bit 5
+  sticks at 1 on a lane at 264 LSB and comes free at ``t + 6`` inside a
+  pulse's fall, so the samples from ``t - 8`` to ``t - 5`` read about 296
+  against a baseline of 264. They are flat and their mean stands 32 LSB
+  above the baseline, more than 10, so the offset start makes the event
+  STUCK. Bit 5 sticks at 0 from ``t + 20`` to ``t + 41`` under a neutron's
+  tail on a lane at 286 LSB. The lane reads 394, 388, 414 at ``t + 20`` to
+  ``t + 22`` and 384, 350 at ``t + 32`` and ``t + 33``, with bit 5 at 0
+  throughout. The rise of 26 from 388, which lies below 394 and 102 LSB
+  above the baseline, comes first, and the fall of 34 follows, so bit 5 is
+  stuck. And bit 5 sticks at 1 late in the tail of a pulse on a lane at 164
+  LSB, so that a single noise sample that truly reads 159 arrives as 191
+  between samples of 169 and 166. The four samples on each side lie within
+  20 LSB of each other and at most 172, so 191 exceeds all of them by more
+  than 15 LSB, and the spike between flats makes the event STUCK.
 
   For the bits that the lane noise moves at random there is one more test
   over the event, the hold window. ``NOISE_BITS``
