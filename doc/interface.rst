@@ -583,10 +583,12 @@ off.
     before the event's own pulse, are flat, and the sum of their ``y`` is
     more than ``16*n*PU_THR`` or less than ``-16*n*PU_THR``, where ``n`` is
     their number. Their mean lies more than a quarter of the threshold above
-    or below the frozen baseline. The rule is off when there is no such
-    sample.
-  * Flat start. The eight indices ``t`` to ``t + 7`` are flat and each has
-    ``y > 64*PU_THR``.
+    or below the baseline (each ``y`` with the baseline in effect for its
+    sample, as everywhere). The rule is off when there is no such sample.
+  * Shelf. A judged index ``a-1`` with ``y[a-1] < 32*PU_THR`` is followed by
+    the eight indices ``a`` to ``a + 7``, which are flat and each have
+    ``y > 64*PU_THR``. The lane steps from below half the threshold onto a
+    flat stretch above it.
   * Fall between flats. Two consecutive indices ``j-1`` and ``j`` have
     ``8*(x[j-1] - x[j]) > 5*PU_THR``, and both the four indices ``j-4`` to
     ``j-1`` and the four indices ``j`` to ``j+3`` are flat.
@@ -638,13 +640,13 @@ off.
   of it. A high bit that sticks at 1 on a quiet lane lifts it by the bit's
   weight, which arms an event on a flat shelf.
 
-  The five rules that look at flats catch a bit whose steps the pulse hides
+  The last five rules catch a bit whose steps the pulse hides
   by what it leaves on the quiet parts of the span. With a ``PU_THR`` of 40
   a flat group stays within 20 LSB, which four or eight samples of 3 LSB
   rms noise almost never exceed. A bit that comes free on the pulse's
   leading edge leaves the samples before the pulse one weight away from
-  the baseline that the restorer froze before the bit stuck. A shelf that
-  arms an event holds still after the trigger, where a pulse falls fast. A
+  the baseline that the restorer took before the bit stuck. A shelf holds
+  still after its step, where a pulse falls fast after its rise. A
   bit that sticks or comes free on the quiet tail moves the level by its
   weight between two flats, and one that sticks at the edge of its block
   lifts or sinks single noise samples. A clean tail never falls by 25 LSB
@@ -698,9 +700,10 @@ off.
   Four more examples, each with ``PU_THR`` of 40 LSB. Bit 9 sticks at 1
   from ``t - 2`` on a quiet lane at 172 LSB, so the lane reads about 684 LSB
   and arms an event, and a gamma pulse starts at ``t + 27`` on the shelf.
-  The samples from ``t`` to ``t + 7`` stay within 20 LSB of each other more
-  than 40 LSB above the baseline, so the flat start makes the event STUCK,
-  although the bit comes free under the pulse where nothing shows. Bit 5
+  The lane steps from the baseline onto the shelf at ``t - 2``, and the
+  eight samples from there stay within 20 LSB of each other more than 40 LSB
+  above the baseline, so the shelf rule makes the event STUCK, although the
+  bit comes free under the pulse where nothing shows. Bit 5
   sticks at 1 on a lane at 264 LSB and comes free at ``t + 6`` inside a
   pulse's fall, so the samples from ``t - 8`` to ``t - 5`` read about 296
   against a baseline of 264. They are flat and their mean stands 32 LSB
