@@ -3,6 +3,7 @@
 #include <climits>
 #include <cmath>
 #include <random>
+#include <string>
 
 #include "kp_count_host.h"
 #include "kp_top_tests.h"
@@ -75,87 +76,194 @@ class PortLog {
 
 // Span rules
 
+// Rules for a bit that sticks or comes free inside the span; the sawtooth names the order of its steps
+enum InsideRule {
+    kStuckToEnd,
+    kSawtoothFallFirst,
+    kSawtoothRiseFirst,
+    kSuddenFall,
+    kSpike,
+    kFlatTop,
+    kOffsetStart,
+    kFlatStart,
+    kFallBetweenFlats,
+    kSpikeBetweenFlats,
+    kConcaveFall,
+    kInsideRules
+};
+
+const char* const kInsideRuleNames[kInsideRules] = {
+    "stuck to the end", "sawtooth, fall first", "sawtooth, rise first", "sudden fall",
+    "spike", "flat top", "offset start", "flat start",
+    "fall between flats", "spike between flats", "concave fall"};
+
+std::string inside_rule_names(uint16_t rules) {
+    std::string names;
+    for (int rule = 0; rule < kInsideRules; rule++)
+        if ((rules >> rule) & 1) names += (names.empty() ? "" : ", ") + std::string(kInsideRuleNames[rule]);
+    return names;
+}
+
 struct SpanFacts {
     bool has_span = false;
     bool gap = false;
     bool overrange = false;
     uint16_t stuck_bits = 0;
-    bool stuck_inside = false;  // a rule for a bit that sticks or comes free inside the span
+    uint16_t inside_rules = 0;  // one bit per InsideRule that holds
 };
 
 int bit_of(int x, int i) { return (x >> i) & 1; }
 
-// The five rules for a bit that sticks or comes free inside the span (stuck to the end, sawtooth, sudden
-// fall, spike, flat top), over the judged samples of the span: valid and not over range
-bool stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t first, int64_t last) {
+// The rules for a bit that sticks or comes free inside the span [first, last] of the event triggered
+// at t. They read only judged samples (valid and not over range), and every index a rule names lies
+// in the span, which judged() checks.
+uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t t, int64_t first,
+                           int64_t last) {
     const int thr = config.pu_thr;
-    if (thr == 0) return false;
+    if (thr == 0) return 0;
     auto judged = [&](int64_t j) {
+        if (j < first || j > last) return false;
         const LaneSample& s = log.sample(c, j);
         return s.valid && !s.overrange;
     };
     auto x = [&](int64_t j) { return int(log.sample(c, j).x); };
-    auto y = [&](int64_t j) { return 64 * log.sample(c, j).x - log.baseline(c, j); };
+    auto y = [&](int64_t j) { return 64 * int32_t(log.sample(c, j).x) - log.baseline(c, j); };
     auto bit = [&](int64_t j, int i) { return bit_of(x(j) & 0x3FFF, i); };
+
+    // Lowest and highest x of a group, and whether every index of it is judged
+    struct Extent {
+        bool judged = true;
+        int low = INT_MAX;
+        int high = INT_MIN;
+    };
+    auto extent = [&](int64_t from, int64_t to) {
+        Extent e;
+        for (int64_t j = from; j <= to; j++) {
+            if (!judged(j)) return Extent{false, 0, 0};
+            e.low = std::min(e.low, x(j));
+            e.high = std::max(e.high, x(j));
+        }
+        return e;
+    };
+    auto flat = [&](const Extent& e) { return e.judged && 2 * (e.high - e.low) < thr; };
+
+    uint16_t rules = 0;
+    auto mark = [&rules](InsideRule rule) { rules |= uint16_t(1u << rule); };
 
     for (int i = 0; i <= 12; i++) {
         if ((2 << i) <= thr) continue;
-        // Stuck to the end: the range from the last change of bit i to the end of the span
-        int64_t u = INT64_MIN, previous = INT64_MIN;
+
+        // Stuck to the end
+        int64_t u = last + 1, previous = last + 1;
         for (int64_t j = first; j <= last; j++) {
             if (!judged(j)) continue;
-            if (u == INT64_MIN || bit(j, i) != bit(previous, i)) u = j;
+            if (previous > last || bit(j, i) != bit(previous, i)) u = j;
             previous = j;
         }
-        if (u == INT64_MIN) return false;
-        int low = INT_MAX, high = INT_MIN;
+        Extent tail;
         for (int64_t j = u; j <= last; j++) {
             if (!judged(j)) continue;
-            low = std::min(low, x(j));
-            high = std::max(high, x(j));
+            tail.low = std::min(tail.low, x(j));
+            tail.high = std::max(tail.high, x(j));
         }
-        if (high - low > (2 << i)) return true;
-        // Sawtooth: a fall and a later rise of half to one and a half of the bit's weight while bit i holds
-        bool fall = false;
-        previous = INT64_MIN;
+        if (u <= last && tail.high - tail.low > (2 << i)) mark(kStuckToEnd);
+
+        // Sawtooth, each step between two adjacent judged indices, in either order while bit i holds
+        bool fall_seen = false, rise_seen = false;
+        previous = last + 1;
         for (int64_t j = first; j <= last; j++) {
             if (!judged(j)) continue;
-            if (previous != INT64_MIN && bit(j, i) != bit(previous, i)) {
-                fall = false;
-            } else if (previous == j - 1) {
-                const int step = x(j) - x(j - 1);
-                const bool size = 2 * std::abs(step) > (1 << i) && 2 * std::abs(step) < (3 << i);
-                if (size && step > 0 && fall) return true;
-                fall |= size && step < 0;
-            }
+            const bool holds = previous > last || bit(j, i) == bit(previous, i);
             previous = j;
+            if (!holds) {
+                fall_seen = rise_seen = false;
+                continue;
+            }
+            if (!judged(j - 1)) continue;
+            const int step = x(j) - x(j - 1);
+            if (2 * std::abs(step) <= (1 << i) || 2 * std::abs(step) >= (3 << i)) continue;
+            if (step > 0 && fall_seen) mark(kSawtoothFallFirst);
+            if (step < 0 && rise_seen) mark(kSawtoothRiseFirst);
+            if (step < 0) fall_seen = true;
+            if (step > 0 && judged(j - 2) && x(j - 2) > x(j - 1) && y(j - 1) > 32 * thr) rise_seen = true;
         }
-    }
-    for (int64_t j = first + 1; j <= last; j++) {
-        if (!judged(j - 1) || !judged(j)) continue;
-        // Sudden fall: more than the threshold and more than half the height above the baseline
-        const int drop = x(j - 1) - x(j);
-        if (drop > thr && 128 * int64_t(drop) > y(j - 1)) return true;
-        // Spike: a middle sample 5/8 of the threshold off both neighbours, which lie near the baseline
-        if (j + 1 > last || !judged(j + 1)) continue;
-        auto near = [&](int64_t k) { return y(k) >= -32 * thr && y(k) < 32 * thr; };
-        if (!near(j - 1) || !near(j + 1)) continue;
-        const int up = 8 * (x(j) - x(j - 1)), down = 8 * (x(j) - x(j + 1));
-        if ((up > 5 * thr && down > 5 * thr) || (-up > 5 * thr && -down > 5 * thr)) return true;
     }
 
-    // Flat top: the last of eight high samples with the seven before it within a quarter threshold
-    for (int64_t j = first + 7; j <= last; j++) {
-        int low = INT_MAX, high = INT_MIN;
-        bool high_enough = true;
-        for (int64_t k = j - 7; k <= j; k++) {
-            high_enough = high_enough && judged(k) && y(k) > 16 * 64 * thr;
-            low = std::min(low, x(k));
-            high = std::max(high, x(k));
-        }
-        if (high_enough && 4 * (x(j) - low) < thr && 4 * (high - x(j)) < thr) return true;
+    // Sudden fall
+    for (int64_t j = first + 1; j <= last; j++) {
+        if (!judged(j - 1) || !judged(j)) continue;
+        const int drop = x(j - 1) - x(j);
+        if (drop > thr && 128 * int64_t(drop) > y(j - 1)) mark(kSuddenFall);
     }
-    return false;
+
+    // Spike
+    auto near_baseline = [&](int64_t j) { return y(j) >= -32 * thr && y(j) < 32 * thr; };
+    for (int64_t j = first + 1; j < last; j++) {
+        if (!judged(j - 1) || !judged(j) || !judged(j + 1)) continue;
+        if (!near_baseline(j - 1) || !near_baseline(j + 1)) continue;
+        const int up = 8 * (x(j) - x(j - 1)), down = 8 * (x(j) - x(j + 1));
+        if ((up > 5 * thr && down > 5 * thr) || (-up > 5 * thr && -down > 5 * thr)) mark(kSpike);
+    }
+
+    // Flat top
+    for (int64_t j = first + 7; j <= last; j++) {
+        bool high_enough = true;
+        for (int64_t k = j - 7; k <= j && high_enough; k++)
+            high_enough = judged(k) && y(k) > 1024 * thr;
+        if (!high_enough) continue;
+        bool close = true;
+        for (int k = 1; k <= 7; k++)
+            close = close && 4 * std::abs(x(j) - x(j - k)) < thr;
+        if (close) mark(kFlatTop);
+    }
+
+    // Offset start. Each sample's y takes the baseline in effect for it, so a restorer update between the
+    // span's start and the arm shifts the mean that the rule compares.
+    int64_t count = 0, sum = 0;
+    Extent before;
+    for (int64_t j = first; j <= std::min(last, t - 5); j++) {
+        if (!judged(j)) continue;
+        count++;
+        sum += y(j);
+        before.low = std::min(before.low, x(j));
+        before.high = std::max(before.high, x(j));
+    }
+    if (count > 0 && flat(before) && (sum > 16 * count * thr || sum < -16 * count * thr)) mark(kOffsetStart);
+
+    // Flat start
+    if (flat(extent(t, t + 7))) {
+        bool raised = true;
+        for (int64_t j = t; j <= t + 7; j++)
+            raised = raised && y(j) > 64 * thr;
+        if (raised) mark(kFlatStart);
+    }
+
+    // Fall between flats
+    for (int64_t j = first + 4; j + 3 <= last; j++) {
+        if (!judged(j - 1) || !judged(j) || 8 * (x(j - 1) - x(j)) <= 5 * thr) continue;
+        if (flat(extent(j - 4, j - 1)) && flat(extent(j, j + 3))) mark(kFallBetweenFlats);
+    }
+
+    // Spike between flats, one or two middle samples and each group of four flat on its own
+    for (int64_t j = first + 4; j <= last; j++)
+        for (int width = 1; width <= 2; width++) {
+            const Extent middle = extent(j, j + width - 1);
+            const Extent left = extent(j - 4, j - 1);
+            const Extent right = extent(j + width, j + width + 3);
+            if (!middle.judged || !flat(left) || !flat(right)) continue;
+            const int low = std::min(left.low, right.low), high = std::max(left.high, right.high);
+            if (8 * (middle.low - high) > 3 * thr || 8 * (low - middle.high) > 3 * thr) mark(kSpikeBetweenFlats);
+        }
+
+    // Concave fall, after the first index of the largest judged x
+    int64_t peak = last + 1;
+    for (int64_t j = first; j <= last; j++)
+        if (judged(j) && (peak > last || x(j) > x(peak))) peak = j;
+    for (int64_t j = peak + 3; j <= peak + 18 && peak <= last; j++) {
+        if (!judged(j - 1) || !judged(j) || !judged(j + 1)) continue;
+        if (x(j - 1) + x(j + 1) - 2 * x(j) < -thr) mark(kConcaveFall);
+    }
+    return rules;
 }
 
 // GAP, OVERRANGE and the stuck verdict over an event's span, from the driven samples
@@ -197,7 +305,7 @@ SpanFacts span_facts(const PortLog& log, int c, const ChannelConfig& config, int
         }
         if (stuck) facts.stuck_bits |= uint16_t(1u << i);
     }
-    facts.stuck_inside = stuck_inside_span(log, c, config, first, last);
+    facts.inside_rules = stuck_inside_span(log, c, config, t, first, last);
     return facts;
 }
 
@@ -301,6 +409,7 @@ struct SpanTally {
     int rejects = 0;
     int pileup = 0;
     int shift = 0;
+    int inside[kInsideRules] = {};
 };
 
 SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off) {
@@ -337,15 +446,20 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
         tally.overrange += facts.overrange;
         tally.stuck += facts.stuck_bits != 0;
         tally.rejects += KP_REC_CLASS(w) == KP_CLASS_REJECT;
+        for (int rule = 0; rule < kInsideRules; rule++)
+            tally.inside[rule] += (facts.inside_rules >> rule) & 1;
 
         fail(((reasons & KP_REASON_GAP) != 0) == facts.gap, event, "GAP against the samples of the span", reasons);
         fail(((reasons & KP_REASON_OVERRANGE) != 0) == facts.overrange, event,
              "OVERRANGE against the samples of the span", reasons);
         if (facts.stuck_bits) fail(reasons & KP_REASON_STUCK, event, "a bit held over the span without STUCK", reasons);
-        if (facts.stuck_inside)
-            fail(reasons & KP_REASON_STUCK, event, "a bit stuck or free inside the span without STUCK", reasons);
+        if (facts.inside_rules) {
+            const std::string what =
+                "a bit stuck or free inside the span without STUCK (" + inside_rule_names(facts.inside_rules) + ")";
+            fail(reasons & KP_REASON_STUCK, event, what.c_str(), reasons);
+        }
         if (((windows_off >> c) & 1) && config.noise_bits == 0)
-            fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0 || facts.stuck_inside), event,
+            fail(((reasons & KP_REASON_STUCK) != 0) == (facts.stuck_bits != 0 || facts.inside_rules != 0), event,
                  "STUCK against the span verdict", reasons);
         fail(((reasons & KP_REASON_PADDLE) != 0) == config.paddle, event, "PADDLE against CH_CTRL", reasons);
         fail((reasons != 0) == (KP_REC_CLASS(w) == KP_CLASS_REJECT), event, "REJECT exactly when a reason is set",
@@ -376,6 +490,10 @@ SpanTally check_span_rules(Harness& h, const PortLog& log, uint32_t windows_off)
     std::printf("span rules: %d records, %d with a gap, %d over range, %d with a held bit, %d with pile-up, %d with a "
                 "SHIFT value, %d REJECT\n",
                 tally.records, tally.gap, tally.overrange, tally.stuck, tally.pileup, tally.shift, tally.rejects);
+    std::printf("inside-span stuck rules:");
+    for (int rule = 0; rule < kInsideRules; rule++)
+        std::printf("%s %s %d", rule ? "," : "", kInsideRuleNames[rule], tally.inside[rule]);
+    std::printf("\n");
     return tally;
 }
 
