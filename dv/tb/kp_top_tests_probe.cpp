@@ -85,7 +85,7 @@ enum InsideRule {
     kSpike,
     kFlatTop,
     kOffsetStart,
-    kFlatStart,
+    kShelf,
     kFallBetweenFlats,
     kSpikeBetweenFlats,
     kConcaveFall,
@@ -94,7 +94,7 @@ enum InsideRule {
 
 const char* const kInsideRuleNames[kInsideRules] = {
     "stuck to the end", "sawtooth, fall first", "sawtooth, rise first", "sudden fall",
-    "spike", "flat top", "offset start", "flat start",
+    "spike", "flat top", "offset start", "shelf",
     "fall between flats", "spike between flats", "concave fall"};
 
 std::string inside_rule_names(uint16_t rules) {
@@ -230,12 +230,13 @@ uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
     }
     if (count > 0 && flat(before) && (sum > 16 * count * thr || sum < -16 * count * thr)) mark(kOffsetStart);
 
-    // Flat start
-    if (flat(extent(t, t + 7))) {
+    // Shelf: a step from below half the threshold onto eight flat samples above it
+    for (int64_t a = first + 1; a + 7 <= last; a++) {
+        if (!judged(a - 1) || y(a - 1) >= 32 * thr || !flat(extent(a, a + 7))) continue;
         bool raised = true;
-        for (int64_t j = t; j <= t + 7; j++)
+        for (int64_t j = a; j <= a + 7; j++)
             raised = raised && y(j) > 64 * thr;
-        if (raised) mark(kFlatStart);
+        if (raised) mark(kShelf);
     }
 
     // Fall between flats
