@@ -953,9 +953,16 @@ void fault_stuck_sweep(Harness& h, bool intermittent) {
             later_clean_neutron += KP_REC_CLASS(w) == KP_CLASS_NEUTRON;
             continue;
         }
-        // The span rules for a bit that changes inside the span can take a second pulse in the span for
-        // one, so STUCK is allowed beside PU_IN
-        h.bench.check(!(reasons & KP_REASON_STUCK) || (reasons & KP_REASON_PU_IN),
+        // The span rules for a bit that changes inside the span can take a second pulse for one: a pulse
+        // that starts in the span, or the tail of an earlier one under the span's first samples. So STUCK
+        // is allowed beside PU_IN or PU_PRE, and where another pulse starts in the span.
+        const std::vector<Pulse>& pulses = h.lanes[size_t(c)].pulses();
+        const Pulse* own = own_pulse(pulses, event.t);
+        const bool second_pulse = std::any_of(pulses.begin(), pulses.end(), [&](const Pulse& p) {
+            return pile_up(p, own) && p.start > double(span_first - 1) && p.start <= double(span_last);
+        });
+        const bool pileup = (reasons & (KP_REASON_PU_IN | KP_REASON_PU_PRE)) != 0 || second_pulse;
+        h.bench.check(!(reasons & KP_REASON_STUCK) || pileup,
                       "channel %d t %lld: STUCK with no stuck bit (reasons 0x%03x)", c, (long long)event.t, reasons);
         if (harm(h, event) == 0 && quiet(h, event)) {
             good++;
