@@ -725,8 +725,8 @@ uint16_t ChannelModel::stuck_over_span(const ChannelConfig& config, int64_t t, i
     return stuck;
 }
 
-// A bit that sticks or comes free inside the span, judged on the valid samples without over-range up to last:
-// stuck to the end, sawtooth, sudden fall, spike and flat top
+// A bit that sticks or comes free inside the span, judged on the valid samples without over-range up to last.
+// An index outside the span fails every rule that names it.
 bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int64_t last) const {
     if (!build_.stuck_inside || config.pu_thr == 0 || config.span_last() == INT_MIN) return false;
     const int threshold = config.pu_thr;
@@ -734,11 +734,43 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
     auto judged = [this, first, last](int64_t j) { return j >= first && j <= last && at(j).valid && !at(j).overrange; };
     auto near_baseline = [threshold](int32_t y) { return y >= -32 * threshold && y < 32 * threshold; };
 
-    // Sudden fall and spike
+    // Flat group: judged from..to with a range under half the threshold
+    auto flat = [this, &judged, threshold](int64_t from, int64_t to, int& low, int& high) {
+        low = INT_MAX;
+        high = INT_MIN;
+        for (int64_t j = from; j <= to; j++) {
+            if (!judged(j)) return false;
+            low = std::min(low, int(at(j).x));
+            high = std::max(high, int(at(j).x));
+        }
+        return 2 * (high - low) < threshold;
+    };
+
+    // Sudden fall, spike, fall and spike between flats
     for (int64_t j = first + 1; j <= last; j++) {
         if (!judged(j - 1) || !judged(j)) continue;
         const int fall = at(j - 1).x - at(j).x;
         if (fall > threshold && 128 * int64_t(fall) > at(j - 1).y) return true;
+
+        int low_before, high_before, low_after, high_after;
+        if (8 * fall > 5 * threshold && flat(j - 4, j - 1, low_before, high_before) &&
+            flat(j, j + 3, low_after, high_after))
+            return true;
+
+        for (int width = 1; width <= 2; width++) {
+            if (!judged(j + width - 1) || !flat(j - 4, j - 1, low_before, high_before) ||
+                !flat(j + width, j + width + 3, low_after, high_after))
+                continue;
+            const int high = std::max(high_before, high_after);
+            const int low = std::min(low_before, low_after);
+            bool above = true, below = true;
+            for (int64_t m = j; m < j + width; m++) {
+                above = above && 8 * (at(m).x - high) > 3 * threshold;
+                below = below && 8 * (low - at(m).x) > 3 * threshold;
+            }
+            if (above || below) return true;
+        }
+
         if (!judged(j + 1) || !near_baseline(at(j - 1).y) || !near_baseline(at(j + 1).y)) continue;
         const int over_before = at(j).x - at(j - 1).x;
         const int over_after = at(j).x - at(j + 1).x;
@@ -748,11 +780,48 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
 
     // Flat top, eight samples over sixteen thresholds within a quarter threshold of the last
     for (int64_t j = first + 7; j <= last; j++) {
-        bool flat = true;
-        for (int64_t k = 0; k <= 7 && flat; k++)
-            flat = judged(j - k) && at(j - k).y > 1024 * threshold &&
-                   4 * std::abs(int(at(j).x) - int(at(j - k).x)) < threshold;
-        if (flat) return true;
+        bool flat_top = true;
+        for (int64_t k = 0; k <= 7 && flat_top; k++)
+            flat_top = judged(j - k) && at(j - k).y > 1024 * threshold &&
+                       4 * std::abs(int(at(j).x) - int(at(j - k).x)) < threshold;
+        if (flat_top) return true;
+    }
+
+    // Offset start, the judged samples up to t - 5 flat and their mean a quarter threshold off the baseline
+    {
+        int64_t sum = 0, count = 0;
+        int low = INT_MAX, high = INT_MIN;
+        for (int64_t j = first; j <= std::min(last, t - 5); j++) {
+            if (!judged(j)) continue;
+            sum += at(j).y;
+            count++;
+            low = std::min(low, int(at(j).x));
+            high = std::max(high, int(at(j).x));
+        }
+        if (count > 0 && 2 * (high - low) < threshold &&
+            (sum > 16 * count * threshold || sum < -16 * count * threshold))
+            return true;
+    }
+
+    // Flat start, t to t + 7 flat and over half the threshold
+    {
+        int low, high;
+        bool raised = true;
+        for (int64_t j = t; j <= t + 7; j++)
+            raised = raised && judged(j) && at(j).y > 64 * threshold;
+        if (raised && flat(t, t + 7, low, high)) return true;
+    }
+
+    // Concave fall within 3 to 18 samples after the first largest sample
+    {
+        int64_t peak_at = -1;
+        for (int64_t j = first; j <= last; j++)
+            if (judged(j) && (peak_at < 0 || at(j).x > at(peak_at).x)) peak_at = j;
+        if (peak_at >= 0)
+            for (int64_t j = peak_at + 3; j <= peak_at + 18; j++)
+                if (judged(j - 1) && judged(j) && judged(j + 1) &&
+                    at(j - 1).x + at(j + 1).x - 2 * at(j).x < -threshold)
+                    return true;
     }
 
     // Stuck to the end and sawtooth, for the bits whose two blocks exceed PU_THR
@@ -761,7 +830,7 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         auto value = [this, bit](int64_t j) { return (uint32_t(uint16_t(at(j).x)) >> bit) & 1; };
         int64_t previous = -1;
         int low = 0, high = 0;
-        bool fall_seen = false;
+        bool fall_seen = false, rise_seen = false;
         for (int64_t j = first; j <= last; j++) {
             if (!judged(j)) continue;
             const int x = at(j).x;
@@ -769,7 +838,7 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
             // A change of the bit starts the range and the sawtooth afresh
             if (previous < 0 || value(j) != value(previous)) {
                 low = high = x;
-                fall_seen = false;
+                fall_seen = rise_seen = false;
                 previous = j;
                 continue;
             }
@@ -781,8 +850,16 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
                 const int64_t step = 2 * int64_t(x - at(j - 1).x);
                 const int64_t lower = int64_t(1) << bit;
                 const int64_t upper = int64_t(3) << bit;
-                if (fall_seen && step > lower && step < upper) return true;
-                if (-step > lower && -step < upper) fall_seen = true;
+                if (step > lower && step < upper) {
+                    if (fall_seen) return true;
+
+                    // A rise opens the pair only where it turns the signal back up above the baseline
+                    if (judged(j - 2) && at(j - 2).x > at(j - 1).x && at(j - 1).y > 32 * threshold) rise_seen = true;
+                }
+                if (-step > lower && -step < upper) {
+                    if (rise_seen) return true;
+                    fall_seen = true;
+                }
             }
             previous = j;
         }

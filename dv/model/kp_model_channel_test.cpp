@@ -201,7 +201,8 @@ void stuck_sawtooth_steep(bool enabled) {
 // The flat-top example on a lane at 149 LSB: bit 10 sticks at 1 at 400 and the lane reads about 1,172 for 20
 // samples, which arms the event. A 2,123 LSB gamma starts under the shelf at 419.75 and is already over 1,024 when
 // the bit comes free at 420, so the lane never falls by the bit's weight. The same gamma alone is not STUCK. With
-// bit 9 instead the shelf stands 512 LSB high, under sixteen times PU_THR, and no rule sees it.
+// bit 9 instead the shelf stands 512 LSB high, under sixteen times PU_THR, so the flat top misses it, but 403 to
+// 410 stay within 11 LSB of each other and the flat start sees it.
 void stuck_flat_top(bool enabled, int bit = 10) {
     const std::vector<int> shelf = {1173, 1178, 1174, 1181, 1171, 1174, 1172, 1172, 1170, 1176,
                                     1170, 1168, 1175, 1168, 1171, 1169, 1175, 1172, 1172, 1170};
@@ -216,11 +217,9 @@ void stuck_flat_top(bool enabled, int bit = 10) {
     clean.push_back(690);
     stuck.insert(stuck.end(), tail.begin(), tail.end());
     clean.insert(clean.end(), tail.begin(), tail.end());
-    if (bit == 10)
-        judge_fold(enabled ? "stuck_flat_top" : "stuck_flat_top_off", enabled, 149, stuck, clean,
-                   inside_rules(enabled));
-    else
-        judge_fold("stuck_flat_top_low", false, 149, stuck, clean, inside_rules(enabled));
+    const char* name = bit == 10 ? (enabled ? "stuck_flat_top" : "stuck_flat_top_off")
+                                 : (enabled ? "stuck_flat_top_low" : "stuck_flat_top_low_off");
+    judge_fold(name, enabled, 149, stuck, clean, inside_rules(enabled));
 }
 
 // The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
@@ -961,6 +960,7 @@ int main() {
     stuck_flat_top(true);
     stuck_flat_top(false);
     stuck_flat_top(true, 9);
+    stuck_flat_top(false, 9);
     step_arm(true);
     step_arm(false);
     stuck_hold(true);
