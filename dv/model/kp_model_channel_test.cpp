@@ -222,6 +222,150 @@ void stuck_flat_top(bool enabled, int bit = 10) {
     judge_fold(name, enabled, 149, stuck, clean, inside_rules(enabled));
 }
 
+// Lanes that repeat four samples, so that a baseline of 16 samples holds their mean (150, 164 and 176 LSB) exactly
+const std::vector<int> lane150 = {150, 152, 149, 149};
+const std::vector<int> lane164 = {164, 166, 163, 163};
+const std::vector<int> lane176 = {176, 178, 175, 175};
+
+// A pulse at 400 over the lane that falls by ratio a sample
+std::vector<int> decay(const std::vector<int>& lane, int height, double ratio, int count) {
+    std::vector<int> x;
+    for (int k = 0; k < count; k++)
+        x.push_back(lane[size_t((400 + k) % 4)] + int(std::lround(height * std::pow(ratio, k))));
+    return x;
+}
+
+// Channel 0 with PU_THR 40 and the total gate [start, 30] reads the lane, and the samples from index from on. Its
+// one event triggers at t. With the inside rules it is STUCK exactly when stuck says, and without them never, so
+// that no range, fold or hold rule decides the case.
+void judge_inside(const char* name, bool stuck, int64_t t, const std::vector<int>& lane, int64_t from,
+                  const std::vector<int>& samples, int start = -8) {
+    for (bool enabled : {true, false}) {
+        BlockModel model(inside_rules(enabled));
+        load_leaf_bank(model);
+        configure(model, 0, 0, 40, 0);
+        model.apb_write(channel_address(0, 0x10), gate(start, 30));
+        model.apb_write(0x00C, 1);
+        while (model.index() < 700) {
+            const int64_t n = model.index();
+            if (n == 200) model.apb_write(0x008, 1);
+            const bool own = n >= from && n - from < int64_t(samples.size());
+            step(model, {own ? samples[size_t(n - from)] : lane[size_t(n % 4)]});
+        }
+        const std::vector<Event> events = model.events();
+        expect(events.size() == 1 && events[0].t == t, name, "one event at the worked-out trigger");
+        const bool flagged = events.size() == 1 && ((events[0].reasons >> kStuck) & 1);
+        expect(flagged == (enabled && stuck), name, enabled ? "STUCK as worked out" : "not STUCK without the rules");
+    }
+}
+
+// A shelf from 400 on the lane at 150 LSB arms an event at t = 403, as a high bit stuck at 1 would. 403 to 410 read
+// 198, 191, 200, 193, 196, 194, 199 and 192, within 9 LSB of each other and at least 41 LSB over the baseline, so the
+// flat start fires. With 190 at 406, exactly 40 LSB over it, or with 211 at 405, a range of exactly 20, it does not.
+void flat_start() {
+    const int level[12] = {191, 195, 192, 198, 191, 200, 193, 196, 194, 199, 192, 197};
+    std::vector<int> shelf;
+    for (int k = 0; k < 72; k++)
+        shelf.push_back(level[k % 12]);
+    judge_inside("flat_start", true, 403, lane150, 400, shelf);
+
+    std::vector<int> low = shelf;
+    low[6] = 190;
+    judge_inside("flat_start_level", false, 403, lane150, 400, low);
+
+    std::vector<int> wide = shelf;
+    wide[5] = 211;
+    judge_inside("flat_start_range", false, 403, lane150, 400, wide);
+}
+
+// The lane at 150 LSB reads 11 LSB higher at 392 to 399, as when a bit stuck at 1 comes free under the pulse at 400
+// (t = 403). 395 to 398 read 160, 163, 160 and 161, 644 against 600 for the baseline, a mean more than 10 LSB over it,
+// and the offset start fires. 159, 163, 160 and 158 sum to 640 and do not, while 139, 138, 140 and 139 (556) fire
+// from below. A gate from -5 leaves 398 alone, 11 LSB over the baseline, which fires, and one from -4 no sample.
+void offset_start() {
+    const std::vector<int> pulse = decay(lane150, 440, 0.75, 40);
+    auto raised = [&pulse](std::vector<int> before) {
+        before.insert(before.end(), pulse.begin(), pulse.end());
+        return before;
+    };
+    const std::vector<int> over = raised({161, 163, 160, 160, 163, 160, 161, 162});
+    judge_inside("offset_start", true, 403, lane150, 392, over);
+    judge_inside("offset_start_mean", false, 403, lane150, 392, raised({161, 163, 160, 159, 163, 160, 158, 162}));
+    judge_inside("offset_start_low", true, 403, lane150, 392, raised({140, 138, 139, 139, 138, 140, 139, 141}));
+    judge_inside("offset_start_one", true, 403, lane150, 392, over, -5);
+    judge_inside("offset_start_none", false, 403, lane150, 392, over, -4);
+}
+
+// On the lane at 176 LSB a pulse at 400 (t = 403) has decayed by 421, and the lane drops to 150 LSB at 425, as when
+// a bit stuck at 1 comes free. 421 to 424 read 178, 176, 177 and 176 and 425 to 428 read 150, 152, 149 and 151, so
+// the fall of 26 between the flats fires, and 151 at 425 (a fall of 25) does not. The drop at 430 has its second
+// flat end at t + 30 and fires, and at 431 that flat would end past the span, so it does not.
+void fall_between_flats() {
+    auto dropped = [](int64_t at, int first_after) {
+        const int before[4] = {178, 176, 177, 176};
+        const int after[4] = {first_after, 152, 149, 151};
+        std::vector<int> x = decay(lane176, 440, 0.75, 21);
+        for (int64_t n = 421; n < at; n++)
+            x.push_back(before[(n - 421) % 4]);
+        for (int64_t n = at; n < 470; n++)
+            x.push_back(after[(n - at) % 4]);
+        return x;
+    };
+    judge_inside("fall_between_flats", true, 403, lane176, 400, dropped(425, 150));
+    judge_inside("fall_between_flats_small", false, 403, lane176, 400, dropped(425, 151));
+    judge_inside("fall_between_flats_last", true, 403, lane176, 400, dropped(430, 150));
+    judge_inside("fall_between_flats_past", false, 403, lane176, 400, dropped(431, 150));
+}
+
+// On the lane at 164 LSB a pulse at 400 (t = 403) has decayed by 420. 422 to 425 read 165, 172, 168 and 169 and the
+// four samples after the middle read 166, 170, 163 and 167, flats between 163 and 172 LSB. 188 at 426 exceeds them all
+// by 16 and fires, and 187 does not. Two middle samples of 188 and 189 fire, as do 147 and 146, 16 and 17 below the
+// lowest, but 147 and 188 do not, because one lies below the flats and the other above.
+void spike_between_flats() {
+    auto spiked = [](const std::vector<int>& middle) {
+        std::vector<int> x = decay(lane164, 440, 0.75, 22);
+        x.insert(x.end(), {165, 172, 168, 169});
+        x.insert(x.end(), middle.begin(), middle.end());
+        x.insert(x.end(), {166, 170, 163, 167});
+        return x;
+    };
+    judge_inside("spike_between_flats", true, 403, lane164, 400, spiked({188}));
+    judge_inside("spike_between_flats_small", false, 403, lane164, 400, spiked({187}));
+    judge_inside("spike_between_flats_two", true, 403, lane164, 400, spiked({188, 189}));
+    judge_inside("spike_between_flats_two_low", true, 403, lane164, 400, spiked({147, 146}));
+    judge_inside("spike_between_flats_two_apart", false, 403, lane164, 400, spiked({147, 188}));
+}
+
+// A 440 LSB pulse at 400 (t = 403) on the lane at 164 LSB falls by a tenth a sample and reads 519, 484 and 453 at
+// 402 to 404. Lifting 403 by 23 gives x[402] + x[404] - 2*x[403] = -42 at p + 3 and fires, and by 22 gives -40 and
+// does not. A lift of 30 at 402 (p + 2) does not count. Late in the window the fall must stay steep, or the lifted
+// sample sits between two flats, so a 1,500 LSB pulse that falls by 8% a sample is used there. It reads 529, 497, 471
+// and 447 at 417 to 420, and 25 on 418 (p + 18) gives -44 and fires, while 25 on 419 (p + 19) does not count.
+void concave_fall() {
+    auto lifted = [](int height, double ratio, int64_t at, int lift) {
+        std::vector<int> x = decay(lane164, height, ratio, 60);
+        x[size_t(at - 400)] += lift;
+        return x;
+    };
+    judge_inside("concave_fall", true, 403, lane164, 400, lifted(440, 0.9, 403, 23));
+    judge_inside("concave_fall_small", false, 403, lane164, 400, lifted(440, 0.9, 403, 22));
+    judge_inside("concave_fall_early", false, 403, lane164, 400, lifted(440, 0.9, 402, 30));
+    judge_inside("concave_fall_last", true, 403, lane164, 400, lifted(1500, 0.92, 418, 25));
+    judge_inside("concave_fall_late", false, 403, lane164, 400, lifted(1500, 0.92, 419, 25));
+}
+
+// A pulse at 400 (t = 403) on the lane at 150 LSB falls 9 LSB a sample from 330 at 406. Bit 5 stuck at 1 lifts the
+// four samples after 294 at 410 by 32, so the lane rises by 23 to 317 and falls by 41 from 290 to 249 at 415, with
+// bit 5 set throughout. The rise comes first and turns the signal back up from 295 at 409, 144 LSB over the
+// baseline, so the sawtooth fires. With 294 at 409 the rise does not turn the signal back up and nothing fires.
+void sawtooth_rise_first() {
+    std::vector<int> tail = {750, 620, 520, 445, 390, 350, 330, 321, 303, 295, 294, 317, 308,
+                             299, 290, 249, 240, 231, 222, 213, 204, 195, 186, 177, 168, 159};
+    judge_inside("sawtooth_rise_first", true, 403, lane150, 400, tail);
+    tail[9] = 294;
+    judge_inside("sawtooth_rise_first_level", false, 403, lane150, 400, tail);
+}
+
 // The example of section Arm on the lane of tail_hold: a 400 LSB pulse at 420 lands on the 30 LSB
 // level that keeps the channel from re-arming until 458. With STEP_ARM on channel 0 it arms at 420,
 // triggers at t = 423, and 399 to 419 are live; channel 1 has STEP_ARM clear and stays dead from
@@ -961,6 +1105,12 @@ int main() {
     stuck_flat_top(false);
     stuck_flat_top(true, 9);
     stuck_flat_top(false, 9);
+    flat_start();
+    offset_start();
+    fall_between_flats();
+    spike_between_flats();
+    concave_fall();
+    sawtooth_rise_first();
     step_arm(true);
     step_arm(false);
     stuck_hold(true);
