@@ -803,13 +803,14 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
             return true;
     }
 
-    // Flat start, t to t + 7 flat and over half the threshold
-    {
+    // Shelf, a step from below half the threshold onto eight flat samples over it
+    for (int64_t a = first + 1; a + 7 <= last; a++) {
+        if (!judged(a - 1) || at(a - 1).y >= 32 * threshold) continue;
         int low, high;
         bool raised = true;
-        for (int64_t j = t; j <= t + 7; j++)
+        for (int64_t j = a; j <= a + 7; j++)
             raised = raised && judged(j) && at(j).y > 64 * threshold;
-        if (raised && flat(t, t + 7, low, high)) return true;
+        if (raised && flat(a, a + 7, low, high)) return true;
     }
 
     // Concave fall within 3 to 18 samples after the first largest sample

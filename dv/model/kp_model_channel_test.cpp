@@ -202,7 +202,7 @@ void stuck_sawtooth_steep(bool enabled) {
 // samples, which arms the event. A 2,123 LSB gamma starts under the shelf at 419.75 and is already over 1,024 when
 // the bit comes free at 420, so the lane never falls by the bit's weight. The same gamma alone is not STUCK. With
 // bit 9 instead the shelf stands 512 LSB high, under sixteen times PU_THR, so the flat top misses it, but 403 to
-// 410 stay within 11 LSB of each other and the flat start sees it.
+// 407 stay within 11 LSB of each other after a step from the lane, and the shelf rule sees it.
 void stuck_flat_top(bool enabled, int bit = 10) {
     const std::vector<int> shelf = {1173, 1178, 1174, 1181, 1171, 1174, 1172, 1172, 1170, 1176,
                                     1170, 1168, 1175, 1168, 1171, 1169, 1175, 1172, 1172, 1170};
@@ -259,23 +259,24 @@ void judge_inside(const char* name, bool stuck, int64_t t, const std::vector<int
     }
 }
 
-// A shelf from 400 on the lane at 150 LSB arms an event at t = 403, as a high bit stuck at 1 would. 403 to 410 read
-// 198, 191, 200, 193, 196, 194, 199 and 192, within 9 LSB of each other and at least 41 LSB over the baseline, so the
-// flat start fires. With 190 at 406, exactly 40 LSB over it, or with 211 at 405, a range of exactly 20, it does not.
-void flat_start() {
+// A shelf from 400 on the lane at 150 LSB arms an event at t = 403, as a high bit stuck at 1 would. 400 to 407 read
+// 191, 195, 192, 198, 191, 200, 193 and 196, within 9 LSB of each other and at least 41 LSB over the baseline, after
+// 399 on the lane, so the shelf rule fires. With 190 at 406, exactly 40 LSB over it, or with 211 at 405, a range of
+// exactly 20, it does not.
+void shelf_step() {
     const int level[12] = {191, 195, 192, 198, 191, 200, 193, 196, 194, 199, 192, 197};
     std::vector<int> shelf;
     for (int k = 0; k < 72; k++)
         shelf.push_back(level[k % 12]);
-    judge_inside("flat_start", true, 403, lane150, 400, shelf);
+    judge_inside("shelf", true, 403, lane150, 400, shelf);
 
     std::vector<int> low = shelf;
     low[6] = 190;
-    judge_inside("flat_start_level", false, 403, lane150, 400, low);
+    judge_inside("shelf_level", false, 403, lane150, 400, low);
 
     std::vector<int> wide = shelf;
     wide[5] = 211;
-    judge_inside("flat_start_range", false, 403, lane150, 400, wide);
+    judge_inside("shelf_range", false, 403, lane150, 400, wide);
 }
 
 // The lane at 150 LSB reads 11 LSB higher at 392 to 399, as when a bit stuck at 1 comes free under the pulse at 400
@@ -1105,7 +1106,7 @@ int main() {
     stuck_flat_top(false);
     stuck_flat_top(true, 9);
     stuck_flat_top(false, 9);
-    flat_start();
+    shelf_step();
     offset_start();
     fall_between_flats();
     spike_between_flats();
