@@ -5,9 +5,11 @@
 // AND, OR, least and largest of the valid raw samples, the largest fall, the
 // largest rise out of a dip and the marked noise bits, and judge them in three
 // stages after the last sample. For a bit that sticks or comes free inside the
-// span we also keep, per bit, the extremes since the bit last changed and a
-// fall-then-rise flag, and over the lane a sudden fall, a quiet spike and a
-// flat top.
+// span we also keep, per bit, the extremes since the bit last changed and the
+// first step of a sawtooth, and over the lane a sudden fall, a quiet spike, a
+// flat top and the rules that look at flats: runs of flat fours with the falls
+// and spikes between them, the level and spread of the samples before the
+// pulse and of its first eight, and the bends after the first largest sample.
 `include "kp_defs.vh"
 
 module kp_gate_stuck #(
@@ -28,6 +30,9 @@ module kp_gate_stuck #(
     input  wire                        s0_ovr,
     input  wire                        s0_in_span,
     input  wire                        s0_span_valid,
+    // Indices up to t - 5, and from t to t + 7
+    input  wire                        s0_lead_in,
+    input  wire                        s0_start,
     // Stage 1 of the walk, shared with the integrators
     input  wire                        s1_valid,
     input  wire                        s1_first,
@@ -174,15 +179,31 @@ module kp_gate_stuck #(
   wire signed [TOP_W-1:0] top_y = $signed({{(TOP_W - Y_W) {s0_y[Y_W-1]}}, s0_y});
   wire s0_high = s0_judged && (top_y > top_level);
 
+  // Levels of the offset start (a quarter of the threshold), the flat start
+  // (the threshold) and the sawtooth's first rise (half of it), all in y
+  localparam LEAD_W = Y_W + 1;
+  wire [LEAD_W-1:0] lead_level = {
+    {(LEAD_W - PU_THR_W - FRAC_W + 2) {1'b0}}, pu_thr, {(FRAC_W - 2) {1'b0}}
+  };
+  wire [LEAD_W-1:0] lead_y = {s0_y[Y_W-1], s0_y};
+  wire [Y_W-1:0] start_level = {{(Y_W - PU_THR_W - FRAC_W) {1'b0}}, pu_thr, {FRAC_W{1'b0}}};
+  wire s0_start_high = s0_judged && s0_start && ($signed(s0_y) > $signed(start_level));
+  wire s0_lifted = $signed(s0_y) > $signed(dip_level);
+
   // Stage 1 registers
   reg s1_span_valid_reg;
   reg s1_dip_reg;
   reg s1_judged_reg;
   reg s1_quiet_reg;
   reg s1_high_reg;
+  reg s1_lead_reg;
+  reg s1_start_high_reg;
+  reg s1_lifted_reg;
   reg [HOLD_BITS-1:0] s1_hold_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
   reg [Y_W-1:0] s1_y_reg;
+  reg [LEAD_W-1:0] s1_lead_low_reg;
+  reg [LEAD_W-1:0] s1_lead_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -191,6 +212,9 @@ module kp_gate_stuck #(
       s1_judged_reg     <= 1'b0;
       s1_quiet_reg      <= 1'b0;
       s1_high_reg       <= 1'b0;
+      s1_lead_reg       <= 1'b0;
+      s1_start_high_reg <= 1'b0;
+      s1_lifted_reg     <= 1'b0;
       s1_hold_reg       <= {HOLD_BITS{1'b0}};
     end else begin
       s1_span_valid_reg <= s0_span_valid;
@@ -198,14 +222,19 @@ module kp_gate_stuck #(
       s1_judged_reg     <= s0_judged;
       s1_quiet_reg      <= !s0_below && !s0_above;
       s1_high_reg       <= s0_high;
+      s1_lead_reg       <= s0_judged && s0_lead_in;
+      s1_start_high_reg <= s0_start_high;
+      s1_lifted_reg     <= s0_lifted;
       s1_hold_reg       <= s0_hold;
     end
   end
 
   always @(posedge clk) begin
     if (s0_valid) begin
-      s1_x_reg <= s0_x;
-      s1_y_reg <= s0_y;
+      s1_x_reg         <= s0_x;
+      s1_y_reg         <= s0_y;
+      s1_lead_low_reg  <= lead_y - lead_level;
+      s1_lead_high_reg <= lead_y + lead_level;
     end
   end
 
@@ -320,12 +349,15 @@ module kp_gate_stuck #(
   reg prev_valid_reg;
   reg prev_dip_reg;
   reg prev_judged_reg;
+  reg prev_lifted_reg;
   reg step_valid_reg;
   reg step_first_reg;
+  reg step_last_reg;
   reg step_pair_reg;
   reg step_dip_reg;
   reg step_judged_reg;
   reg step_quiet_reg;
+  reg step_lifted_reg;
   reg [STUCK_BITS-1:0] step_changed_reg;
   reg [Y_W-1:0] step_y_reg;
   reg [RANGE_W-1:0] step_reg;
@@ -342,25 +374,31 @@ module kp_gate_stuck #(
       prev_valid_reg   <= 1'b0;
       prev_dip_reg     <= 1'b0;
       prev_judged_reg  <= 1'b0;
+      prev_lifted_reg  <= 1'b0;
       step_valid_reg   <= 1'b0;
       step_first_reg   <= 1'b0;
+      step_last_reg    <= 1'b0;
       step_pair_reg    <= 1'b0;
       step_dip_reg     <= 1'b0;
       step_judged_reg  <= 1'b0;
       step_quiet_reg   <= 1'b0;
+      step_lifted_reg  <= 1'b0;
       step_changed_reg <= {STUCK_BITS{1'b0}};
     end else begin
       if (s1_valid) begin
         prev_valid_reg  <= s1_span_valid_reg;
         prev_dip_reg    <= s1_dip_reg;
         prev_judged_reg <= s1_judged_reg;
+        prev_lifted_reg <= s1_lifted_reg;
       end
       step_valid_reg   <= s1_valid;
       step_first_reg   <= s1_first;
+      step_last_reg    <= s1_last;
       step_pair_reg    <= s1_valid && !s1_first && prev_valid_reg && s1_span_valid_reg;
       step_dip_reg     <= prev_dip_reg;
       step_judged_reg  <= s1_valid && !s1_first && prev_judged_reg && s1_judged_reg;
       step_quiet_reg   <= s1_quiet_reg;
+      step_lifted_reg  <= prev_lifted_reg;
       step_changed_reg <= bit_changed;
     end
   end
@@ -391,15 +429,28 @@ module kp_gate_stuck #(
     end
   end
 
-  // Sawtooth: per bit, a fall and a later rise of 1/2 to 3/2 of its weight
-  // between judged neighbours while the bit keeps one value. A change of the
-  // bit between two judged samples forgets the fall.
+  // Sawtooth: per bit, a fall and a rise of 1/2 to 3/2 of its weight between
+  // judged neighbours, in either order, while the bit keeps one value. A rise
+  // opens the pair only where it turns the lane back up from above half the
+  // pile-up threshold. A change of the bit between two judged samples forgets
+  // both first steps.
+  //
+  // The first rises and the trackers of the rules that look at flats, but for
+  // the peak, restart at the step of an event's last sample instead of at its
+  // first sample, because the first-sample flags already drive the older
+  // trackers and their fanout sets the pace of these stages. The next event's
+  // first sample can reach stage 1 in that same cycle, so the trackers kept
+  // there take it in as they restart.
+  reg back_down_reg;
   reg [STUCK_BITS-1:0] fell_reg;
+  reg [STUCK_BITS-1:0] rose_reg;
   reg [STUCK_BITS-1:0] saw_reg;
   wire [STUCK_BITS-1:0] fell_base = step_first_reg ? {STUCK_BITS{1'b0}} : fell_reg;
   wire [STUCK_BITS-1:0] saw_base = step_first_reg ? {STUCK_BITS{1'b0}} : saw_reg;
   wire [STUCK_BITS-1:0] fell_next;
+  wire [STUCK_BITS-1:0] rose_next;
   wire [STUCK_BITS-1:0] saw_next;
+  wire turn_up = back_down_reg && step_lifted_reg;
   wire signed [RANGE_W+1:0] fall_four = $signed({fall_reg, 2'b00});
   wire signed [RANGE_W+1:0] rise_four = $signed({step_reg, 2'b00});
 
@@ -413,17 +464,23 @@ module kp_gate_stuck #(
       wire rise_in = kept && (rise_four > SAW_LOW) && (rise_four < SAW_HIGH);
 
       assign fell_next[bit_index] = !changed && (fell_base[bit_index] || fall_in);
-      assign saw_next[bit_index]  = saw_base[bit_index] || (rise_in && fell_base[bit_index]);
+      assign rose_next[bit_index] = !changed && (rose_reg[bit_index] || (rise_in && turn_up));
+      assign saw_next[bit_index] = saw_base[bit_index] || (rise_in && fell_base[bit_index]) ||
+          (fall_in && rose_reg[bit_index]);
     end
   endgenerate
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fell_reg <= {STUCK_BITS{1'b0}};
-      saw_reg  <= {STUCK_BITS{1'b0}};
+      back_down_reg <= 1'b0;
+      fell_reg      <= {STUCK_BITS{1'b0}};
+      rose_reg      <= {STUCK_BITS{1'b0}};
+      saw_reg       <= {STUCK_BITS{1'b0}};
     end else if (step_valid_reg) begin
-      fell_reg <= fell_next;
-      saw_reg  <= saw_next;
+      back_down_reg <= step_judged_reg && ($signed(fall_reg) > $signed({RANGE_W{1'b0}}));
+      fell_reg      <= fell_next;
+      rose_reg      <= step_last_reg ? {STUCK_BITS{1'b0}} : rose_next;
+      saw_reg       <= saw_next;
     end
   end
 
@@ -569,6 +626,327 @@ module kp_gate_stuck #(
     end
   end
 
+  // Lines of the rules that look at flats. Bit k of a line kept at the step
+  // stage belongs to the sample k + 1 before the one at that stage, and bit k
+  // of the judged line, which is kept a stage earlier, to the sample k before.
+  // Only the judged line is cleared between events, so the rules ask it that
+  // each group starts inside this span.
+  localparam JUDGED_LINE_W = 7;
+  localparam FOUR_LINE_W = 6;
+  localparam FALL_LINE_W = 3;
+  localparam NEAR_PAST = 3;
+  localparam APART_PAST = 5;
+  localparam APART_W = RANGE_W + 3;
+  localparam CHAIN_W = 3;
+
+  reg [JUDGED_LINE_W-1:0] judged_line_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      judged_line_reg <= {JUDGED_LINE_W{1'b0}};
+    end else if (step_last_reg) begin
+      judged_line_reg <= {{(JUDGED_LINE_W - 1) {1'b0}}, s1_valid && s1_judged_reg};
+    end else if (s1_valid) begin
+      judged_line_reg <= {judged_line_reg[JUDGED_LINE_W-2:0], s1_judged_reg};
+    end
+  end
+
+  // Flat fours, built up over two, three and four samples within half the
+  // pile-up threshold of each other
+  reg pair_flat_reg;
+  reg three_flat_reg;
+  reg [FOUR_LINE_W-1:0] four_line_reg;
+  reg [FALL_LINE_W-1:0] fall_line_reg;
+  wire [NEAR_PAST-1:0] near;
+  wire pair_flat = step_judged_reg && near[0];
+  wire three_flat = pair_flat_reg && pair_flat && near[1];
+  wire four_flat = three_flat_reg && pair_flat && near[1] && near[2];
+
+  generate
+    for (bit_index = 0; bit_index < NEAR_PAST; bit_index = bit_index + 1) begin : g_near
+      wire signed [FLAT_W-1:0] diff_two = $signed(
+          {flat_diff_reg[bit_index][RANGE_W-1], flat_diff_reg[bit_index], 1'b0}
+      );
+
+      assign near[bit_index] = (diff_two < flat_limit_reg) && (diff_two > flat_limit_neg_reg);
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pair_flat_reg  <= 1'b0;
+      three_flat_reg <= 1'b0;
+      four_line_reg  <= {FOUR_LINE_W{1'b0}};
+      fall_line_reg  <= {FALL_LINE_W{1'b0}};
+    end else if (step_valid_reg) begin
+      pair_flat_reg  <= pair_flat;
+      three_flat_reg <= three_flat;
+      four_line_reg  <= {four_line_reg[FOUR_LINE_W-2:0], four_flat};
+      fall_line_reg  <= {fall_line_reg[FALL_LINE_W-2:0], big_fall};
+    end
+  end
+
+  // Fall between flats: the four at this step, the four before them, and the
+  // fall of more than 5/8 of the threshold into the first of this four
+  reg  fall_flats_reg;
+  wire fall_flats_hit = four_flat && judged_line_reg[4] && four_line_reg[3] && fall_line_reg[2];
+  wire fall_flats_next = fall_flats_reg || fall_flats_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n || step_last_reg) begin
+      fall_flats_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      fall_flats_reg <= fall_flats_next;
+    end
+  end
+
+  // Spike between flats. Per step, the sample stands more than 3/8 of the
+  // threshold above or below each of the five before it. A middle sample
+  // clears the four before it at its own step, and the four after it along
+  // a diagonal chain that ends four or five steps later.
+  reg signed [APART_W-1:0] apart_limit_reg;
+  reg signed [APART_W-1:0] apart_limit_neg_reg;
+  reg [APART_PAST-1:0] rise_before_line_reg;
+  reg [APART_PAST-2:0] rise_before_far_line_reg;
+  reg [APART_PAST-1:0] drop_before_line_reg;
+  reg [APART_PAST-2:0] drop_before_far_line_reg;
+  reg [CHAIN_W-1:0] rise_after_reg;
+  reg [CHAIN_W-1:0] rise_after_far_reg;
+  reg [CHAIN_W-1:0] drop_after_reg;
+  reg [CHAIN_W-1:0] drop_after_far_reg;
+  reg spike_flats_reg;
+  wire [APART_PAST-1:0] higher;
+  wire [APART_PAST-1:0] lower;
+  wire [APART_W-1:0] apart_twice = {{(APART_W - PU_THR_W - 1) {1'b0}}, pu_thr, 1'b0};
+  wire [APART_W-1:0] apart_once = {{(APART_W - PU_THR_W) {1'b0}}, pu_thr};
+  wire [APART_W-1:0] apart_level = apart_twice + apart_once;
+
+  always @(posedge clk) begin
+    apart_limit_reg     <= $signed(apart_level);
+    apart_limit_neg_reg <= -$signed(apart_level);
+  end
+
+  generate
+    for (bit_index = 0; bit_index < APART_PAST; bit_index = bit_index + 1) begin : g_apart
+      wire signed [APART_W-1:0] diff_eight = $signed({flat_diff_reg[bit_index], 3'b000});
+
+      assign higher[bit_index] = diff_eight > apart_limit_reg;
+      assign lower[bit_index]  = diff_eight < apart_limit_neg_reg;
+    end
+  endgenerate
+
+  // Middle sample four back (j) or five and four back (j, j + 1)
+  wire rise_before = &higher[APART_PAST-2:0];
+  wire rise_before_far = &higher[APART_PAST-1:1];
+  wire drop_before = &lower[APART_PAST-2:0];
+  wire drop_before_far = &lower[APART_PAST-1:1];
+  wire rise_after = rise_after_reg[CHAIN_W-1] && lower[3];
+  wire rise_after_far = rise_after_far_reg[CHAIN_W-1] && lower[4];
+  wire drop_after = drop_after_reg[CHAIN_W-1] && higher[3];
+  wire drop_after_far = drop_after_far_reg[CHAIN_W-1] && higher[4];
+  wire rise_one = rise_before_line_reg[3] && rise_after;
+  wire drop_one = drop_before_line_reg[3] && drop_after;
+  wire rise_two = rise_before_line_reg[4] && rise_before_far_line_reg[3] && rise_after_far &&
+      rise_after;
+  wire drop_two = drop_before_line_reg[4] && drop_before_far_line_reg[3] && drop_after_far &&
+      drop_after;
+  wire spike_one = (&judged_line_reg[5:4]) && four_line_reg[4] && (rise_one || drop_one);
+  wire spike_two = (&judged_line_reg[6:4]) && four_line_reg[5] && (rise_two || drop_two);
+  wire spike_flats_hit = four_flat && (spike_one || spike_two);
+  wire spike_flats_next = spike_flats_reg || spike_flats_hit;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rise_before_line_reg     <= {APART_PAST{1'b0}};
+      rise_before_far_line_reg <= {(APART_PAST - 1) {1'b0}};
+      drop_before_line_reg     <= {APART_PAST{1'b0}};
+      drop_before_far_line_reg <= {(APART_PAST - 1) {1'b0}};
+      rise_after_reg           <= {CHAIN_W{1'b0}};
+      rise_after_far_reg       <= {CHAIN_W{1'b0}};
+      drop_after_reg           <= {CHAIN_W{1'b0}};
+      drop_after_far_reg       <= {CHAIN_W{1'b0}};
+    end else if (step_valid_reg) begin
+      rise_before_line_reg     <= {rise_before_line_reg[APART_PAST-2:0], rise_before};
+      rise_before_far_line_reg <= {rise_before_far_line_reg[APART_PAST-3:0], rise_before_far};
+      drop_before_line_reg     <= {drop_before_line_reg[APART_PAST-2:0], drop_before};
+      drop_before_far_line_reg <= {drop_before_far_line_reg[APART_PAST-3:0], drop_before_far};
+      rise_after_reg           <= {rise_after_reg[CHAIN_W-2:0] & lower[CHAIN_W-1:1], lower[0]};
+      rise_after_far_reg       <= {rise_after_far_reg[CHAIN_W-2:0] & lower[CHAIN_W:2], lower[1]};
+      drop_after_reg           <= {drop_after_reg[CHAIN_W-2:0] & higher[CHAIN_W-1:1], higher[0]};
+      drop_after_far_reg       <= {drop_after_far_reg[CHAIN_W-2:0] & higher[CHAIN_W:2], higher[1]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || step_last_reg) begin
+      spike_flats_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      spike_flats_reg <= spike_flats_next;
+    end
+  end
+
+  // Offset start: over the judged samples up to t - 5, their extremes and two
+  // running sums of y, less and more a quarter of the threshold per sample.
+  // Their mean lies that far off the baseline when the first sum ends above
+  // zero or the second below.
+  localparam LEAD_SUM_W = LEAD_W + $clog2(`KP_PRE_TRIGGER);
+
+  reg lead_seen_reg;
+  reg [SAMPLE_W-1:0] lead_min_reg;
+  reg [SAMPLE_W-1:0] lead_max_reg;
+  reg [LEAD_SUM_W-1:0] lead_low_sum_reg;
+  reg [LEAD_SUM_W-1:0] lead_high_sum_reg;
+  wire lead_here = s1_valid && s1_lead_reg;
+  wire lead_going = lead_seen_reg && !step_last_reg;
+  wire lead_below = $signed(s1_x_reg) < $signed(lead_min_reg);
+  wire lead_above = $signed(s1_x_reg) > $signed(lead_max_reg);
+  wire [LEAD_SUM_W-1:0] lead_low_step = {
+    {(LEAD_SUM_W - LEAD_W) {s1_lead_low_reg[LEAD_W-1]}}, s1_lead_low_reg
+  };
+  wire [LEAD_SUM_W-1:0] lead_high_step = {
+    {(LEAD_SUM_W - LEAD_W) {s1_lead_high_reg[LEAD_W-1]}}, s1_lead_high_reg
+  };
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_seen_reg <= 1'b0;
+    end else if (step_last_reg || lead_here) begin
+      lead_seen_reg <= lead_here;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lead_here) begin
+      if (!lead_going || lead_below) begin
+        lead_min_reg <= s1_x_reg;
+      end
+      if (!lead_going || lead_above) begin
+        lead_max_reg <= s1_x_reg;
+      end
+    end
+  end
+
+  // The sums restart behind the adders, which keeps the restart off their path
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lead_low_sum_reg  <= {LEAD_SUM_W{1'b0}};
+      lead_high_sum_reg <= {LEAD_SUM_W{1'b0}};
+    end else if (step_last_reg) begin
+      lead_low_sum_reg  <= lead_here ? lead_low_step : {LEAD_SUM_W{1'b0}};
+      lead_high_sum_reg <= lead_here ? lead_high_step : {LEAD_SUM_W{1'b0}};
+    end else if (lead_here) begin
+      lead_low_sum_reg  <= lead_low_sum_reg + lead_low_step;
+      lead_high_sum_reg <= lead_high_sum_reg + lead_high_step;
+    end
+  end
+
+  // Flat start: how many of the samples t to t + 7 are judged and above the
+  // threshold, and their extremes. The walk's first sample lies long before t,
+  // so the restart never meets one of them.
+  localparam START_COUNT_W = 4;
+  localparam [START_COUNT_W-1:0] START_COUNT_FULL = 8;
+  localparam [START_COUNT_W-1:0] START_COUNT_ONE = 1;
+
+  reg [START_COUNT_W-1:0] start_count_reg;
+  reg [SAMPLE_W-1:0] start_min_reg;
+  reg [SAMPLE_W-1:0] start_max_reg;
+  wire start_restart = start_count_reg == {START_COUNT_W{1'b0}};
+  wire start_below = $signed(s1_x_reg) < $signed(start_min_reg);
+  wire start_above = $signed(s1_x_reg) > $signed(start_max_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || step_last_reg) begin
+      start_count_reg <= {START_COUNT_W{1'b0}};
+    end else if (s1_valid && s1_start_high_reg) begin
+      start_count_reg <= start_count_reg + START_COUNT_ONE;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid && s1_start_high_reg) begin
+      if (start_restart || start_below) begin
+        start_min_reg <= s1_x_reg;
+      end
+      if (start_restart || start_above) begin
+        start_max_reg <= s1_x_reg;
+      end
+    end
+  end
+
+  // Concave fall: the first largest judged sample and the distance from it,
+  // and per step a second difference below minus the threshold. It counts
+  // from four to nineteen samples past the peak, for a middle sample three to
+  // eighteen past it, and a new peak forgets what the old one found.
+  localparam AGE_W = 5;
+  localparam [AGE_W-1:0] AGE_FULL = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] AGE_ONE = 1;
+  localparam [AGE_W-1:0] CONCAVE_FIRST = 4;
+  localparam [AGE_W-1:0] CONCAVE_LAST = 19;
+  localparam BEND_W = SAMPLE_W + 3;
+
+  reg [SAMPLE_W-1:0] peak_reg;
+  reg [AGE_W-1:0] peak_age_reg;
+  reg [AGE_W-1:0] step_peak_age_reg;
+  reg step_bend_reg;
+  reg concave_reg;
+  wire peak_new = s1_judged_reg && (!judged_seen || ($signed(s1_x_reg) > $signed(peak_reg)));
+  wire [AGE_W-1:0] peak_age_base = judged_seen ? peak_age_reg : AGE_FULL;
+  wire peak_age_full = peak_age_base == AGE_FULL;
+  wire [AGE_W-1:0] peak_age_next = peak_new ? {AGE_W{1'b0}} :
+      peak_age_full ? AGE_FULL : peak_age_base + AGE_ONE;
+  wire [BEND_W-1:0] bend_newest = {{3{s1_x_reg[SAMPLE_W-1]}}, s1_x_reg};
+  wire [BEND_W-1:0] bend_oldest = {{3{recent_x_reg[1][SAMPLE_W-1]}}, recent_x_reg[1]};
+  wire [BEND_W-1:0] bend_middle = {{2{recent_x_reg[0][SAMPLE_W-1]}}, recent_x_reg[0], 1'b0};
+  wire [BEND_W-1:0] bend_limit = {{(BEND_W - PU_THR_W) {1'b0}}, pu_thr};
+  wire [BEND_W-1:0] bend = bend_newest + bend_oldest - bend_middle + bend_limit;
+  wire peak_moved = step_peak_age_reg == {AGE_W{1'b0}};
+  wire concave_reach = (step_peak_age_reg >= CONCAVE_FIRST) && (step_peak_age_reg <= CONCAVE_LAST);
+  wire concave_hit = step_bend_reg && step_judged_reg && judged_line_reg[2] && concave_reach;
+  wire concave_next = (!peak_moved && concave_reg) || concave_hit;
+
+  always @(posedge clk) begin
+    if (s1_valid && peak_new) begin
+      peak_reg <= s1_x_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      peak_age_reg      <= AGE_FULL;
+      step_peak_age_reg <= AGE_FULL;
+      step_bend_reg     <= 1'b0;
+    end else begin
+      if (s1_valid) begin
+        peak_age_reg <= peak_age_next;
+      end
+      step_peak_age_reg <= peak_age_next;
+      step_bend_reg     <= bend[BEND_W-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n || step_last_reg) begin
+      concave_reg <= 1'b0;
+    end else if (step_valid_reg) begin
+      concave_reg <= concave_next;
+    end
+  end
+
+  // The groups before the pulse and at its start are flat when twice their
+  // range stays under the threshold. Their trackers hold still past the last
+  // sample, as the per-bit extremes do.
+  wire [FLAT_W-1:0] lead_max_twice = {{2{lead_max_reg[SAMPLE_W-1]}}, lead_max_reg, 1'b0};
+  wire [FLAT_W-1:0] lead_min_twice = {{2{lead_min_reg[SAMPLE_W-1]}}, lead_min_reg, 1'b0};
+  wire [FLAT_W-1:0] start_max_twice = {{2{start_max_reg[SAMPLE_W-1]}}, start_max_reg, 1'b0};
+  wire [FLAT_W-1:0] start_min_twice = {{2{start_min_reg[SAMPLE_W-1]}}, start_min_reg, 1'b0};
+  wire [FLAT_W-1:0] lead_spread = lead_max_twice - lead_min_twice - $unsigned(flat_limit_reg);
+  wire [FLAT_W-1:0] start_spread = start_max_twice - start_min_twice - $unsigned(flat_limit_reg);
+  wire lead_low_over = !lead_low_sum_reg[LEAD_SUM_W-1] && (|lead_low_sum_reg);
+  wire lead_high_under = lead_high_sum_reg[LEAD_SUM_W-1];
+  wire lead_hit = lead_seen_reg && lead_spread[FLAT_W-1] && (lead_low_over || lead_high_under);
+  wire start_hit = (start_count_reg == START_COUNT_FULL) && start_spread[FLAT_W-1];
+  wire flats_next = fall_flats_next || spike_flats_next || concave_next || lead_hit || start_hit;
+
   // Stuck verdict in three stages after the last sample: the span's figures,
   // its range and moved bits, then the rule per bit. The steps lag the other
   // figures by a cycle and join at the second stage.
@@ -598,6 +976,7 @@ module kp_gate_stuck #(
   reg stuck3_sudden_reg;
   reg stuck3_spike_reg;
   reg stuck3_flat_reg;
+  reg stuck3_flats_reg;
   wire [STUCK_BITS-1:0] stuck_bits;
   wire [STUCK_BITS-1:0] inside_bits;
   wire [STUCK_BITS-1:0] high_bits;
@@ -649,6 +1028,7 @@ module kp_gate_stuck #(
       stuck3_sudden_reg <= sudden_next;
       stuck3_spike_reg <= spike_next;
       stuck3_flat_reg <= flat_next;
+      stuck3_flats_reg <= flats_next;
     end
   end
 
@@ -693,6 +1073,6 @@ module kp_gate_stuck #(
   assign verdict_slot = stuck3_slot_reg;
   assign verdict_stuck = (|stuck_bits) ||
       (stuck3_steps_on_reg && ((|inside_bits) || stuck3_sudden_reg || stuck3_spike_reg ||
-      stuck3_flat_reg));
+      stuck3_flat_reg || stuck3_flats_reg));
 
 endmodule
