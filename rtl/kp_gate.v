@@ -102,7 +102,6 @@ module kp_gate #(
   localparam [REL_W-1:0] SEARCH_SPAN = `KP_PEAK_WINDOW_MAX - 1;
   localparam [REL_W-1:0] REL_LEAD_BACK = 5;
   localparam [REL_W-1:0] REL_LEAD_LAST = {REL_W{1'b0}} - REL_LEAD_BACK;
-  localparam [REL_W-1:0] REL_START_LAST = 7;
   localparam [OFFSET_W-1:0] OFFSET_ONE = 1;
   localparam [OFFSET_W-1:0] FIT_CLOSE_EXTRA = `KP_FIT_CLOSE_LAG - 1;
 
@@ -302,7 +301,6 @@ module kp_gate #(
   wire s0_in_span;
   wire s0_span_valid;
   wire s0_lead_in;
-  wire s0_start;
   wire s0_search;
   wire s0_search_first;
   wire s0_tot_hit;
@@ -362,9 +360,8 @@ module kp_gate #(
   // step rules judge nothing, while the hold windows still see the span
   assign s0_judged = s0_in_span && !sub_valid;
   assign s0_span_valid = s0_judged && !s0_gap;
-  // Before the event's pulse (up to t - 5), and its first eight samples
+  // Before the event's pulse, up to t - 5
   assign s0_lead_in = rel <= $signed(REL_LEAD_LAST);
-  assign s0_start = !rel[REL_W-1] && (rel <= $signed(REL_START_LAST));
   assign s0_search = s0_in_window[PEAK_WINDOW] && (rel >= search_start);
   assign s0_search_first = s0_in_window[PEAK_WINDOW] && (rel == search_start);
   assign s0_tot_hit = s0_in_window[0] && (y_wide >= tot_level);
@@ -503,7 +500,6 @@ module kp_gate #(
       .s0_in_span   (s0_in_span),
       .s0_span_valid(s0_span_valid),
       .s0_lead_in   (s0_lead_in),
-      .s0_start     (s0_start),
       .s1_valid     (s1_valid_reg),
       .s1_first     (s1_first_reg),
       .s1_last      (s1_last_reg),

@@ -9,7 +9,7 @@
 // first step of a sawtooth, and over the lane a sudden fall, a quiet spike, a
 // flat top and the rules that look at flats: runs of flat fours with the falls
 // and spikes between them, the level and spread of the samples before the
-// pulse and of its first eight, and the bends after the first largest sample.
+// pulse, runs on a shelf, and the bends after the first largest sample.
 `include "kp_defs.vh"
 
 module kp_gate_stuck #(
@@ -30,9 +30,8 @@ module kp_gate_stuck #(
     input  wire                        s0_ovr,
     input  wire                        s0_in_span,
     input  wire                        s0_span_valid,
-    // Indices up to t - 5, and from t to t + 7
+    // Indices up to t - 5
     input  wire                        s0_lead_in,
-    input  wire                        s0_start,
     // Stage 1 of the walk, shared with the integrators
     input  wire                        s1_valid,
     input  wire                        s1_first,
@@ -179,15 +178,17 @@ module kp_gate_stuck #(
   wire signed [TOP_W-1:0] top_y = $signed({{(TOP_W - Y_W) {s0_y[Y_W-1]}}, s0_y});
   wire s0_high = s0_judged && (top_y > top_level);
 
-  // Levels of the offset start (a quarter of the threshold), the flat start
-  // (the threshold) and the sawtooth's first rise (half of it), all in y
+  // Levels of the offset start (a quarter of the threshold), the shelf (the
+  // threshold, from below half of it) and the sawtooth's first rise (half of
+  // it), all in y
   localparam LEAD_W = Y_W + 1;
   wire [LEAD_W-1:0] lead_level = {
     {(LEAD_W - PU_THR_W - FRAC_W + 2) {1'b0}}, pu_thr, {(FRAC_W - 2) {1'b0}}
   };
   wire [LEAD_W-1:0] lead_y = {s0_y[Y_W-1], s0_y};
-  wire [Y_W-1:0] start_level = {{(Y_W - PU_THR_W - FRAC_W) {1'b0}}, pu_thr, {FRAC_W{1'b0}}};
-  wire s0_start_high = s0_judged && s0_start && ($signed(s0_y) > $signed(start_level));
+  wire [Y_W-1:0] shelf_level = {{(Y_W - PU_THR_W - FRAC_W) {1'b0}}, pu_thr, {FRAC_W{1'b0}}};
+  wire s0_shelf_high = s0_judged && ($signed(s0_y) > $signed(shelf_level));
+  wire s0_under_half = s0_judged && ($signed(s0_y) < $signed(dip_level));
   wire s0_lifted = $signed(s0_y) > $signed(dip_level);
 
   // Stage 1 registers
@@ -197,7 +198,8 @@ module kp_gate_stuck #(
   reg s1_quiet_reg;
   reg s1_high_reg;
   reg s1_lead_reg;
-  reg s1_start_high_reg;
+  reg s1_shelf_high_reg;
+  reg s1_under_half_reg;
   reg s1_lifted_reg;
   reg [HOLD_BITS-1:0] s1_hold_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
@@ -213,7 +215,8 @@ module kp_gate_stuck #(
       s1_quiet_reg      <= 1'b0;
       s1_high_reg       <= 1'b0;
       s1_lead_reg       <= 1'b0;
-      s1_start_high_reg <= 1'b0;
+      s1_shelf_high_reg <= 1'b0;
+      s1_under_half_reg <= 1'b0;
       s1_lifted_reg     <= 1'b0;
       s1_hold_reg       <= {HOLD_BITS{1'b0}};
     end else begin
@@ -223,7 +226,8 @@ module kp_gate_stuck #(
       s1_quiet_reg      <= !s0_below && !s0_above;
       s1_high_reg       <= s0_high;
       s1_lead_reg       <= s0_judged && s0_lead_in;
-      s1_start_high_reg <= s0_start_high;
+      s1_shelf_high_reg <= s0_shelf_high;
+      s1_under_half_reg <= s0_under_half;
       s1_lifted_reg     <= s0_lifted;
       s1_hold_reg       <= s0_hold;
     end
@@ -840,35 +844,51 @@ module kp_gate_stuck #(
     end
   end
 
-  // Flat start: how many of the samples t to t + 7 are judged and above the
-  // threshold, and their extremes. The walk's first sample lies long before t,
-  // so the restart never meets one of them.
-  localparam START_COUNT_W = 4;
-  localparam [START_COUNT_W-1:0] START_COUNT_FULL = 8;
-  localparam [START_COUNT_W-1:0] START_COUNT_ONE = 1;
+  // Shelf: a step from a judged sample below half the threshold onto judged
+  // samples above the threshold. The run counts them up to eight, and its
+  // extremes cover those eight. Only one run can be open, because a new step
+  // needs a sample below half the threshold, which ends the old run. At the
+  // restart the span's first sample can only be the one before a step.
+  localparam SHELF_COUNT_W = 4;
+  localparam [SHELF_COUNT_W-1:0] SHELF_COUNT_FULL = 8;
+  localparam [SHELF_COUNT_W-1:0] SHELF_COUNT_ONE = 1;
 
-  reg [START_COUNT_W-1:0] start_count_reg;
-  reg [SAMPLE_W-1:0] start_min_reg;
-  reg [SAMPLE_W-1:0] start_max_reg;
-  wire start_restart = start_count_reg == {START_COUNT_W{1'b0}};
-  wire start_below = $signed(s1_x_reg) < $signed(start_min_reg);
-  wire start_above = $signed(s1_x_reg) > $signed(start_max_reg);
+  reg shelf_ready_reg;
+  reg [SHELF_COUNT_W-1:0] shelf_count_reg;
+  reg [SAMPLE_W-1:0] shelf_min_reg;
+  reg [SAMPLE_W-1:0] shelf_max_reg;
+  reg shelf_reg;
+  wire shelf_restart = shelf_count_reg == {SHELF_COUNT_W{1'b0}};
+  wire shelf_full = shelf_count_reg == SHELF_COUNT_FULL;
+  wire shelf_open = s1_shelf_high_reg && (shelf_ready_reg || !shelf_restart);
+  wire shelf_take = s1_valid && shelf_open && !shelf_full;
+  wire shelf_below = $signed(s1_x_reg) < $signed(shelf_min_reg);
+  wire shelf_above = $signed(s1_x_reg) > $signed(shelf_max_reg);
 
   always @(posedge clk) begin
-    if (!rst_n || step_last_reg) begin
-      start_count_reg <= {START_COUNT_W{1'b0}};
-    end else if (s1_valid && s1_start_high_reg) begin
-      start_count_reg <= start_count_reg + START_COUNT_ONE;
+    if (!rst_n) begin
+      shelf_ready_reg <= 1'b0;
+      shelf_count_reg <= {SHELF_COUNT_W{1'b0}};
+    end else if (step_last_reg) begin
+      shelf_ready_reg <= s1_valid && s1_under_half_reg;
+      shelf_count_reg <= {SHELF_COUNT_W{1'b0}};
+    end else if (s1_valid) begin
+      shelf_ready_reg <= s1_under_half_reg;
+      if (!shelf_open) begin
+        shelf_count_reg <= {SHELF_COUNT_W{1'b0}};
+      end else if (!shelf_full) begin
+        shelf_count_reg <= shelf_count_reg + SHELF_COUNT_ONE;
+      end
     end
   end
 
   always @(posedge clk) begin
-    if (s1_valid && s1_start_high_reg) begin
-      if (start_restart || start_below) begin
-        start_min_reg <= s1_x_reg;
+    if (shelf_take && !step_last_reg) begin
+      if (shelf_restart || shelf_below) begin
+        shelf_min_reg <= s1_x_reg;
       end
-      if (start_restart || start_above) begin
-        start_max_reg <= s1_x_reg;
+      if (shelf_restart || shelf_above) begin
+        shelf_max_reg <= s1_x_reg;
       end
     end
   end
@@ -932,20 +952,29 @@ module kp_gate_stuck #(
     end
   end
 
-  // The groups before the pulse and at its start are flat when twice their
-  // range stays under the threshold. Their trackers hold still past the last
+  // The group before the pulse and the shelf are flat when twice their range
+  // stays under the threshold. Their trackers hold still past the last
   // sample, as the per-bit extremes do.
   wire [FLAT_W-1:0] lead_max_twice = {{2{lead_max_reg[SAMPLE_W-1]}}, lead_max_reg, 1'b0};
   wire [FLAT_W-1:0] lead_min_twice = {{2{lead_min_reg[SAMPLE_W-1]}}, lead_min_reg, 1'b0};
-  wire [FLAT_W-1:0] start_max_twice = {{2{start_max_reg[SAMPLE_W-1]}}, start_max_reg, 1'b0};
-  wire [FLAT_W-1:0] start_min_twice = {{2{start_min_reg[SAMPLE_W-1]}}, start_min_reg, 1'b0};
+  wire [FLAT_W-1:0] shelf_max_twice = {{2{shelf_max_reg[SAMPLE_W-1]}}, shelf_max_reg, 1'b0};
+  wire [FLAT_W-1:0] shelf_min_twice = {{2{shelf_min_reg[SAMPLE_W-1]}}, shelf_min_reg, 1'b0};
   wire [FLAT_W-1:0] lead_spread = lead_max_twice - lead_min_twice - $unsigned(flat_limit_reg);
-  wire [FLAT_W-1:0] start_spread = start_max_twice - start_min_twice - $unsigned(flat_limit_reg);
+  wire [FLAT_W-1:0] shelf_spread = shelf_max_twice - shelf_min_twice - $unsigned(flat_limit_reg);
   wire lead_low_over = !lead_low_sum_reg[LEAD_SUM_W-1] && (|lead_low_sum_reg);
   wire lead_high_under = lead_high_sum_reg[LEAD_SUM_W-1];
   wire lead_hit = lead_seen_reg && lead_spread[FLAT_W-1] && (lead_low_over || lead_high_under);
-  wire start_hit = (start_count_reg == START_COUNT_FULL) && start_spread[FLAT_W-1];
-  wire flats_next = fall_flats_next || spike_flats_next || concave_next || lead_hit || start_hit;
+  wire shelf_hit = shelf_full && shelf_spread[FLAT_W-1];
+  wire shelf_next = shelf_reg || shelf_hit;
+  wire flats_next = fall_flats_next || spike_flats_next || concave_next || lead_hit || shelf_next;
+
+  always @(posedge clk) begin
+    if (!rst_n || step_last_reg) begin
+      shelf_reg <= 1'b0;
+    end else begin
+      shelf_reg <= shelf_next;
+    end
+  end
 
   // Stuck verdict in three stages after the last sample: the span's figures,
   // its range and moved bits, then the rule per bit. The steps lag the other
