@@ -437,7 +437,7 @@ the lane by 4,096 LSB in one sample, and that step triggers an event of its
 own. A bit 5 or 7 stuck at 1 on a lane whose noise now and then reaches codes
 with the bit clear turns each such sample into a spike of ``2^i``. A bit stuck
 over a falling tail folds it into a sawtooth: wherever the true signal crosses
-into a block of the other value, the lane jumps back by about ``2^i``. Five
+into a block of the other value, the lane jumps back by about ``2^i``. Ten
 rules of the span look for what such a bit leaves behind, all off with
 ``PU_THR`` at 0 and all reading only valid samples without over-range:
 
@@ -446,13 +446,18 @@ rules of the span look for what such a bit leaves behind, all off with
   from its last change to the end of the span, while those samples spread
   over more than two of its blocks, is stuck. This catches a bit that sticks
   inside the span and stays stuck.
-* Sawtooth. A fall and a later rise, each between 1/2 and 3/2 of ``2^i``, with
-  the bit at one value between them. Each step is the bit's weight plus or
-  minus the tail's own fall in one sample, and where the true signal leaves a
-  block the noise has usually helped it across, so the rise comes out short.
-  A clean tail only rises by noise, 16 LSB (the smallest such rise, for bit 5)
-  is over five times the noise, and the rise must follow a fall of the same
-  size with the bit held, which a clean tail gives only on its steep part.
+* Sawtooth. A fall and a rise, each between 1/2 and 3/2 of ``2^i``, with the
+  bit at one value between them. Each step is the bit's weight plus or minus
+  the tail's own fall in one sample, and where the true signal leaves a block
+  the noise has usually helped it across, so the rise comes out short. A bit
+  stuck at 0 gives the fall first and a bit stuck at 1 the rise first, and a
+  bit that sticks while the sample already has its value shows only the later
+  step of its pair, so both orders count. A clean tail only rises by noise, 16
+  LSB (the smallest such rise, for bit 5) is over five times the noise, and
+  the rise must meet a fall of the same size with the bit held, which a clean
+  tail gives only on its steep part. A rise that comes first must turn the
+  signal back up from above half the threshold, which keeps the pulse's own
+  leading edge out.
 * Sudden fall. A fall of more than ``PU_THR`` that is also more than half the
   height above the baseline. A scintillator pulse falls by about 30% of its
   height per sample at most, and the release of a high bit stuck at 1 drops
@@ -465,6 +470,39 @@ rules of the span look for what such a bit leaves behind, all off with
   high bit stuck at 1 on a quiet lane lifts it onto a flat shelf, which arms
   an event of its own, while even the slow decay of a pulse loses 16% of its
   height in seven samples.
+* Offset start. The samples of the span before the pulse (up to ``t - 5``)
+  are flat and their mean stands more than a quarter of ``PU_THR`` off the
+  frozen baseline. A bit that comes free on the pulse's leading edge leaves
+  them one weight away from the baseline that the restorer took before it
+  stuck, and its release hides in the pulse.
+* Shelf. A step from below half of ``PU_THR`` onto eight flat samples more
+  than ``PU_THR`` above the baseline. A pulse falls fast right after its
+  rise, and the shelf of a bit stuck at 1 on a quiet lane does not, even where
+  its release hides under a later pulse and its level is below the flat top.
+* Fall between flats. A fall of more than 5/8 of ``PU_THR`` from a flat
+  group of eight samples onto a flat group of four. A bit that sticks or
+  comes free on the quiet tail moves the level by its weight and nothing
+  else, and a clean tail never falls that fast where it is flat. The group
+  before the fall is eight samples long because the rounded top of a pulse
+  of about 120 LSB can hold within 20 LSB for four samples and then fall
+  by 27.
+* Spike between flats. One or two samples that stand more than 3/8 of
+  ``PU_THR`` above or below every sample of the flat groups of four on both
+  sides. A bit stuck at the edge of its block lifts or sinks single noise
+  samples by nearly its weight, while a pulse that peaks 15 LSB above a flat
+  stretch falls by more than 20 LSB over its next four samples.
+* Concave fall. From the third to the eighteenth sample after the span's
+  largest one, a second difference below ``-PU_THR``. After its first few
+  samples a pulse's fall only slows down, and a sample that a stuck bit
+  lifts or sinks by its weight in the first fall breaks that.
+
+A group of samples is flat when all of them are judged and their range is
+under half of ``PU_THR``, which four or eight samples of 3 LSB rms noise
+almost never exceed at the use-case ``PU_THR`` of 40 LSB. Pile-up meets the
+new rules now and then: a small pulse just before the trigger moves the
+offset start, the tail of an earlier pulse too, and a pulse on the first fall
+makes it concave. Such an event almost always has PU_PRE or PU_IN as well, or
+a second pulse in its span, and is rejected anyway.
 
 The first two judge bits whose weight is above half the pile-up threshold,
 bits 5 to 12 at the use-case ``PU_THR`` of 40 LSB. Lower bits are left to the

@@ -590,7 +590,7 @@ off.
     ``y > 64*PU_THR``. The lane steps from below half the threshold onto a
     flat stretch above it.
   * Fall between flats. Two consecutive indices ``j-1`` and ``j`` have
-    ``8*(x[j-1] - x[j]) > 5*PU_THR``, and both the four indices ``j-4`` to
+    ``8*(x[j-1] - x[j]) > 5*PU_THR``, and both the eight indices ``j-8`` to
     ``j-1`` and the four indices ``j`` to ``j+3`` are flat.
   * Spike between flats. One index ``j``, or two indices ``j`` and ``j+1``,
     all judged, lie between the four indices before them and the four after
@@ -649,8 +649,10 @@ off.
   still after its step, where a pulse falls fast after its rise. A
   bit that sticks or comes free on the quiet tail moves the level by its
   weight between two flats, and one that sticks at the edge of its block
-  lifts or sinks single noise samples. A clean tail never falls by 25 LSB
-  between two flats, a pulse whose peak stands 15 LSB above the flat before
+  lifts or sinks single noise samples. The rounded top of a small pulse
+  can stay within 20 LSB for four samples and then fall by 25 LSB, but not
+  for eight, and a clean tail never falls that fast where it is flat. A
+  pulse whose peak stands 15 LSB above the flat before
   it falls by more than 20 LSB over the four samples after it, and after
   the third sample past its peak a pulse's fall only slows down, so its
   second difference stays above minus the threshold by about five times its
@@ -669,7 +671,13 @@ off.
   a bit that sticks at 0 just before a pulse and sinks the samples before
   the trigger under the frozen baseline when the restorer has not yet taken
   in the samples from before the bit stuck, because then the samples
-  before the pulse and the baseline agree.
+  before the pulse and the baseline agree. The rules also rest on pulses
+  whose fast part carries most of their height and on a restorer that keeps
+  tails out. A small pulse with a single slow decay (tens of samples) holds
+  still after its rise and meets the shelf, and a baseline that has taken in
+  the tail of an earlier pulse leaves the samples before the next pulse off
+  it and meets the offset start, so such events are STUCK although no bit
+  is.
 
   For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
   at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
