@@ -638,7 +638,8 @@ module kp_gate_stuck #(
   localparam JUDGED_LINE_W = 7;
   localparam FOUR_LINE_W = 6;
   localparam FALL_LINE_W = 3;
-  localparam NEAR_PAST = 3;
+  localparam EIGHT_LINE_W = 4;
+  localparam NEAR_PAST = 7;
   localparam APART_PAST = 5;
   localparam APART_W = RANGE_W + 3;
   localparam CHAIN_W = 3;
@@ -655,16 +656,25 @@ module kp_gate_stuck #(
     end
   end
 
-  // Flat fours, built up over two, three and four samples within half the
-  // pile-up threshold of each other
+  // Flat fours and eights, built up one sample at a time from samples within
+  // half the pile-up threshold of each other
   reg pair_flat_reg;
   reg three_flat_reg;
+  reg four_flat_reg;
+  reg five_flat_reg;
+  reg six_flat_reg;
+  reg seven_flat_reg;
   reg [FOUR_LINE_W-1:0] four_line_reg;
+  reg [EIGHT_LINE_W-1:0] eight_line_reg;
   reg [FALL_LINE_W-1:0] fall_line_reg;
   wire [NEAR_PAST-1:0] near;
   wire pair_flat = step_judged_reg && near[0];
   wire three_flat = pair_flat_reg && pair_flat && near[1];
-  wire four_flat = three_flat_reg && pair_flat && near[1] && near[2];
+  wire four_flat = three_flat_reg && pair_flat && (&near[2:1]);
+  wire five_flat = four_flat_reg && pair_flat && (&near[3:1]);
+  wire six_flat = five_flat_reg && pair_flat && (&near[4:1]);
+  wire seven_flat = six_flat_reg && pair_flat && (&near[5:1]);
+  wire eight_flat = seven_flat_reg && pair_flat && (&near[6:1]);
 
   generate
     for (bit_index = 0; bit_index < NEAR_PAST; bit_index = bit_index + 1) begin : g_near
@@ -680,20 +690,30 @@ module kp_gate_stuck #(
     if (!rst_n) begin
       pair_flat_reg  <= 1'b0;
       three_flat_reg <= 1'b0;
+      four_flat_reg  <= 1'b0;
+      five_flat_reg  <= 1'b0;
+      six_flat_reg   <= 1'b0;
+      seven_flat_reg <= 1'b0;
       four_line_reg  <= {FOUR_LINE_W{1'b0}};
+      eight_line_reg <= {EIGHT_LINE_W{1'b0}};
       fall_line_reg  <= {FALL_LINE_W{1'b0}};
     end else if (step_valid_reg) begin
       pair_flat_reg  <= pair_flat;
       three_flat_reg <= three_flat;
+      four_flat_reg  <= four_flat;
+      five_flat_reg  <= five_flat;
+      six_flat_reg   <= six_flat;
+      seven_flat_reg <= seven_flat;
       four_line_reg  <= {four_line_reg[FOUR_LINE_W-2:0], four_flat};
+      eight_line_reg <= {eight_line_reg[EIGHT_LINE_W-2:0], eight_flat};
       fall_line_reg  <= {fall_line_reg[FALL_LINE_W-2:0], big_fall};
     end
   end
 
-  // Fall between flats: the four at this step, the four before them, and the
+  // Fall between flats: the four at this step, the eight before them, and the
   // fall of more than 5/8 of the threshold into the first of this four
   reg  fall_flats_reg;
-  wire fall_flats_hit = four_flat && judged_line_reg[4] && four_line_reg[3] && fall_line_reg[2];
+  wire fall_flats_hit = four_flat && judged_line_reg[4] && eight_line_reg[3] && fall_line_reg[2];
   wire fall_flats_next = fall_flats_reg || fall_flats_hit;
 
   always @(posedge clk) begin
