@@ -753,7 +753,7 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         if (fall > threshold && 128 * int64_t(fall) > at(j - 1).y) return true;
 
         int low_before, high_before, low_after, high_after;
-        if (8 * fall > 5 * threshold && flat(j - 4, j - 1, low_before, high_before) &&
+        if (8 * fall > 5 * threshold && flat(j - 8, j - 1, low_before, high_before) &&
             flat(j, j + 3, low_after, high_after))
             return true;
 

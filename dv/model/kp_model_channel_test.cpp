@@ -297,10 +297,11 @@ void offset_start() {
     judge_inside("offset_start_none", false, 403, lane150, 392, over, -4);
 }
 
-// On the lane at 176 LSB a pulse at 400 (t = 403) has decayed by 421, and the lane drops to 150 LSB at 425, as when
-// a bit stuck at 1 comes free. 421 to 424 read 178, 176, 177 and 176 and 425 to 428 read 150, 152, 149 and 151, so
-// the fall of 26 between the flats fires, and 151 at 425 (a fall of 25) does not. The drop at 430 has its second
-// flat end at t + 30 and fires, and at 431 that flat would end past the span, so it does not.
+// On the lane at 176 LSB a pulse at 400 (t = 403) has decayed by 421, and the lane drops to 150 LSB at 429, as when
+// a bit stuck at 1 comes free. 421 to 428 read 178, 176, 177 and 176 twice and 429 to 432 read 150, 152, 149 and 151,
+// so the fall of 26 between the flats fires, and 151 at 429 (a fall of 25) does not. A drop at 425 after 417 to 420
+// at 200 LSB has only four flat samples before it and does not fire. The drop at 430 has its second flat end at t + 30 and fires, and at 431 that
+// flat would end past the span, so it does not.
 void fall_between_flats() {
     auto dropped = [](int64_t at, int first_after) {
         const int before[4] = {178, 176, 177, 176};
@@ -312,8 +313,12 @@ void fall_between_flats() {
             x.push_back(after[(n - at) % 4]);
         return x;
     };
-    judge_inside("fall_between_flats", true, 403, lane176, 400, dropped(425, 150));
-    judge_inside("fall_between_flats_small", false, 403, lane176, 400, dropped(425, 151));
+    judge_inside("fall_between_flats", true, 403, lane176, 400, dropped(429, 150));
+    judge_inside("fall_between_flats_small", false, 403, lane176, 400, dropped(429, 151));
+    std::vector<int> four = dropped(425, 150);
+    for (int k = 17; k < 21; k++)
+        four[size_t(k)] = 200;
+    judge_inside("fall_between_flats_four", false, 403, lane176, 400, four);
     judge_inside("fall_between_flats_last", true, 403, lane176, 400, dropped(430, 150));
     judge_inside("fall_between_flats_past", false, 403, lane176, 400, dropped(431, 150));
 }

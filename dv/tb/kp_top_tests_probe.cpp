@@ -239,10 +239,10 @@ uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
         if (raised) mark(kShelf);
     }
 
-    // Fall between flats
-    for (int64_t j = first + 4; j + 3 <= last; j++) {
+    // Fall between flats, eight flat samples before it and four after
+    for (int64_t j = first + 8; j + 3 <= last; j++) {
         if (!judged(j - 1) || !judged(j) || 8 * (x(j - 1) - x(j)) <= 5 * thr) continue;
-        if (flat(extent(j - 4, j - 1)) && flat(extent(j, j + 3))) mark(kFallBetweenFlats);
+        if (flat(extent(j - 8, j - 1)) && flat(extent(j, j + 3))) mark(kFallBetweenFlats);
     }
 
     // Spike between flats, one or two middle samples and each group of four flat on its own
