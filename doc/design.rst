@@ -523,6 +523,33 @@ high samples in a row, and the pile-up threshold and its negative. Its flag
 joins the verdict in the third stage like the sudden fall, for about 240
 flops more.
 
+The five rules that look at flats reuse those seven differences. Comparing
+twice each of them with ``PU_THR`` tells whether the newest sample lies
+within half the threshold of each of the seven before it, and a chain of
+flags carries flatness from two samples up to eight, one sample a step, so
+a flat group of four or eight is a single flag with no range to compute. A
+short line of these flags and of the falls of more than 5/8 of ``PU_THR``
+then finds a fall between flats when the fourth sample after it arrives.
+The spike between flats compares the newest sample with each of the five
+before it against 3/8 of ``PU_THR`` and carries the result along a short
+diagonal chain, so that a middle sample is known to clear the four samples
+on each side four or five steps after it. The offset start keeps the
+extremes of the samples up to ``t - 5`` and two running sums of their
+``y``, one less and one more a quarter of ``PU_THR`` per sample, so the
+mean needs no divider: it lies that far off the baseline when the first
+sum ends above zero or the second below. The shelf counts judged samples
+above ``PU_THR`` after a sample below half of it, up to eight, with their
+extremes. The concave fall keeps the first largest sample, the distance
+from it, and the sign of each second difference plus ``PU_THR``, and a new
+largest sample clears what the old one found. The gate passes one more
+flag with each sample, whether it lies at or before ``t - 5``. These
+trackers restart at the step of the last sample rather than at the first
+one, because the first-sample flag already drives the older trackers and
+more load on it would cost the stage its slack, and they take in the next
+event's first sample if it comes in that same cycle. All five join the
+verdict in its third stage as one flag, so the class still waits for the
+same verdicts, for about 290 flops more per channel.
+
 ``make test-trig_stuck_inside`` sticks each bit from 5 to 12 at 0 and at 1,
 sticking and coming free across the span under pulses of both use-case
 shapes from 60 to 3,000 LSB, and checks every event against the reference.
@@ -534,18 +561,33 @@ decides at least 7 events on its own (stuck to the end 32, sawtooth 20,
 sudden fall 31, spike 26, flat top 7), and 335 events on a clean lane get
 none.
 
-At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_4`` stick
+At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_10`` stick
 one bit of 5 to 12 at every pulse, for 20 to 400 samples from 60 samples
-before the pulse to 150 after it. Of 1,029 harmed events on the four seeds,
-6 carry no reason and 3 of those are NEUTRON, all true neutrons, the same on
-both builds, and every record equals the model's. Five of the six stick or
-come free on the pulse's leading edge or in the first samples of its fall,
-where the pulse's own large steps hide the step of the bit, and the sixth is
-a bit 5 stuck at 0 from before the span that sinks its first samples under
-the frozen baseline, which a baseline that took in an earlier tail also does.
-A second pulse that starts in the last samples of a span can
-meet the first rule, and one that rises on a steep tail the sawtooth or the
-sudden fall, but such an event nearly always has PU_IN as well.
+before the pulse to 150 after it. Of 2,582 harmed events on the ten seeds,
+4 carry no reason, the same on both builds, and every record equals the
+model's. One of the four is NEUTRON, a true neutron, and three are GAMMA.
+Each is a bit that sticks before the pulse at the value that the lane's
+level already has and comes free on the leading edge or in the first
+samples of the fall. It moves one to five samples of the steep part by its
+weight and nothing else, which a clean pulse of slightly other shape also
+gives. The five rules that look at flats took this from 14 events without a
+reason, 5 of them NEUTRON. ``make
+test-top_fault_stuck_span_a`` to ``_d`` hold one case of each kind that the
+older rules let through: a bit 9 shelf whose release hides under a later
+gamma (the shelf), a bit 5 that comes free on the leading edge and leaves
+the samples before the pulse 32 LSB off the baseline (the offset start), a
+bit 5 stuck at 0 whose sawtooth rises before it falls, and a single noise
+sample lifted by bit 5 to 23 LSB above its neighbours (the spike between
+flats).
+
+Pile-up meets the rules now and then. A second pulse that starts in the last
+samples of a span can meet the rule of a bit stuck to the end, one that rises
+on a steep tail the sawtooth or the sudden fall, one on the first fall the
+concave fall, and the tail of an earlier pulse or a small pulse just before
+the trigger the offset start. Such an event nearly always has PU_IN or
+PU_PRE as well, or a second pulse in its span, and the stuck sweeps accept
+STUCK there. The undershoot fault of the use-case runs starts with a step of
+40 to 200 LSB, which the fall between flats can also take as STUCK.
 
 Class rules
 -----------

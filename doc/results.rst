@@ -1645,19 +1645,23 @@ reported so that its line can be removed.
        event, and in the sweep's one case (bit 9 at 1) DRIFT and PU_IN did
        (``make test-top_fault_stuck_sweep``).
    * - Intermittent stuck bit
-     - The span rules see most bits of 5 to 12 that stick or come free inside
-       a span, but not one that does so on the pulse's leading edge or in the
-       first few samples of its fall, where the pulse's own steps are larger
-       than the bit's and the true signal has left the bit's block before the
-       bit comes free. Nor do they see a bit that sinks the samples before the
-       trigger and comes free under the pulse, since a baseline that took in
-       an earlier tail leaves the same samples. In the random runs that stick
-       one bit of 5 to 12 at every pulse (``make
-       test-top_fault_stuck_inside_span_1`` to ``_4``, also ``_min``), 6 of
-       1,029 harmed events carry no reason and 3 of them are NEUTRON, all
-       true neutrons. The fault moved TOTAL of these events by less than 9%
-       and changed none of their classes. Seed 2 passes, and seeds 1, 3 and 4
-       fail their harm check and are listed in ``dv/known_issues.txt``. The
+     - The span rules see nearly every bit of 5 to 12 that sticks or comes
+       free inside a span, but not one that sticks before the pulse at the
+       value that the lane's level already has and comes free on the leading
+       edge or in the first samples of the fall. It moves one to five samples
+       of the steep part by its weight and leaves the samples before the
+       pulse and the tail as they are, which a clean pulse of slightly other
+       shape also gives (specification, section Input faults). In the random
+       runs that stick one bit of 5 to 12 at every pulse (``make
+       test-top_fault_stuck_inside_span_1`` to ``_10``, also ``_min``), 4 of
+       2,582 harmed events carry no reason, one of them NEUTRON (a true
+       neutron) and three GAMMA, and no gamma pulse is NEUTRON (ddac4ff).
+       Seeds 1, 3, 6 and 8 fail their harm check with one event each and are
+       listed in ``dv/known_issues.txt``, and the other six pass. A rule that
+       flagged these events would have to call a bit stuck that keeps one
+       value over a few samples of a steep fall, which the steep part of a
+       clean pulse often does for bits 5 to 7, because its steps are larger
+       than their blocks. The
        hold window sees a bit inside the noise, and it is only sound for such
        bits, so ``NOISE_BITS`` must follow the lane's noise (``make
        test-trig_stuck_loose``).
@@ -1673,24 +1677,24 @@ reported so that its line can be removed.
        events of that run to 289 of 1,696 at 7ff99c4 from 288 at 839a21e. The suite does
        not measure the rate of such flags on clean noise, and
        ``make test-top_clean_use_case`` flags none of its 662 clean events.
-   * - STUCK on pile-up at the end of a span
+   * - STUCK on pile-up
      - The span verdict assumes that the event's own pulse decays inside the
        span. A second pulse that starts in the last one to four samples of the
        span can jump over a whole block of a middle bit, so that this bit keeps
        one value while a higher bit changes, and an event on a clean lane gets
-       STUCK. The rule of a bit stuck to the end reaches further back. A
-       second pulse that rises in the last samples of the span can leave a
-       bit at one value from its last change to the end while those samples
-       spread over more than two of the bit's blocks, and one that rises on a
-       steep tail can meet the sawtooth or the sudden fall. Such an event
-       almost always has PU_IN as well, so it is REJECT either way, but it is
-       counted under the wrong reason. The top-level stuck tests therefore
-       accept STUCK beside PU_IN on a clean lane or before the fault. On the
-       three clean lanes of ``make test-trig_stuck_loose`` the span rules set
-       STUCK on 8 of 1,798 events and the hold window on none (7ff99c4). At
-       f1e51af, before the wider sawtooth band, they set it on 7, each with a
-       second pulse late in its span (design description,
-       section Intermittent stuck bits).
+       STUCK. The rule of a bit stuck to the end reaches further back, one
+       that rises on a steep tail can meet the sawtooth or the sudden fall, a
+       pulse on the first fall the concave fall, and the tail of an earlier
+       pulse or a small pulse just before the trigger the offset start. Such
+       an event almost always has PU_IN or PU_PRE as well, or a second pulse
+       in its span, so it is REJECT either way, but it is counted under the
+       wrong reason. The top-level stuck sweeps therefore accept STUCK beside
+       PU_IN or PU_PRE and where another pulse starts in the span, on a clean
+       lane or before the fault. The undershoot fault of the use-case runs
+       starts with a step of 40 to 200 LSB, which can meet the fall between
+       flats, so an undershoot event can be STUCK beside NEG_TAIL. In
+       ``make test-top_use_case_faults`` 131 of 1,904 good events carry a
+       reason, as before the rules that look at flats (ddac4ff, 68eff8f).
    * - Step rules and pulse shape
      - The fall rule and the sudden-fall rule of the span verdict assume that
        a pulse falls by less than half its height between two samples, and

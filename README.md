@@ -149,7 +149,7 @@ commit 42f3e41 is the release RTL.
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,134 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | 42f3e41 |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
-| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 6 of 1,029 harmed events of four seeds carry no reason and 3 of them are NEUTRON (true neutrons), both builds (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_4` (also `_min`) | 7ff99c4 |
+| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; the four directed cases of `_span_a` to `_d` are REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | 42f3e41 |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0044% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | 42f3e41 |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
@@ -229,9 +229,9 @@ missing result) fails the run.
 - [Unit references share an author with the RTL](doc/results.rst#known-issues). Nine unit testbenches were written by the units' designers, and the top-level model checks the same units.
 - [Stuck bit folding a large pulse](doc/results.rst#known-issues). Bits 11 and 12 folding pulses of 4,000 LSB and more give no STUCK, and PU_IN rejects those events.
 - [Stuck bit outside the span](doc/results.rst#known-issues). A pulse late in the gate can fold after the span ends and leave no step inside it.
-- [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks or comes free on a pulse's leading edge or first samples of its fall leaves an event without a reason, which can be NEUTRON: 6 of 1,029 harmed events in the random runs, 3 of them NEUTRON.
+- [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks before a pulse at the value the lane's level already has and comes free on its leading edge or first fall only shifts a few samples of the steep part, and its event can be left without a reason and NEUTRON: 4 of 2,582 harmed events in the random runs, 1 of them NEUTRON, so seeds 1, 3, 6 and 8 fail.
 - [Sawtooth on noise](doc/results.rst#known-issues). A single noise sample about 18 LSB below both neighbours meets the sawtooth rule of bit 5, so a clean event can now and then be rejected as STUCK.
-- [STUCK on pile-up at the end of a span](doc/results.rst#known-issues). A second pulse in the last samples of a span can set STUCK on a clean lane, by the higher-bit rule or the rule of a bit stuck to the end, almost always beside PU_IN, so a REJECT is counted under the wrong reason.
+- [STUCK on pile-up](doc/results.rst#known-issues). A second pulse in the span or the tail of an earlier one can set STUCK on a clean lane, almost always beside PU_IN or PU_PRE, so a REJECT is counted under the wrong reason.
 - [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, and the flat-top rule that a large pulse never holds its level for eight samples.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
 - [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps.
