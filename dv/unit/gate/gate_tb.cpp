@@ -260,7 +260,7 @@ class Reference {
         if (sample.gap) bits |= 1u << GAP;
         if (!sample.gap && sample.ovr) bits |= 1u << OVERRANGE;
       }
-      if (span_stuck(event.t + first, event.t + last, cfg.pu_thr)) bits |= 1u << STUCK;
+      if (span_stuck(event.t, event.t + first, event.t + last, cfg.pu_thr)) bits |= 1u << STUCK;
       if (hold_stuck(event.t + first, event.t + last, cfg.noise_bits)) bits |= 1u << STUCK;
     }
 
@@ -274,7 +274,7 @@ class Reference {
   // Stuck bits over the valid raw samples of a span, with the largest fall and
   // the largest rise from a sample more than half the pile-up threshold below
   // the baseline
-  bool span_stuck(int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr,
+  bool span_stuck(int64_t t, int64_t first, int64_t last, int pu_thr, bool* by_rise_only = nullptr,
                   bool with_inside = true) const {
     bool any = false;
     unsigned all_and = 0, all_or = 0;
@@ -306,19 +306,19 @@ class Reference {
       by_rise = by_rise || 2 * rise > (1 << i) || 2 * fall > (1 << i);
     }
     if (by_rise_only != nullptr) *by_rise_only = by_rise && !by_range;
-    return by_range || by_rise || (with_inside && inside_stuck(first, last, pu_thr));
+    return by_range || by_rise || (with_inside && inside_stuck(t, first, last, pu_thr));
   }
 
   // A bit that sticks or comes free inside the span, by the channel benches'
   // reference on a copy of the span
-  bool inside_stuck(int64_t first, int64_t last, int pu_thr) const {
+  bool inside_stuck(int64_t t, int64_t first, int64_t last, int pu_thr) const {
     std::vector<kp::Sample> span;
     for (int64_t j = first; j <= last; ++j) {
       const Sample sample = at(j);
       span.push_back(kp::Sample{sample.x, !sample.gap, sample.ovr});
     }
     auto y = [&](int64_t k) { return static_cast<int64_t>(at(first + k).y); };
-    return kp::inside_stuck(span, y, 0, last - first, pu_thr, last - first + 1).stuck;
+    return kp::inside_stuck(span, y, t - first, 0, last - first, pu_thr, last - first + 1).stuck;
   }
 
   // A low bit kept over a window of 32 clean samples while a higher bit
@@ -365,7 +365,7 @@ class Reference {
     int first = 0;
     int last = 0;
     const bool any = span_of(event.cfg, &first, &last);
-    return any && (event.flags & 1u) == 0 && !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr) &&
+    return any && (event.flags & 1u) == 0 && !span_stuck(event.t, event.t + first, event.t + last, event.cfg.pu_thr) &&
            hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits);
   }
 
@@ -375,9 +375,9 @@ class Reference {
     int last = 0;
     const bool any = span_of(event.cfg, &first, &last);
     return any && (event.flags & 1u) == 0 &&
-           !span_stuck(event.t + first, event.t + last, event.cfg.pu_thr, nullptr, false) &&
+           !span_stuck(event.t, event.t + first, event.t + last, event.cfg.pu_thr, nullptr, false) &&
            !hold_stuck(event.t + first, event.t + last, event.cfg.noise_bits) &&
-           inside_stuck(event.t + first, event.t + last, event.cfg.pu_thr);
+           inside_stuck(event.t, event.t + first, event.t + last, event.cfg.pu_thr);
   }
 
   // The event is STUCK by a step alone
@@ -387,7 +387,7 @@ class Reference {
     const bool any = span_of(event.cfg, &first, &last);
     bool by_rise_only = false;
     return any && (event.flags & 1u) == 0 &&
-           span_stuck(event.t + first, event.t + last, event.cfg.pu_thr, &by_rise_only) && by_rise_only;
+           span_stuck(event.t, event.t + first, event.t + last, event.cfg.pu_thr, &by_rise_only) && by_rise_only;
   }
 
   void peak_and_rise(int64_t t, const Window& window, int32_t* peak, int* rise) const {

@@ -1347,7 +1347,7 @@ int main(int argc, char** argv) {
       const ChannelConfig& set = trigger_sets[i];
       const int pu_thr = static_cast<int>((set.other[kPileupWord] >> 16) & 0x3fffu);
       const int noise_bits = static_cast<int>((set.other[kFaultWord] >> 24) & 3u);
-      ref.stuck = kp::span_stuck(plan.samples, y_of, first, last, pu_thr, last + 1).stuck ||
+      ref.stuck = kp::span_stuck(plan.samples, y_of, trigger.t, first, last, pu_thr, last + 1).stuck ||
                   kp::hold_stuck(plan.samples, first, last, noise_bits);
     }
     references.push_back(ref);
@@ -1431,7 +1431,7 @@ int main(int argc, char** argv) {
         const int64_t last = trigger.t + want.span_last;
         const int pu_thr = static_cast<int>((set.other[kPileupWord] >> 16) & 0x3fffu);
         const int noise_bits = static_cast<int>((set.other[kFaultWord] >> 24) & 3u);
-        stuck = kp::span_stuck(plan.samples, y_of, first, last, pu_thr, recovered ? cut : last + 1).stuck ||
+        stuck = kp::span_stuck(plan.samples, y_of, trigger.t, first, last, pu_thr, recovered ? cut : last + 1).stuck ||
                 kp::hold_stuck(plan.samples, first, last, noise_bits);
       }
       const bool seen_stuck = (event.reasons >> kReasonStuck) & 1u;

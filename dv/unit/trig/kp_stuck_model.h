@@ -27,24 +27,50 @@ struct SpanVerdict {
   bool by_fall = false;
   bool by_spike = false;
   bool by_flat = false;
-  bool inside() const { return by_tail || by_saw || by_fall || by_spike || by_flat; }
+  bool by_offset = false;
+  bool by_flat_start = false;
+  bool by_flat_fall = false;
+  bool by_flat_spike = false;
+  bool by_concave = false;
+  bool inside() const {
+    return by_tail || by_saw || by_fall || by_spike || by_flat || by_offset || by_flat_start || by_flat_fall ||
+           by_flat_spike || by_concave;
+  }
+  int inside_count() const {
+    return by_tail + by_saw + by_fall + by_spike + by_flat + by_offset + by_flat_start + by_flat_fall +
+           by_flat_spike + by_concave;
+  }
 };
 
-// Stuck to the end, sawtooth, sudden fall, spike and flat top over the judged
-// samples (valid, without over-range) of a span, up to judged_end
+// The ten rules for a bit that sticks or comes free inside the span of the
+// event triggered at sample t. They read the judged samples (valid, without
+// over-range) of the span cut at judged_end, and every index a rule names
+// must lie in that cut span.
 inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::function<int64_t(int64_t)>& y,
-                                int64_t first, int64_t last, int pu_thr, int64_t judged_end) {
+                                int64_t t, int64_t first, int64_t last, int pu_thr, int64_t judged_end) {
   SpanVerdict verdict;
   if (pu_thr == 0) return verdict;
   const int64_t from = std::max<int64_t>(first, 0);
   const int64_t to = std::min(last, judged_end - 1);
+  const int64_t threshold = pu_thr;
   auto judged = [&](int64_t j) {
     if (j < from || j > to) return false;
     const Sample& sample = samples[static_cast<size_t>(j)];
     return sample.valid && !sample.overrange;
   };
-  auto x = [&](int64_t j) { return samples[static_cast<size_t>(j)].x; };
+  auto x = [&](int64_t j) { return static_cast<int64_t>(samples[static_cast<size_t>(j)].x); };
   auto bit_of = [&](int64_t j, int i) { return (static_cast<unsigned>(x(j)) >> i) & 1u; };
+
+  // Flat: every index judged and a range under half the threshold
+  auto flat = [&](int64_t low_index, int64_t high_index) {
+    int64_t low = 0, high = 0;
+    for (int64_t j = low_index; j <= high_index; ++j) {
+      if (!judged(j)) return false;
+      low = j == low_index ? x(j) : std::min(low, x(j));
+      high = j == low_index ? x(j) : std::max(high, x(j));
+    }
+    return 2 * (high - low) < threshold;
+  };
 
   for (int i = 0; i < kStuckBits; ++i) {
     if ((2 << i) <= pu_thr) continue;
@@ -58,7 +84,7 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
       before = j;
     }
     if (tail_from >= 0) {
-      int low = x(tail_from), high = x(tail_from);
+      int64_t low = x(tail_from), high = x(tail_from);
       for (int64_t j = tail_from; j <= to; ++j) {
         if (!judged(j)) continue;
         low = std::min(low, x(j));
@@ -67,19 +93,27 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
       verdict.by_tail = verdict.by_tail || high - low > (2 << i);
     }
 
-    // A fall and a later rise of 1/2 to 3/2 of 2^i with bit i held between
-    auto sized = [&](int step) { return 4 * step > (2 << i) && 4 * step < (6 << i); };
-    for (int64_t j = from + 1; j <= to; ++j) {
-      if (!judged(j) || !judged(j - 1) || !sized(x(j - 1) - x(j))) continue;
+    // Two steps of 1/2 to 3/2 of 2^i, opposite in sign, with bit i held
+    // between; a rise comes first only where it turns the signal back up
+    auto sized = [&](int64_t step) {
+      const int64_t size = std::abs(step);
+      return 4 * size > (int64_t{2} << i) && 4 * size < (int64_t{6} << i);
+    };
+    auto step_at = [&](int64_t j) { return x(j) - x(j - 1); };
+    for (int64_t j = from + 1; j <= to && !verdict.by_saw; ++j) {
+      if (!judged(j) || !judged(j - 1) || !sized(step_at(j))) continue;
+      const bool rise = step_at(j) > 0;
+      if (rise && !(judged(j - 2) && x(j - 2) > x(j - 1) && y(j - 1) > 32 * threshold)) continue;
       const unsigned held = bit_of(j - 1, i);
       for (int64_t k = j; k <= to; ++k) {
         if (judged(k) && bit_of(k, i) != held) break;
-        if (k > j && judged(k) && judged(k - 1) && sized(x(k) - x(k - 1))) verdict.by_saw = true;
+        if (k == j || !judged(k) || !judged(k - 1) || !sized(step_at(k))) continue;
+        if ((step_at(k) > 0) != rise) verdict.by_saw = true;
       }
     }
   }
 
-  const int64_t threshold = pu_thr;
+  // Sudden fall and spike
   for (int64_t j = from + 1; j <= to; ++j) {
     if (!judged(j) || !judged(j - 1)) continue;
     const int64_t fall = x(j - 1) - x(j);
@@ -93,14 +127,66 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
     if (quiet(j - 1) && quiet(j + 1) && (up || down)) verdict.by_spike = true;
   }
 
-  // Eight judged samples more than 16*PU_THR high, the first seven within
-  // PU_THR/4 of the last
+  // Flat top: eight judged samples more than 16*PU_THR high, the first seven
+  // within PU_THR/4 of the last
   for (int64_t j = from + 7; j <= to; ++j) {
-    bool flat = true;
-    for (int64_t k = 0; k <= 7 && flat; ++k)
-      flat = judged(j - k) && y(j - k) > 1024 * threshold && 4 * std::abs(x(j) - x(j - k)) < threshold;
-    if (flat) verdict.by_flat = true;
+    bool level = true;
+    for (int64_t k = 0; k <= 7 && level; ++k)
+      level = judged(j - k) && y(j - k) > 1024 * threshold && 4 * std::abs(x(j) - x(j - k)) < threshold;
+    if (level) verdict.by_flat = true;
   }
+
+  // Offset start over the judged samples up to t - 5
+  int64_t count = 0, sum = 0, low = 0, high = 0;
+  for (int64_t j = from; j <= std::min(to, t - 5); ++j) {
+    if (!judged(j)) continue;
+    low = count == 0 ? x(j) : std::min(low, x(j));
+    high = count == 0 ? x(j) : std::max(high, x(j));
+    sum += y(j);
+    ++count;
+  }
+  verdict.by_offset = count > 0 && 2 * (high - low) < threshold &&
+                      (sum > 16 * count * threshold || sum < -16 * count * threshold);
+
+  // Flat start
+  bool raised = flat(t, t + 7);
+  for (int64_t j = t; j <= t + 7 && raised; ++j) raised = y(j) > 64 * threshold;
+  verdict.by_flat_start = raised;
+
+  // Fall between flats
+  for (int64_t j = from + 4; j + 3 <= to && !verdict.by_flat_fall; ++j) {
+    verdict.by_flat_fall = flat(j - 4, j - 1) && flat(j, j + 3) && 8 * (x(j - 1) - x(j)) > 5 * threshold;
+  }
+
+  // Spike between flats, one or two samples wide
+  for (int width = 1; width <= 2; ++width) {
+    for (int64_t j = from + 4; j + width + 3 <= to && !verdict.by_flat_spike; ++j) {
+      if (!flat(j - 4, j - 1) || !flat(j + width, j + width + 3)) continue;
+      int64_t group_low = x(j - 4), group_high = x(j - 4);
+      for (int64_t k = j - 4; k <= j + width + 3; ++k) {
+        if (k >= j && k < j + width) continue;
+        group_low = std::min(group_low, x(k));
+        group_high = std::max(group_high, x(k));
+      }
+      bool up = true, down = true;
+      for (int64_t m = j; m < j + width; ++m) {
+        up = up && judged(m) && 8 * (x(m) - group_high) > 3 * threshold;
+        down = down && judged(m) && 8 * (group_low - x(m)) > 3 * threshold;
+      }
+      verdict.by_flat_spike = up || down;
+    }
+  }
+
+  // Concave fall after the first largest judged sample
+  int64_t peak = -1;
+  for (int64_t j = from; j <= to; ++j) {
+    if (judged(j) && (peak < 0 || x(j) > x(peak))) peak = j;
+  }
+  for (int64_t j = peak + 3; peak >= 0 && j <= peak + 18 && !verdict.by_concave; ++j) {
+    verdict.by_concave =
+        judged(j - 1) && judged(j) && judged(j + 1) && x(j - 1) + x(j + 1) - 2 * x(j) < -threshold;
+  }
+
   verdict.stuck = verdict.inside();
   return verdict;
 }
@@ -110,7 +196,7 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
 // conditioned sample. Only indices before judged_end count, which is the cut
 // of a recovered event and one past the span otherwise.
 inline SpanVerdict span_stuck(const std::vector<Sample>& samples, const std::function<int64_t(int64_t)>& y,
-                              int64_t first, int64_t last, int pu_thr, int64_t judged_end) {
+                              int64_t t, int64_t first, int64_t last, int pu_thr, int64_t judged_end) {
   bool any = false;
   unsigned all_and = 0, all_or = 0;
   int low = 0, high = 0;
@@ -139,7 +225,7 @@ inline SpanVerdict span_stuck(const std::vector<Sample>& samples, const std::fun
     by_range = by_range || high - low > (2 << i) || (moved >> (i + 1)) != 0;
     by_step = by_step || 2 * fall > (1 << i) || 2 * dip_rise > (1 << i);
   }
-  SpanVerdict verdict = inside_stuck(samples, y, first, last, pu_thr, judged_end);
+  SpanVerdict verdict = inside_stuck(samples, y, t, first, last, pu_thr, judged_end);
   verdict.by_step_only = by_step && !by_range;
   verdict.by_whole = by_range || by_step;
   verdict.stuck = by_range || by_step || verdict.inside();

@@ -4,9 +4,10 @@
 // under pulses just below and just above each edge of its block. loose: a bit
 // that sticks and comes free wherever the pulses are. hold_edges: bit 2
 // sticking or coming free just before and after each edge of a span and of the
-// hold windows that reach it. inside: bits 5 to 12 sticking and coming free
+// hold windows that reach it. inside: directed lanes on both sides of each
+// threshold of the inside rules, then bits 5 to 12 sticking and coming free
 // across the span under pulses of the use-case shapes, bit 9 lifting tails for
-// good, and clean pulses.
+// good, and clean pulses. directed: the directed lanes alone.
 #include "../fe/kp_fault_model.h"
 #include "../fe/kp_fe_check.h"
 #include "Vdut.h"
@@ -81,51 +82,67 @@ struct EventSeen {
   int altered = 0;
   int valid = 0;
   bool hold_three = false;
+  int baseline = 0;
 };
 
-// One run of the channel from reset with one set, pulses started at their
-// cycles and a bit forced from fault_at on. The reference gives the triggers
-// and the baselines, and each trigger is matched to its close in order.
-// With shapes given, pulse i has the use-case neutron shape where it is set
-// and the gamma shape where it is clear; otherwise the stream draws one.
-std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
-                                   kp::Stream& stream, const std::vector<std::pair<int64_t, double>>& pulses,
-                                   int64_t cycles, const StuckFault& fault,
-                                   const std::vector<bool>* neutron = nullptr) {
+// The offsets of the span's first and last sample: the enabled gates, since
+// these runs have no fit window
+std::pair<int, int> span_offsets(const kp::ChannelConfig& config) {
+  std::pair<int, int> span{0, 0};
+  bool any = false;
+  for (int window = 0; window < kp::ChannelConfig::kWindows - 1; ++window) {
+    if (config.gate_end[window] < config.gate_start[window]) continue;
+    span.first = any ? std::min(span.first, config.gate_start[window]) : config.gate_start[window];
+    span.second = any ? std::max(span.second, config.gate_end[window]) : config.gate_end[window];
+    any = true;
+  }
+  return span;
+}
+
+std::string rules_named(const kp::SpanVerdict& verdict) {
+  const std::pair<bool, const char*> rules[] = {{verdict.by_whole, "whole span"},
+                                                {verdict.by_hold, "hold window"},
+                                                {verdict.by_tail, "stuck to the end"},
+                                                {verdict.by_saw, "sawtooth"},
+                                                {verdict.by_fall, "sudden fall"},
+                                                {verdict.by_spike, "spike"},
+                                                {verdict.by_flat, "flat top"},
+                                                {verdict.by_offset, "offset start"},
+                                                {verdict.by_flat_start, "flat start"},
+                                                {verdict.by_flat_fall, "fall between flats"},
+                                                {verdict.by_flat_spike, "spike between flats"},
+                                                {verdict.by_concave, "concave fall"}};
+  std::string names;
+  for (const auto& rule : rules) {
+    if (!rule.first) continue;
+    names += names.empty() ? "" : ", ";
+    names += rule.second;
+  }
+  return names.empty() ? "none" : names;
+}
+
+// One run of the channel from reset with one set over a prepared lane; clean
+// holds the lane before any fault. The reference gives the triggers and the
+// baselines, and each trigger is matched to its close in order.
+std::vector<EventSeen> run_samples(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
+                                   const std::vector<kp::Sample>& samples, const std::vector<int>& clean) {
   Vdut& dut = *bench.dut;
+  const int64_t cycles = static_cast<int64_t>(samples.size()) - 1;
   kp::reset_channel(bench);
   kp::ChannelState state;
   state.shadows.push_back(config);
-  std::vector<kp::Sample> samples;
-  std::vector<int> clean;
   std::vector<kp::ChannelCycle> records(static_cast<size_t>(cycles) + 2);
   std::vector<kp::Bits> metas(static_cast<size_t>(cycles) + 2);
-  size_t next_pulse = 0;
   auto release_delay = [&]() -> int64_t { return 2 + static_cast<int64_t>(rng() % 5); };
   auto same_config = [&]() { return config; };
 
   dut.rst_n = 1;
   for (int64_t k = 0; k <= cycles; ++k) {
     const int64_t cycle = k - 1;
-    while (next_pulse < pulses.size() && pulses[next_pulse].first == k) {
-      const double amplitude = pulses[next_pulse].second;
-      if (neutron == nullptr) {
-        stream.add_pulse(0.5, amplitude);
-      } else {
-        const double slow = (*neutron)[next_pulse] ? kNeutronSlow : kGammaSlow;
-        stream.add_pulse(0.5, amplitude * (1 - slow), kShapeRise, kShapeFast);
-        stream.add_pulse(0.5, amplitude * slow, kShapeRise, kShapeSlow);
-      }
-      ++next_pulse;
-    }
-    kp::Sample sample = stream.next();
-    clean.push_back(sample.x);
-    if (fault.covers(k)) kp::force_bit(sample, fault.bit, fault.value);
-    samples.push_back(sample);
-
     kp::ChannelControl control;
     control.commit = cycle == 2;
-    const kp::ChannelCycle seen = kp::drive_channel(bench, state, k, sample, control, release_delay, same_config);
+    const kp::ChannelCycle seen =
+        kp::drive_channel(bench, state, k, samples[static_cast<size_t>(k)], control, release_delay, same_config);
     if (cycle >= 0) records[static_cast<size_t>(cycle)] = seen;
 
     bench.tick();
@@ -143,6 +160,7 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
 
   const int pu_thr = static_cast<int>((config.other[11] >> kPuThrLsb) & kPuThrMask);
   const int noise_bits = static_cast<int>((config.other[kFaultWord] >> kNoiseBitsLsb) & 3u);
+  const std::pair<int, int> span = span_offsets(config);
   std::vector<EventSeen> events;
   size_t matched = 0;
   for (const kp::TriggerEvent& want : model.triggers()) {
@@ -150,23 +168,24 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
     const int64_t cycle = state.closes[matched].first;
     const int slot = state.closes[matched].second;
     ++matched;
-    const int64_t first = want.t + kSpanFirst;
-    const int64_t last = want.t + kSpanLast;
+    const int64_t first = want.t + span.first;
+    const int64_t last = want.t + span.second;
     if (last > last_index) break;
     EventSeen event;
     event.t = want.t;
+    event.baseline = baselines[static_cast<size_t>(want.t)];
     event.stuck = (kp::meta_field(metas[static_cast<size_t>(cycle + 1)], slot, kp::kMetaReason, 12) >>
                    kReasonStuck) & 1u;
     auto y = [&](int64_t j) {
       return 64 * static_cast<int64_t>(samples[static_cast<size_t>(j)].x) - baselines[static_cast<size_t>(j)];
     };
-    event.want = kp::span_stuck(samples, y, first, last, pu_thr, last + 1);
+    event.want = kp::span_stuck(samples, y, want.t, first, last, pu_thr, last + 1);
     event.want.by_span = event.want.stuck;
     event.want.by_hold = kp::hold_stuck(samples, first, last, noise_bits);
     event.hold_three = kp::hold_stuck(samples, first, last, 3);
     event.want.stuck = event.want.stuck || event.want.by_hold;
-    bench.check(event.stuck == event.want.stuck, "STUCK %d at close of the trigger at sample %" PRId64,
-                event.stuck, want.t);
+    bench.check(event.stuck == event.want.stuck, "STUCK %d at close of the trigger at sample %" PRId64 " (rules: %s)",
+                event.stuck, want.t, rules_named(event.want).c_str());
     for (int64_t j = std::max<int64_t>(first, 0); j <= last; ++j) {
       if (!samples[static_cast<size_t>(j)].valid) continue;
       ++event.valid;
@@ -175,6 +194,37 @@ std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng,
     events.push_back(event);
   }
   return events;
+}
+
+// One run over a stream with pulses started at their cycles and a bit forced
+// over the fault's stretches. With shapes given, pulse i has the use-case
+// neutron shape where it is set and the gamma shape where it is clear;
+// otherwise the stream draws one.
+std::vector<EventSeen> run_segment(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
+                                   kp::Stream& stream, const std::vector<std::pair<int64_t, double>>& pulses,
+                                   int64_t cycles, const StuckFault& fault,
+                                   const std::vector<bool>* neutron = nullptr) {
+  std::vector<kp::Sample> samples;
+  std::vector<int> clean;
+  size_t next_pulse = 0;
+  for (int64_t k = 0; k <= cycles; ++k) {
+    while (next_pulse < pulses.size() && pulses[next_pulse].first == k) {
+      const double amplitude = pulses[next_pulse].second;
+      if (neutron == nullptr) {
+        stream.add_pulse(0.5, amplitude);
+      } else {
+        const double slow = (*neutron)[next_pulse] ? kNeutronSlow : kGammaSlow;
+        stream.add_pulse(0.5, amplitude * (1 - slow), kShapeRise, kShapeFast);
+        stream.add_pulse(0.5, amplitude * slow, kShapeRise, kShapeSlow);
+      }
+      ++next_pulse;
+    }
+    kp::Sample sample = stream.next();
+    clean.push_back(sample.x);
+    if (fault.covers(k)) kp::force_bit(sample, fault.bit, fault.value);
+    samples.push_back(sample);
+  }
+  return run_samples(bench, rng, config, samples, clean);
 }
 
 // A bit that sticks between two events under Poisson pulses
@@ -288,7 +338,10 @@ double sampled_peak(double rise, double decay) {
 // clear, under pulses whose peaks stand 24 LSB or 1/16 of 2^i below or above
 // 2^i and 2^(i+1). With PU_THR at 40 LSB every pulse that crosses an edge must
 // give a STUCK event; one that stays below 2^i is not changed by a bit stuck at
-// 0, and is only shifted by one stuck at 1, which no span rule can see.
+// 0, and is only shifted by one stuck at 1, which no span rule can see. The
+// flat start is the exception: a small pulse with a single slow decay can stay
+// within 20 LSB from t to t + 7, so it can be STUCK whether or not a bit is
+// stuck.
 void stuck_edges(kp::Bench<Vdut>& bench) {
   constexpr int64_t kCycles = 26000;
   constexpr int64_t kSpacing = 1000;
@@ -297,6 +350,7 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
   constexpr double kRise = 1.0;
   std::mt19937_64 rng(bench.random());
   int folds_by_step = 0;
+  int flat_starts = 0;
 
   for (int bit = 7; bit <= 10; ++bit) {
     for (int value = 0; value <= 1; ++value) {
@@ -348,8 +402,11 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
           bench.check(event.stuck, "bit %d at %d: pulse %s at sample %" PRId64 " is not STUCK", bit, value,
                       kEdgeNames[kind], event.t);
         } else {
-          bench.check(!event.stuck, "bit %d at %d: pulse %s at sample %" PRId64 " is STUCK", bit, value,
-                      kEdgeNames[kind], event.t);
+          const kp::SpanVerdict& want = event.want;
+          const bool flat_start = want.by_flat_start && want.inside_count() == 1 && !want.by_whole && !want.by_hold;
+          flat_starts += flat_start;
+          bench.check(!event.stuck || flat_start, "bit %d at %d: pulse %s at sample %" PRId64 " is STUCK", bit,
+                      value, kEdgeNames[kind], event.t);
         }
       }
       std::printf("bit %2d at %d, lane at %4d LSB:", bit, value, level);
@@ -364,7 +421,8 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
                   by_step[kAboveLow] + by_step[kBelowHigh]);
     }
   }
-  std::printf("folded pulses caught by a step alone %d\n", folds_by_step);
+  std::printf("folded pulses caught by a step alone %d, pulses below 2^i with a flat start %d\n", folds_by_step,
+              flat_starts);
 }
 
 // Poisson arrivals at one in 500 samples, half of them small
@@ -565,6 +623,324 @@ void stuck_hold_edges(kp::Bench<Vdut>& bench) {
               unharmed_stuck, harmed_late);
 }
 
+// Directed lanes for the rules that look at flats, the sawtooth's rise first
+// and the concave fall. The lane sits at 256 LSB and is exactly flat outside
+// the events, so the baseline is exactly 256 LSB. Around each event a small
+// dither crosses 255 and 256, which moves every bit up to bit 8 and keeps the
+// rules over the whole span quiet. Every event arms on a one-sample rise at
+// t - 3, and the CFD then triggers at t.
+constexpr int kLaneLevel = 256;
+constexpr int kDirectedPuThr = 40;
+constexpr int64_t kDirectedFirst = 4000;
+constexpr int64_t kDirectedSpacing = 1000;
+constexpr int kDither[16] = {0, -1, 1, -2, 2, -3, 3, -4, 4, -1, 1, 0, -2, 2, -3, 3};
+
+// Samples of one event, written as offsets from t and from the lane level
+class DirectedLane {
+ public:
+  DirectedLane(std::vector<kp::Sample>& samples, int64_t t) : samples_(samples), t_(t) {}
+
+  void set(int offset, int value) {
+    kp::Sample& sample = at(offset);
+    sample.x = kLaneLevel + value;
+    sample.valid = true;
+  }
+  void set(int from, int to, int value) {
+    for (int offset = from; offset <= to; ++offset) set(offset, value);
+  }
+  void lift(int offset, int by) { at(offset).x += by; }
+  void drop(int offset) { at(offset).valid = false; }
+  void clip(int offset) { at(offset).overrange = true; }
+
+  // A pulse that rises in one sample at offset and falls by a fixed step to
+  // the lane, where the dither takes over
+  void pulse(int offset, int height, int fall) {
+    for (int value = height; value > 4; value -= fall) set(offset++, value);
+  }
+
+ private:
+  kp::Sample& at(int offset) { return samples_[static_cast<size_t>(t_ + offset)]; }
+
+  std::vector<kp::Sample>& samples_;
+  int64_t t_;
+};
+
+struct DirectedCase {
+  const char* name;
+  bool kp::SpanVerdict::*rule;
+  bool stuck;
+  std::function<void(DirectedLane&)> build;
+};
+
+// Runs the cases with one set, one event each, and returns how many events
+// the design judged otherwise than the construction. The construction itself
+// is checked against the reference: a case that is STUCK must be so by its
+// rule alone, and one that is not must meet no rule at all.
+int run_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
+                 const std::vector<DirectedCase>& cases, const char* setting) {
+  const int64_t cycles = kDirectedFirst + static_cast<int64_t>(cases.size()) * kDirectedSpacing;
+  std::vector<kp::Sample> samples(static_cast<size_t>(cycles) + 1, kp::Sample{kLaneLevel, true, false});
+  for (size_t index = 0; index < cases.size(); ++index) {
+    const int64_t t = kDirectedFirst + static_cast<int64_t>(index) * kDirectedSpacing;
+    for (int64_t k = t - 16; k <= t + 230; ++k) samples[static_cast<size_t>(k)].x += kDither[k & 15];
+    DirectedLane lane(samples, t);
+    cases[index].build(lane);
+  }
+  std::vector<int> clean;
+  for (const kp::Sample& sample : samples) clean.push_back(sample.x);
+
+  const std::vector<EventSeen> events = run_samples(bench, rng, config, samples, clean);
+  int differ = 0;
+  for (size_t index = 0; index < cases.size(); ++index) {
+    const DirectedCase& directed = cases[index];
+    const int64_t t = kDirectedFirst + static_cast<int64_t>(index) * kDirectedSpacing;
+    const auto event = std::find_if(events.begin(), events.end(), [&](const EventSeen& seen) { return seen.t == t; });
+    bench.check(event != events.end(), "%s, %s: no trigger at sample %" PRId64, setting, directed.name, t);
+    if (event == events.end()) continue;
+
+    const kp::SpanVerdict& want = event->want;
+    bench.check(event->baseline == 64 * kLaneLevel, "%s, %s: baseline %d at the trigger", setting, directed.name,
+                event->baseline);
+    const bool alone = want.*directed.rule && want.inside_count() == 1 && !want.by_whole && !want.by_hold;
+    const bool none = !want.stuck;
+    bench.check(directed.stuck ? alone : none, "%s, %s: the reference gives %s", setting, directed.name,
+                rules_named(want).c_str());
+    differ += event->stuck != directed.stuck;
+    std::printf("%s, %-48s expected %s (reference: %s), seen %s%s\n", setting, directed.name,
+                directed.stuck ? "STUCK" : "clear", rules_named(want).c_str(), event->stuck ? "STUCK" : "clear",
+                event->stuck != directed.stuck ? "  <- differs" : "");
+  }
+  return differ;
+}
+
+kp::ChannelConfig directed_config(int pu_thr, int span_first) {
+  kp::ChannelConfig config = use_case_config(kLaneLevel);
+  config.other[11] = static_cast<uint32_t>(pu_thr) << kPuThrLsb;
+  config.gate_start[0] = span_first;
+  config.gate_start[1] = span_first;
+  return config;
+}
+
+// A shelf 45 LSB high from t - 3 that ramps back down after t + 11, with
+// one sample at another height
+std::function<void(DirectedLane&)> shelf(int at, int value) {
+  return [=](DirectedLane& lane) {
+    lane.set(-3, 11, 45);
+    lane.set(at, value);
+    lane.set(12, 33);
+    lane.set(13, 21);
+    lane.set(14, 9);
+  };
+}
+
+// The cases on both sides of each threshold, with PU_THR at 40 LSB
+std::vector<DirectedCase> threshold_cases() {
+  using V = kp::SpanVerdict;
+  auto tail_pulse = [](DirectedLane& lane) { lane.pulse(-3, 400, 20); };
+  auto fall_between = [=](int at, int before, int after) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      lane.set(at - 4, at - 1, before);
+      lane.set(at, at + 3, after);
+    };
+  };
+  auto spike_between = [=](std::vector<int> middle) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      const int width = static_cast<int>(middle.size());
+      lane.set(76, 79, 0);
+      for (int m = 0; m < width; ++m) lane.set(80 + m, middle[static_cast<size_t>(m)]);
+      lane.set(80 + width, 83 + width, 0);
+    };
+  };
+  auto offset_start = [=](int first, int second, int third, int fourth) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      lane.set(-9, 0);
+      lane.set(-8, first);
+      lane.set(-7, second);
+      lane.set(-6, third);
+      lane.set(-5, fourth);
+      lane.set(-4, 0);
+    };
+  };
+  // A straight fall of 15 a sample from a peak of 600 at t - 3, with one
+  // sample lifted; top makes the peak two samples wide
+  auto concave = [](int lifted, int by, int top) {
+    return [=](DirectedLane& lane) {
+      lane.set(-3, -3 + top - 1, 600);
+      lane.pulse(-3 + top - 1, 600, 15);
+      lane.lift(lifted, by);
+    };
+  };
+  auto later_peak = [=](int height) {
+    return [=](DirectedLane& lane) {
+      concave(2, 30, 1)(lane);
+      lane.pulse(22, height, 15);
+    };
+  };
+  // The tail of a pulse with bit 5 held at 0 from t + 21 to t + 33, as a bit
+  // stuck at 0 leaves it
+  auto rise_first = [](int before_rise) {
+    return [=](DirectedLane& lane) {
+      lane.pulse(-3, 428, 13);
+      const int tail[] = {before_rise, 132, 158, 155, 152, 149, 146, 143, 140, 137, 134, 131,
+                          128,         94,  84,  74,  64,  54,  44,  34,  24,  14,  4};
+      for (int k = 0; k < 23; ++k) lane.set(20 + k, tail[k]);
+    };
+  };
+  // A fall and a later rise inside 384 to 415, where bit 5 is 0, unless the
+  // sample between them is 383
+  auto fall_first = [](int between) {
+    return [=](DirectedLane& lane) {
+      lane.pulse(-3, 428, 13);
+      const int tail[] = {157, 134, between, 130, 154, 149, 144, 139, 134, 129};
+      for (int k = 0; k < 10; ++k) lane.set(20 + k, tail[k]);
+      lane.pulse(30, 124, 14);
+    };
+  };
+  // A rise of bit 6's size from level on the quiet lane, held in 256 to 319
+  // and followed by a fall of that size
+  auto rise_near_baseline = [=](int level) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      lane.set(98, 24);
+      lane.set(99, level);
+      lane.set(100, 103, 60);
+      lane.set(104, 24);
+      lane.set(105, 34);
+    };
+  };
+
+  return {
+      {"fall of 26 between flats", &V::by_flat_fall, true, fall_between(60, 13, -13)},
+      {"fall of 25 between flats", &V::by_flat_fall, false, fall_between(60, 13, -12)},
+      {"fall after a group of range 19",
+       &V::by_flat_fall, true,
+       [=](DirectedLane& lane) {
+         fall_between(60, 10, -18)(lane);
+         lane.set(56, 29);
+       }},
+      {"fall after a group of range 20",
+       &V::by_flat_fall, false,
+       [=](DirectedLane& lane) {
+         fall_between(60, 10, -18)(lane);
+         lane.set(56, 30);
+       }},
+      {"fall between flats ending at the span's end", &V::by_flat_fall, true, fall_between(196, 13, -13)},
+      {"fall between flats ending past the span", &V::by_flat_fall, false, fall_between(197, 13, -13)},
+      {"spike of 16 between flats", &V::by_flat_spike, true, spike_between({16})},
+      {"spike of 15 between flats", &V::by_flat_spike, false, spike_between({15})},
+      {"dip of 16 between flats", &V::by_flat_spike, true, spike_between({-16})},
+      {"dip of 15 between flats", &V::by_flat_spike, false, spike_between({-15})},
+      {"two-sample spike of 16 and 16", &V::by_flat_spike, true, spike_between({16, 16})},
+      {"two-sample spike of 16 and 15", &V::by_flat_spike, false, spike_between({16, 15})},
+      {"spike of 16 with an invalid sample after it",
+       &V::by_flat_spike, false,
+       [=](DirectedLane& lane) {
+         spike_between({16})(lane);
+         lane.drop(82);
+       }},
+      {"spike of 16 with an over-range sample before it",
+       &V::by_flat_spike, false,
+       [=](DirectedLane& lane) {
+         spike_between({16})(lane);
+         lane.clip(77);
+       }},
+      {"offset start of 41 over four samples", &V::by_offset, true, offset_start(10, 10, 10, 11)},
+      {"offset start of 40 over four samples", &V::by_offset, false, offset_start(10, 10, 10, 10)},
+      {"offset start of -41 over four samples", &V::by_offset, true, offset_start(-10, -10, -10, -11)},
+      {"offset start of -40 over four samples", &V::by_offset, false, offset_start(-10, -10, -10, -10)},
+      {"offset start of range 19", &V::by_offset, true, offset_start(-1, 18, 18, 18)},
+      {"offset start of range 20", &V::by_offset, false, offset_start(-2, 18, 18, 18)},
+      {"flat start with a sample 41 above the baseline", &V::by_flat_start, true, shelf(2, 41)},
+      {"flat start with a sample 40 above the baseline", &V::by_flat_start, false, shelf(2, 40)},
+      {"flat start with 40 at its last sample", &V::by_flat_start, false, shelf(7, 40)},
+      {"flat start with an invalid sample",
+       &V::by_flat_start, false,
+       [=](DirectedLane& lane) {
+         shelf(2, 41)(lane);
+         lane.drop(5);
+       }},
+      {"concavity at p + 2", &V::by_concave, false, concave(-1, 29, 1)},
+      {"concavity of -42 at p + 3", &V::by_concave, true, concave(0, 21, 1)},
+      {"concavity of -40 at p + 3", &V::by_concave, false, concave(0, 20, 1)},
+      {"concavity of -42 at p + 18", &V::by_concave, true, concave(15, 21, 1)},
+      {"concavity at p + 19", &V::by_concave, false, concave(16, 30, 1)},
+      {"concavity 3 after the first of two equal peaks", &V::by_concave, true, concave(0, 21, 2)},
+      {"concavity 19 after the first of two equal peaks", &V::by_concave, false, concave(16, 30, 2)},
+      {"concavity before a larger later peak", &V::by_concave, false, later_peak(700)},
+      {"concavity before a smaller later peak", &V::by_concave, true, later_peak(500)},
+      {"fall first with bit 5 held", &V::by_saw, true, fall_first(132)},
+      {"fall first with bit 5 set between", &V::by_saw, false, fall_first(127)},
+      {"rise first after a turn back", &V::by_saw, true, rise_first(138)},
+      {"rise first without a turn back", &V::by_saw, false, rise_first(132)},
+      {"rise first from 21 above the baseline", &V::by_saw, true, rise_near_baseline(21)},
+      {"rise first from 20 above the baseline", &V::by_saw, false, rise_near_baseline(20)},
+  };
+}
+
+// Directed cases with PU_THR at 40 LSB, the same STUCK cases with PU_THR at
+// 0, and the offset start on spans that begin at t - 5 and t - 4
+void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng) {
+  using V = kp::SpanVerdict;
+  const std::vector<DirectedCase> cases = threshold_cases();
+  int differ = run_directed(bench, rng, directed_config(kDirectedPuThr, kSpanFirst), cases, "PU_THR 40");
+
+  std::vector<DirectedCase> off;
+  for (const DirectedCase& directed : cases) {
+    if (directed.stuck) off.push_back({directed.name, directed.rule, false, directed.build});
+  }
+  differ += run_directed(bench, rng, directed_config(0, kSpanFirst), off, "PU_THR 0");
+
+  auto single = [](int before, int value) {
+    return [=](DirectedLane& lane) {
+      lane.pulse(-3, 400, 20);
+      lane.set(-8, -6, before);
+      lane.set(-5, value);
+    };
+  };
+  const std::vector<DirectedCase> from_five = {
+      {"offset start of 11 over one sample", &V::by_offset, true, single(30, 11)},
+      {"offset start of 10 over one sample", &V::by_offset, false, single(30, 10)},
+  };
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -5), from_five, "span from t - 5");
+  const std::vector<DirectedCase> from_four = {
+      {"offset start before the span", &V::by_offset, false, single(20, 20)},
+      {"flat start", &V::by_flat_start, true, shelf(2, 41)},
+  };
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -4), from_four, "span from t - 4");
+  std::printf("directed events judged otherwise than built: %d\n", differ);
+}
+
+// Events that exactly one rule for a bit moving inside the span decides, by rule
+struct AloneTally {
+  static constexpr int kRules = 10;
+  static constexpr const char* kNames[kRules] = {"stuck to the end", "sawtooth",           "sudden fall",
+                                                 "spike",            "flat top",           "offset start",
+                                                 "flat start",       "fall between flats", "spike between flats",
+                                                 "concave fall"};
+  int counts[kRules] = {};
+  int fired[kRules] = {};
+
+  void add(const kp::SpanVerdict& want) {
+    const bool rules[kRules] = {want.by_tail,       want.by_saw,    want.by_fall,       want.by_spike,
+                                want.by_flat,       want.by_offset, want.by_flat_start, want.by_flat_fall,
+                                want.by_flat_spike, want.by_concave};
+    const bool alone = !want.by_whole && !want.by_hold && want.inside_count() == 1;
+    for (int rule = 0; rule < kRules; ++rule) {
+      fired[rule] += rules[rule];
+      counts[rule] += alone && rules[rule];
+    }
+  }
+
+  void print() const {
+    for (int rule = 0; rule < kRules; ++rule) {
+      std::printf("%s: met by %d events, %d of them by it alone\n", kNames[rule], fired[rule], counts[rule]);
+    }
+  }
+};
+
 // Bits 5 to 12 stuck at 0 and at 1 under a pulse every 1,000 samples on lanes
 // at the use-case levels, with PU_THR at 40 LSB. Bits 5 and 6 sit on lanes a
 // few LSB from an edge of the bit, where the noise crosses it. For each pulse the bit sticks
@@ -572,14 +948,16 @@ void stuck_hold_edges(kp::Bench<Vdut>& bench) {
 // samples, or sticks there and comes free 20 to 150 samples later. The offsets
 // sweep the span. The pulses take both use-case shapes at 60 to 3,000 LSB.
 // Two more runs force bit 5 for a single sample, at 1 on a lane at 150 LSB
-// and at 0 on one at 180 LSB, which gives a lone spike of 32 LSB.
-// Every event must match the reference, and each rule for a bit that moved
-// inside the span must decide some events on its own. A last run without a
-// fault must give no STUCK event at all.
+// and at 0 on one at 180 LSB, which gives a lone spike of 32 LSB, and two
+// force it on lanes in the middle of a block (176 LSB at 0, 144 LSB at 1),
+// where it moves the quiet tail by 32 LSB between flats. The directed cases
+// run first. Every event must match the reference, and each rule for a bit
+// that moved inside the span must decide some events on its own. A last run
+// without a fault must give no STUCK event at all.
 void stuck_inside(kp::Bench<Vdut>& bench) {
   constexpr int64_t kSpacing = 1000;
   constexpr int64_t kFirstPulse = 2000;
-  constexpr int kPulses = 48;
+  constexpr int kPulses = 96;
   constexpr int kCleanPulses = 400;
   constexpr int64_t kStretch = 300;
   const int offsets[] = {-12, -8, -6, -3, 0, 2, 4, 8, 15, 30, 60, 100, 140, 180, 195, 200, 203};
@@ -587,8 +965,11 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
   const double amplitudes[] = {60, 90, 150, 250, 400, 700, 1200, 2000, 3000};
   constexpr int kAmplitudes = sizeof(amplitudes) / sizeof(amplitudes[0]);
   std::mt19937_64 rng(bench.random());
+  std::mt19937_64 directed_rng(bench.random());
+  stuck_directed(bench, directed_rng);
+  const int directed_errors = bench.errors();
   int harmed_count = 0, stuck = 0, unflagged = 0;
-  int alone_tail = 0, alone_saw = 0, alone_fall = 0, alone_spike = 0, alone_flat = 0;
+  AloneTally alone;
 
   auto shaped_pulses = [&](int count, int64_t spacing, std::vector<std::pair<int64_t, double>>& pulses,
                            std::vector<bool>& neutron) {
@@ -598,19 +979,26 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
     }
   };
 
+  // Past bit 12 the loop runs bit 5 again, for one sample at a time and then
+  // on lanes in the middle of a block of the bit
   constexpr int kSpikeRuns = 2;
-  for (int bit = 5; bit <= 12 + kSpikeRuns; ++bit) {
+  constexpr int kMiddleRuns = 2;
+  for (int bit = 5; bit <= 12 + kSpikeRuns + kMiddleRuns; ++bit) {
     for (int value = 0; value <= 1; ++value) {
-      const bool spikes = bit > 12;
+      const bool spikes = bit > 12 && bit <= 12 + kSpikeRuns;
+      const bool middle = bit > 12 + kSpikeRuns;
       if (spikes && value != bit - 13) continue;
-      const int weight = 1 << bit;
+      if (middle && value != bit - 15) continue;
+      const int weight = 1 << std::min(bit, 12);
       const int edge_level = 2 * weight * (1 + 127 / (2 * weight)) + weight + (value != 0 ? 2 : -3);
-      const int level = spikes ? (value != 0 ? 150 : 180) : bit <= 6 ? edge_level : 100 + static_cast<int>(rng() % 106);
+      int level = bit <= 6 ? edge_level : 100 + static_cast<int>(rng() % 106);
+      if (spikes) level = value != 0 ? 150 : 180;
+      if (middle) level = value != 0 ? 144 : 176;
       kp::Stream stream = lane_stream(rng, level, 3);
       std::vector<std::pair<int64_t, double>> pulses;
       std::vector<bool> neutron;
       shaped_pulses(kPulses, kSpacing, pulses, neutron);
-      StuckFault fault{spikes ? 5 : bit, value != 0, {}};
+      StuckFault fault{bit > 12 ? 5 : bit, value != 0, {}};
       for (int k = 0; k < kPulses; ++k) {
         const int64_t edge = pulses[static_cast<size_t>(k)].first + offsets[(k / 3) % kOffsets];
         const int mode = spikes ? 3 : k % 3;
@@ -625,17 +1013,7 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
           run_segment(bench, rng, hold_config(level, 3), stream, pulses, cycles, fault, &neutron);
       int seen_harmed = 0, seen_stuck = 0;
       for (const EventSeen& event : events) {
-        const kp::SpanVerdict& want = event.want;
-        if (!want.by_whole && !want.by_hold) {
-          const int rules = want.by_tail + want.by_saw + want.by_fall + want.by_spike + want.by_flat;
-          if (rules == 1) {
-            alone_tail += want.by_tail;
-            alone_saw += want.by_saw;
-            alone_fall += want.by_fall;
-            alone_spike += want.by_spike;
-            alone_flat += want.by_flat;
-          }
-        }
+        alone.add(event.want);
         if (!harmed(event)) continue;
         ++seen_harmed;
         seen_stuck += event.stuck;
@@ -645,7 +1023,7 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
       unflagged += seen_harmed - seen_stuck;
       std::printf("bit %2d at %d%s, lane at %3d LSB: %d events, %d harmed, %d of them STUCK\n", fault.bit, value,
                   spikes ? " for one sample" : "", level, static_cast<int>(events.size()), seen_harmed, seen_stuck);
-      if (bench.errors() > 20) bench.fatal("too many mismatches");
+      if (bench.errors() - directed_errors > 20) bench.fatal("too many mismatches");
     }
   }
 
@@ -666,19 +1044,6 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
 
   // A high bit that lifts the tail for good under a pile-up threshold above a
   // sixteenth of its weight, where no flat top can form
-  auto count_alone = [&](const std::vector<EventSeen>& seen) {
-    for (const EventSeen& event : seen) {
-      const kp::SpanVerdict& want = event.want;
-      if (want.by_whole || want.by_hold) continue;
-      const int rules = want.by_tail + want.by_saw + want.by_fall + want.by_spike + want.by_flat;
-      if (rules != 1) continue;
-      alone_tail += want.by_tail;
-      alone_saw += want.by_saw;
-      alone_fall += want.by_fall;
-      alone_spike += want.by_spike;
-      alone_flat += want.by_flat;
-    }
-  };
   const int lift_offsets[] = {15, 30, 60, 100};
   for (int value = 0; value <= 1; ++value) {
     const int lift_level = 100 + static_cast<int>(rng() % 106);
@@ -696,18 +1061,18 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
     const int64_t lift_cycles = kFirstPulse + kPulses * kSpacing + 500;
     const std::vector<EventSeen> lifted =
         run_segment(bench, rng, lift_config, lift_stream, lift_pulses, lift_cycles, lift, &lift_neutron);
-    count_alone(lifted);
+    for (const EventSeen& event : lifted) alone.add(event.want);
     std::printf("bit  9 at %d under tails with PU_THR 96, lane at %3d LSB: %d events\n", value, lift_level,
                 static_cast<int>(lifted.size()));
   }
 
-  std::printf("harmed %d, STUCK %d, without STUCK %d; decided alone by stuck to the end %d, sawtooth %d, sudden"
-              " fall %d, spike %d, flat top %d\n",
-              harmed_count, stuck, unflagged, alone_tail, alone_saw, alone_fall, alone_spike, alone_flat);
+  std::printf("harmed %d, STUCK %d, without STUCK %d\n", harmed_count, stuck, unflagged);
+  alone.print();
   std::printf("clean lane at %d LSB: %d events, %d STUCK\n", level, static_cast<int>(events.size()), clean_stuck);
-  bench.check(alone_tail >= 10 && alone_saw >= 5 && alone_fall >= 5 && alone_spike >= 5 && alone_flat >= 5,
-              "a rule decided too few events alone: %d, %d, %d, %d, %d", alone_tail, alone_saw, alone_fall,
-              alone_spike, alone_flat);
+  for (int rule = 0; rule < AloneTally::kRules; ++rule) {
+    bench.check(alone.counts[rule] >= (rule == 0 ? 20 : 1), "%s decided only %d events alone", AloneTally::kNames[rule],
+                alone.counts[rule]);
+  }
   bench.check(events.size() >= 300, "clean lane: only %d events", static_cast<int>(events.size()));
 }
 
@@ -715,11 +1080,15 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
 
 int main(int argc, char** argv) {
   kp::Bench<Vdut> bench(argc, argv, "trig_stuck_span",
-                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540 + 20 * 50540 + 242540);
+                        8 * 40040 + 8 * 26040 + 6 * 80040 + 3 * 500040 + 8 * 62540 + 22 * 98540 + 242540 + 100000);
   const kp::TestList tests = {{"span", [&] { stuck_span(bench); }},
                               {"edges", [&] { stuck_edges(bench); }},
                               {"loose", [&] { stuck_loose(bench); }},
                               {"hold_edges", [&] { stuck_hold_edges(bench); }},
-                              {"inside", [&] { stuck_inside(bench); }}};
+                              {"inside", [&] { stuck_inside(bench); }},
+                              {"directed", [&] {
+                                 std::mt19937_64 rng(bench.random());
+                                 stuck_directed(bench, rng);
+                               }}};
   return kp::run_tests(bench, tests);
 }
