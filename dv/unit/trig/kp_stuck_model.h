@@ -28,16 +28,16 @@ struct SpanVerdict {
   bool by_spike = false;
   bool by_flat = false;
   bool by_offset = false;
-  bool by_flat_start = false;
+  bool by_shelf = false;
   bool by_flat_fall = false;
   bool by_flat_spike = false;
   bool by_concave = false;
   bool inside() const {
-    return by_tail || by_saw || by_fall || by_spike || by_flat || by_offset || by_flat_start || by_flat_fall ||
+    return by_tail || by_saw || by_fall || by_spike || by_flat || by_offset || by_shelf || by_flat_fall ||
            by_flat_spike || by_concave;
   }
   int inside_count() const {
-    return by_tail + by_saw + by_fall + by_spike + by_flat + by_offset + by_flat_start + by_flat_fall +
+    return by_tail + by_saw + by_fall + by_spike + by_flat + by_offset + by_shelf + by_flat_fall +
            by_flat_spike + by_concave;
   }
 };
@@ -148,14 +148,17 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
   verdict.by_offset = count > 0 && 2 * (high - low) < threshold &&
                       (sum > 16 * count * threshold || sum < -16 * count * threshold);
 
-  // Flat start
-  bool raised = flat(t, t + 7);
-  for (int64_t j = t; j <= t + 7 && raised; ++j) raised = y(j) > 64 * threshold;
-  verdict.by_flat_start = raised;
+  // Shelf: a step from below PU_THR/2 onto eight flat samples above PU_THR
+  for (int64_t a = from + 1; a + 7 <= to && !verdict.by_shelf; ++a) {
+    if (!judged(a - 1) || y(a - 1) >= 32 * threshold || !flat(a, a + 7)) continue;
+    bool raised = true;
+    for (int64_t j = a; j <= a + 7 && raised; ++j) raised = y(j) > 64 * threshold;
+    verdict.by_shelf = raised;
+  }
 
-  // Fall between flats
-  for (int64_t j = from + 4; j + 3 <= to && !verdict.by_flat_fall; ++j) {
-    verdict.by_flat_fall = flat(j - 4, j - 1) && flat(j, j + 3) && 8 * (x(j - 1) - x(j)) > 5 * threshold;
+  // Fall between eight flat samples and four
+  for (int64_t j = from + 8; j + 3 <= to && !verdict.by_flat_fall; ++j) {
+    verdict.by_flat_fall = flat(j - 8, j - 1) && flat(j, j + 3) && 8 * (x(j - 1) - x(j)) > 5 * threshold;
   }
 
   // Spike between flats, one or two samples wide

@@ -108,7 +108,7 @@ std::string rules_named(const kp::SpanVerdict& verdict) {
                                                 {verdict.by_spike, "spike"},
                                                 {verdict.by_flat, "flat top"},
                                                 {verdict.by_offset, "offset start"},
-                                                {verdict.by_flat_start, "flat start"},
+                                                {verdict.by_shelf, "shelf"},
                                                 {verdict.by_flat_fall, "fall between flats"},
                                                 {verdict.by_flat_spike, "spike between flats"},
                                                 {verdict.by_concave, "concave fall"}};
@@ -120,6 +120,46 @@ std::string rules_named(const kp::SpanVerdict& verdict) {
   }
   return names.empty() ? "none" : names;
 }
+
+// Events that exactly one rule for a bit moving inside the span decides, by rule
+struct AloneTally {
+  static constexpr int kRules = 10;
+  static constexpr const char* kNames[kRules] = {"stuck to the end", "sawtooth",           "sudden fall",
+                                                 "spike",            "flat top",           "offset start",
+                                                 "shelf",            "fall between flats", "spike between flats",
+                                                 "concave fall"};
+  int counts[kRules] = {};
+  int fired[kRules] = {};
+
+  void add(const kp::SpanVerdict& want) {
+    const bool rules[kRules] = {want.by_tail,       want.by_saw,    want.by_fall,       want.by_spike,
+                                want.by_flat,       want.by_offset, want.by_shelf,   want.by_flat_fall,
+                                want.by_flat_spike, want.by_concave};
+    const bool alone = !want.by_whole && !want.by_hold && want.inside_count() == 1;
+    for (int rule = 0; rule < kRules; ++rule) {
+      fired[rule] += rules[rule];
+      counts[rule] += alone && rules[rule];
+    }
+  }
+
+  // The rules met at all, as "name N (M alone)"
+  std::string met() const {
+    std::string names;
+    for (int rule = 0; rule < kRules; ++rule) {
+      if (fired[rule] == 0) continue;
+      names += names.empty() ? "" : ", ";
+      names += std::string(kNames[rule]) + " " + std::to_string(fired[rule]) + " (" + std::to_string(counts[rule]) +
+               " alone)";
+    }
+    return names.empty() ? "none" : names;
+  }
+
+  void print() const {
+    for (int rule = 0; rule < kRules; ++rule) {
+      std::printf("%s: met by %d events, %d of them by it alone\n", kNames[rule], fired[rule], counts[rule]);
+    }
+  }
+};
 
 // One run of the channel from reset with one set over a prepared lane; clean
 // holds the lane before any fault. The reference gives the triggers and the
@@ -338,10 +378,11 @@ double sampled_peak(double rise, double decay) {
 // clear, under pulses whose peaks stand 24 LSB or 1/16 of 2^i below or above
 // 2^i and 2^(i+1). With PU_THR at 40 LSB every pulse that crosses an edge must
 // give a STUCK event; one that stays below 2^i is not changed by a bit stuck at
-// 0, and is only shifted by one stuck at 1, which no span rule can see. The
-// flat start is the exception: a small pulse with a single slow decay can stay
-// within 20 LSB from t to t + 7, so it can be STUCK whether or not a bit is
-// stuck.
+// 0, and is only shifted by one stuck at 1, which no span rule can see. These
+// pulses have a single slow decay, so a small one can step up from within
+// 20 LSB of the baseline and then hold within 20 LSB for eight samples more
+// than 40 LSB up. That is a shelf, and such an event may be STUCK by the shelf
+// alone whether or not a bit is stuck.
 void stuck_edges(kp::Bench<Vdut>& bench) {
   constexpr int64_t kCycles = 26000;
   constexpr int64_t kSpacing = 1000;
@@ -350,7 +391,7 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
   constexpr double kRise = 1.0;
   std::mt19937_64 rng(bench.random());
   int folds_by_step = 0;
-  int flat_starts = 0;
+  int shelves = 0;
 
   for (int bit = 7; bit <= 10; ++bit) {
     for (int value = 0; value <= 1; ++value) {
@@ -403,9 +444,9 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
                       kEdgeNames[kind], event.t);
         } else {
           const kp::SpanVerdict& want = event.want;
-          const bool flat_start = want.by_flat_start && want.inside_count() == 1 && !want.by_whole && !want.by_hold;
-          flat_starts += flat_start;
-          bench.check(!event.stuck || flat_start, "bit %d at %d: pulse %s at sample %" PRId64 " is STUCK", bit,
+          const bool shelf = want.by_shelf && want.inside_count() == 1 && !want.by_whole && !want.by_hold;
+          shelves += shelf;
+          bench.check(!event.stuck || shelf, "bit %d at %d: pulse %s at sample %" PRId64 " is STUCK", bit,
                       value, kEdgeNames[kind], event.t);
         }
       }
@@ -421,8 +462,8 @@ void stuck_edges(kp::Bench<Vdut>& bench) {
                   by_step[kAboveLow] + by_step[kBelowHigh]);
     }
   }
-  std::printf("folded pulses caught by a step alone %d, pulses below 2^i with a flat start %d\n", folds_by_step,
-              flat_starts);
+  std::printf("folded pulses caught by a step alone %d, pulses below 2^i STUCK by a shelf alone %d\n",
+              folds_by_step, shelves);
 }
 
 // Poisson arrivals at one in 500 samples, half of them small
@@ -502,6 +543,8 @@ void stuck_loose(kp::Bench<Vdut>& bench) {
 
     int harmed_count = 0, stuck = 0, by_span = 0, unharmed = 0, unharmed_stuck = 0, unharmed_hold = 0;
     int unharmed_three = 0;
+    int unharmed_whole = 0;
+    AloneTally clean_rules;
     for (const EventSeen& event : events) {
       if (harmed(event)) {
         ++harmed_count;
@@ -519,6 +562,8 @@ void stuck_loose(kp::Bench<Vdut>& bench) {
         unharmed_stuck += event.stuck;
         unharmed_hold += event.want.by_hold;
         unharmed_three += event.hold_three;
+        unharmed_whole += event.want.by_whole;
+        clean_rules.add(event.want);
         if (!faulty) {
           bench.check(!event.want.by_hold, "clean lane: event at sample %" PRId64 " is STUCK by the hold window",
                       event.t);
@@ -534,6 +579,7 @@ void stuck_loose(kp::Bench<Vdut>& bench) {
       std::printf("clean lane at %d LSB, %.1f LSB noise, NOISE_BITS %d: %d events, %d STUCK (%d by the hold window);"
                   " NOISE_BITS 3 would flag %d\n",
                   loose.level, loose.noise, loose.noise_bits, unharmed, unharmed_stuck, unharmed_hold, unharmed_three);
+      std::printf("  STUCK by the whole span %d; inside the span: %s\n", unharmed_whole, clean_rules.met().c_str());
       bench.check(unharmed >= 500, "clean lane at %.1f LSB noise: only %d events", loose.noise, unharmed);
     }
   }
@@ -721,6 +767,16 @@ kp::ChannelConfig directed_config(int pu_thr, int span_first) {
   return config;
 }
 
+// A span from t + first on, with the short gate off and the tail gates
+// starting no earlier
+kp::ChannelConfig late_config(int first) {
+  kp::ChannelConfig config = directed_config(kDirectedPuThr, first);
+  config.gate_start[1] = 0;
+  config.gate_end[1] = -1;
+  for (int window = 2; window <= 4; ++window) config.gate_start[window] = std::max(config.gate_start[window], first);
+  return config;
+}
+
 // A shelf 45 LSB high from t - 3 that ramps back down after t + 11, with
 // one sample at another height
 std::function<void(DirectedLane&)> shelf(int at, int value) {
@@ -740,8 +796,26 @@ std::vector<DirectedCase> threshold_cases() {
   auto fall_between = [=](int at, int before, int after) {
     return [=](DirectedLane& lane) {
       tail_pulse(lane);
-      lane.set(at - 4, at - 1, before);
+      lane.set(at - 8, at - 1, before);
       lane.set(at, at + 3, after);
+    };
+  };
+  // A small pulse whose rounded top stays within 18 LSB for four samples and
+  // then falls by 27 onto four flat samples
+  auto rounded_top = [](DirectedLane& lane) {
+    const int top[] = {66, 80, 84, 72, 45, 44, 42, 40, 34, 28, 22, 16, 10, 4};
+    for (int k = 0; k < 14; ++k) lane.set(-3 + k, top[k]);
+  };
+  // Eight samples 45 LSB up from t + at, after a sample at step_from, and a
+  // ramp back down
+  auto late_shelf = [=](int at, int step_from) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      lane.set(at - 1, step_from);
+      lane.set(at, at + 7, 45);
+      lane.set(at + 8, 33);
+      lane.set(at + 9, 21);
+      lane.set(at + 10, 9);
     };
   };
   auto spike_between = [=](std::vector<int> middle) {
@@ -827,6 +901,25 @@ std::vector<DirectedCase> threshold_cases() {
          fall_between(60, 10, -18)(lane);
          lane.set(56, 30);
        }},
+      {"fall after eight of range 19 from j - 8",
+       &V::by_flat_fall, true,
+       [=](DirectedLane& lane) {
+         fall_between(60, 10, -18)(lane);
+         lane.set(52, -9);
+       }},
+      {"fall after eight of range 20 from j - 8",
+       &V::by_flat_fall, false,
+       [=](DirectedLane& lane) {
+         fall_between(60, 10, -18)(lane);
+         lane.set(52, -10);
+       }},
+      {"fall with j - 9 off the flat",
+       &V::by_flat_fall, true,
+       [=](DirectedLane& lane) {
+         fall_between(60, 10, -18)(lane);
+         lane.set(51, -10);
+       }},
+      {"rounded top of four, then a fall of 27", &V::by_flat_fall, false, rounded_top},
       {"fall between flats ending at the span's end", &V::by_flat_fall, true, fall_between(196, 13, -13)},
       {"fall between flats ending past the span", &V::by_flat_fall, false, fall_between(197, 13, -13)},
       {"spike of 16 between flats", &V::by_flat_spike, true, spike_between({16})},
@@ -853,15 +946,38 @@ std::vector<DirectedCase> threshold_cases() {
       {"offset start of -40 over four samples", &V::by_offset, false, offset_start(-10, -10, -10, -10)},
       {"offset start of range 19", &V::by_offset, true, offset_start(-1, 18, 18, 18)},
       {"offset start of range 20", &V::by_offset, false, offset_start(-2, 18, 18, 18)},
-      {"flat start with a sample 41 above the baseline", &V::by_flat_start, true, shelf(2, 41)},
-      {"flat start with a sample 40 above the baseline", &V::by_flat_start, false, shelf(2, 40)},
-      {"flat start with 40 at its last sample", &V::by_flat_start, false, shelf(7, 40)},
-      {"flat start with an invalid sample",
-       &V::by_flat_start, false,
+      {"shelf with 41 as its eighth sample", &V::by_shelf, true, shelf(4, 41)},
+      {"shelf with 40 as its eighth sample", &V::by_shelf, false, shelf(4, 40)},
+      {"shelf with 40 as its fourth sample", &V::by_shelf, false, shelf(0, 40)},
+      {"shelf with an invalid eighth sample",
+       &V::by_shelf, false,
        [=](DirectedLane& lane) {
-         shelf(2, 41)(lane);
-         lane.drop(5);
+         shelf(4, 45)(lane);
+         lane.drop(4);
        }},
+      {"shelf with an over-range sample",
+       &V::by_shelf, false,
+       [=](DirectedLane& lane) {
+         shelf(4, 45)(lane);
+         lane.clip(3);
+       }},
+      {"shelf at t + 30", &V::by_shelf, true, late_shelf(30, 10)},
+      {"shelf stepping up from 19", &V::by_shelf, true, late_shelf(30, 19)},
+      {"shelf stepping up from 20", &V::by_shelf, false, late_shelf(30, 20)},
+      {"shelf of range 19",
+       &V::by_shelf, true,
+       [=](DirectedLane& lane) {
+         late_shelf(30, 10)(lane);
+         lane.set(37, 64);
+       }},
+      {"shelf of range 20",
+       &V::by_shelf, false,
+       [=](DirectedLane& lane) {
+         late_shelf(30, 10)(lane);
+         lane.set(37, 65);
+       }},
+      {"shelf ending at the span's end", &V::by_shelf, true, late_shelf(192, 10)},
+      {"shelf ending past the span", &V::by_shelf, false, late_shelf(193, 10)},
       {"concavity at p + 2", &V::by_concave, false, concave(-1, 29, 1)},
       {"concavity of -42 at p + 3", &V::by_concave, true, concave(0, 21, 1)},
       {"concavity of -40 at p + 3", &V::by_concave, false, concave(0, 20, 1)},
@@ -881,7 +997,8 @@ std::vector<DirectedCase> threshold_cases() {
 }
 
 // Directed cases with PU_THR at 40 LSB, the same STUCK cases with PU_THR at
-// 0, and the offset start on spans that begin at t - 5 and t - 4
+// 0, the offset start and the shelf on spans that begin at t - 5, t - 4 and
+// t - 3, and the fall between flats on a span that begins at t + 20
 void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng) {
   using V = kp::SpanVerdict;
   const std::vector<DirectedCase> cases = threshold_cases();
@@ -907,39 +1024,29 @@ void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng) {
   differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -5), from_five, "span from t - 5");
   const std::vector<DirectedCase> from_four = {
       {"offset start before the span", &V::by_offset, false, single(20, 20)},
-      {"flat start", &V::by_flat_start, true, shelf(2, 41)},
+      {"shelf from the span's first sample", &V::by_shelf, true, shelf(4, 45)},
   };
   differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -4), from_four, "span from t - 4");
+  const std::vector<DirectedCase> from_three = {
+      {"shelf stepping up from before the span", &V::by_shelf, false, shelf(4, 45)},
+  };
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -3), from_three, "span from t - 3");
+
+  // The fall between flats against the start of a span from t + 20
+  auto tail_fall = [](int at) {
+    return [=](DirectedLane& lane) {
+      lane.pulse(-3, 400, 20);
+      lane.set(at - 8, at - 1, 13);
+      lane.set(at, at + 3, -13);
+    };
+  };
+  const std::vector<DirectedCase> from_twenty = {
+      {"fall with j - 8 at the span's first sample", &V::by_flat_fall, true, tail_fall(28)},
+      {"fall with j - 8 before the span", &V::by_flat_fall, false, tail_fall(27)},
+  };
+  differ += run_directed(bench, rng, late_config(20), from_twenty, "span from t + 20");
   std::printf("directed events judged otherwise than built: %d\n", differ);
 }
-
-// Events that exactly one rule for a bit moving inside the span decides, by rule
-struct AloneTally {
-  static constexpr int kRules = 10;
-  static constexpr const char* kNames[kRules] = {"stuck to the end", "sawtooth",           "sudden fall",
-                                                 "spike",            "flat top",           "offset start",
-                                                 "flat start",       "fall between flats", "spike between flats",
-                                                 "concave fall"};
-  int counts[kRules] = {};
-  int fired[kRules] = {};
-
-  void add(const kp::SpanVerdict& want) {
-    const bool rules[kRules] = {want.by_tail,       want.by_saw,    want.by_fall,       want.by_spike,
-                                want.by_flat,       want.by_offset, want.by_flat_start, want.by_flat_fall,
-                                want.by_flat_spike, want.by_concave};
-    const bool alone = !want.by_whole && !want.by_hold && want.inside_count() == 1;
-    for (int rule = 0; rule < kRules; ++rule) {
-      fired[rule] += rules[rule];
-      counts[rule] += alone && rules[rule];
-    }
-  }
-
-  void print() const {
-    for (int rule = 0; rule < kRules; ++rule) {
-      std::printf("%s: met by %d events, %d of them by it alone\n", kNames[rule], fired[rule], counts[rule]);
-    }
-  }
-};
 
 // Bits 5 to 12 stuck at 0 and at 1 under a pulse every 1,000 samples on lanes
 // at the use-case levels, with PU_THR at 40 LSB. Bits 5 and 6 sit on lanes a
