@@ -587,7 +587,10 @@ Plan fit_plan() {
   // half its height in one sample, because such a fall is STUCK wherever it
   // lies in the span. The staircase's last sample in the span at 136 changes
   // every bit from 6 to 9, so that no bit stays at one value from a change to
-  // the end of the span over more than two of its blocks.
+  // the end of the span over more than two of its blocks. The main pulse's
+  // eighth sample is lowered by 64 LSB, more than half the pile-up threshold
+  // and less than all of it, so that its flat top is no shelf and makes no
+  // concave fall.
   for (int rel : {96, 136, 140}) {
     late.cases.push_back({"fit stuck, staircase at " + std::to_string(rel),
                           [=](Canvas& canvas, int64_t t) {
@@ -598,6 +601,7 @@ Plan fit_plan() {
                             for (int level : tail) canvas.block(at++, 1, level);
                             at = t + rel;
                             for (int level : steps) canvas.block(at++, 1, level);
+                            canvas.block(t - kTriggerAfterArm + 7, 1, -64);
                           },
                           [=](const Reference& r) { return r.stuck == (rel > 136); }});
   }
