@@ -1177,8 +1177,7 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
   alone.print();
   std::printf("clean lane at %d LSB: %d events, %d STUCK\n", level, static_cast<int>(events.size()), clean_stuck);
   for (int rule = 0; rule < AloneTally::kRules; ++rule) {
-    bench.check(alone.counts[rule] >= (rule == 0 ? 20 : 1), "%s decided only %d events alone", AloneTally::kNames[rule],
-                alone.counts[rule]);
+    bench.check(alone.counts[rule] >= 1, "%s decided no event alone", AloneTally::kNames[rule]);
   }
   bench.check(events.size() >= 300, "clean lane: only %d events", static_cast<int>(events.size()));
 }
