@@ -1048,8 +1048,9 @@ The build column gives the shipped builds a test runs on.
        owe STUCK, every reason counter must equal the model's, and the run
        prints the harmed events without STUCK by bit. STUCK on a clean
        channel or before the fault is an error unless the event also has
-       PU_IN, because the rules for a bit that changes inside the span can
-       take a second pulse for one. An event the bit left
+       PU_IN or PU_PRE, or another pulse starts in its span, because the
+       rules for a bit that changes inside the span can take a second pulse
+       or the tail of an earlier one for a stuck bit. An event the bit left
        unchanged may carry STUCK once the fault has shown on its lane, and is
        otherwise classed as its samples say, so some of them are NEUTRON
        (small pulses under bits 11 and 12 stuck at 0, for example). The bit
@@ -1108,9 +1109,9 @@ The build column gives the shipped builds a test runs on.
        model's.
      - Input faults; use case 2
      - passing: all 16 events REJECT with STUCK
-   * - ``fault_stuck_inside_span_1`` to ``_4``
+   * - ``fault_stuck_inside_span_1`` to ``_10``
      - both
-     - Use-case settings with the band forest, four seeds. 368 gamma and
+     - Use-case settings with the band forest, ten seeds. 368 gamma and
        neutron pulses of 300 to 3,000 LSB, 1,000 to 1,400 samples apart on
        each channel. At every pulse one bit of 5 to 12 sticks at 0 or 1 for
        20 to 400 samples, starting from 60 samples before the pulse to 150
@@ -1119,10 +1120,29 @@ The build column gives the shipped builds a test runs on.
        as a baseline that the bit moved. Every harmed event must be REJECT
        with a reason and never NEUTRON, and at least 200 events are harmed.
      - Input faults; use case 2
-     - failing: of 251, 265, 255 and 258 harmed events, 5, 2, 4 and 2 carry
-       no reason, 7 of the 13 NEUTRON (none a gamma pulse). Most are bit 5,
-       or a bit that sticks or comes free within a few samples of the
-       trigger.
+     - 6 pass, 4 known failures: of 251, 265, 255, 258, 269, 252, 255, 254,
+       250 and 273 harmed events, seeds 1, 3, 6 and 8 leave one each without
+       a reason (one NEUTRON, a true neutron), a bit that sticks at the
+       level's own value and comes free in the pulse's first fall
+   * - ``fault_stuck_span_a`` to ``_d``
+     - both
+     - Use-case settings with the band forest, one directed case of each
+       kind that the older span rules let through, with the trigger found
+       before the run and the case's samples checked. ``_a``: bit 9 stuck
+       at 1 from ``t - 2`` on lanes at 172 and 123 LSB arms the event, and a
+       gamma of 1,559 or 2,497 LSB on the shelf hides the bit's release.
+       ``_b``: bit 5 stuck at 1 from ``t - 60`` comes free at ``t + 6``
+       under a 1,467 LSB neutron on a lane at 264 LSB, and one stuck up to
+       ``t - 4`` before a gamma on a lane at 218 LSB. ``_c``: bit 5 stuck at
+       0 from ``t + 20`` to ``t + 41`` under a 931 LSB neutron's tail, whose
+       sawtooth rises before it falls. ``_d``: bit 5 stuck at 1 late in a
+       1,323 LSB gamma's tail lifts one noise sample 23 and 24 LSB above its
+       neighbours. Every event a stuck bit harms must be REJECT with a
+       reason.
+     - Input faults; use case 2
+     - passing: all six events REJECT with STUCK (by the shelf, the offset
+       start, the fall between flats and the sawtooth, and the spike between
+       flats)
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to
