@@ -420,13 +420,15 @@ channel:
 
 Bits 5 to 12 are caught by the rules for a bit that sticks or comes free
 inside the span (below). On clean lanes the same test sees no event flagged
-by the window at 3 LSB (611 events) and 2 LSB (604 events) with
-``NOISE_BITS`` at 3, nor at 1.5 LSB (583 events) with ``NOISE_BITS`` at 2,
-where 3 would have flagged 2. Eight clean events of the three lanes are
-STUCK. Seven of them meet the rule of a bit stuck to the end, each with a
-second pulse of more than 1,000 LSB that starts in the last 4 to 11 samples
-of the span and is PU_IN by the inspector's rule, and one meets the
-sawtooth.
+by the window at 3 LSB and 2 LSB with ``NOISE_BITS`` at 3, nor at 1.5 LSB
+with ``NOISE_BITS`` at 2, where 3 would have flagged 2. Its pulses are not
+the use-case shapes, though. They have a single decay of 20 to 120 samples
+and come at 1 Mcps with a ``HOLDOFF`` of 64, so the restorer takes in the
+tails of earlier pulses, and the offset start of the span rules flags 1,382
+of the 9,107 clean events of seeds 1 to 5 (15.2%). The shelf flags 45 of them,
+small pulses that hold still after their rise, and the other rules 71, most
+of them with a second pulse late in the span. The specification names both
+conditions as limits of the span rules.
 ``make test-trig_stuck_hold_edges`` moves the point where bit 2 sticks or
 comes free across the first and last samples of the span and the last index
 a window may end on, on lanes just below and above an edge of the bit.
@@ -554,12 +556,14 @@ same verdicts, for about 290 flops more per channel.
 sticking and coming free across the span under pulses of both use-case
 shapes from 60 to 3,000 LSB, and checks every event against the reference.
 Two more runs lift the tails for good with bit 9 at a ``PU_THR`` of 96 LSB,
-where its 512 LSB shelf stays under the flat top's level, so that the rule
-of a bit stuck to the end still decides events on its own. At its seed 508
-of 569 harmed events in the main runs are STUCK, each of the five rules
-decides at least 7 events on its own (stuck to the end 32, sawtooth 20,
-sudden fall 31, spike 26, flat top 7), and 335 events on a clean lane get
-none.
+where its 512 LSB shelf stays under the flat top's level, and two more put
+bit 5 on lanes in the middle of its block. It starts with 60 directed spans,
+each on one side of a threshold of one rule, that must give exactly that rule
+or nothing. At its seed 1,191 of 1,307 harmed events are STUCK, and each of
+the ten rules decides at least 8 events on its own (stuck to the end 30,
+sawtooth 13, sudden fall 11, spike 13, flat top 8, offset start 20, shelf 21,
+fall between flats 10, spike between flats 12, concave fall 14). Over seeds 1
+to 30 its clean lanes give no STUCK among 10,047 events.
 
 At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_10`` stick
 one bit of 5 to 12 at every pulse, for 20 to 400 samples from 60 samples

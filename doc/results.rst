@@ -1705,8 +1705,16 @@ reported so that its line can be removed.
        is also larger than ``PU_THR``. The flat-top rule assumes that a pulse
        more than sixteen times ``PU_THR`` high loses more than a quarter of
        ``PU_THR`` over seven samples, so a detector with a far slower decay
-       would see its own large pulses flagged. Every step rule of the span
-       is off with ``PU_THR`` at 0.
+       would see its own large pulses flagged. The shelf assumes that a
+       pulse falls fast after its rise, and the offset start that the
+       restorer keeps the tails of earlier pulses out of the baseline. On the
+       clean lanes of ``make test-trig_stuck_loose``, whose pulses have a
+       single decay of 20 to 120 samples at 1 Mcps with a ``HOLDOFF`` of 64,
+       the offset start flags 1,382 of 9,107 clean events (15.2%) and the
+       shelf 45 over seeds 1 to 5, while the use-case shapes and settings give
+       none (``make test-trig_stuck_inside``, seeds 1 to 30, and ``make
+       test-top_clean_use_case``). Every step rule of the span is off with
+       ``PU_THR`` at 0.
    * - Gate-level model of the whole block
      - The second simulator's own check of its build gave no verdict on either
        whole-block netlist, so the gate-level model is checked only by the

@@ -232,7 +232,7 @@ missing result) fails the run.
 - [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks before a pulse at the value the lane's level already has and comes free on its leading edge or first fall only shifts a few samples of the steep part, and its event can be left without a reason and NEUTRON: 4 of 2,582 harmed events in the random runs, 1 of them NEUTRON, so seeds 1, 3, 6 and 8 fail.
 - [Sawtooth on noise](doc/results.rst#known-issues). A single noise sample about 18 LSB below both neighbours meets the sawtooth rule of bit 5, so a clean event can now and then be rejected as STUCK.
 - [STUCK on pile-up](doc/results.rst#known-issues). A second pulse in the span or the tail of an earlier one can set STUCK on a clean lane, almost always beside PU_IN or PU_PRE, so a REJECT is counted under the wrong reason.
-- [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, and the flat-top rule that a large pulse never holds its level for eight samples.
+- [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, the flat-top rule and the shelf that a pulse never holds its level for eight samples, and the offset start that the restorer keeps earlier tails out of the baseline; pulses with a single slow decay and a short `HOLDOFF` break the last two.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
 - [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps.
 - [Layout of the full `kp_channel`](doc/results.rst#known-issues). The full build's `kp_channel` misses hold at the fast corner by 3.4 ps on the path from `host_valid` to `host_ready`, whose budget between the two corners is narrow, so that unit layout is not signed off.
