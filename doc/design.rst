@@ -426,8 +426,8 @@ the use-case shapes, though. They have a single decay of 20 to 120 samples
 and come at 1 Mcps with a ``HOLDOFF`` of 64, so the restorer takes in the
 tails of earlier pulses, and the offset start of the span rules flags 1,382
 of the 9,107 clean events of seeds 1 to 5 (15.2%). The shelf flags 45 of them,
-small pulses that hold still after their rise, and the other rules 71, most
-of them with a second pulse late in the span. The specification names both
+small pulses that hold still after their rise, and the other rules 71 (51
+of them the rule of a bit stuck to the end). The specification names both
 conditions as limits of the span rules.
 ``make test-trig_stuck_hold_edges`` moves the point where bit 2 sticks or
 comes free across the first and last samples of the span and the last index
