@@ -1489,10 +1489,12 @@ reported so that its line can be removed.
        trigger sample, where 2 of the 104,000 clean pulses have a residual
        above the floor (60c88f0).
    * - Use case 2 with pile-up recovery
-     - With recovery and its decay test on, 3 of 1,606 harmed events of the
-       use-case-2 mix are classified, two GAMMA and one NEUTRON (``make
+     - With recovery and its decay test on, 1 of 1,606 harmed events of the
+       use-case-2 mix is classified, NEUTRON (``make
        test-top_use_case_faults_recover`` and ``make
-       test-top_use_case_faults_recover_min``, known failures). Each holds two
+       test-top_use_case_faults_recover_min``, known failures, at ddac4ff).
+       The span's new stuck rules reject the two others that were
+       classified at d824bc9, two GAMMA. Each holds two
        pulses 3.4 to 6.5 samples apart, too close for the second to stand
        ``PU_THR`` above the first's fall, so it gives no edge, and a later
        pulse in the tail gate that is recovered. Only that later edge counts,

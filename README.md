@@ -168,7 +168,7 @@ commit 42f3e41 is the release RTL.
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
 | Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.59% against 96.64% | `make recover-pairs` | d824bc9 |
 | Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | caa5251 |
-| Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 3 of 1,606 harmed events classified and 1 of them NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | d824bc9 |
+| Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 1 of 1,606 harmed events classified, NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | ddac4ff |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel` | d824bc9 |
 | Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 top-level tests on the full build, use case 4 with fit swaps among them, pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
@@ -215,7 +215,7 @@ missing result) fails the run.
 - [LED page in a wider build](doc/results.rst#known-issues). The LED page holds one bit a channel in 16-bit fields.
 - [Saturation of the LED counts](doc/results.rst#known-issues). No test reaches the saturation of the 16-bit LED counts.
 - [Residual of clean pulses](doc/results.rst#known-issues). A fit window that holds the pulse's rise leaves up to about 10% of a clean pulse's energy in its residual, so the use cases open it at the trigger sample.
-- [Use case 2 with pile-up recovery](doc/results.rst#known-issues). Three of 1,606 harmed events are classified, one NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail. With the fit, its residual tree rejects them.
+- [Use case 2 with pile-up recovery](doc/results.rst#known-issues). One of 1,606 harmed events is classified, NEUTRON, where two pulses too close for an edge precede a recovered one, so `top_use_case_faults_recover` and `top_use_case_faults_recover_min` fail. With the fit, its residual tree rejects it.
 - [Live time of use case 3 with `STEP_ARM` clear](doc/results.rst#known-issues). The level re-arm alone misses 0.1% with errors of up to 0.92%, so `top_live_time`, `top_live_time_min`, `top_live_time_offset` and `top_live_time_offset_min` fail.
 - [Shift test and slow tails](doc/results.rst#known-issues). A ramp that adds less than the tail of the largest clean pulse (about 10 LSB) by the end of the gate passes unflagged.
 - [Pulses under the arm threshold](doc/results.rst#known-issues). A pulse that stays below the freeze level is averaged into the baseline.
