@@ -1675,8 +1675,9 @@ reported so that its line can be removed.
        bit 5 meets it, so a clean event can get STUCK and be rejected. In
        ``make test-top_use_case_faults_recover`` one event that no fault
        touched is flagged this way (channel 7, trigger at 93,808, the lane at
-       149 LSB reading 159, 140 and 158), which brings the flagged good
-       events of that run to 289 of 1,696 at 7ff99c4 from 288 at 839a21e. The suite does
+       149 LSB reading 159, 140 and 158), which brought the flagged good
+       events of that run to 289 of 1,696 at 7ff99c4 from 288 at 839a21e, and
+       the rules that look at flats bring them to 290 at ddac4ff. The suite does
        not measure the rate of such flags on clean noise, and
        ``make test-top_clean_use_case`` flags none of its 662 clean events.
    * - STUCK on pile-up
