@@ -53,5 +53,13 @@ ifeq ($(KP_TOP),kp_channel)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# The full channel is placed denser, so that its clock tree is shorter and the
+# early and late clock at the reference register lie closer together. At 0.60
+# that gap left the path from host_valid to host_ready 4.6 ps short of hold at
+# BC, and one more hold buffer on it breaks setup at WC.
+ifeq ($(KP_TOP)_$(KP_BUILD),kp_channel_full)
+export PLACE_DENSITY = 0.70
+endif
+
 # Per-corner slack, routing and port-delay figures once the layout is finished
 export POST_FINAL_REPORT_TCL = $(KP_ROOT)/syn/signoff.tcl
