@@ -629,28 +629,28 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - Commit
      - Measured by
    * - ``kp_channel``, full
-     - 55,535 / 87,414
-     - 12,033
-     - 3.7 / 0
-     - **-3.4 / -3.4**
-     - 106.1 / 36.0
-     - 177.9
-     - 2.2 min
+     - 57,094 / 89,153
+     - 12,238
+     - 9.6 / 0
+     - 0.6 / 0
+     - 107.3 / 29.8
+     - 179.9
+     - 2.9 min
      - pass
      - pass
-     - 7ff99c4
+     - 16d0dfe
      - ``make pnr-full TOP=kp_channel``
    * - ``kp_channel``, minimal
-     - 46,652 / 75,080
-     - 9,148
-     - 2.1 / 0
-     - 6.7 / 0
-     - 106.0 / 47.1
-     - 151.3
-     - 2.0 min
+     - 47,576 / 76,628
+     - 9,363
+     - 9.8 / 0
+     - 4.5 / 0
+     - 104.5 / 36.1
+     - 153.2
+     - 2.5 min
      - pass
      - pass
-     - 7ff99c4
+     - ddac4ff
      - ``make pnr-minimal TOP=kp_channel``
    * - ``kp_tree``, full
      - 104,826 / 174,051
@@ -799,12 +799,17 @@ buffers. The times are wall-clock times of the layout alone on a shared
 
 Each row was followed by ``make equiv-BUILD TOP=unit`` and ``make
 reset-x-BUILD TOP=unit`` with the same build and unit. Every row but the
-full ``kp_channel`` and the minimal ``kp_hist`` is clean. The cell counts and areas after layout include
+minimal ``kp_hist`` is clean. The cell counts and areas after layout include
 the memory macros of ``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8),
 ``kp_hist`` (128 in the full build, 96 in the minimal one) and ``kp_channel``
 with the fit (4). The RTL of every unit is the same at the commit of its row
 as at the release of these figures but for comments in ``kp_csr`` and
-``kp_tree_table`` and a line break in ``kp_gate_stuck``, and so are the constraints but for a comment.
+``kp_tree_table``, and so are the constraints but for a comment. The
+``kp_channel`` rows were laid out anew, with no ECO or metal change, after
+the span's stuck rules that look at flats, about 290 flops more a channel,
+and its minimal row has less
+hold slack than before (4.5 ps against 6.7 ps at 7ff99c4) and more setup
+slack (9.8 ps against 2.1 ps).
 
 Some units need a setting of the flow on the command line. The hold repair
 works on the global routes, and the detailed routes then take up to about 14
@@ -814,11 +819,19 @@ registers, so ``kp_csr`` and ``kp_rob`` repair hold to a margin of 10 ps
 full ``kp_tree`` missed hold at BC by 4.4 ps on two table macro write-data
 pins, and with the flow's default by 6.7 ps. ``kp_tree`` and ``kp_wave``
 route clean with the detailed router's seed set to 2 (``OR_SEED=2``). The
-minimal ``kp_hist`` misses setup at WC by 113.1 ps with either seed, and
-the full ``kp_channel`` misses hold at BC by 3.4 ps on a path through the
-unit from port to port (section Known issues, Layout of the full
-``kp_channel`` and Layout of the minimal ``kp_hist``). The routed netlists of
-both are still equivalent and known after reset.
+full ``kp_channel`` is placed at a density of 0.70 (``PLACE_DENSITY``, set for
+it in ``syn/config.mk``). Its paths from ``host_valid``, ``host_write`` and
+``host_clear`` to ``host_ready`` pass through the unit from port to port, and
+their budget leaves a window of a few picoseconds between hold at BC and
+setup at WC, less the gap between the early and late clock at the reference
+register. A denser placement shortens the clock tree and narrows that gap.
+At the flow's density the path from ``host_valid`` missed hold by 4.6 ps,
+with a smaller die (``CORE_UTILIZATION`` 40 and 50) by 5.4 and 6.0 ps, and
+one more hold buffer, which adds about 16 ps at BC and 36 ps at WC, breaks
+setup. At 0.70 it meets hold by 0.67 ps, a thin margin that a change of the
+unit can take away again. The minimal ``kp_hist`` misses setup at WC by 113.1
+ps with either seed (section Known issues, Layout of the minimal
+``kp_hist``). Its routed netlist is still equivalent and known after reset.
 
 Reset from X was run on the routed netlists only. The runs on the
 synthesized netlists (``NETLIST=synth``) and the equivalence of the
@@ -1736,24 +1749,6 @@ reported so that its line can be removed.
        of hold at BC, and with the flow's default twelve pins 6.7 ps short.
        The default seed once left 12 violations at the pin edge of one table
        macro. No other seed has been tried.
-   * - Layout of the full ``kp_channel``
-     - The full ``kp_channel`` misses hold at BC by 3.4 ps on one path from
-       port to port, ``host_valid`` to ``host_ready``, with the flow's
-       settings (``make pnr-full TOP=kp_channel`` at 7ff99c4) and with the
-       router's seed at 2, and by 4.3 ps with the hold repair's margin at 25
-       ps. Its setup slack at WC is 3.7 ps, on ``cfg_pending`` to
-       ``cfg_take``, another path through the unit. The budget of such a
-       path leaves the unit 250 ps at WC, and its hold check asks for the 25
-       ps that its output must keep, the 50 ps of clock uncertainty and the
-       skew between the reference register's clock at the two corners, so
-       the window between the two corners is narrow and the hold repair
-       cannot add delay without breaking setup. The uncertainty is counted
-       in the unit that launches the signal and in the one that takes it as
-       well, so this check is stricter than the path between the registers
-       at its two ends, but the unit layout is not signed off as it stands. A wider budget for the paths
-       through ``kp_channel`` would take time from ``kp_tree`` and ``kp_csr``
-       and lay them out again, which was not done. The minimal
-       ``kp_channel`` meets both (2.1 ps of setup and 6.7 ps of hold slack).
    * - Layout of the minimal ``kp_hist``
      - The minimal ``kp_hist`` misses setup at WC by 113.1 ps (TNS -799.5 ps,
        22 endpoints) with either router seed (``make pnr-minimal

@@ -161,7 +161,7 @@ commit 42f3e41 is the release RTL.
 | CI from a clean clone | about 30 minutes | about 53 minutes beside other runs on the same 8 cores; 358 tests passed and the 6 known failures failed | `bash .ci/run` | f0fcc22, f24f776 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 105 ps (full) and 119 ps (minimal) with the unit port budgets | `make synth-full`, `make synth-minimal` | 5477078 |
-| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 12 of 14 unit layouts of both builds clean, least setup slack 2.1 ps (minimal `kp_channel`) and least hold slack 2.5 ps (`kp_led`); the full `kp_channel` misses hold by 3.4 ps on a path through it from port to port and the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, 7ff99c4 |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
@@ -235,7 +235,6 @@ missing result) fails the run.
 - [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, the flat-top rule and the shelf that a pulse never holds its level for eight samples, and the offset start that the restorer keeps earlier tails out of the baseline; pulses with a single slow decay and a short `HOLDOFF` break the last two.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
 - [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps.
-- [Layout of the full `kp_channel`](doc/results.rst#known-issues). The full build's `kp_channel` misses hold at the fast corner by 3.4 ps on the path from `host_valid` to `host_ready`, whose budget between the two corners is narrow, so that unit layout is not signed off.
 - [Layout of the minimal `kp_hist`](doc/results.rst#known-issues). The minimal build's `kp_hist` misses setup at WC by 113.1 ps on its read mux over 96 macros, so that unit of the minimal build is not signed off at 2,000 ps.
 - [Timing margins before layout](doc/results.rst#known-issues). The whole block's synthesis slack is not a margin, so the unit margins stand in for it.
 
