@@ -401,6 +401,16 @@ layout (section Known issues, Timing margins before layout).
      - 0 ps or better
      - ``make synth-minimal``
      - 3eb2955
+   * - Both builds with the unit port budgets and the span's stuck rules
+       that look at flats
+     - full met with 49 ps to spare (1,232,907 cells), minimal with 40 ps
+       (989,727 cells), the latest path in the period count of ``kp_led`` in
+       both, whose RTL did not change. At 5477078 they met with 105 and 119
+       ps, and at 43537f7, a few registers of ``kp_gate_stuck`` earlier, with
+       65 ps (on a table read of ``kp_tree``) and 132 ps
+     - 0 ps or better
+     - ``make synth-full``, ``make synth-minimal``
+     - ddac4ff
    * - Timing margin of ``kp_channel`` at 2,000 ps, slow corner, built for
        speed
      - worst slack 702 ps, no endpoint under 200 ps

@@ -160,7 +160,7 @@ commit 42f3e41 is the release RTL.
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
 | CI from a clean clone | about 30 minutes | about 53 minutes beside other runs on the same 8 cores; 358 tests passed and the 6 known failures failed | `bash .ci/run` | f0fcc22, f24f776 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
-| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 105 ps (full) and 119 ps (minimal) with the unit port budgets | `make synth-full`, `make synth-minimal` | 5477078 |
+| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 49 ps (full) and 40 ps (minimal) with the unit port budgets, the latest path in the period count of `kp_led` in both, against 105 and 119 ps at 5477078 (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | ddac4ff |
 | Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
