@@ -200,10 +200,12 @@ issues). With ``STEP_ARM`` set every run meets it.
    * - Use case 3: 104,000 two-exponential pulses with 3 LSB noise, gammas
        classed NEUTRON against a NumPy floating-point classifier with the same
        trees
-     - 0.306 % against 0.298 % over 103,999 recorded pulses
+     - 0.306 % against 0.298 % over 103,999 recorded pulses, the same at
+       42f3e41 and after the span's stuck rules that look at flats, which
+       ``PU_THR`` at its top keeps off in this set
      - at most 0.1 point above the reference
      - ``make top-psd``
-     - 42f3e41
+     - ddac4ff
    * - Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300
        to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, ``BL_LOG2`` 8,
        ``TAIL_GUARD`` 128, ``FREEZE_TIMEOUT`` 1024), level re-arm alone
@@ -1069,12 +1071,13 @@ sizes with recovery given in section Unit sizes.
        pulse of 300 to 3,000 LSB from ``RECOVER_MIN`` to the end of the tail
        gate, against the NumPy classifier on the first pulses alone
      - recovered gammas classed NEUTRON 0.187 % against 0.290 % (26,252
-       gammas), recovered neutrons classed NEUTRON 96.59 % against 96.64 %
-       (26,283 neutrons)
+       gammas), recovered neutrons classed NEUTRON 96.56 % against 96.64 %
+       (26,283 neutrons); 96.59 % at d824bc9, before the span's stuck rules
+       that look at flats, which run here with recovery's ``PU_THR``
      - gammas at most 0.5 point above, neutrons at most 5 points below, 20,000
        of each
      - ``make recover-pairs``
-     - d824bc9
+     - ddac4ff
    * - Use case 3 with pile-up recovery and a second pulse on half the pulses
      - classified gammas classed NEUTRON 0.275 % against 0.328 % (58,603
        gammas, 30,028 of them recovered)

@@ -150,7 +150,7 @@ commit 42f3e41 is the release RTL.
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,134 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | 42f3e41 |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
 | Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; the four directed cases of `_span_a` to `_d` are REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
-| Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | 42f3e41 |
+| Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298%, the same at 42f3e41 | `make top-psd` | ddac4ff |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0044% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | 42f3e41 |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
@@ -166,7 +166,7 @@ commit 42f3e41 is the release RTL.
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
-| Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.59% against 96.64% | `make recover-pairs` | d824bc9 |
+| Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% (96.59% at d824bc9, before the span rules that look at flats) | `make recover-pairs` | ddac4ff |
 | Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | caa5251 |
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 1 of 1,606 harmed events classified, NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | ddac4ff |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
