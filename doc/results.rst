@@ -235,11 +235,12 @@ issues). With ``STEP_ARM`` set every run meets it.
      - 42f3e41
    * - Use case 3 live time as above with ``STEP_ARM`` set, worse of two lane
        seeds
-     - worst 0.0042% (minimal build, seed 22) and 0.0044% (full build, seed
-       27), 0 of 32 channel intervals over 0.1%, no arm timeout
+     - worst 0.0042% (minimal build, seed 22) and 0.0042% (full build, seed
+       27, 0.0044% at 42f3e41), 0 of 32 channel intervals over 0.1%, no arm
+       timeout
      - 0.1% on every channel and interval
      - ``make test-top_live_time_step_min``, ``make test-top_live_time_step``
-     - 42f3e41
+     - ddac4ff
    * - Use case 3 live time with ``STEP_ARM`` set, lanes 0.03 to 0.93 LSB above
        a whole LSB
      - worst 0.0000% (minimal build, seed 22) and 0.0041% (full build, seed
@@ -1383,12 +1384,12 @@ given in the last row.
      - ``make test-top_led_use_case_faults``
      - 0ebb621
    * - Use case 3's live time at 2 Mcps with the LED on, ``STEP_ARM`` set
-     - worst 0.0043% (full build) and 0.0041% (minimal build), 0 of 32
-       channel intervals over 0.1%, the window indices of masked channels
-       left out of the true live time
+     - worst 0.0044% (full build, 0.0043% at 0ebb621 and at 68eff8f) and
+       0.0041% (minimal build), 0 of 32 channel intervals over 0.1%, the
+       window indices of masked channels left out of the true live time
      - 0.1%
      - ``make test-top_led_live_time_step``
-     - 0ebb621
+     - ddac4ff
    * - Use case 4 with GAIN writes, LED settings and TRACK changed mid-run
      - every record equal to the model's; 12 GAIN writes accepted and 7
        refused, TRACK cleared over queued updates 6 times, ``LED_AVG``

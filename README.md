@@ -151,7 +151,7 @@ commit 42f3e41 is the release RTL.
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
 | Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; the four directed cases of `_span_a` to `_d` are REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298%, the same at 42f3e41 | `make top-psd` | ddac4ff |
-| Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0044% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | 42f3e41 |
+| Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0042% with `STEP_ARM` set (0.0044% at 42f3e41), missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | ddac4ff |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
 | Use case 5, trace ring disabled and enabled at random | every sample matches | 158 traces equal to the port samples bit for bit over 62 disables, and the 81 traces not read counted in DROP_DISABLED | `make test-top_trace_ring_toggle` | 839a21e |
@@ -181,7 +181,7 @@ commit 42f3e41 is the release RTL.
 | LED, every event | records, gain updates, `LED_MEAN`, counts and alarms equal to the model's on both builds | 10 directed tests on each build pass, with the use-case runs below | `make test-top_led_smoke` and the other `top_led_*` tests | 6802d79 |
 | LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build) | `make top-long` | 0ebb621 |
 | LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
-| LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0043% | `make test-top_led_live_time_step` | 0ebb621 |
+| LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0044% (0.0043% at 0ebb621 and at 68eff8f, before the span rules that look at flats) | `make test-top_led_live_time_step` | ddac4ff |
 | LED, use case 4 with GAIN writes, settings and TRACK changed | every record equal to the model's | equal, both builds | `make test-top_led_reconfigure` | 0ebb621 |
 | LED, drift run: line peak after ten updates | within 1% of nominal on every channel | worst 0.52%, where unscaled the line spreads over about ±10% | `make top-led-drift` | a505925 |
 | LED, drift run: rms gain error after ten updates | 0.5% | 0.432% over 934 updates (worst channel 0.606%) | `make top-led-drift` | a505925 |
