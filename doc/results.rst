@@ -1080,11 +1080,12 @@ sizes with recovery given in section Unit sizes.
      - ``make recover-pairs``
      - ddac4ff
    * - Use case 3 with pile-up recovery and a second pulse on half the pulses
-     - classified gammas classed NEUTRON 0.275 % against 0.328 % (58,603
-       gammas, 30,028 of them recovered)
+     - classified gammas classed NEUTRON 0.275 % against 0.328 % (58,573
+       gammas; 58,603 at caa5251 with the same figure, 30,028 of them
+       recovered)
      - at most 0.1 point above the reference
      - ``make top-psd-recover``
-     - caa5251
+     - ddac4ff
    * - Directed recovery tests on both builds: the cut at ``RECOVER_MIN`` - 1,
        ``RECOVER_MIN`` and the last span sample, ``CUT_BACK`` 0 and 15,
        ``FIT_LOG2`` 0 and 4, gaps and over-range in the level window and after

@@ -167,7 +167,7 @@ commit 42f3e41 is the release RTL.
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
 | Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% (96.59% at d824bc9, before the span rules that look at flats) | `make recover-pairs` | ddac4ff |
-| Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | caa5251 |
+| Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328%, the same at caa5251 | `make top-psd-recover` | ddac4ff |
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 1 of 1,606 harmed events classified, NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | ddac4ff |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel` | d824bc9 |
