@@ -147,7 +147,7 @@ commit 42f3e41 is the release RTL.
 | Use case 1, records and drops | 0 reorder-buffer or ring drops | 0 drops among 41,401 records, full build with the coincidence window at 255 | `make top-long` | 42f3e41 |
 | Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles | `make top-long` | 42f3e41 |
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
-| Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,134 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | 42f3e41 |
+| Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,111 harmed events REJECT and counted, none NEUTRON (2,134 at 42f3e41) | `make test-top_use_case_faults` | ddac4ff |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
 | Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; the four directed cases of `_span_a` to `_d` are REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298%, the same at 42f3e41 | `make top-psd` | ddac4ff |
@@ -161,7 +161,7 @@ commit 42f3e41 is the release RTL.
 | CI from a clean clone | about 30 minutes | about 53 minutes beside other runs on the same 8 cores; 358 tests passed and the 6 known failures failed | `bash .ci/run` | f0fcc22, f24f776 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 49 ps (full) and 40 ps (minimal) with the unit port budgets, the latest path in the period count of `kp_led` in both, against 105 and 119 ps at 5477078 (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | ddac4ff |
-| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, laid out anew for the span's stuck rules with no ECO, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
