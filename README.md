@@ -144,8 +144,8 @@ commit 42f3e41 is the release RTL.
 
 | Figure | Target | Result | Make target | Commit |
 |---|---|---|---|---|
-| Use case 1, records and drops | 0 reorder-buffer or ring drops | 0 drops among 41,401 records, full build with the coincidence window at 255 | `make top-long` | 42f3e41 |
-| Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles | `make top-long` | 42f3e41 |
+| Use case 1, records and drops | 0 reorder-buffer or ring drops | 0 drops among 41,401 records, full build with the coincidence window at 255, the same at 42f3e41 | `make top-long` | ddac4ff |
+| Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles on both builds, the same at 42f3e41 | `make top-long` | ddac4ff |
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,111 harmed events REJECT and counted, none NEUTRON (2,134 at 42f3e41) | `make test-top_use_case_faults` | ddac4ff |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
@@ -179,7 +179,7 @@ commit 42f3e41 is the release RTL.
 | Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 143 ps (full) and 124 ps (minimal) at effort 3, the whole block aimed at 0.85 of the period | `make synth-full`, `make synth-minimal` | f95bb2b |
 | Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset, under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
 | LED, every event | records, gain updates, `LED_MEAN`, counts and alarms equal to the model's on both builds | 10 directed tests on each build pass, with the use-case runs below | `make test-top_led_smoke` and the other `top_led_*` tests | 6802d79 |
-| LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build) | `make top-long` | 0ebb621 |
+| LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build), the same at 0ebb621 | `make top-long` | ddac4ff |
 | LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
 | LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0044% (0.0043% at 0ebb621 and at 68eff8f, before the span rules that look at flats) | `make test-top_led_live_time_step` | ddac4ff |
 | LED, use case 4 with GAIN writes, settings and TRACK changed | every record equal to the model's | equal, both builds | `make test-top_led_reconfigure` | 0ebb621 |
