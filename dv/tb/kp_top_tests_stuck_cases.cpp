@@ -1,4 +1,4 @@
-// Use case 2: bits that stick or come free inside the span where the span's stuck rules let the event through
+// Use case 2: bits that stick or come free inside the span where the pulse hides the bit's own steps
 #include <algorithm>
 #include <cmath>
 #include <cstdio>

@@ -77,7 +77,7 @@ TOP_UC2_FAULTS := fault_ramp_after_trigger_case:141 fault_ramp_after_trigger_1:1
 TOP_FULL += $(TOP_UC2_FAULTS)
 TOP_MINIMAL += $(TOP_UC2_FAULTS)
 
-# Use case 2: bits that stick or come free inside the span where the span's stuck rules let the event through
+# Use case 2: bits that stick or come free inside the span where the pulse hides the bit's own steps
 TOP_TB += dv/tb/kp_top_tests_stuck_cases.cpp
 TOP_STUCK_CASES := fault_stuck_span_a:171 fault_stuck_span_b:172 fault_stuck_span_c:173 fault_stuck_span_d:174
 TOP_FULL += $(TOP_STUCK_CASES)
