@@ -574,10 +574,9 @@ Each is a bit that sticks before the pulse at the value that the lane's
 level already has and comes free on the leading edge or in the first
 samples of the fall. It moves one to five samples of the steep part by its
 weight and nothing else, which a clean pulse of slightly other shape also
-gives. The five rules that look at flats took this from 14 events without a
-reason, 5 of them NEUTRON. ``make
-test-top_fault_stuck_span_a`` to ``_d`` hold one case of each kind that the
-older rules let through: a bit 9 shelf whose release hides under a later
+gives. ``make
+test-top_fault_stuck_span_a`` to ``_d`` hold one case for four of the
+rules: a bit 9 shelf whose release hides under a later
 gamma (the shelf), a bit 5 that comes free on the leading edge and leaves
 the samples before the pulse 32 LSB off the baseline (the offset start), a
 bit 5 stuck at 0 whose sawtooth rises before it falls, and a single noise

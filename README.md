@@ -144,14 +144,14 @@ commit 42f3e41 is the release RTL.
 
 | Figure | Target | Result | Make target | Commit |
 |---|---|---|---|---|
-| Use case 1, records and drops | 0 reorder-buffer or ring drops | 0 drops among 41,401 records, full build with the coincidence window at 255, the same at 42f3e41 | `make top-long` | ddac4ff |
-| Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles on both builds, the same at 42f3e41 | `make top-long` | ddac4ff |
+| Use case 1, records and drops | 0 reorder-buffer or ring drops | 0 drops among 41,401 records, full build with the coincidence window at 255 | `make top-long` | ddac4ff |
+| Use case 1, class latency (`CLASS_LATENCY_MAX`) | 40 cycles after the last gate | 19 cycles on both builds | `make top-long` | ddac4ff |
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
-| Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,111 harmed events REJECT and counted, none NEUTRON (2,134 at 42f3e41) | `make test-top_use_case_faults` | ddac4ff |
+| Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,111 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | ddac4ff |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
-| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; the four directed cases of `_span_a` to `_d` are REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
-| Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298%, the same at 42f3e41 | `make top-psd` | ddac4ff |
-| Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0042% with `STEP_ARM` set (0.0044% at 42f3e41), missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | ddac4ff |
+| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; every harmed event of the four directed cases `top_fault_stuck_span_a` to `_d` is REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
+| Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | ddac4ff |
+| Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0042% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | ddac4ff |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
 | Use case 5, trace ring disabled and enabled at random | every sample matches | 158 traces equal to the port samples bit for bit over 62 disables, and the 81 traces not read counted in DROP_DISABLED | `make test-top_trace_ring_toggle` | 839a21e |
@@ -160,14 +160,14 @@ commit 42f3e41 is the release RTL.
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
 | CI from a clean clone | about 30 minutes | about 42 minutes (2,544 s) beside other runs on the same 8 cores; 398 tests passed and the 14 known failures failed | `bash .ci/run` | ce34bff |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | 0011072 |
-| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 49 ps (full) and 40 ps (minimal) with the unit port budgets, the latest path in the period count of `kp_led` in both, against 105 and 119 ps at 5477078 (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | ddac4ff |
-| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, laid out anew for the span's stuck rules with no ECO, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
+| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 49 ps (full) and 40 ps (minimal) with the unit port budgets, the latest path in the period count of `kp_led` in both (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | ddac4ff |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
-| Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% (96.59% at d824bc9, before the span rules that look at flats) | `make recover-pairs` | ddac4ff |
-| Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328%, the same at caa5251 | `make top-psd-recover` | ddac4ff |
+| Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% | `make recover-pairs` | ddac4ff |
+| Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | ddac4ff |
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 1 of 1,606 harmed events classified, NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | ddac4ff |
 | Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel` | d824bc9 |
@@ -179,9 +179,9 @@ commit 42f3e41 is the release RTL.
 | Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 143 ps (full) and 124 ps (minimal) at effort 3, the whole block aimed at 0.85 of the period | `make synth-full`, `make synth-minimal` | f95bb2b |
 | Fit, layout of `kp_channel` with its memories and of `kp_tree` | clean at both corners, equivalent, reset from X | clean, setup slack 287 and 342 ps, hold slack 6.8 and 6.0 ps, both equivalent and known after reset, under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel`, `make pnr-full TOP=kp_tree` | cd95e96 |
 | LED, every event | records, gain updates, `LED_MEAN`, counts and alarms equal to the model's on both builds | 10 directed tests on each build pass, with the use-case runs below | `make test-top_led_smoke` and the other `top_led_*` tests | 6802d79 |
-| LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build), the same at 0ebb621 | `make top-long` | ddac4ff |
+| LED, use case 1 at `LED_PERIOD` 8,192 with scaling and tracking | 0 drops, 40 cycles | 0 drops among 42,981 records, 35 cycles (34 on the minimal build) | `make top-long` | ddac4ff |
 | LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
-| LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0044% (0.0043% at 0ebb621 and at 68eff8f, before the span rules that look at flats) | `make test-top_led_live_time_step` | ddac4ff |
+| LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0044% | `make test-top_led_live_time_step` | ddac4ff |
 | LED, use case 4 with GAIN writes, settings and TRACK changed | every record equal to the model's | equal, both builds | `make test-top_led_reconfigure` | 0ebb621 |
 | LED, drift run: line peak after ten updates | within 1% of nominal on every channel | worst 0.52%, where unscaled the line spreads over about ±10% | `make top-led-drift` | a505925 |
 | LED, drift run: rms gain error after ten updates | 0.5% | 0.432% over 934 updates (worst channel 0.606%) | `make top-led-drift` | a505925 |
