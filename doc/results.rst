@@ -1050,12 +1050,12 @@ sizes with recovery given in section Unit sizes.
      - Commit
    * - Use case 1 with pile-up recovery and its decay test on (pile-up
        threshold 40 LSB), both builds, same stimulus
-     - 41,400 (minimal) and 41,401 (full) records checked field by field, 18.7
-       % of them recovered, 0 reorder-buffer or ring drops,
-       ``CLASS_LATENCY_MAX`` 19 cycles
+     - 41,400 (minimal) and 41,401 (full) records checked field by field,
+       18.72 % and 18.77 % of them recovered (18.7 % at d824bc9), 0
+       reorder-buffer or ring drops, ``CLASS_LATENCY_MAX`` 19 cycles
      - 0 drops, 40 cycles
      - ``make top-long-recover``
-     - d824bc9
+     - ddac4ff
    * - Use case 2 with pile-up recovery and its decay test on, plus ramps of
        0.1 and 0.5 LSB a sample, rising and falling, after the trigger on four
        channels
@@ -1253,10 +1253,12 @@ opens the window at the trigger sample from 60c88f0 on and at -8 before it.
        residual tree rejects 2 of the 104,000 pulses (0.002%), the only two
        with a residual above the floor. With the earlier window from -8 it
        rejected 6 (0.006%), and 25.07% of the pulses left 1% of
-       ``FIT_ENERGY`` or more in a residual above the floor (9e202d1)
+       ``FIT_ENERGY`` or more in a residual above the floor (9e202d1). The
+       same figures at ddac4ff, after the span's stuck rules that look at
+       flats
      - at most 0.1 point above the reference; at most 1% rejected
      - ``make top-psd-fit``
-     - 60c88f0
+     - 60c88f0, ddac4ff
    * - Use case 2 with the residual tree in the use-case table and pile-up
        recovery on, same pulses as ``top_use_case_faults_recover``
      - 4,213 records equal to the model's; all 1,609 harmed events REJECT,

@@ -169,11 +169,11 @@ commit 42f3e41 is the release RTL.
 | Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% | `make recover-pairs` | ddac4ff |
 | Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | ddac4ff |
 | Recovery, use case 2 | every harmed event REJECT, none NEUTRON | missed, 1 of 1,606 harmed events classified, NEUTRON (see Known issues) | `make test-top_use_case_faults_recover` | ddac4ff |
-| Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.7% recovered, both builds | `make top-long-recover` | d824bc9 |
+| Recovery, use case 1 | 0 drops, 40 cycles, share recovered reported | 0 drops, 19 cycles, 18.8% recovered (18.7% on the minimal build) | `make top-long-recover` | ddac4ff |
 | Recovery, `kp_channel` synthesis and layout | 2,000 ps in synthesis, clean layout at both corners | met by 198 ps, layout clean with 230 ps of setup and 5.7 ps of hold slack under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_channel` | d824bc9 |
 | Fit, every event | fit features, reasons, class and record equal to the model's on the full build | 18 top-level tests on the full build, use case 4 with fit swaps among them, pass, and the build without the fit behaves as specified | `make test-top_fit_swap_edges` and the other `top_fit_*` tests | 600b5d9 |
-| Fit, use case 3 gammas classed NEUTRON | at most 0.1 point above the NumPy fit | 0.003% against 0.003% on the forest on the fit features, 0.000% against 0.000% on the forest on both discriminants | `make top-psd-fit` | 60c88f0 |
-| Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 2 of 104,000 (0.002%), and 0 of 960 in the short run | `make top-psd-fit`, `make test-top_use_case_psd_fit_short` | 60c88f0 |
+| Fit, use case 3 gammas classed NEUTRON | at most 0.1 point above the NumPy fit | 0.003% against 0.003% on the forest on the fit features, 0.000% against 0.000% on the forest on both discriminants | `make top-psd-fit` | ddac4ff |
+| Fit, clean pulses of use case 3 rejected by the residual test | at most 1% | 2 of 104,000 (0.002%), and 0 of 960 in the short run | `make top-psd-fit`, `make test-top_use_case_psd_fit_short` | ddac4ff |
 | Fit, use case 2 with the residual tree and recovery | every harmed event REJECT, none NEUTRON | all 1,609 harmed events REJECT, none NEUTRON | `make top-long-fit` | f537a50 |
 | Fit, use case 1 with the residual tree | 0 drops, 40 cycles | 0 drops among 41,405 records, 19 cycles | `make top-long-fit` | 60c88f0 |
 | Fit, synthesis of both builds | 0 ps or better at 2,000 ps | met by 143 ps (full) and 124 ps (minimal) at effort 3, the whole block aimed at 0.85 of the period | `make synth-full`, `make synth-minimal` | f95bb2b |
