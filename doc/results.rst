@@ -1428,7 +1428,7 @@ given in the last row.
        runs); 52 minutes for each run
      - 1%; 0.5%; 4 updates; 0.1 point
      - ``make top-led-drift``
-     - a505925 (7929697 gave the same figures)
+     - a505925 (7929697 and ddac4ff gave the same figures)
    * - Synthesis of both builds with the LED unit, the whole block aimed at
        0.9 of the period
      - full build met by 86 ps (1,135,814 cells), minimal build by 131 ps

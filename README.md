@@ -183,10 +183,10 @@ commit 42f3e41 is the release RTL.
 | LED, use case 2 | every harmed event REJECT, none NEUTRON | every harmed event REJECT, none NEUTRON, both builds | `make test-top_led_use_case_faults` | 0ebb621 |
 | LED, use case 3 live time with `STEP_ARM` set | 0.1% | worst 0.0044% | `make test-top_led_live_time_step` | ddac4ff |
 | LED, use case 4 with GAIN writes, settings and TRACK changed | every record equal to the model's | equal, both builds | `make test-top_led_reconfigure` | 0ebb621 |
-| LED, drift run: line peak after ten updates | within 1% of nominal on every channel | worst 0.52%, where unscaled the line spreads over about ±10% | `make top-led-drift` | a505925 |
-| LED, drift run: rms gain error after ten updates | 0.5% | 0.432% over 934 updates (worst channel 0.606%) | `make top-led-drift` | a505925 |
-| LED, drift run: 5% step settled below 1% | within 4 updates, fixed before the run | below 1% from the third update | `make top-led-drift` | a505925 |
-| LED, drift run: use case 3 gammas classed NEUTRON | within 0.1 point of the run without drift | 0.366% against 0.412% (-0.046 point) | `make top-led-drift` | a505925 |
+| LED, drift run: line peak after ten updates | within 1% of nominal on every channel | worst 0.52%, where unscaled the line spreads over about ±10% | `make top-led-drift` | ddac4ff |
+| LED, drift run: rms gain error after ten updates | 0.5% | 0.432% over 934 updates (worst channel 0.606%) | `make top-led-drift` | ddac4ff |
+| LED, drift run: 5% step settled below 1% | within 4 updates, fixed before the run | below 1% from the third update | `make top-led-drift` | ddac4ff |
+| LED, drift run: use case 3 gammas classed NEUTRON | within 0.1 point of the run without drift | 0.366% against 0.412% (-0.046 point) | `make top-led-drift` | ddac4ff |
 | LED, synthesis of both builds at the aim of 0.9 | 0 ps or better at 2,000 ps | met by 86 ps (full) and 131 ps (minimal) | `make synth-full`, `make synth-minimal` | 3eb2955 |
 | LED, layout of `kp_led` and of `kp_channel` with the gain scaler | clean at both corners, equivalent, reset from X | clean, setup slack 429 and 271 ps, hold slack 8.0 and 7.2 ps, both equivalent and known after reset, under the earlier port budgets, which the layout rows above replace | `make pnr-full TOP=kp_led`, `make pnr-full TOP=kp_channel` | 24cecc5, 7929697 |
 | LED, mutant rows M057 to M064 | every row killed or proved | 7 killed, M061 proved equivalent | `make mutants`, `make mutant-proofs` | 41955a8, f2390f4 |
