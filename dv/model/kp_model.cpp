@@ -752,15 +752,16 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         const int fall = at(j - 1).x - at(j).x;
         if (fall > threshold && 128 * int64_t(fall) > at(j - 1).y) return true;
 
-        int low_before, high_before, low_after, high_after;
-        if (8 * fall > 5 * threshold && flat(j - 8, j - 1, low_before, high_before) &&
+        int low_eight, high_eight, low_after, high_after;
+        if (8 * fall > 5 * threshold && flat(j - 8, j - 1, low_eight, high_eight) &&
             flat(j, j + 3, low_after, high_after))
             return true;
 
-        for (int width = 1; width <= 2; width++) {
-            if (!judged(j + width - 1) || !flat(j - 4, j - 1, low_before, high_before) ||
-                !flat(j + width, j + width + 3, low_after, high_after))
-                continue;
+        // The four before a spike are the same for one middle sample and for two
+        int low_before, high_before;
+        const bool flat_before = flat(j - 4, j - 1, low_before, high_before);
+        for (int width = 1; width <= 2 && flat_before; width++) {
+            if (!judged(j + width - 1) || !flat(j + width, j + width + 3, low_after, high_after)) continue;
             const int high = std::max(high_before, high_after);
             const int low = std::min(low_before, low_after);
             bool above = true, below = true;
