@@ -540,7 +540,7 @@ off.
   bit is, because each of them changed.
 
   A bit that sticks or comes free inside the span changes value there, so
-  the rules above do not apply to it. Ten more rules judge the part of the
+  the rules above do not apply to it. Sixteen more rules judge the part of the
   span that such a bit leaves behind. They read the judged samples of the
   span, those with ``v = 1`` and the over-range bit clear, use ``PU_THR`` of
   the set latched at the trigger, and are off when it is 0. A group of
@@ -592,16 +592,42 @@ off.
   * Fall between flats. Two consecutive indices ``j-1`` and ``j`` have
     ``8*(x[j-1] - x[j]) > 5*PU_THR``, and both the eight indices ``j-8`` to
     ``j-1`` and the four indices ``j`` to ``j+3`` are flat.
-  * Spike between flats. One index ``j``, or two indices ``j`` and ``j+1``,
-    all judged, lie between the four indices before them and the four after
-    them, and both groups of four are flat. Each of the one or two middle
+  * Spike between flats. One to eight consecutive indices ``j`` to
+    ``j+w-1``, all judged, lie between the four indices before them and the
+    four after them, and both groups of four are flat. Each of the middle
     samples exceeds every sample of both groups by more than 3/8 of the
     threshold (``8*(x[m] - x[k]) > 3*PU_THR``), or each falls short of
-    every sample of both groups by more than that.
+    every sample of both groups by more than that. Where three or more
+    middle samples stand above, the largest sample of the four after must
+    also be no larger than the largest of the four before.
   * Concave fall. Let ``p`` be the first index of the largest judged sample
     of the span. For some ``j`` from ``p + 3`` to ``p + 18``, the indices
     ``j-1``, ``j`` and ``j+1`` are judged and
     ``x[j-1] + x[j+1] - 2*x[j] < -PU_THR``.
+  * Kink in the fall. With ``p`` as in the concave fall, for some ``j``
+    from ``p + 3`` to ``p + 18`` the indices ``j-2`` to ``j+2`` are judged
+    and the fourth difference
+    ``x[j-2] - 4*x[j-1] + 6*x[j] - 4*x[j+1] + x[j+2]`` is more than
+    ``4*PU_THR`` or less than ``-4*PU_THR``.
+  * Below the baseline. A judged index ``j`` has ``y[j] < -40*PU_THR``,
+    more than 5/8 of the threshold below the baseline.
+  * Fall to the baseline. Two consecutive judged indices ``j-1`` and ``j``
+    have ``8*(x[j-1] - x[j]) > 5*PU_THR`` and ``y[j] < 32*PU_THR``, a fall
+    of more than 5/8 of the threshold onto less than half of it above the
+    baseline.
+  * Rise between flats. Two consecutive indices ``j-1`` and ``j`` have
+    ``8*(x[j] - x[j-1]) > 5*PU_THR``, and both the eight indices ``j-8``
+    to ``j-1`` and the sixteen indices ``j`` to ``j+15`` are flat.
+  * Odd fall. The indices ``j-5`` to ``j+4`` are judged. Of the steps
+    ``d[k] = x[k] - x[k-1]``, the eight around ``d[j]`` (``d[j-4]`` to
+    ``d[j-1]`` and ``d[j+1]`` to ``d[j+4]``) have a range
+    ``max(d) - min(d)`` of less than half the threshold, and
+    ``8*d[j]`` is less than their sum minus ``5*PU_THR``. The step at ``j``
+    falls more than 5/8 of the threshold below the mean slope around it.
+  * Offset before the pulse. The indices ``t - 7``, ``t - 6`` and ``t - 5``
+    are flat, and the sum of their ``y`` is more than ``48*PU_THR`` or less
+    than ``-48*PU_THR`` (their mean lies more than a quarter of the
+    threshold off the baseline).
 
   Each of them gives reason STUCK at close like the rules above and sets no
   bit of ``CH_LANE_STATUS``. A recovered event judges them over the indices
@@ -640,8 +666,8 @@ off.
   of it. A high bit that sticks at 1 on a quiet lane lifts it by the bit's
   weight, which arms an event on a flat shelf.
 
-  The last five rules catch a bit whose steps the pulse hides
-  by what it leaves on the quiet parts of the span. With a ``PU_THR`` of 40
+  The five rules from the offset start to the concave fall catch a bit
+  whose steps the pulse hides by what it leaves on the quiet parts of the span. With a ``PU_THR`` of 40
   a flat group stays within 20 LSB, which four or eight samples of 3 LSB
   rms noise almost never exceed. A bit that comes free on the pulse's
   leading edge leaves the samples before the pulse one weight away from
@@ -663,16 +689,37 @@ off.
   event almost always has PU_PRE or PU_IN as well, or a second pulse in
   its span.
 
-  A bit that sticks or comes free only inside a pulse's leading edge and
-  first fall, while the samples before the pulse and its tail already have
-  the bit's stuck value, shifts a few samples of a steep fall by its weight
-  and leaves nothing else. Such a pulse looks like a clean pulse of
-  slightly other shape, and none of the rules sees it. Neither do they see
-  a bit that sticks at 0 just before a pulse and sinks the samples before
-  the trigger under the frozen baseline when the restorer has not yet taken
-  in the samples from before the bit stuck, because then the samples
-  before the pulse and the baseline agree. The rules also rest on pulses
-  whose fast part carries most of their height and on a restorer that keeps
+  The six rules that follow the concave fall look at the same places with
+  the noise averaged out or with the pulse's own bend taken away. A
+  scintillator pulse never goes below the baseline, and it never falls by
+  more than 25 LSB onto less than 20 LSB above it, because it loses at most
+  about 30% of its height per sample. A stretch that a bit sinks on the
+  quiet lane, or the end of one that it lifts, does both. A rise of 25 LSB
+  from a flat eight onto a flat sixteen is a lifted level, because a pulse
+  large enough to rise that far falls by more than 20 LSB within sixteen
+  samples. On a sloping tail the steps on either side of a stretch that a
+  bit lifts or sinks keep the tail's slope, and the step into or out of it
+  stands one weight off that slope. Three to eight lifted samples between
+  flat fours are told from a small pulse by the four after, which a pulse
+  leaves above the four before. From the third sample after its peak the
+  fourth difference of a clean pulse stays small (under 40 LSB at 3,000 LSB
+  in the use cases, and 25 LSB rms from 3 LSB rms noise), while one sample
+  that a stuck bit lifts or sinks among unchanged neighbours on the fall
+  moves it by six times the bit's weight. The three samples just before the
+  pulse read the lane as it stood when the pulse began, so a level that a
+  bit lifted or sank there stands one weight off the baseline even when the
+  first samples of the span are clean.
+
+  What the rules cannot see is a bit whose stuck value differs from the
+  true one only on samples of the pulse's rise and top (from its first
+  rising sample to two samples past its largest), or on samples of its
+  steep fall where the pulse's own bend exceeds the bit's weight, or on the
+  last sample of the span alone. A clean pulse of slightly other start,
+  height or decay, or one that starts at the span's end, gives the same
+  samples within the noise, so no rule over the samples of one span tells
+  them apart without calling clean pulses stuck. Such an event keeps the
+  class of its pulse and no reason. The rules also rest on pulses whose
+  fast part carries most of their height and on a restorer that keeps
   tails out. A small pulse with a single slow decay (tens of samples) holds
   still after its rise and meets the shelf, and a baseline that has taken in
   the tail of an earlier pulse leaves the samples before the next pulse off
@@ -726,6 +773,24 @@ off.
   between samples of 169 and 166. The four samples on each side lie within
   20 LSB of each other and at most 172, so 191 exceeds all of them by more
   than 15 LSB, and the spike between flats makes the event STUCK.
+
+  Three examples of the rules that follow the concave fall, again with
+  ``PU_THR`` of 40 LSB. Bit 7 sticks at 0 from ``t - 38`` to ``t - 6`` on a
+  quiet lane at 142 LSB whose baseline stands at 143.3 LSB, so the span's
+  first three samples read 14, 13 and 15 before a gamma pulse. They lie
+  more than 25 LSB below the baseline, so the event is STUCK. Bit 5 sticks
+  at 1 from ``t + 87`` to ``t + 128`` under a neutron's tail on a lane at
+  151 LSB. The samples from ``t + 83`` to ``t + 94`` read 198, 204, 192,
+  196, then 230, 228, 224, 227, then 190, 185, 187, 181. Both fours around
+  the middle four are flat, every middle sample exceeds 204 by more than 15
+  LSB, and the four after reach no higher than 204, so the spike between
+  flats makes the event STUCK. And bit 5 sticks at 1 from ``t - 13`` to
+  ``t + 6`` on a lane at 120 LSB, whose level has the bit set, under a
+  gamma pulse whose largest sample is at ``t - 1``. The samples from
+  ``t + 2`` to ``t + 6`` read 701, 616, 510, 486 and 436, where only 510 is
+  true. The fourth difference at ``t + 4`` is
+  ``701 - 4*616 + 6*510 - 4*486 + 436 = -211``, beyond -160, so the kink
+  makes the event STUCK.
 
   For the bits that the lane noise moves at random there is one more test
   over the event, the hold window. ``NOISE_BITS``
