@@ -721,10 +721,14 @@ off.
   class of its pulse and no reason. The rules also rest on pulses whose
   fast part carries most of their height and on a restorer that keeps
   tails out. A small pulse with a single slow decay (tens of samples) holds
-  still after its rise and meets the shelf, and a baseline that has taken in
-  the tail of an earlier pulse leaves the samples before the next pulse off
-  it and meets the offset start, so such events are STUCK although no bit
-  is.
+  still after its rise and meets the shelf. A baseline that has taken in
+  the tail of an earlier pulse stands above the lane once the tail has gone,
+  so the samples before the next pulse meet the offset start or the offset
+  before the pulse, and a quiet stretch can lie more than 5/8 of the
+  threshold below it. A trigger on the tail of an earlier pulse also leaves
+  the samples before it off the baseline. Such events are STUCK although no
+  bit is. The restorer's hold after each tail keeps this out of the use
+  cases (a holdoff of 300 samples).
 
   For example, with ``PU_THR`` of 40 LSB and a lane at 161 LSB, bit 5 sticks
   at 1 inside a span. A noise sample that truly reads 158 arrives as 190,
