@@ -746,22 +746,23 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         return 2 * (high - low) < threshold;
     };
 
-    // Sudden fall, spike, fall and spike between flats
+    // Steps between judged neighbours: sudden fall, fall to the baseline, fall and rise between flats, spikes
     for (int64_t j = first + 1; j <= last; j++) {
         if (!judged(j - 1) || !judged(j)) continue;
         const int fall = at(j - 1).x - at(j).x;
         if (fall > threshold && 128 * int64_t(fall) > at(j - 1).y) return true;
+        if (8 * fall > 5 * threshold && at(j).y < 32 * threshold) return true;
 
         int low_eight, high_eight, low_after, high_after;
-        if (8 * fall > 5 * threshold && flat(j - 8, j - 1, low_eight, high_eight) &&
-            flat(j, j + 3, low_after, high_after))
-            return true;
+        const bool flat_eight = flat(j - 8, j - 1, low_eight, high_eight);
+        if (8 * fall > 5 * threshold && flat_eight && flat(j, j + 3, low_after, high_after)) return true;
+        if (-8 * fall > 5 * threshold && flat_eight && flat(j, j + 15, low_after, high_after)) return true;
 
-        // The four before a spike are the same for one middle sample and for two
+        // The four before a spike are the same for every width, and an unjudged middle sample ends the widths
         int low_before, high_before;
         const bool flat_before = flat(j - 4, j - 1, low_before, high_before);
-        for (int width = 1; width <= 2 && flat_before; width++) {
-            if (!judged(j + width - 1) || !flat(j + width, j + width + 3, low_after, high_after)) continue;
+        for (int width = 1; width <= 8 && flat_before && judged(j + width - 1); width++) {
+            if (!flat(j + width, j + width + 3, low_after, high_after)) continue;
             const int high = std::max(high_before, high_after);
             const int low = std::min(low_before, low_after);
             bool above = true, below = true;
@@ -769,6 +770,9 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
                 above = above && 8 * (at(m).x - high) > 3 * threshold;
                 below = below && 8 * (low - at(m).x) > 3 * threshold;
             }
+
+            // Three or more samples above must not leave the lane higher after them, as a small pulse does
+            if (width >= 3 && high_after > high_before) above = false;
             if (above || below) return true;
         }
 
@@ -777,6 +781,27 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         const int over_after = at(j).x - at(j + 1).x;
         if (8 * over_before > 5 * threshold && 8 * over_after > 5 * threshold) return true;
         if (-8 * over_before > 5 * threshold && -8 * over_after > 5 * threshold) return true;
+    }
+
+    // Below the baseline by more than 5/8 of the threshold
+    for (int64_t j = first; j <= last; j++)
+        if (judged(j) && at(j).y < -40 * threshold) return true;
+
+    // Odd fall, a step 5/8 of the threshold below the steady slope of the eight steps around it
+    for (int64_t j = first + 5; j + 4 <= last; j++) {
+        bool all_judged = true;
+        for (int64_t k = j - 5; k <= j + 4 && all_judged; k++)
+            all_judged = judged(k);
+        if (!all_judged) continue;
+        int low = INT_MAX, high = INT_MIN, sum = 0;
+        for (int64_t k = j - 4; k <= j + 4; k++) {
+            if (k == j) continue;
+            const int step = at(k).x - at(k - 1).x;
+            low = std::min(low, step);
+            high = std::max(high, step);
+            sum += step;
+        }
+        if (2 * (high - low) < threshold && 8 * (at(j).x - at(j - 1).x) < sum - 5 * threshold) return true;
     }
 
     // Flat top, eight samples over sixteen thresholds within a quarter threshold of the last
@@ -804,6 +829,15 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
             return true;
     }
 
+    // Offset before the pulse, t - 7 to t - 5 flat and their mean a quarter threshold off the baseline
+    {
+        int low, high;
+        if (flat(t - 7, t - 5, low, high)) {
+            const int64_t sum = int64_t(at(t - 7).y) + at(t - 6).y + at(t - 5).y;
+            if (sum > 48 * threshold || sum < -48 * threshold) return true;
+        }
+    }
+
     // Shelf, a step from below half the threshold onto eight flat samples over it
     for (int64_t a = first + 1; a + 7 <= last; a++) {
         if (!judged(a - 1) || at(a - 1).y >= 32 * threshold) continue;
@@ -814,16 +848,18 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         if (raised && flat(a, a + 7, low, high)) return true;
     }
 
-    // Concave fall within 3 to 18 samples after the first largest sample
+    // Concave fall and kink in the fall, 3 to 18 samples after the first largest sample
     {
         int64_t peak_at = -1;
         for (int64_t j = first; j <= last; j++)
             if (judged(j) && (peak_at < 0 || at(j).x > at(peak_at).x)) peak_at = j;
-        if (peak_at >= 0)
-            for (int64_t j = peak_at + 3; j <= peak_at + 18; j++)
-                if (judged(j - 1) && judged(j) && judged(j + 1) &&
-                    at(j - 1).x + at(j + 1).x - 2 * at(j).x < -threshold)
-                    return true;
+        for (int64_t j = peak_at + 3; peak_at >= 0 && j <= peak_at + 18; j++) {
+            if (judged(j - 1) && judged(j) && judged(j + 1) && at(j - 1).x + at(j + 1).x - 2 * at(j).x < -threshold)
+                return true;
+            if (!judged(j - 2) || !judged(j - 1) || !judged(j) || !judged(j + 1) || !judged(j + 2)) continue;
+            const int kink = at(j - 2).x - 4 * at(j - 1).x + 6 * at(j).x - 4 * at(j + 1).x + at(j + 2).x;
+            if (kink > 4 * threshold || kink < -4 * threshold) return true;
+        }
     }
 
     // Stuck to the end and sawtooth, for the bits whose two blocks exceed PU_THR

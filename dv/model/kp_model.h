@@ -295,7 +295,7 @@ struct BuildOptions {
     bool step_cfd = true;
     // Span verdict: a noise bit held over a 32-sample window near the span (CH_FAULT.NOISE_BITS)
     bool stuck_hold = true;
-    // Span verdict: the ten rules for a bit that sticks or comes free inside the span
+    // Span verdict: the sixteen rules for a bit that sticks or comes free inside the span
     bool stuck_inside = true;
     // ENABLE_FIT: fit tables, features 8 to 11, CH_CTRL.FIT_RECORD and the CLEAR walk
     bool fit = true;

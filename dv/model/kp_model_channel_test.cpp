@@ -222,10 +222,13 @@ void stuck_flat_top(bool enabled, int bit = 10) {
     judge_fold(name, enabled, 149, stuck, clean, inside_rules(enabled));
 }
 
-// Lanes that repeat four samples, so that a baseline of 16 samples holds their mean (150, 164 and 176 LSB) exactly
+// Lanes that repeat four samples, so that a baseline of 16 samples holds their mean (120, 142, 150, 151 and 164 LSB)
+// exactly
+const std::vector<int> lane120 = {120, 122, 119, 119};
+const std::vector<int> lane142 = {141, 143, 142, 142};
 const std::vector<int> lane150 = {150, 152, 149, 149};
+const std::vector<int> lane151 = {151, 153, 150, 150};
 const std::vector<int> lane164 = {164, 166, 163, 163};
-const std::vector<int> lane176 = {176, 178, 175, 175};
 
 // A pulse at 400 over the lane that falls by ratio a sample
 std::vector<int> decay(const std::vector<int>& lane, int height, double ratio, int count) {
@@ -235,28 +238,37 @@ std::vector<int> decay(const std::vector<int>& lane, int height, double ratio, i
     return x;
 }
 
-// Channel 0 with PU_THR 40 and the total gate [start, 30] reads the lane, and the samples from index from on. Its
-// one event triggers at t. With the inside rules it is STUCK exactly when stuck says, and without them never, so
-// that no range, fold or hold rule decides the case.
-void judge_inside(const char* name, bool stuck, int64_t t, const std::vector<int>& lane, int64_t from,
-                  const std::vector<int>& samples, int start = -8) {
+// Channel 0 with PU_THR 40 and the total gate [start, end] reads sample(n) at index n, and hook(model, n) runs before
+// each step. Its one event triggers at t. With the inside rules it is STUCK exactly when stuck says, and without them
+// never, so that no range, fold or hold rule decides the case.
+void judge_lane(const char* name, bool stuck, int64_t t, const std::function<int(int64_t)>& sample, int start, int end,
+                const std::function<void(BlockModel&, int64_t)>& hook = nullptr) {
     for (bool enabled : {true, false}) {
         BlockModel model(inside_rules(enabled));
         load_leaf_bank(model);
         configure(model, 0, 0, 40, 0);
-        model.apb_write(channel_address(0, 0x10), gate(start, 30));
+        model.apb_write(channel_address(0, 0x10), gate(start, end));
         model.apb_write(0x00C, 1);
         while (model.index() < 700) {
             const int64_t n = model.index();
             if (n == 200) model.apb_write(0x008, 1);
-            const bool own = n >= from && n - from < int64_t(samples.size());
-            step(model, {own ? samples[size_t(n - from)] : lane[size_t(n % 4)]});
+            if (hook) hook(model, n);
+            step(model, {sample(n)});
         }
         const std::vector<Event> events = model.events();
         expect(events.size() == 1 && events[0].t == t, name, "one event at the worked-out trigger");
         const bool flagged = events.size() == 1 && ((events[0].reasons >> kStuck) & 1);
         expect(flagged == (enabled && stuck), name, enabled ? "STUCK as worked out" : "not STUCK without the rules");
     }
+}
+
+// The lane, and the samples from index from on
+void judge_inside(const char* name, bool stuck, int64_t t, const std::vector<int>& lane, int64_t from,
+                  const std::vector<int>& samples, int start = -8, int end = 30) {
+    const auto sample = [&lane, from, &samples](int64_t n) {
+        return n >= from && n - from < int64_t(samples.size()) ? samples[size_t(n - from)] : lane[size_t(n % 4)];
+    };
+    judge_lane(name, stuck, t, sample, start, end);
 }
 
 // A shelf from 400 on the lane at 150 LSB arms an event at t = 403, as a high bit stuck at 1 would. 400 to 407 read
@@ -279,67 +291,123 @@ void shelf_step() {
     judge_inside("shelf_range", false, 403, lane150, 400, wide);
 }
 
-// The lane at 150 LSB reads 11 LSB higher at 392 to 399, as when a bit stuck at 1 comes free under the pulse at 400
-// (t = 403). 395 to 398 read 160, 163, 160 and 161, 644 against 600 for the baseline, a mean more than 10 LSB over it,
-// and the offset start fires. 159, 163, 160 and 158 sum to 640 and do not, while 139, 138, 140 and 139 (556) fire
-// from below. A gate from -5 leaves 398 alone, 11 LSB over the baseline, which fires, and one from -4 no sample.
+// The lane at 150 LSB reads about 11 LSB higher at 392 to 399, as when a bit stuck at 1 comes free under the pulse at
+// 400 (t = 403). 395 to 398 read 165, 159, 159 and 161, 644 against 600 for the baseline, a mean more than 10 LSB over
+// it, and the offset start fires. 163, 159, 160 and 158 sum to 640 and do not, while 135, 141, 141 and 139 (556) fire
+// from below. A gate from -5 leaves 398 alone, 11 LSB over the baseline, which fires, and one from -4 no sample. In
+// each case 396 to 398 stand less than 30 LSB off the baseline in all, so the offset before the pulse stays out.
 void offset_start() {
     const std::vector<int> pulse = decay(lane150, 440, 0.75, 40);
     auto raised = [&pulse](std::vector<int> before) {
         before.insert(before.end(), pulse.begin(), pulse.end());
         return before;
     };
-    const std::vector<int> over = raised({161, 163, 160, 160, 163, 160, 161, 162});
+    const std::vector<int> over = raised({161, 163, 160, 165, 159, 159, 161, 162});
     judge_inside("offset_start", true, 403, lane150, 392, over);
-    judge_inside("offset_start_mean", false, 403, lane150, 392, raised({161, 163, 160, 159, 163, 160, 158, 162}));
-    judge_inside("offset_start_low", true, 403, lane150, 392, raised({140, 138, 139, 139, 138, 140, 139, 141}));
+    judge_inside("offset_start_mean", false, 403, lane150, 392, raised({161, 163, 160, 163, 159, 160, 158, 162}));
+    judge_inside("offset_start_low", true, 403, lane150, 392, raised({140, 138, 139, 135, 141, 141, 139, 141}));
     judge_inside("offset_start_one", true, 403, lane150, 392, over, -5);
     judge_inside("offset_start_none", false, 403, lane150, 392, over, -4);
 }
 
-// On the lane at 176 LSB a pulse at 400 (t = 403) has decayed by 421, and the lane drops to 150 LSB at 429, as when
-// a bit stuck at 1 comes free. 421 to 428 read 178, 176, 177 and 176 twice and 429 to 432 read 150, 152, 149 and 151,
-// so the fall of 26 between the flats fires, and 151 at 429 (a fall of 25) does not. A drop at 425 after 417 to 420
-// at 200 LSB has only four flat samples before it and does not fire. The drop at 430 has its second flat end at t + 30 and fires, and at 431 that
-// flat would end past the span, so it does not.
+// On the lane at 150 LSB a pulse at 400 (t = 403) decays onto a level 52 LSB higher by 421, which drops to 176 LSB at
+// 429. 421 to 428 read 204, 202, 203 and 202 twice and 429 to 432 read 176, 178, 175 and 177, so the fall of 26
+// between the flats fires, and 177 at 429 (a fall of 25) does not. The lower flat stays 25 LSB or more over the
+// baseline, which keeps the fall to the baseline and the rule below the baseline out. A drop at 425 after 417 to 420
+// at 226 LSB has only four flat samples before it and does not fire. The drop at 430 has its second flat end at t + 30
+// and fires, and at 431 that flat would end past the span, so it does not. The drop at 429 also meets the odd fall,
+// whose last step at 433 the drop at 430 pushes past the span.
 void fall_between_flats() {
     auto dropped = [](int64_t at, int first_after) {
-        const int before[4] = {178, 176, 177, 176};
-        const int after[4] = {first_after, 152, 149, 151};
-        std::vector<int> x = decay(lane176, 440, 0.75, 21);
+        const int before[4] = {204, 202, 203, 202};
+        const int after[4] = {first_after, 178, 175, 177};
+        std::vector<int> x = decay(lane150, 440, 0.75, 21);
+        for (int& level : x)
+            level += 52;
         for (int64_t n = 421; n < at; n++)
             x.push_back(before[(n - 421) % 4]);
         for (int64_t n = at; n < 470; n++)
             x.push_back(after[(n - at) % 4]);
         return x;
     };
-    judge_inside("fall_between_flats", true, 403, lane176, 400, dropped(429, 150));
-    judge_inside("fall_between_flats_small", false, 403, lane176, 400, dropped(429, 151));
-    std::vector<int> four = dropped(425, 150);
+    judge_inside("fall_between_flats", true, 403, lane150, 400, dropped(429, 176));
+    judge_inside("fall_between_flats_small", false, 403, lane150, 400, dropped(429, 177));
+    std::vector<int> four = dropped(425, 176);
     for (int k = 17; k < 21; k++)
-        four[size_t(k)] = 200;
-    judge_inside("fall_between_flats_four", false, 403, lane176, 400, four);
-    judge_inside("fall_between_flats_last", true, 403, lane176, 400, dropped(430, 150));
-    judge_inside("fall_between_flats_past", false, 403, lane176, 400, dropped(431, 150));
+        four[size_t(k)] = 226;
+    judge_inside("fall_between_flats_four", false, 403, lane150, 400, four);
+    judge_inside("fall_between_flats_last", true, 403, lane150, 400, dropped(430, 176));
+    judge_inside("fall_between_flats_past", false, 403, lane150, 400, dropped(431, 176));
 }
 
 // On the lane at 164 LSB a pulse at 400 (t = 403) has decayed by 420. 422 to 425 read 165, 172, 168 and 169 and the
 // four samples after the middle read 166, 170, 163 and 167, flats between 163 and 172 LSB. 188 at 426 exceeds them all
 // by 16 and fires, and 187 does not. Two middle samples of 188 and 189 fire, as do 147 and 146, 16 and 17 below the
 // lowest, but 147 and 188 do not, because one lies below the flats and the other above.
+//
+// From three middle samples on, the largest of the four after must not exceed the largest of the four before, 172.
+// 190, 191 and 190 fire with 166, 172, 163 and 167 after them and do not with 173 in place of 172. Eight middle
+// samples fire and nine do not, with the total gate taken to t + 60 so that the four after lie in the span. The
+// largest of the four after counts only for samples above and for three or more: 147, 146 and 147 below, and 190
+// and 190 as two middle samples, fire with 173 after them.
 void spike_between_flats() {
-    auto spiked = [](const std::vector<int>& middle) {
+    const std::vector<int> after = {166, 170, 163, 167};
+    const std::vector<int> higher = {166, 173, 163, 167};
+    auto spiked = [](const std::vector<int>& middle, const std::vector<int>& four) {
         std::vector<int> x = decay(lane164, 440, 0.75, 22);
         x.insert(x.end(), {165, 172, 168, 169});
         x.insert(x.end(), middle.begin(), middle.end());
-        x.insert(x.end(), {166, 170, 163, 167});
+        x.insert(x.end(), four.begin(), four.end());
         return x;
     };
-    judge_inside("spike_between_flats", true, 403, lane164, 400, spiked({188}));
-    judge_inside("spike_between_flats_small", false, 403, lane164, 400, spiked({187}));
-    judge_inside("spike_between_flats_two", true, 403, lane164, 400, spiked({188, 189}));
-    judge_inside("spike_between_flats_two_low", true, 403, lane164, 400, spiked({147, 146}));
-    judge_inside("spike_between_flats_two_apart", false, 403, lane164, 400, spiked({147, 188}));
+    judge_inside("spike_between_flats", true, 403, lane164, 400, spiked({188}, after));
+    judge_inside("spike_between_flats_small", false, 403, lane164, 400, spiked({187}, after));
+    judge_inside("spike_between_flats_two", true, 403, lane164, 400, spiked({188, 189}, after));
+    judge_inside("spike_between_flats_two_low", true, 403, lane164, 400, spiked({147, 146}, after));
+    judge_inside("spike_between_flats_two_apart", false, 403, lane164, 400, spiked({147, 188}, after));
+
+    judge_inside("spike_between_flats_three", true, 403, lane164, 400, spiked({190, 191, 190}, {166, 172, 163, 167}));
+    judge_inside("spike_between_flats_three_higher", false, 403, lane164, 400, spiked({190, 191, 190}, higher));
+    const std::vector<int> eight = {190, 191, 190, 192, 190, 191, 190, 190};
+    std::vector<int> nine = eight;
+    nine.push_back(191);
+    judge_inside("spike_between_flats_eight", true, 403, lane164, 400, spiked(eight, after), -8, 60);
+    judge_inside("spike_between_flats_nine", false, 403, lane164, 400, spiked(nine, after), -8, 60);
+    judge_inside("spike_between_flats_three_low", true, 403, lane164, 400, spiked({147, 146, 147}, higher));
+    judge_inside("spike_between_flats_two_higher", true, 403, lane164, 400, spiked({190, 190}, higher));
+}
+
+// The example of the section: bit 5 sticks at 1 from t + 87 to t + 128 under a neutron's tail on the lane at 151 LSB.
+// The neutron at 400 (t = 403) is 1,500 LSB that decays over 5 samples and 385 LSB that decays over 40, and 486 to
+// 497 (t + 83 to t + 94) read 198, 204, 192 and 196, then 230, 228, 224 and 227, then 190, 185, 187 and 181. With
+// the total gate to t + 94 both fours are flat, each lifted sample exceeds 204 by more than 15 LSB, and the four
+// after reach no higher than 204, so the event is STUCK. It stays STUCK with 204, 194, 196 and 190 after the lifted
+// four, and with 205 in place of 204 it is not.
+void spike_between_flats_example() {
+    auto neutron = [](const std::vector<int>& four) {
+        std::vector<int> x;
+        for (int k = 0; k < 86; k++)
+            x.push_back(lane151[size_t((400 + k) % 4)] +
+                        int(std::lround(1500 * std::exp(-k / 5.0) + 385 * std::exp(-k / 40.0))));
+        x.insert(x.end(), {198, 204, 192, 196, 230, 228, 224, 227});
+        x.insert(x.end(), four.begin(), four.end());
+        for (int k = 98; k < 160; k++) {
+            const int level = lane151[size_t((400 + k) % 4)] + int(std::lround(385 * std::exp(-k / 40.0)));
+            x.push_back(k <= 131 ? level | 32 : level);
+        }
+        return x;
+    };
+    judge_inside("spike_between_flats_example", true, 403, lane151, 400, neutron({190, 185, 187, 181}), -8, 94);
+    judge_inside("spike_between_flats_example_level", true, 403, lane151, 400, neutron({204, 194, 196, 190}), -8, 94);
+    judge_inside("spike_between_flats_example_higher", false, 403, lane151, 400, neutron({205, 194, 196, 190}), -8,
+                 94);
+}
+
+// A pulse at 400 over the lane at 164 LSB with one sample moved by lift
+std::vector<int> lifted(int height, double ratio, int64_t at, int lift) {
+    std::vector<int> x = decay(lane164, height, ratio, 60);
+    x[size_t(at - 400)] += lift;
+    return x;
 }
 
 // A 440 LSB pulse at 400 (t = 403) on the lane at 164 LSB falls by a tenth a sample and reads 519, 484 and 453 at
@@ -348,16 +416,155 @@ void spike_between_flats() {
 // sample sits between two flats, so a 1,500 LSB pulse that falls by 8% a sample is used there. It reads 529, 497, 471
 // and 447 at 417 to 420, and 25 on 418 (p + 18) gives -44 and fires, while 25 on 419 (p + 19) does not count.
 void concave_fall() {
-    auto lifted = [](int height, double ratio, int64_t at, int lift) {
-        std::vector<int> x = decay(lane164, height, ratio, 60);
-        x[size_t(at - 400)] += lift;
-        return x;
-    };
     judge_inside("concave_fall", true, 403, lane164, 400, lifted(440, 0.9, 403, 23));
     judge_inside("concave_fall_small", false, 403, lane164, 400, lifted(440, 0.9, 403, 22));
     judge_inside("concave_fall_early", false, 403, lane164, 400, lifted(440, 0.9, 402, 30));
     judge_inside("concave_fall_last", true, 403, lane164, 400, lifted(1500, 0.92, 418, 25));
     judge_inside("concave_fall_late", false, 403, lane164, 400, lifted(1500, 0.92, 419, 25));
+}
+
+// The example of the section: bit 5 sticks at 1 from t - 13 to t + 6 on the lane at 120 LSB, whose level has the bit
+// set, under a gamma pulse at 400 whose largest sample is at 402 (t - 1). Its true samples 320, 640, 780, 760, 730,
+// 669, 584, 510, 454 and 404 at 400 to 409 gain 32 wherever bit 5 is clear, so 405 to 409 (t + 2 to t + 6) read 701,
+// 616, 510, 486 and 436, and the fourth difference of -211 at t + 4 fires. With 604 at 406 and 438 at 409 it is -161
+// and fires, and with 439 at 409 it is -160 and does not. The second differences stay above -40 in every case.
+void kink_example() {
+    auto gamma = [](int at406, int at409) {
+        std::vector<int> x = {320, 640, 780, 760, 730, 669, 584, 510, 454, 404};
+        for (int k = 1; k <= 30; k++)
+            x.push_back(120 + int(std::lround(284 * std::pow(0.85, k))));
+        for (size_t k = 0; k < 10; k++)
+            x[k] |= 32;
+        if (at406) x[6] = at406;
+        if (at409) x[9] = at409;
+        return x;
+    };
+    judge_inside("kink_example", true, 403, lane120, 400, gamma(0, 0));
+    judge_inside("kink_example_edge", true, 403, lane120, 400, gamma(604, 438));
+    judge_inside("kink_example_small", false, 403, lane120, 400, gamma(604, 439));
+}
+
+// The rise side of the kink and the ends of its window. A 1,500 LSB pulse at 400 (t = 403) on the lane at 164 LSB
+// falls by 15% a sample, and 947 at 404 is lifted by 28 to 975 while 729 at 406 drops by 1 to 728. The fourth
+// difference at 404 is then 161 and fires, and with 727 at 406 it is 160 and does not. The second difference at 404
+// is -34, so the concave fall stays out. On the pulse of concave_fall that falls by 8% a sample, 30 LSB taken off 418
+// (p + 18) gives -192 there and fires, and taken off 419 (p + 19) it moves the window's fourth differences by 120 at
+// most, so nothing fires.
+void kink_in_fall() {
+    std::vector<int> rise = lifted(1500, 0.85, 404, 28);
+    rise[6] -= 1;
+    judge_inside("kink_in_fall", true, 403, lane164, 400, rise);
+    rise[6] -= 1;
+    judge_inside("kink_in_fall_small", false, 403, lane164, 400, rise);
+    judge_inside("kink_in_fall_last", true, 403, lane164, 400, lifted(1500, 0.92, 418, -30));
+    judge_inside("kink_in_fall_late", false, 403, lane164, 400, lifted(1500, 0.92, 419, -30));
+}
+
+// The example of the section: bit 7 sticks at 0 from t - 38 to t - 6 on the lane at 142 LSB, while the baseline stands
+// at 143.3 LSB (9,172 in 14.6) from a lane that read 143 and 144 until 300. A commit at 300 with BL_LOG2 10 restarts the
+// restorer, so no new baseline comes before the span. 395 to 397 read 14, 13 and 15 before a gamma pulse at 400
+// (t = 403), more than 25 LSB below the baseline, which fires. A quiet lane that dips by 8 LSB a sample from 422 to a
+// bottom at 427 and back shows the boundary: 124, 26 LSB below the baseline, fires and 125 does not. The dip's steps
+// stay under 25 LSB and no sample of it stands 15 LSB off two flat fours.
+void below_baseline() {
+    static const int early[16] = {143, 144, 143, 144, 143, 143, 144, 143, 143, 144, 143, 143, 143, 144, 143, 143};
+    auto sunk = [](int64_t n) {
+        if (n < 300) return early[n % 16];
+        const int lane = lane142[size_t(n % 4)];
+        if (n >= 400 && n < 440) return lane + int(std::lround(440 * std::pow(0.75, double(n - 400))));
+        return n >= 365 && n <= 397 ? lane & ~128 : lane;
+    };
+    auto slow_restorer = [](BlockModel& model, int64_t n) {
+        if (n != 300) return;
+        model.apb_write(channel_address(0, 0x00), 1u | 10u << 4);
+        model.apb_write(0x00C, 1);
+    };
+    judge_lane("below_baseline_example", true, 403, sunk, -8, 30, slow_restorer);
+
+    auto dip = [](int bottom) {
+        std::vector<int> x = decay(lane150, 440, 0.75, 22);
+        x.insert(x.end(), {150, 149, 142, 134, 126, bottom, 126, 134, 142, 149, 150});
+        return x;
+    };
+    judge_inside("below_baseline", true, 403, lane150, 400, dip(124));
+    judge_inside("below_baseline_level", false, 403, lane150, 400, dip(125));
+}
+
+// A pulse at 400 (t = 403) on the lane at 150 LSB falls fast to 78 LSB over the lane at 406 and glides down by 3 LSB
+// a sample to 45 LSB at 417. At 418 it drops by 26 onto 19 LSB over the baseline and glides on, which fires. A fall of
+// 25 from 44 LSB and a fall of 26 onto 20 LSB do not. The glide keeps the eight samples before the drop from being
+// flat, and with steps of 3 LSB around it the odd fall would need a drop of 29.
+void fall_to_baseline() {
+    auto glide = [](int before, int onto) {
+        std::vector<int> excess = {440, 330, 248, 186, 139, 104, 78};
+        while (excess.size() < 17)
+            excess.push_back(excess.back() - 3);
+        excess.push_back(before);
+        for (int k = 0; k < 7; k++)
+            excess.push_back(onto - 3 * k);
+        std::vector<int> x;
+        for (int level : excess)
+            x.push_back(150 + level);
+        return x;
+    };
+    judge_inside("fall_to_baseline", true, 403, lane150, 400, glide(45, 19));
+    judge_inside("fall_to_baseline_small", false, 403, lane150, 400, glide(44, 19));
+    judge_inside("fall_to_baseline_level", false, 403, lane150, 400, glide(46, 20));
+}
+
+// A pulse at 400 (t = 403) on the lane at 150 LSB falls by 30% a sample, and from 418 on the lane reads 30 LSB higher,
+// as when a bit sticks at 1 after the pulse. 410 to 417 stay within 10 LSB, 418 to 433 repeat the lifted lane, and the
+// rise of 26 from 153 to 179 fires. With the lane 29 LSB higher the rise is 25 and does not, and a step at 419 leaves
+// the sixteenth lifted sample at t + 31, past the span. The lifted lane stays under the shelf's 40 LSB.
+void rise_between_flats() {
+    auto stepped = [](int64_t at, int lift) {
+        std::vector<int> x = decay(lane150, 440, 0.7, int(at - 400));
+        for (int64_t n = at; n < 470; n++)
+            x.push_back(lane150[size_t(n % 4)] + lift);
+        return x;
+    };
+    judge_inside("rise_between_flats", true, 403, lane150, 400, stepped(418, 30));
+    judge_inside("rise_between_flats_small", false, 403, lane150, 400, stepped(418, 29));
+    judge_inside("rise_between_flats_past", false, 403, lane150, 400, stepped(419, 30));
+}
+
+// A pulse at 400 (t = 403) on the lane at 150 LSB falls to 340 LSB at 404 and glides down by 4 LSB a sample. At 425
+// the glide steps down by 30 and carries on, as when a bit comes free on a sloping tail. 8 * -30 = -240 lies below
+// the sum of the eight steps around it, -32, less 200, so it fires, and a step of 29 does not. A step of 35 with a
+// second step of 23 at 429 leaves those eight steps a range of 19 and fires, and with 24 the range of 20 does not.
+void odd_fall() {
+    auto glide = [](int step, int later) {
+        std::vector<int> x = {750, 600, 488, 403, 340};
+        for (int64_t n = 405; n < 434; n++)
+            x.push_back(x.back() - 4 + (n == 425 ? step + 4 : 0) + (n == 429 ? later + 4 : 0));
+        return x;
+    };
+    judge_inside("odd_fall", true, 403, lane150, 400, glide(-30, -4));
+    judge_inside("odd_fall_small", false, 403, lane150, 400, glide(-29, -4));
+    judge_inside("odd_fall_range", true, 403, lane150, 400, glide(-35, -23));
+    judge_inside("odd_fall_range_wide", false, 403, lane150, 400, glide(-35, -24));
+}
+
+// The lane at 150 LSB reads 163, 159 and 159 at 396 to 398 (t - 7 to t - 5) before a pulse at 400 (t = 403), 31 LSB
+// over the baseline in all, which fires. 163, 159 and 158 (30 LSB) do not, 137, 141 and 141 (-31 LSB) fire from below
+// and 137, 141 and 142 do not. 395 stays on the lane, so the four samples of the offset start stand at most 32 LSB
+// off the baseline in all and it stays out. With 130 at 395 (t - 8) the four are no longer flat, but the three still fire. A
+// gate from -6 leaves t - 7 outside the span, so the rule does not fire.
+void offset_before_pulse() {
+    auto shifted = [](std::vector<int> three, int before = 149) {
+        std::vector<int> x = {150, 152, 149, before};
+        x.insert(x.end(), three.begin(), three.end());
+        x.push_back(149);
+        const std::vector<int> pulse = decay(lane150, 440, 0.75, 40);
+        x.insert(x.end(), pulse.begin(), pulse.end());
+        return x;
+    };
+    judge_inside("offset_before_pulse", true, 403, lane150, 392, shifted({163, 159, 159}));
+    judge_inside("offset_before_pulse_small", false, 403, lane150, 392, shifted({163, 159, 158}));
+    judge_inside("offset_before_pulse_low", true, 403, lane150, 392, shifted({137, 141, 141}));
+    judge_inside("offset_before_pulse_low_small", false, 403, lane150, 392, shifted({137, 141, 142}));
+    judge_inside("offset_before_pulse_three", true, 403, lane150, 392, shifted({163, 159, 159}, 130));
+    judge_inside("offset_before_pulse_span", false, 403, lane150, 392, shifted({163, 159, 159}), -6);
 }
 
 // A pulse at 400 (t = 403) on the lane at 150 LSB falls 9 LSB a sample from 330 at 406. Bit 5 stuck at 1 lifts the
@@ -811,10 +1018,12 @@ void run_low_lane(BlockModel& model, const std::function<int(int64_t)>& later) {
 // floor(-804 * 30000 / 65536) = -369; FIT_LOG2 0 gives -1700, -1417 and -357. The tail gates read
 // single samples at c, c + 1 and c + 6, so the event is NEG_TAIL. Bit 9 is 0 on every sample, the
 // range stays under 1,024, and only the rise 171 to 500 across the cut, from 30 LSB below the
-// baseline, makes it stuck: the event without recovery is STUCK, the recovered ones are not.
-void recovery_negative_level() {
-    const char* name = "recovery_negative_level";
-    BlockModel model;
+// baseline, makes it stuck: the event without recovery is STUCK, the recovered ones are not. That holds without the
+// rules for a bit that changes inside the span. With them the recovered events are STUCK too, because the level
+// stands 30 LSB below the baseline from 1047 on, before the cut.
+void recovery_negative_level(bool inside) {
+    const char* name = inside ? "recovery_negative_level_inside" : "recovery_negative_level";
+    BlockModel model(inside_rules(inside));
     load_leaf_bank(model);
     const int tails[3] = {100, 101, 106};
     Recovery settings[3];
@@ -841,8 +1050,10 @@ void recovery_negative_level() {
     expect(single.recovered() && single.recovery.level == -1856, name, "FIT_LOG2 0: A = y[c - 1] = -1856");
     expect(single.feature[2] == -1700 && single.feature[3] == -1417 && single.feature[4] == -357, name,
            "FIT_LOG2 0: z reads -1700, -1417 and -357");
-    expect(wide.reasons == 1u << kNegativeTail && single.reasons == 1u << kNegativeTail, name,
-           "recovered: NEG_TAIL only, the step pair across the cut not judged");
+    const uint32_t below = inside ? 1u << kStuck : 0u;
+    expect(wide.reasons == (below | 1u << kNegativeTail) && single.reasons == (below | 1u << kNegativeTail), name,
+           inside ? "recovered: NEG_TAIL, and STUCK by the level below the baseline"
+                  : "recovered: NEG_TAIL only, the step pair across the cut not judged");
     expect(events[2].reasons == (1u << kStuck | 1u << kPileupIn), name, "RECOVER clear: STUCK by the rise and PU_IN");
 }
 
@@ -911,15 +1122,19 @@ void recovery_hold_window() {
 // 6968 and R32 = 29447 predicts 7189, so |A - 7189| = 221 passes CHECK_MARGIN 4 (256) but not 3 (192).
 // R32 = 27493, 27489, 29590 and 29594 predict 6712, 6711, 7224 and 7225, which put A - P on +256,
 // +257, -256 and -257. The total of the recovered event is that of recovery_example less 64 * 101,
-// because the check window held 2101 LSB there: 3506234 - 6464 = 3499770.
+// because the check window held 2101 LSB there: 3506234 - 6464 = 3499770. The step into the check window also
+// meets the odd fall at 1058: it falls by 42 where the eight steps around it (-9, -8, -8, -8, -1, -1, -1, -2) stay
+// within 8 LSB and sum to -38, and 8 * -42 = -336 lies below -238. So with the rules for a bit that changes inside the
+// span every event is STUCK as well, except those with an invalid sample among 1053 to 1062 (at 1058, 1057 and
+// 1060), which the rule then cannot judge.
 int check_lane(int64_t n) {
     static const int window[] = {254, 253, 252, 251, 249, 248, 247, 246};
     return n >= 1058 && n <= 1065 ? window[n - 1058] : example_lane(n);
 }
 
-void recovery_decay_example() {
-    const char* name = "recovery_decay_example";
-    BlockModel model;
+void recovery_decay_example(bool inside) {
+    const char* name = inside ? "recovery_decay_example_inside" : "recovery_decay_example";
+    BlockModel model(inside_rules(inside));
     load_leaf_bank(model);
     Recovery settings[14];
     const int margins[6] = {4, 3, 4, 4, 4, 4};
@@ -950,12 +1165,13 @@ void recovery_decay_example() {
     const std::vector<Event> events = by_channel(model, 14);
     for (const Event& event : events)
         expect(event.t == 1000 && event.recovery.cut == 1098, name, "trigger at t = 1000 and cut at 1098");
+    auto odd = [inside](int c) { return inside && c != 7 && c != 9 && c != 11 ? 1u << kStuck : 0u; };
 
     const Event& example = events[0];
     expect(example.recovered() && example.recovery.level == 6968 && example.recovery.check_level == 16000, name,
            "A = 6968 and K = 16000: recovered within 4 LSB of 7189");
-    expect(example.reasons == 0 && example.shift == kShiftAbstain && example.feature[0] == 3499770, name,
-           "recovered: no reason, SHIFT abstains, total 3499770");
+    expect(example.reasons == odd(0) && example.shift == kShiftAbstain && example.feature[0] == 3499770, name,
+           "recovered: no other reason, SHIFT abstains, total 3499770");
     expect(events[6].recovered() && events[6].feature[0] == 3499770 && events[6].feature[5] == example.feature[5] &&
                events[6].feature[7] == example.feature[7],
            name, "CHECK_MARGIN 0: recovered with the same features");
@@ -968,25 +1184,28 @@ void recovery_decay_example() {
                                  "A - P = -256 within 4 LSB",  "A - P = -257 outside 4 LSB"};
     for (int c = 0; c < 6; c++) {
         const Event& e = events[size_t(c)];
-        const bool ok = passes[c] ? e.recovered() && e.reasons == 0
-                                  : e.recovery.verdict == kDecayTestFailed && e.reasons == rejected;
+        const bool ok = passes[c] ? e.recovered() && e.reasons == odd(c)
+                                  : e.recovery.verdict == kDecayTestFailed && e.reasons == (rejected | odd(c));
         expect(ok, name, what[c]);
     }
 
     // Gaps in and next to the check window
-    expect(events[7].recovery.verdict == kDecayTestFailed && events[7].reasons == (rejected | 1u << kGap), name,
-           "invalid at c - L - 32: GAP and PU_IN");
-    expect(events[8].recovery.verdict == kDecayTestFailed && events[8].reasons == (rejected | 1u << kGap), name,
-           "invalid at c - 33: GAP and PU_IN");
-    expect(events[9].recovered() && events[9].reasons == 1u << kGap, name, "invalid at c - L - 33: recovered with GAP");
-    expect(events[10].recovered() && events[10].reasons == 1u << kGap, name, "invalid at c - 32: recovered with GAP");
-    expect(events[11].recovered() && events[11].reasons == 1u << kGap, name,
+    expect(events[7].recovery.verdict == kDecayTestFailed && events[7].reasons == (rejected | 1u << kGap | odd(7)),
+           name, "invalid at c - L - 32: GAP and PU_IN");
+    expect(events[8].recovery.verdict == kDecayTestFailed && events[8].reasons == (rejected | 1u << kGap | odd(8)),
+           name, "invalid at c - 33: GAP and PU_IN");
+    expect(events[9].recovered() && events[9].reasons == (1u << kGap | odd(9)), name,
+           "invalid at c - L - 33: recovered with GAP");
+    expect(events[10].recovered() && events[10].reasons == (1u << kGap | odd(10)), name,
+           "invalid at c - 32: recovered with GAP");
+    expect(events[11].recovered() && events[11].reasons == (1u << kGap | odd(11)), name,
            "invalid in the check window with CHECK_MARGIN 0: recovered with GAP");
 
     // The decay test is judged last
-    expect(events[12].recovery.verdict == kTailNotFalling && events[12].reasons == rejected, name,
+    expect(events[12].recovery.verdict == kTailNotFalling && events[12].reasons == (rejected | odd(12)), name,
            "the falling-tail test fails first");
-    expect(events[13].recovery.verdict == kRecoverOff && events[13].reasons == rejected, name, "RECOVER clear first");
+    expect(events[13].recovery.verdict == kRecoverOff && events[13].reasons == (rejected | odd(13)), name,
+           "RECOVER clear first");
 }
 
 // The lane of recovery_peak_window with the second pulse at n = 1041 or 1042, CUT_BACK 2 and FIT_LOG2
@@ -1116,6 +1335,14 @@ int main() {
     fall_between_flats();
     spike_between_flats();
     concave_fall();
+    kink_example();
+    kink_in_fall();
+    below_baseline();
+    fall_to_baseline();
+    rise_between_flats();
+    odd_fall();
+    offset_before_pulse();
+    spike_between_flats_example();
     sawtooth_rise_first();
     step_arm(true);
     step_arm(false);
@@ -1131,10 +1358,12 @@ int main() {
     recovery_recursion();
     recovery_example();
     recovery_peak_window();
-    recovery_negative_level();
+    recovery_negative_level(false);
+    recovery_negative_level(true);
     recovery_higher_bit();
     recovery_hold_window();
-    recovery_decay_example();
+    recovery_decay_example(false);
+    recovery_decay_example(true);
     recovery_decay_peak();
     recovery_decay_negative();
     return hand_verdict("channel_model");
