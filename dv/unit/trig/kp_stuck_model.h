@@ -32,17 +32,21 @@ struct SpanVerdict {
   bool by_flat_fall = false;
   bool by_flat_spike = false;
   bool by_concave = false;
-  bool inside() const {
-    return by_tail || by_saw || by_fall || by_spike || by_flat || by_offset || by_shelf || by_flat_fall ||
-           by_flat_spike || by_concave;
-  }
+  bool by_kink = false;
+  bool by_below = false;
+  bool by_baseline_fall = false;
+  bool by_flat_rise = false;
+  bool by_odd_fall = false;
+  bool by_offset_before = false;
+  bool inside() const { return inside_count() > 0; }
   int inside_count() const {
     return by_tail + by_saw + by_fall + by_spike + by_flat + by_offset + by_shelf + by_flat_fall +
-           by_flat_spike + by_concave;
+           by_flat_spike + by_concave + by_kink + by_below + by_baseline_fall + by_flat_rise + by_odd_fall +
+           by_offset_before;
   }
 };
 
-// The ten rules for a bit that sticks or comes free inside the span of the
+// The sixteen rules for a bit that sticks or comes free inside the span of the
 // event triggered at sample t. They read the judged samples (valid, without
 // over-range) of the span cut at judged_end, and every index a rule names
 // must lie in that cut span.
@@ -161,8 +165,9 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
     verdict.by_flat_fall = flat(j - 8, j - 1) && flat(j, j + 3) && 8 * (x(j - 1) - x(j)) > 5 * threshold;
   }
 
-  // Spike between flats, one or two samples wide
-  for (int width = 1; width <= 2; ++width) {
+  // Spike between flats, one to eight samples wide. From three samples up a
+  // lift must also leave the four after no higher than the four before.
+  for (int width = 1; width <= 8; ++width) {
     for (int64_t j = from + 4; j + width + 3 <= to && !verdict.by_flat_spike; ++j) {
       if (!flat(j - 4, j - 1) || !flat(j + width, j + width + 3)) continue;
       int64_t group_low = x(j - 4), group_high = x(j - 4);
@@ -176,11 +181,19 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
         up = up && judged(m) && 8 * (x(m) - group_high) > 3 * threshold;
         down = down && judged(m) && 8 * (group_low - x(m)) > 3 * threshold;
       }
+      if (up && width >= 3) {
+        int64_t high_before = x(j - 4), high_after = x(j + width);
+        for (int k = 1; k <= 3; ++k) {
+          high_before = std::max(high_before, x(j - 4 + k));
+          high_after = std::max(high_after, x(j + width + k));
+        }
+        up = high_after <= high_before;
+      }
       verdict.by_flat_spike = up || down;
     }
   }
 
-  // Concave fall after the first largest judged sample
+  // Concave fall and kink after the first largest judged sample
   int64_t peak = -1;
   for (int64_t j = from; j <= to; ++j) {
     if (judged(j) && (peak < 0 || x(j) > x(peak))) peak = j;
@@ -188,6 +201,50 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
   for (int64_t j = peak + 3; peak >= 0 && j <= peak + 18 && !verdict.by_concave; ++j) {
     verdict.by_concave =
         judged(j - 1) && judged(j) && judged(j + 1) && x(j - 1) + x(j + 1) - 2 * x(j) < -threshold;
+  }
+  for (int64_t j = peak + 3; peak >= 0 && j <= peak + 18 && !verdict.by_kink; ++j) {
+    bool all = true;
+    for (int64_t k = j - 2; k <= j + 2 && all; ++k) all = judged(k);
+    if (!all) continue;
+    const int64_t fourth = x(j - 2) - 4 * x(j - 1) + 6 * x(j) - 4 * x(j + 1) + x(j + 2);
+    verdict.by_kink = fourth > 4 * threshold || fourth < -4 * threshold;
+  }
+
+  // Below the baseline, and a fall onto it
+  for (int64_t j = from; j <= to; ++j) {
+    if (!judged(j)) continue;
+    if (y(j) < -40 * threshold) verdict.by_below = true;
+    if (judged(j - 1) && 8 * (x(j - 1) - x(j)) > 5 * threshold && y(j) < 32 * threshold) {
+      verdict.by_baseline_fall = true;
+    }
+  }
+
+  // Rise between eight flat samples and sixteen
+  for (int64_t j = from + 8; j + 15 <= to && !verdict.by_flat_rise; ++j) {
+    verdict.by_flat_rise = 8 * (x(j) - x(j - 1)) > 5 * threshold && flat(j - 8, j - 1) && flat(j, j + 15);
+  }
+
+  // Odd fall: a step 5/8 of the threshold below the mean of the eight steps
+  // around it, which keep within half the threshold of each other
+  for (int64_t j = from + 5; j + 4 <= to && !verdict.by_odd_fall; ++j) {
+    bool all = true;
+    for (int64_t k = j - 5; k <= j + 4 && all; ++k) all = judged(k);
+    if (!all) continue;
+    int64_t low = x(j - 4) - x(j - 5), high = low, sum = 0;
+    for (int64_t k = j - 4; k <= j + 4; ++k) {
+      if (k == j) continue;
+      const int64_t step = x(k) - x(k - 1);
+      low = std::min(low, step);
+      high = std::max(high, step);
+      sum += step;
+    }
+    verdict.by_odd_fall = 2 * (high - low) < threshold && 8 * (x(j) - x(j - 1)) < sum - 5 * threshold;
+  }
+
+  // Offset of the three samples from t - 7 to t - 5
+  if (flat(t - 7, t - 5)) {
+    const int64_t sum = y(t - 7) + y(t - 6) + y(t - 5);
+    verdict.by_offset_before = sum > 48 * threshold || sum < -48 * threshold;
   }
 
   verdict.stuck = verdict.inside();

@@ -111,7 +111,13 @@ std::string rules_named(const kp::SpanVerdict& verdict) {
                                                 {verdict.by_shelf, "shelf"},
                                                 {verdict.by_flat_fall, "fall between flats"},
                                                 {verdict.by_flat_spike, "spike between flats"},
-                                                {verdict.by_concave, "concave fall"}};
+                                                {verdict.by_concave, "concave fall"},
+                                                {verdict.by_kink, "kink in the fall"},
+                                                {verdict.by_below, "below the baseline"},
+                                                {verdict.by_baseline_fall, "fall to the baseline"},
+                                                {verdict.by_flat_rise, "rise between flats"},
+                                                {verdict.by_odd_fall, "odd fall"},
+                                                {verdict.by_offset_before, "offset before the pulse"}};
   std::string names;
   for (const auto& rule : rules) {
     if (!rule.first) continue;
@@ -123,18 +129,21 @@ std::string rules_named(const kp::SpanVerdict& verdict) {
 
 // Events that exactly one rule for a bit moving inside the span decides, by rule
 struct AloneTally {
-  static constexpr int kRules = 10;
-  static constexpr const char* kNames[kRules] = {"stuck to the end", "sawtooth",           "sudden fall",
-                                                 "spike",            "flat top",           "offset start",
-                                                 "shelf",            "fall between flats", "spike between flats",
-                                                 "concave fall"};
+  static constexpr int kRules = 16;
+  static constexpr int kSpike = 3;
+  static constexpr const char* kNames[kRules] = {
+      "stuck to the end",     "sawtooth",           "sudden fall",         "spike",
+      "flat top",             "offset start",       "shelf",               "fall between flats",
+      "spike between flats",  "concave fall",       "kink in the fall",    "below the baseline",
+      "fall to the baseline", "rise between flats", "odd fall",            "offset before the pulse"};
   int counts[kRules] = {};
   int fired[kRules] = {};
 
   void add(const kp::SpanVerdict& want) {
-    const bool rules[kRules] = {want.by_tail,       want.by_saw,    want.by_fall,       want.by_spike,
-                                want.by_flat,       want.by_offset, want.by_shelf,   want.by_flat_fall,
-                                want.by_flat_spike, want.by_concave};
+    const bool rules[kRules] = {want.by_tail,       want.by_saw,          want.by_fall,       want.by_spike,
+                                want.by_flat,       want.by_offset,       want.by_shelf,      want.by_flat_fall,
+                                want.by_flat_spike, want.by_concave,      want.by_kink,       want.by_below,
+                                want.by_baseline_fall, want.by_flat_rise, want.by_odd_fall,   want.by_offset_before};
     const bool alone = !want.by_whole && !want.by_hold && want.inside_count() == 1;
     for (int rule = 0; rule < kRules; ++rule) {
       fired[rule] += rules[rule];
@@ -723,7 +732,7 @@ struct DirectedCase {
 // is checked against the reference: a case that is STUCK must be so by its
 // rule alone, and one that is not must meet no rule at all.
 int run_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::ChannelConfig& config,
-                 const std::vector<DirectedCase>& cases, const char* setting) {
+                 const std::vector<DirectedCase>& cases, const char* setting, AloneTally* tally) {
   const int64_t cycles = kDirectedFirst + static_cast<int64_t>(cases.size()) * kDirectedSpacing;
   std::vector<kp::Sample> samples(static_cast<size_t>(cycles) + 1, kp::Sample{kLaneLevel, true, false});
   for (size_t index = 0; index < cases.size(); ++index) {
@@ -745,6 +754,7 @@ int run_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng, const kp::Channel
     if (event == events.end()) continue;
 
     const kp::SpanVerdict& want = event->want;
+    if (tally != nullptr) tally->add(want);
     bench.check(event->baseline == 64 * kLaneLevel, "%s, %s: baseline %d at the trigger", setting, directed.name,
                 event->baseline);
     const bool alone = want.*directed.rule && want.inside_count() == 1 && !want.by_whole && !want.by_hold;
@@ -789,17 +799,52 @@ std::function<void(DirectedLane&)> shelf(int at, int value) {
   };
 }
 
+void tail_pulse(DirectedLane& lane) { lane.pulse(-3, 400, 20); }
+
+// Eight samples at before and four at after from t + at. The four after
+// stand 20 LSB or more above the baseline, so the fall does not end on it.
+// One sample 23 LSB lower leads in, which keeps the eight from being a
+// shelf, and one 20 LSB lower leads out, so the steps around the fall are
+// too uneven for an odd fall.
+std::function<void(DirectedLane&)> fall_between(int at, int before, int after) {
+  return [=](DirectedLane& lane) {
+    tail_pulse(lane);
+    lane.set(at - 9, before - 23);
+    lane.set(at - 8, at - 1, before);
+    lane.set(at, at + 3, after);
+    lane.set(at + 4, after - 20);
+  };
+}
+
+// Two rises of about 15 to top, a fall onto bottom at t + at and a last step
+// down to 9
+std::function<void(DirectedLane&)> fall_onto(int at, int top, int bottom) {
+  return [=](DirectedLane& lane) {
+    tail_pulse(lane);
+    lane.set(at - 3, 15);
+    lane.set(at - 2, 30);
+    lane.set(at - 1, top);
+    lane.set(at, bottom);
+    lane.set(at + 1, 9);
+  };
+}
+
+// Samples t - 8 to t - 5 before the pulse, between two at the baseline
+std::function<void(DirectedLane&)> before_pulse(int first, int second, int third, int fourth) {
+  return [=](DirectedLane& lane) {
+    tail_pulse(lane);
+    lane.set(-9, 0);
+    lane.set(-8, first);
+    lane.set(-7, second);
+    lane.set(-6, third);
+    lane.set(-5, fourth);
+    lane.set(-4, 0);
+  };
+}
+
 // The cases on both sides of each threshold, with PU_THR at 40 LSB
 std::vector<DirectedCase> threshold_cases() {
   using V = kp::SpanVerdict;
-  auto tail_pulse = [](DirectedLane& lane) { lane.pulse(-3, 400, 20); };
-  auto fall_between = [=](int at, int before, int after) {
-    return [=](DirectedLane& lane) {
-      tail_pulse(lane);
-      lane.set(at - 8, at - 1, before);
-      lane.set(at, at + 3, after);
-    };
-  };
   // A small pulse whose rounded top stays within 18 LSB for four samples and
   // then falls by 27 onto four flat samples
   auto rounded_top = [](DirectedLane& lane) {
@@ -827,15 +872,13 @@ std::vector<DirectedCase> threshold_cases() {
       lane.set(80 + width, 83 + width, 0);
     };
   };
-  auto offset_start = [=](int first, int second, int third, int fourth) {
+  // The same with the last sample of the four before and of the four after
+  // set apart
+  auto spike_between_levels = [=](int before_last, std::vector<int> middle, int after_last) {
     return [=](DirectedLane& lane) {
-      tail_pulse(lane);
-      lane.set(-9, 0);
-      lane.set(-8, first);
-      lane.set(-7, second);
-      lane.set(-6, third);
-      lane.set(-5, fourth);
-      lane.set(-4, 0);
+      spike_between(middle)(lane);
+      lane.set(79, before_last);
+      lane.set(83 + static_cast<int>(middle.size()), after_last);
     };
   };
   // A straight fall of 15 a sample from a peak of 600 at t - 3, with one
@@ -849,18 +892,19 @@ std::vector<DirectedCase> threshold_cases() {
   };
   auto later_peak = [=](int height) {
     return [=](DirectedLane& lane) {
-      concave(2, 30, 1)(lane);
+      concave(2, 24, 1)(lane);
       lane.pulse(22, height, 15);
     };
   };
   // The tail of a pulse with bit 5 held at 0 from t + 21 to t + 33, as a bit
-  // stuck at 0 leaves it
+  // stuck at 0 leaves it. The steps after the fall of 34 are uneven, so it is
+  // no odd fall.
   auto rise_first = [](int before_rise) {
     return [=](DirectedLane& lane) {
       lane.pulse(-3, 428, 13);
-      const int tail[] = {before_rise, 132, 158, 155, 152, 149, 146, 143, 140, 137, 134, 131,
-                          128,         94,  84,  74,  64,  54,  44,  34,  24,  14,  4};
-      for (int k = 0; k < 23; ++k) lane.set(20 + k, tail[k]);
+      const int tail[] = {before_rise, 132, 158, 155, 152, 149, 146, 143, 140, 137, 134,
+                          131,         128, 94,  70,  60,  50,  40,  30,  20,  10};
+      for (int k = 0; k < 21; ++k) lane.set(20 + k, tail[k]);
     };
   };
   // A fall and a later rise inside 384 to 415, where bit 5 is 0, unless the
@@ -874,7 +918,9 @@ std::vector<DirectedCase> threshold_cases() {
     };
   };
   // A rise of bit 6's size from level on the quiet lane, held in 256 to 319
-  // and followed by a fall of that size
+  // and followed by a fall of that size. The way down passes 17, so that no
+  // step falls onto the lane by more than 25 LSB, and its nine raised samples
+  // are too many for a spike between flats.
   auto rise_near_baseline = [=](int level) {
     return [=](DirectedLane& lane) {
       tail_pulse(lane);
@@ -883,51 +929,106 @@ std::vector<DirectedCase> threshold_cases() {
       lane.set(100, 103, 60);
       lane.set(104, 24);
       lane.set(105, 34);
+      lane.set(106, 17);
+    };
+  };
+  // A one-sample knee after a peak of 800 at t - 3, then a straight fall of
+  // 15 a sample from 400 at t - 1
+  auto knee = [](int value) {
+    return [=](DirectedLane& lane) {
+      lane.set(-3, 800);
+      lane.set(-2, value);
+      lane.pulse(-1, 400, 15);
+    };
+  };
+  // A sag of the quiet lane to depth below it at t + at, in steps of 9 or less
+  auto sag = [=](int at, int depth) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      lane.set(at - 2, -9);
+      lane.set(at - 1, -18);
+      lane.set(at, -depth);
+      lane.set(at + 1, -18);
+      lane.set(at + 2, -9);
+    };
+  };
+  // Eight samples at before from t + at - 8 and sixteen at after from t + at
+  auto rise_between = [=](int at, int before, int after) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      lane.set(at - 8, at - 1, before);
+      lane.set(at, at + 15, after);
+    };
+  };
+  // A slope of 10 a sample from 240 at t + 40 down to the lane, sunk by drop
+  // from t + 50 on
+  auto odd_fall = [](int drop) {
+    return [=](DirectedLane& lane) {
+      tail_pulse(lane);
+      for (int k = 0; 240 - 10 * k - (k >= 10 ? drop : 0) > 4; ++k) {
+        lane.set(40 + k, 240 - 10 * k - (k >= 10 ? drop : 0));
+      }
     };
   };
 
   return {
-      {"fall of 26 between flats", &V::by_flat_fall, true, fall_between(60, 13, -13)},
-      {"fall of 25 between flats", &V::by_flat_fall, false, fall_between(60, 13, -12)},
+      {"fall of 26 between flats", &V::by_flat_fall, true, fall_between(60, 53, 27)},
+      {"fall of 25 between flats", &V::by_flat_fall, false, fall_between(60, 53, 28)},
       {"fall after a group of range 19",
        &V::by_flat_fall, true,
        [=](DirectedLane& lane) {
-         fall_between(60, 10, -18)(lane);
-         lane.set(56, 29);
+         fall_between(60, 53, 25)(lane);
+         lane.set(56, 72);
        }},
       {"fall after a group of range 20",
        &V::by_flat_fall, false,
        [=](DirectedLane& lane) {
-         fall_between(60, 10, -18)(lane);
-         lane.set(56, 30);
+         fall_between(60, 53, 25)(lane);
+         lane.set(56, 73);
        }},
       {"fall after eight of range 19 from j - 8",
        &V::by_flat_fall, true,
        [=](DirectedLane& lane) {
-         fall_between(60, 10, -18)(lane);
-         lane.set(52, -9);
+         fall_between(60, 53, 25)(lane);
+         lane.set(52, 34);
        }},
       {"fall after eight of range 20 from j - 8",
        &V::by_flat_fall, false,
        [=](DirectedLane& lane) {
-         fall_between(60, 10, -18)(lane);
-         lane.set(52, -10);
+         fall_between(60, 53, 25)(lane);
+         lane.set(52, 33);
        }},
       {"fall with j - 9 off the flat",
        &V::by_flat_fall, true,
        [=](DirectedLane& lane) {
-         fall_between(60, 10, -18)(lane);
-         lane.set(51, -10);
+         fall_between(60, 53, 25)(lane);
+         lane.set(51, 33);
        }},
       {"rounded top of four, then a fall of 27", &V::by_flat_fall, false, rounded_top},
-      {"fall between flats ending at the span's end", &V::by_flat_fall, true, fall_between(196, 13, -13)},
-      {"fall between flats ending past the span", &V::by_flat_fall, false, fall_between(197, 13, -13)},
+      {"fall between flats ending at the span's end", &V::by_flat_fall, true, fall_between(196, 53, 27)},
+      {"fall between flats ending past the span", &V::by_flat_fall, false, fall_between(197, 53, 27)},
       {"spike of 16 between flats", &V::by_flat_spike, true, spike_between({16})},
       {"spike of 15 between flats", &V::by_flat_spike, false, spike_between({15})},
       {"dip of 16 between flats", &V::by_flat_spike, true, spike_between({-16})},
       {"dip of 15 between flats", &V::by_flat_spike, false, spike_between({-15})},
       {"two-sample spike of 16 and 16", &V::by_flat_spike, true, spike_between({16, 16})},
       {"two-sample spike of 16 and 15", &V::by_flat_spike, false, spike_between({16, 15})},
+      {"three-sample spike of 16", &V::by_flat_spike, true, spike_between({16, 16, 16})},
+      {"three-sample spike of 16, 15 and 16", &V::by_flat_spike, false, spike_between({16, 15, 16})},
+      {"eight-sample spike of 16", &V::by_flat_spike, true, spike_between(std::vector<int>(8, 16))},
+      {"nine-sample spike of 16", &V::by_flat_spike, false, spike_between(std::vector<int>(9, 16))},
+      {"three-sample dip of 16", &V::by_flat_spike, true, spike_between({-16, -16, -16})},
+      {"three-sample dip of 16, 15 and 16", &V::by_flat_spike, false, spike_between({-16, -15, -16})},
+      {"eight-sample dip of 16", &V::by_flat_spike, true, spike_between(std::vector<int>(8, -16))},
+      {"nine-sample dip of 16", &V::by_flat_spike, false, spike_between(std::vector<int>(9, -16))},
+      {"three-sample spike, the four after as high as before",
+       &V::by_flat_spike, true, spike_between_levels(1, {17, 17, 17}, 1)},
+      {"three-sample spike, the four after one higher",
+       &V::by_flat_spike, false, spike_between_levels(0, {17, 17, 17}, 1)},
+      {"two-sample spike, the four after one higher",
+       &V::by_flat_spike, true, spike_between_levels(0, {17, 17}, 1)},
+      {"three-sample dip, the four after one higher",
+       &V::by_flat_spike, true, spike_between_levels(0, {-17, -17, -17}, 1)},
       {"spike of 16 with an invalid sample after it",
        &V::by_flat_spike, false,
        [=](DirectedLane& lane) {
@@ -940,12 +1041,12 @@ std::vector<DirectedCase> threshold_cases() {
          spike_between({16})(lane);
          lane.clip(77);
        }},
-      {"offset start of 41 over four samples", &V::by_offset, true, offset_start(10, 10, 10, 11)},
-      {"offset start of 40 over four samples", &V::by_offset, false, offset_start(10, 10, 10, 10)},
-      {"offset start of -41 over four samples", &V::by_offset, true, offset_start(-10, -10, -10, -11)},
-      {"offset start of -40 over four samples", &V::by_offset, false, offset_start(-10, -10, -10, -10)},
-      {"offset start of range 19", &V::by_offset, true, offset_start(-1, 18, 18, 18)},
-      {"offset start of range 20", &V::by_offset, false, offset_start(-2, 18, 18, 18)},
+      {"offset start of 41 over four samples", &V::by_offset, true, before_pulse(11, 10, 10, 10)},
+      {"offset start of 40 over four samples", &V::by_offset, false, before_pulse(10, 10, 10, 10)},
+      {"offset start of -41 over four samples", &V::by_offset, true, before_pulse(-11, -10, -10, -10)},
+      {"offset start of -40 over four samples", &V::by_offset, false, before_pulse(-10, -10, -10, -10)},
+      {"offset start of range 19", &V::by_offset, true, before_pulse(19, 0, 11, 11)},
+      {"offset start of range 20", &V::by_offset, false, before_pulse(20, 0, 11, 11)},
       {"shelf with 41 as its eighth sample", &V::by_shelf, true, shelf(4, 41)},
       {"shelf with 40 as its eighth sample", &V::by_shelf, false, shelf(4, 40)},
       {"shelf with 40 as its fourth sample", &V::by_shelf, false, shelf(0, 40)},
@@ -993,22 +1094,165 @@ std::vector<DirectedCase> threshold_cases() {
       {"rise first without a turn back", &V::by_saw, false, rise_first(132)},
       {"rise first from 21 above the baseline", &V::by_saw, true, rise_near_baseline(21)},
       {"rise first from 20 above the baseline", &V::by_saw, false, rise_near_baseline(20)},
+      {"sunk sample of 27 at p + 3", &V::by_kink, true, concave(0, -27, 1)},
+      {"sunk sample of 26 at p + 3", &V::by_kink, false, concave(0, -26, 1)},
+      {"sunk sample of 27 at p + 2", &V::by_kink, false, concave(-1, -27, 1)},
+      {"sunk sample of 27 at p + 18", &V::by_kink, true, concave(15, -27, 1)},
+      {"sunk sample of 27 at p + 19", &V::by_kink, false, concave(16, -27, 1)},
+      {"sunk sample 18 after the first of two equal peaks", &V::by_kink, true, concave(15, -27, 2)},
+      {"sunk sample 19 after the first of two equal peaks", &V::by_kink, false, concave(16, -27, 2)},
+      {"sunk sample of 27 at p + 3, p + 5 over range",
+       &V::by_kink, false,
+       [=](DirectedLane& lane) {
+         concave(0, -27, 1)(lane);
+         lane.clip(2);
+       }},
+      {"knee giving a kink of 161 at p + 3", &V::by_kink, true, knee(576)},
+      {"knee giving a kink of 160 at p + 3", &V::by_kink, false, knee(575)},
+      {"sag to 26 below the baseline", &V::by_below, true, sag(81, 26)},
+      {"sag to 25 below the baseline", &V::by_below, false, sag(81, 25)},
+      {"sag to 26 below on an over-range sample",
+       &V::by_below, false,
+       [=](DirectedLane& lane) {
+         sag(81, 26)(lane);
+         lane.clip(81);
+       }},
+      {"sag to 26 below at the span's last sample", &V::by_below, true, sag(199, 26)},
+      {"sag to 26 below past the span", &V::by_below, false, sag(200, 26)},
+      {"fall of 26 onto 19 above the baseline", &V::by_baseline_fall, true, fall_onto(83, 45, 19)},
+      {"fall of 25 onto 19 above the baseline", &V::by_baseline_fall, false, fall_onto(83, 44, 19)},
+      {"fall of 26 onto 20 above the baseline", &V::by_baseline_fall, false, fall_onto(83, 46, 20)},
+      {"fall of 26 onto the baseline, the top invalid",
+       &V::by_baseline_fall, false,
+       [=](DirectedLane& lane) {
+         fall_onto(83, 45, 19)(lane);
+         lane.drop(82);
+       }},
+      {"rise of 26 between flats", &V::by_flat_rise, true, rise_between(60, -13, 13)},
+      {"rise of 25 between flats", &V::by_flat_rise, false, rise_between(60, -13, 12)},
+      {"rise onto sixteen of range 19",
+       &V::by_flat_rise, true,
+       [=](DirectedLane& lane) {
+         rise_between(60, -13, 13)(lane);
+         lane.set(75, -6);
+       }},
+      {"rise onto sixteen of range 20",
+       &V::by_flat_rise, false,
+       [=](DirectedLane& lane) {
+         rise_between(60, -13, 13)(lane);
+         lane.set(75, -7);
+       }},
+      {"rise from eight of range 20 from j - 8",
+       &V::by_flat_rise, false,
+       [=](DirectedLane& lane) {
+         rise_between(60, -13, 13)(lane);
+         lane.set(52, 7);
+       }},
+      {"rise between flats ending at the span's end", &V::by_flat_rise, true, rise_between(184, -13, 13)},
+      {"rise between flats ending past the span", &V::by_flat_rise, false, rise_between(185, -13, 13)},
+      {"odd fall of 36 on a slope of 10", &V::by_odd_fall, true, odd_fall(26)},
+      {"odd fall of 35 on a slope of 10", &V::by_odd_fall, false, odd_fall(25)},
+      {"odd fall of 38 beside a step of 29",
+       &V::by_odd_fall, true,
+       [=](DirectedLane& lane) {
+         odd_fall(28)(lane);
+         lane.lift(54, -19);
+       }},
+      {"odd fall of 38 beside a step of 30",
+       &V::by_odd_fall, false,
+       [=](DirectedLane& lane) {
+         odd_fall(28)(lane);
+         lane.lift(54, -20);
+       }},
+      {"odd fall with j - 6 invalid",
+       &V::by_odd_fall, true,
+       [=](DirectedLane& lane) {
+         odd_fall(26)(lane);
+         lane.drop(44);
+       }},
+      {"odd fall with j - 5 invalid",
+       &V::by_odd_fall, false,
+       [=](DirectedLane& lane) {
+         odd_fall(26)(lane);
+         lane.drop(45);
+       }},
+      {"odd fall with j + 4 over range",
+       &V::by_odd_fall, false,
+       [=](DirectedLane& lane) {
+         odd_fall(26)(lane);
+         lane.clip(54);
+       }},
+      {"offset of 31 over the three before the pulse", &V::by_offset_before, true, before_pulse(0, 10, 10, 11)},
+      {"offset of 30 over the three before the pulse", &V::by_offset_before, false, before_pulse(0, 10, 10, 10)},
+      {"offset of -31 over the three before the pulse", &V::by_offset_before, true, before_pulse(0, -10, -10, -11)},
+      {"offset of -30 over the three before the pulse", &V::by_offset_before, false, before_pulse(0, -10, -10, -10)},
+      {"three before the pulse of range 19", &V::by_offset_before, true, before_pulse(0, 2, 15, 21)},
+      {"three before the pulse of range 20", &V::by_offset_before, false, before_pulse(0, 1, 15, 21)},
+      {"three before the pulse, t - 5 invalid",
+       &V::by_offset_before, false,
+       [=](DirectedLane& lane) {
+         before_pulse(0, 10, 10, 11)(lane);
+         lane.drop(-5);
+       }},
   };
 }
 
-// Directed cases with PU_THR at 40 LSB, the same STUCK cases with PU_THR at
-// 0, the offset start and the shelf on spans that begin at t - 5, t - 4 and
-// t - 3, and the fall between flats on a span that begins at t + 20
-void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng) {
+// Three worked cases of the rules after the concave fall, moved onto the
+// directed lane: each sample keeps its height above the baseline of its own
+// lane
+std::vector<DirectedCase> example_cases() {
   using V = kp::SpanVerdict;
-  const std::vector<DirectedCase> cases = threshold_cases();
-  int differ = run_directed(bench, rng, directed_config(kDirectedPuThr, kSpanFirst), cases, "PU_THR 40");
+  // Bit 7 stuck at 0 on a lane at 142 LSB sinks the span's first three
+  // samples to 14, 13 and 15 before a gamma pulse
+  auto sunk_start = [](DirectedLane& lane) {
+    tail_pulse(lane);
+    lane.set(-8, 14 - 142);
+    lane.set(-7, 13 - 142);
+    lane.set(-6, 15 - 142);
+  };
+  // Bit 5 stuck at 1 under a neutron's tail on a lane at 151 LSB lifts four
+  // samples from t + 87 between two flat fours
+  auto lifted_four = [](DirectedLane& lane) {
+    tail_pulse(lane);
+    for (int k = 15; k <= 82; ++k) lane.set(k, 59 - (k - 15) * 11 / 67);
+    const int read[] = {198, 204, 192, 196, 230, 228, 224, 227, 190, 185, 187, 181};
+    for (int k = 0; k < 12; ++k) lane.set(83 + k, read[k] - 151);
+    for (int k = 95; 30 - 2 * (k - 94) > 0; ++k) lane.set(k, 30 - 2 * (k - 94));
+  };
+  // Bit 5 stuck at 1 on a lane at 120 LSB under a gamma pulse that peaks at
+  // t - 1, with 701, 616, 510, 486 and 436 LSB from t + 2; the tail after
+  // t + 6, where the bit is free, falls by 15% a sample
+  auto kinked_fall = [](DirectedLane& lane) {
+    const int read[] = {300, 860, 942, 769, 682, 701 - 120, 616 - 120, 510 - 120, 486 - 120, 436 - 120};
+    for (int k = 0; k < 10; ++k) lane.set(-3 + k, read[k]);
+    double level = 404 - 120;
+    for (int k = 7; level * 0.85 > 4.5; ++k) {
+      level *= 0.85;
+      lane.set(k, static_cast<int>(std::lround(level)));
+    }
+  };
+  return {
+      {"first three samples at 14, 13 and 15 on a lane at 142", &V::by_below, true, sunk_start},
+      {"230, 228, 224 and 227 between flat fours in a neutron's tail", &V::by_flat_spike, true, lifted_four},
+      {"fourth difference of -211 at t + 4", &V::by_kink, true, kinked_fall},
+  };
+}
+
+// Directed cases and the examples with PU_THR at 40 LSB, the same STUCK cases
+// with PU_THR at 0, the offset start, the shelf and the offset before the
+// pulse on spans that begin at t - 6 to t - 3, and the falls between flats
+// and to the baseline on spans that begin at t + 19 and t + 20
+void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng, AloneTally* tally) {
+  using V = kp::SpanVerdict;
+  std::vector<DirectedCase> cases = threshold_cases();
+  for (const DirectedCase& example : example_cases()) cases.push_back(example);
+  int differ = run_directed(bench, rng, directed_config(kDirectedPuThr, kSpanFirst), cases, "PU_THR 40", tally);
 
   std::vector<DirectedCase> off;
   for (const DirectedCase& directed : cases) {
     if (directed.stuck) off.push_back({directed.name, directed.rule, false, directed.build});
   }
-  differ += run_directed(bench, rng, directed_config(0, kSpanFirst), off, "PU_THR 0");
+  differ += run_directed(bench, rng, directed_config(0, kSpanFirst), off, "PU_THR 0", tally);
 
   auto single = [](int before, int value) {
     return [=](DirectedLane& lane) {
@@ -1021,30 +1265,35 @@ void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng) {
       {"offset start of 11 over one sample", &V::by_offset, true, single(30, 11)},
       {"offset start of 10 over one sample", &V::by_offset, false, single(30, 10)},
   };
-  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -5), from_five, "span from t - 5");
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -5), from_five, "span from t - 5", tally);
   const std::vector<DirectedCase> from_four = {
       {"offset start before the span", &V::by_offset, false, single(20, 20)},
       {"shelf from the span's first sample", &V::by_shelf, true, shelf(4, 45)},
   };
-  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -4), from_four, "span from t - 4");
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -4), from_four, "span from t - 4", tally);
   const std::vector<DirectedCase> from_three = {
       {"shelf stepping up from before the span", &V::by_shelf, false, shelf(4, 45)},
   };
-  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -3), from_three, "span from t - 3");
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -3), from_three, "span from t - 3", tally);
 
-  // The fall between flats against the start of a span from t + 20
-  auto tail_fall = [](int at) {
-    return [=](DirectedLane& lane) {
-      lane.pulse(-3, 400, 20);
-      lane.set(at - 8, at - 1, 13);
-      lane.set(at, at + 3, -13);
-    };
+  const std::vector<DirectedCase> from_six = {
+      {"offset before the pulse with t - 7 before the span", &V::by_offset_before, false,
+       before_pulse(0, 11, 10, 10)},
   };
+  differ += run_directed(bench, rng, directed_config(kDirectedPuThr, -6), from_six, "span from t - 6", tally);
+
+  // The fall between flats and the fall to the baseline against the start of
+  // a late span
+  const std::vector<DirectedCase> from_nineteen = {
+      {"fall to the baseline from the span's first sample", &V::by_baseline_fall, true, fall_onto(20, 45, 19)},
+  };
+  differ += run_directed(bench, rng, late_config(19), from_nineteen, "span from t + 19", tally);
   const std::vector<DirectedCase> from_twenty = {
-      {"fall with j - 8 at the span's first sample", &V::by_flat_fall, true, tail_fall(28)},
-      {"fall with j - 8 before the span", &V::by_flat_fall, false, tail_fall(27)},
+      {"fall with j - 8 at the span's first sample", &V::by_flat_fall, true, fall_between(28, 53, 27)},
+      {"fall with j - 8 before the span", &V::by_flat_fall, false, fall_between(27, 53, 27)},
+      {"fall to the baseline from before the span", &V::by_baseline_fall, false, fall_onto(20, 45, 19)},
   };
-  differ += run_directed(bench, rng, late_config(20), from_twenty, "span from t + 20");
+  differ += run_directed(bench, rng, late_config(20), from_twenty, "span from t + 20", tally);
   std::printf("directed events judged otherwise than built: %d\n", differ);
 }
 
@@ -1059,8 +1308,9 @@ void stuck_directed(kp::Bench<Vdut>& bench, std::mt19937_64& rng) {
 // force it on lanes in the middle of a block (176 LSB at 0, 144 LSB at 1),
 // where it moves the quiet tail by 32 LSB between flats. The directed cases
 // run first. Every event must match the reference, and each rule for a bit
-// that moved inside the span must decide some events on its own. A last run
-// without a fault must give no STUCK event at all.
+// that moved inside the span must decide some events of the directed and
+// random runs on its own. A last run without a fault must give no STUCK event
+// at all.
 void stuck_inside(kp::Bench<Vdut>& bench) {
   constexpr int64_t kSpacing = 1000;
   constexpr int64_t kFirstPulse = 2000;
@@ -1073,10 +1323,10 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
   constexpr int kAmplitudes = sizeof(amplitudes) / sizeof(amplitudes[0]);
   std::mt19937_64 rng(bench.random());
   std::mt19937_64 directed_rng(bench.random());
-  stuck_directed(bench, directed_rng);
+  AloneTally alone;
+  stuck_directed(bench, directed_rng, &alone);
   const int directed_errors = bench.errors();
   int harmed_count = 0, stuck = 0, unflagged = 0;
-  AloneTally alone;
 
   auto shaped_pulses = [&](int count, int64_t spacing, std::vector<std::pair<int64_t, double>>& pulses,
                            std::vector<bool>& neutron) {
@@ -1176,8 +1426,14 @@ void stuck_inside(kp::Bench<Vdut>& bench) {
   std::printf("harmed %d, STUCK %d, without STUCK %d\n", harmed_count, stuck, unflagged);
   alone.print();
   std::printf("clean lane at %d LSB: %d events, %d STUCK\n", level, static_cast<int>(events.size()), clean_stuck);
+  // A spike always ends in a fall to the baseline or starts with one, so it
+  // never decides an event alone and need only be met
   for (int rule = 0; rule < AloneTally::kRules; ++rule) {
-    bench.check(alone.counts[rule] >= 1, "%s decided no event alone", AloneTally::kNames[rule]);
+    if (rule == AloneTally::kSpike) {
+      bench.check(alone.fired[rule] >= 1, "%s met by no event", AloneTally::kNames[rule]);
+    } else {
+      bench.check(alone.counts[rule] >= 1, "%s decided no event alone", AloneTally::kNames[rule]);
+    }
   }
   bench.check(events.size() >= 300, "clean lane: only %d events", static_cast<int>(events.size()));
 }
@@ -1194,7 +1450,7 @@ int main(int argc, char** argv) {
                               {"inside", [&] { stuck_inside(bench); }},
                               {"directed", [&] {
                                  std::mt19937_64 rng(bench.random());
-                                 stuck_directed(bench, rng);
+                                 stuck_directed(bench, rng, nullptr);
                                }}};
   return kp::run_tests(bench, tests);
 }
