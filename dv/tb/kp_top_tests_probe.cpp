@@ -89,15 +89,23 @@ enum InsideRule {
     kFallBetweenFlats,
     kSpikeBetweenFlats,
     kConcaveFall,
+    kKinkInFall,
+    kBelowBaseline,
+    kFallToBaseline,
+    kRiseBetweenFlats,
+    kOddFall,
+    kOffsetBeforePulse,
     kInsideRules
 };
 
 const char* const kInsideRuleNames[kInsideRules] = {
     "stuck to the end", "sawtooth, fall first", "sawtooth, rise first", "sudden fall",
     "spike", "flat top", "offset start", "shelf",
-    "fall between flats", "spike between flats", "concave fall"};
+    "fall between flats", "spike between flats", "concave fall", "kink in the fall",
+    "below the baseline", "fall to the baseline", "rise between flats", "odd fall",
+    "offset before the pulse"};
 
-std::string inside_rule_names(uint16_t rules) {
+std::string inside_rule_names(uint32_t rules) {
     std::string names;
     for (int rule = 0; rule < kInsideRules; rule++)
         if ((rules >> rule) & 1) names += (names.empty() ? "" : ", ") + std::string(kInsideRuleNames[rule]);
@@ -109,7 +117,7 @@ struct SpanFacts {
     bool gap = false;
     bool overrange = false;
     uint16_t stuck_bits = 0;
-    uint16_t inside_rules = 0;  // one bit per InsideRule that holds
+    uint32_t inside_rules = 0;  // one bit per InsideRule that holds
 };
 
 int bit_of(int x, int i) { return (x >> i) & 1; }
@@ -117,7 +125,7 @@ int bit_of(int x, int i) { return (x >> i) & 1; }
 // The rules for a bit that sticks or comes free inside the span [first, last] of the event triggered
 // at t. They read only judged samples (valid and not over range), and every index a rule names lies
 // in the span, which judged() checks.
-uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t t, int64_t first,
+uint32_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& config, int64_t t, int64_t first,
                            int64_t last) {
     const int thr = config.pu_thr;
     if (thr == 0) return 0;
@@ -147,8 +155,8 @@ uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
     };
     auto flat = [&](const Extent& e) { return e.judged && 2 * (e.high - e.low) < thr; };
 
-    uint16_t rules = 0;
-    auto mark = [&rules](InsideRule rule) { rules |= uint16_t(1u << rule); };
+    uint32_t rules = 0;
+    auto mark = [&rules](InsideRule rule) { rules |= 1u << rule; };
 
     for (int i = 0; i <= 12; i++) {
         if ((2 << i) <= thr) continue;
@@ -245,15 +253,17 @@ uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
         if (flat(extent(j - 8, j - 1)) && flat(extent(j, j + 3))) mark(kFallBetweenFlats);
     }
 
-    // Spike between flats, one or two middle samples and each group of four flat on its own
+    // Spike between flats, one to eight middle samples and each group of four flat on its own. A lift of
+    // three or more must leave the four after no higher than the four before, where a pulse leaves them higher.
     for (int64_t j = first + 4; j <= last; j++)
-        for (int width = 1; width <= 2; width++) {
+        for (int width = 1; width <= 8; width++) {
             const Extent middle = extent(j, j + width - 1);
             const Extent left = extent(j - 4, j - 1);
             const Extent right = extent(j + width, j + width + 3);
             if (!middle.judged || !flat(left) || !flat(right)) continue;
             const int low = std::min(left.low, right.low), high = std::max(left.high, right.high);
-            if (8 * (middle.low - high) > 3 * thr || 8 * (low - middle.high) > 3 * thr) mark(kSpikeBetweenFlats);
+            const bool above = 8 * (middle.low - high) > 3 * thr && (width < 3 || right.high <= left.high);
+            if (above || 8 * (low - middle.high) > 3 * thr) mark(kSpikeBetweenFlats);
         }
 
     // Concave fall, after the first index of the largest judged x
@@ -263,6 +273,46 @@ uint16_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
     for (int64_t j = peak + 3; j <= peak + 18 && peak <= last; j++) {
         if (!judged(j - 1) || !judged(j) || !judged(j + 1)) continue;
         if (x(j - 1) + x(j + 1) - 2 * x(j) < -thr) mark(kConcaveFall);
+    }
+
+    // Kink in the fall, the fourth difference over the same indices
+    for (int64_t j = peak + 3; j <= peak + 18 && peak <= last; j++) {
+        if (!extent(j - 2, j + 2).judged) continue;
+        const int fourth = x(j - 2) - 4 * x(j - 1) + 6 * x(j) - 4 * x(j + 1) + x(j + 2);
+        if (fourth > 4 * thr || fourth < -4 * thr) mark(kKinkInFall);
+    }
+
+    // Below the baseline and a fall onto it
+    for (int64_t j = first; j <= last; j++) {
+        if (!judged(j)) continue;
+        if (y(j) < -40 * thr) mark(kBelowBaseline);
+        if (judged(j - 1) && 8 * (x(j - 1) - x(j)) > 5 * thr && y(j) < 32 * thr) mark(kFallToBaseline);
+    }
+
+    // Rise between flats, eight flat samples before it and sixteen after
+    for (int64_t j = first + 8; j + 15 <= last; j++) {
+        if (!judged(j - 1) || !judged(j) || 8 * (x(j) - x(j - 1)) <= 5 * thr) continue;
+        if (flat(extent(j - 8, j - 1)) && flat(extent(j, j + 15))) mark(kRiseBetweenFlats);
+    }
+
+    // Odd fall: the step at j against the eight steps around it
+    for (int64_t j = first + 5; j + 4 <= last; j++) {
+        if (!extent(j - 5, j + 4).judged) continue;
+        int lowest = INT_MAX, highest = INT_MIN, sum = 0;
+        for (int64_t k = j - 4; k <= j + 4; k++) {
+            if (k == j) continue;
+            const int step = x(k) - x(k - 1);
+            lowest = std::min(lowest, step);
+            highest = std::max(highest, step);
+            sum += step;
+        }
+        if (2 * (highest - lowest) < thr && 8 * (x(j) - x(j - 1)) < sum - 5 * thr) mark(kOddFall);
+    }
+
+    // Offset before the pulse, the three samples from t - 7 to t - 5
+    if (flat(extent(t - 7, t - 5))) {
+        const int64_t sum = int64_t(y(t - 7)) + y(t - 6) + y(t - 5);
+        if (sum > 48 * thr || sum < -48 * thr) mark(kOffsetBeforePulse);
     }
     return rules;
 }
