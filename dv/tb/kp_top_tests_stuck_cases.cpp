@@ -431,11 +431,208 @@ void stuck_span_d(Harness& h) {
     run_cases(h, {search}, "bit 5 at 1 over a gamma's quiet end");
 }
 
+// The trigger lies on the case's own pulse, two to four samples after it starts
+bool on_pulse(const Case& c) { return c.t - c.pulse.start > 2 && c.t - c.pulse.start < 4; }
+
+// The stuck bit changed exactly the samples at the given offsets from t among those from first to last
+bool changed_exactly(const Case& c, const Lane& lane, int first, int last, const std::vector<int>& offsets) {
+    bool each = true;
+    for (int k : offsets)
+        each = each && lane.altered(c.t + k, c.t + k);
+    return each && lane.altered_count(c.t + first, c.t + last) == int64_t(offsets.size());
+}
+
+// Offset from t of the first largest sample of the span as the lane gives it
+int peak_offset(const Case& c, const Lane& lane, const Preview& clean) {
+    int peak = kSpanFirst;
+    for (int k = kSpanFirst + 1; k <= kSpanLast; k++)
+        if (read_at(c, lane, clean, c.t + k) > read_at(c, lane, clean, c.t + peak)) peak = k;
+    return peak;
+}
+
+// A candidate start late in its sample, an eighth or less before the next, so that the pulse's first rising
+// sample lies three samples before the trigger
+double late_start(double base, int channel, int round) {
+    return std::floor(candidate_start(base, channel, round)) + 0.875 + double((channel + 3 * round) % 8) / 64;
+}
+
+// Candidate amplitudes spread over 2% either side, so that the bit's pattern on the pulse differs between them
+double spread(double amplitude, int channel, int round) {
+    return amplitude * (1 + 0.004 * ((channel + 7 * round) % 11 - 5));
+}
+
+// Case E. A bit sticks at 0 before the span on a lane whose level has it set and comes free at t - 5, so the
+// span's first samples sink by the bit's weight just before the pulse: bit 7 on a lane at 142 LSB before a
+// gamma, and bit 5 on one at 187 LSB before a neutron, where a noise sample at t - 8 already has bit 5 clear.
+// The restorer must have taken none of the sunk samples, or the level would no longer stand off the baseline.
+void stuck_span_e(Harness& h) {
+    struct Sink {
+        int level;
+        int bit;
+        int first;
+        double amplitude;
+        bool neutron;
+        std::vector<int> changed;
+        const char* what;
+    };
+    const Sink kSinks[2] = {{142, 7, -38, 2581, false, {-8, -7, -6}, "bit 7 at 0 from t - 38 to t - 6 before a gamma"},
+                            {187, 5, -34, 727, true, {-7, -6}, "bit 5 at 0 from t - 34 to t - 6 before a neutron"}};
+    const double base = start_levels(h, [&kSinks](int c) { return kSinks[c / 8].level; });
+
+    std::vector<Search> searches;
+    for (int i = 0; i < 2; i++) {
+        const Sink& sink = kSinks[i];
+        Search search;
+        search.what = sink.what;
+        for (int c = 8 * i; c < 8 * i + 8; c++)
+            search.channels.push_back(c);
+        search.rounds = 16;
+        search.print_last = 1;
+        search.pulse = [base, &sink](int c, int round) {
+            return fast_pulse(candidate_start(base, c, round), sink.amplitude, sink.neutron);
+        };
+        search.fault = [&sink](int, int64_t t, const Preview&) {
+            return Fault{Fault::kStuckBit, t + sink.first, t - 6, sink.bit, 0, 0, 0};
+        };
+        search.holds = [&sink](const Case& c, const Lane& lane, const Preview&, const BlockModel& model) {
+            const ChannelModel& channel = model.channel(c.channel);
+            bool unmoved = bit_set(sink.level, sink.bit);
+            for (int k = kSpanFirst; k <= -5; k++)
+                unmoved = unmoved && std::abs(channel.baseline_at(c.t + k) - 64 * sink.level) <= 2 * 64;
+            return unmoved && on_pulse(c) && changed_exactly(c, lane, kSpanFirst, kSpanLast, sink.changed);
+        };
+        searches.push_back(search);
+    }
+    run_cases(h, searches, "a bit at 0 coming free before the pulse");
+}
+
+// Case F. Bit 5 sticks at 1 from t + 87 to t + 128 under a neutron's tail on a lane at 151 LSB, while the tail
+// still lies in the block of 192 to 223 codes. It lifts four samples by 32 LSB, and from t + 91 the true tail
+// has the bit set of its own, so the lane shows four lifted samples between two flat fours.
+void stuck_span_f(Harness& h) {
+    constexpr int kLevel = 151;
+    constexpr int kBit = 5;
+    constexpr int kThreshold = 40;
+    const double base = start_levels(h, [](int) { return kLevel; });
+
+    Search search;
+    search.what = "four tail samples lifted by bit 5 at 1 from t + 87, between flat fours";
+    for (int c = 0; c < kNumChannels; c++)
+        search.channels.push_back(c);
+    search.rounds = 24;
+    search.print_first = 81;
+    search.print_last = 94;
+    search.pulse = [base](int c, int round) { return fast_pulse(candidate_start(base, c, round), 1675, true); };
+    search.fault = [](int, int64_t t, const Preview&) {
+        return Fault{Fault::kStuckBit, t + 87, t + 128, kBit, 1, 0, 0};
+    };
+
+    // Both fours within half the threshold, the lifted samples 3/8 of it above every sample of both, and the
+    // four after no higher than the four before, as a decaying tail leaves them
+    search.holds = [](const Case& c, const Lane& lane, const Preview& clean, const BlockModel&) {
+        if (!on_pulse(c) || !changed_exactly(c, lane, kSpanFirst, kSpanLast, {87, 88, 89, 90})) return false;
+        auto read = [&](int k) { return read_at(c, lane, clean, c.t + k); };
+        int before_low = read(83), before_high = read(83), after_low = read(91), after_high = read(91);
+        int lifted_low = read(87);
+        for (int k = 0; k < 4; k++) {
+            before_low = std::min(before_low, read(83 + k));
+            before_high = std::max(before_high, read(83 + k));
+            after_low = std::min(after_low, read(91 + k));
+            after_high = std::max(after_high, read(91 + k));
+            lifted_low = std::min(lifted_low, read(87 + k));
+        }
+        return 2 * (before_high - before_low) < kThreshold && 2 * (after_high - after_low) < kThreshold &&
+               8 * (lifted_low - std::max(before_high, after_high)) > 3 * kThreshold && after_high <= before_high;
+    };
+    run_cases(h, {search}, "bit 5 at 1 over four tail samples");
+}
+
+// Case G. Bit 5 sticks at 1 from t - 13 to t + 6 on a lane at 120 LSB, whose level has the bit set, under a
+// gamma that starts just after t - 4 and has its largest sample at t - 1. It lifts t - 2, t to t + 3, t + 5 and
+// t + 6 but not t + 4, whose true sample has the bit set, so the first fall bends against its own curve there by
+// six times 32 LSB.
+void stuck_span_g(Harness& h) {
+    constexpr int kLevel = 120;
+    constexpr int kBit = 5;
+    const double base = start_levels(h, [](int) { return kLevel; });
+
+    Search search;
+    search.what = "bit 5 at 1 from t - 13 to t + 6 lifting the first fall around t + 4";
+    for (int c = 0; c < kNumChannels; c++)
+        search.channels.push_back(c);
+    search.rounds = 48;
+    search.print_first = -3;
+    search.print_last = 7;
+    search.pulse = [base](int c, int round) {
+        return fast_pulse(late_start(base, c, round), spread(1404, c, round), false);
+    };
+    search.fault = [](int, int64_t t, const Preview&) {
+        return Fault{Fault::kStuckBit, t - 13, t + 6, kBit, 1, 0, 0};
+    };
+    search.holds = [](const Case& c, const Lane& lane, const Preview& clean, const BlockModel&) {
+        return bit_set(kLevel, kBit) && on_pulse(c) && peak_offset(c, lane, clean) == -1 &&
+               changed_exactly(c, lane, kSpanFirst, kSpanLast, {-2, 0, 1, 2, 3, 5, 6});
+    };
+    run_cases(h, {search}, "bit 5 at 1 coming free on the first fall");
+}
+
+// Case H. A bit stuck at 1 on a lane whose level has it set comes free just after the pulse's top, so it
+// changes samples of the rise and top alone: bit 5 from t - 39 to t + 3 on a lane at 117 LSB under a neutron
+// that starts just after t - 4, which it lifts at t - 3 to t - 1, and bit 6 from t - 57 to t + 2 on a lane at
+// 102 LSB under a neutron, which it lifts at t - 2 and t. A clean pulse of slightly other height or start gives
+// the same samples within the noise, so these events keep the class of their pulse and fail the harm check.
+void stuck_span_h(Harness& h) {
+    struct Top {
+        int level;
+        int bit;
+        int first;
+        int last;
+        double amplitude;
+        std::vector<int> changed;
+        const char* what;
+    };
+    const Top kTops[2] = {{117, 5, -39, 3, 2896, {-3, -2, -1}, "bit 5 at 1 from t - 39 to t + 3 over a neutron's top"},
+                          {102, 6, -57, 2, 2200, {-2, 0}, "bit 6 at 1 from t - 57 to t + 2 over a neutron's top"}};
+    const double base = start_levels(h, [&kTops](int c) { return kTops[c / 8].level; });
+
+    std::vector<Search> searches;
+    for (int i = 0; i < 2; i++) {
+        const Top& top = kTops[i];
+        Search search;
+        search.what = top.what;
+        for (int c = 8 * i; c < 8 * i + 8; c++)
+            search.channels.push_back(c);
+        search.rounds = 32;
+        search.print_first = -4;
+        search.print_last = 4;
+        search.pulse = [base, &top, i](int c, int round) {
+            return fast_pulse(i == 0 ? late_start(base, c, round) : candidate_start(base, c, round),
+                              spread(top.amplitude, c, round), true);
+        };
+        search.fault = [&top](int, int64_t t, const Preview&) {
+            return Fault{Fault::kStuckBit, t + top.first, t + top.last, top.bit, 1, 0, 0};
+        };
+
+        // Every changed sample lies at most two samples past the largest
+        search.holds = [&top](const Case& c, const Lane& lane, const Preview& clean, const BlockModel&) {
+            return bit_set(top.level, top.bit) && on_pulse(c) &&
+                   changed_exactly(c, lane, kSpanFirst, kSpanLast, top.changed) &&
+                   top.changed.back() <= peak_offset(c, lane, clean) + 2;
+        };
+        searches.push_back(search);
+    }
+    run_cases(h, searches, "a bit at 1 over the pulse's rise and top");
+}
+
 const TopTestEntry kTests[] = {
     {"fault_stuck_span_a", stuck_span_a, 100000},
     {"fault_stuck_span_b", stuck_span_b, 100000},
     {"fault_stuck_span_c", stuck_span_c, 100000},
     {"fault_stuck_span_d", stuck_span_d, 100000},
+    {"fault_stuck_span_e", stuck_span_e, 100000},
+    {"fault_stuck_span_f", stuck_span_f, 100000},
+    {"fault_stuck_span_g", stuck_span_g, 100000},
+    {"fault_stuck_span_h", stuck_span_h, 100000},
 };
 
 }  // namespace

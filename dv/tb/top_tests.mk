@@ -79,7 +79,8 @@ TOP_MINIMAL += $(TOP_UC2_FAULTS)
 
 # Use case 2: bits that stick or come free inside the span where the pulse hides the bit's own steps
 TOP_TB += dv/tb/kp_top_tests_stuck_cases.cpp
-TOP_STUCK_CASES := fault_stuck_span_a:171 fault_stuck_span_b:172 fault_stuck_span_c:173 fault_stuck_span_d:174
+TOP_STUCK_CASES := fault_stuck_span_a:171 fault_stuck_span_b:172 fault_stuck_span_c:173 fault_stuck_span_d:174 \
+    fault_stuck_span_e:175 fault_stuck_span_f:176 fault_stuck_span_g:177 fault_stuck_span_h:178
 TOP_FULL += $(TOP_STUCK_CASES)
 TOP_MINIMAL += $(TOP_STUCK_CASES)
 
