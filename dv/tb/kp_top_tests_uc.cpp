@@ -51,6 +51,16 @@ ChannelSetup psd_channel(int offset_lsb) {
 
 namespace {
 
+// Use case 2's set, with every detector on and PU_THR 40, so that the span's stuck rules judge use case 3's clean
+// pulses. It keeps use case 3's CH_CTRL (BL_LOG2 8) and tail3 on [60, 199], which the forest tests.
+ChannelSetup psd_guarded_channel(int offset_lsb) {
+    const ChannelSetup use_case_3 = psd_channel(offset_lsb);
+    ChannelSetup setup = use_case_channel(offset_lsb);
+    setup.word[0] = use_case_3.word[0];
+    setup.word[8] = use_case_3.word[8];
+    return setup;
+}
+
 // Recovery extrapolates with the neutrons' slow decay of 40 samples. The forest tells the classes apart by
 // the slow component, and a neutron's is twice a gamma's share, so a neutron tail extrapolated with the
 // gammas' 30 samples loses more than a gamma tail gains with 40.
@@ -357,10 +367,13 @@ class PsdFit {
 
 // Use case 3: the samples and records for the floating-point reference, and every record against the model
 void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pairs = {},
-                      const PsdFit* fit = nullptr) {
+                      const PsdFit* fit = nullptr, bool guarded = false) {
     const std::string folder = test_folder(h);
     const bool recover = pairs.share > 0;
-    auto channel_setup = [recover](int offset) { return recover ? psd_recovery_channel(offset) : psd_channel(offset); };
+    auto channel_setup = [recover, guarded](int offset) {
+        if (guarded) return psd_guarded_channel(offset);
+        return recover ? psd_recovery_channel(offset) : psd_channel(offset);
+    };
     h.reset();
     for (int c = 0; c < kNumChannels; c++)
         h.configure_channel(c, channel_setup(h.lanes[c].offset()));
@@ -460,6 +473,26 @@ void use_case_psd_run(Harness& h, int pulses_per_channel, const PairOptions& pai
 
 void use_case_psd(Harness& h) { use_case_psd_run(h, 6500); }
 void use_case_psd_short(Harness& h) { use_case_psd_run(h, 120); }
+
+// Use case 3 on the guarded set, with the reason counts of the rate unit and the share of clean events that the
+// span's stuck verdict rejects. The stuck windows are off in this set, so every STUCK comes from the span.
+void use_case_psd_guarded_run(Harness& h, int pulses_per_channel) {
+    use_case_psd_run(h, pulses_per_channel, PairOptions{}, nullptr, true);
+    const std::array<uint32_t, 12> counts = check_reason_counts(h);
+    size_t rejected = 0;
+    for (const Record& record : h.received)
+        rejected += KP_REC_CLASS(record.data()) == KP_CLASS_REJECT;
+    const size_t events = h.received.size();
+    std::printf("REJECT %zu of %zu clean events, by reason bit 0 to 11:", rejected, events);
+    for (uint32_t count : counts)
+        std::printf(" %u", count);
+    std::printf("\n");
+    std::printf("clean events rejected by the span's stuck verdict (STUCK): %u of %zu (%.3f %%)\n", counts[0], events,
+                100.0 * counts[0] / double(std::max<size_t>(events, 1)));
+}
+
+void use_case_psd_guarded(Harness& h) { use_case_psd_guarded_run(h, 6500); }
+void use_case_psd_guarded_short(Harness& h) { use_case_psd_guarded_run(h, 120); }
 
 // Use case 3 with recovery: a second pulse on half the first pulses, and on every one of a run with equal
 // populations for the recovered-pair figures
@@ -753,6 +786,8 @@ void reconfigure_fit(Harness& h) { reconfigure_run(h, false, 80000, true); }
 const TopTestEntry kTests[] = {
     {"use_case_psd", use_case_psd, 8000000},
     {"use_case_psd_short", use_case_psd_short, 400000},
+    {"use_case_psd_guarded", use_case_psd_guarded, 8000000},
+    {"use_case_psd_guarded_short", use_case_psd_guarded_short, 400000},
     {"use_case_psd_recover", use_case_psd_recover, 8000000},
     {"recover_pairs", recover_pairs, 5000000},
     {"use_case_psd_fit", use_case_psd_fit, 8000000},

@@ -52,7 +52,8 @@ TOP_MINIMAL := $(TOP_TESTS) minimal_refused:1
 # Use cases 3 and 4, capture and the corner tests of waveform capture
 TOP_FULL += bank_swap_edges:24 close_order:25 capture_poisson:27 capture_ring_cases:28 capture_reset:29 \
     capture_poisson_ready:31 capture_meets:32 reconfigure:26
-TOP_MINIMAL += use_case_psd_short:22 bank_swap_edges:24 close_order:25 reconfigure:26 capture_minimal:30
+TOP_MINIMAL += use_case_psd_short:22 use_case_psd_guarded_short:22 bank_swap_edges:24 close_order:25 \
+    reconfigure:26 capture_minimal:30
 
 # Traces cut by clearing the trace ring's ENABLE, directed and at random
 TOP_TB += dv/tb/kp_top_tests_trace_cut.cpp
@@ -192,23 +193,28 @@ top-long: $(foreach test,$(TOP_LONG),$(BUILD_DIR)/$(test)/status)
 SIM_TESTS += top_single_pulse_min top_close_two_min
 
 # Use case 3 on the minimal model: the run, then the floating-point reference on its files. Outside CI,
-# with recovery on: use case 3 with a second pulse on half the pulses, and the recovered-pair figures.
+# with recovery on: use case 3 with a second pulse on half the pulses, and the recovered-pair figures. The
+# guarded runs take use case 2's channel set, under which the span's stuck rules judge the clean pulses.
 top_use_case_psd_short_min.args := +out=$(BUILD_DIR)/top_use_case_psd_short_min
+top_use_case_psd_guarded_short_min.args := +out=$(BUILD_DIR)/top_use_case_psd_guarded_short_min
 PSD_MODEL = $(call model_dir,top_use_case_psd_short_min)
 
-# A sixth argument names the CI test whose model runs, the minimal one by default
+# A sixth argument names the CI test whose model runs, the minimal one by default, and a seventh how many
+# lines of the run's log to show, 3 by default
 define PSD_RULE
 .PHONY: $(1)
 $(1): build-$(or $(6),top_use_case_psd_short_min)
 	@mkdir -p $(BUILD_DIR)/$(2)
 	@ln -sfn $$(abspath $$(if $(6),$$(call model_dir,$(6)),$$(PSD_MODEL)))/obj $(BUILD_DIR)/$(2)/obj
 	mk/run_test.sh 7200 $(BUILD_DIR)/$(2) $(BUILD_DIR)/$(2)/obj/Vdut +test=$(3) +seed=23 +out=$(BUILD_DIR)/$(2)
-	@tail -n 3 $(BUILD_DIR)/$(2)/run.log
+	@tail -n $(or $(7),3) $(BUILD_DIR)/$(2)/run.log
 	@test "$$$$(cat $(BUILD_DIR)/$(2)/status)" = pass
 	@python3 dv/uc3/$(4) $(5) $(BUILD_DIR)/$(2) > $(BUILD_DIR)/$(2)/reference.log; \
 	  code=$$$$?; cat $(BUILD_DIR)/$(2)/reference.log; exit $$$$code
 endef
 $(eval $(call PSD_RULE,top-psd,top_use_case_psd_min,use_case_psd,psd_reference.py,--min-pulses 100000))
+$(eval $(call PSD_RULE,top-psd-guarded,top_use_case_psd_guarded_min,use_case_psd_guarded,psd_reference.py,\
+    --min-pulses 100000,,4))
 $(eval $(call PSD_RULE,top-psd-recover,top_use_case_psd_recover_min,use_case_psd_recover,recovery_reference.py,\
     --mode mixed --gamma-limit 0.1 --min-pulses 100000))
 $(eval $(call PSD_RULE,recover-pairs,top_recover_pairs_min,recover_pairs,recovery_reference.py,\
