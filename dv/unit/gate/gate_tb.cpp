@@ -11,7 +11,7 @@
 namespace {
 
 constexpr int kTrigLag = TB_TRIG_LAG;
-constexpr uint64_t kCycles = 1080000;
+constexpr uint64_t kCycles = 2400000;
 constexpr int kPhaseCycles = 20000;
 
 // Unit timing, counted from the cycle in which cond_y carries the sample

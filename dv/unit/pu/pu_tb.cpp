@@ -590,7 +590,9 @@ Plan fit_plan() {
   // the end of the span over more than two of its blocks. The main pulse's
   // eighth sample is lowered by 64 LSB, more than half the pile-up threshold
   // and less than all of it, so that its flat top is no shelf and makes no
-  // concave fall.
+  // concave fall. At 96 the whole staircase lies in the span, and the bend
+  // from its halving steps to its slower fall meets the kink in the fall, so
+  // only the staircase at 136 frees every bit without a rule firing.
   for (int rel : {96, 136, 140}) {
     late.cases.push_back({"fit stuck, staircase at " + std::to_string(rel),
                           [=](Canvas& canvas, int64_t t) {
@@ -603,7 +605,7 @@ Plan fit_plan() {
                             for (int level : steps) canvas.block(at++, 1, level);
                             canvas.block(t - kTriggerAfterArm + 7, 1, -64);
                           },
-                          [=](const Reference& r) { return r.stuck == (rel > 136); }});
+                          [=](const Reference& r) { return r.stuck == (rel != 136); }});
   }
   for (int rel : {100, 139, 140}) {
     late.cases.push_back({"fit overrange " + std::to_string(rel),
