@@ -112,7 +112,8 @@ csr_narrow.rtl := $(CSR_RTL)
 SIM_TESTS += csr_full csr_narrow
 
 # Integrators and event slots, at several trigger latencies
-GATE_RTL := rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v
+GATE_RTL := rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck_shape.v rtl/kp_gate_stuck.v \
+    rtl/kp_gate.v
 GATE_TB := dv/unit/gate/gate_tb.cpp
 $(call add_test,gate_lag4,kp_gate,$(GATE_TB),TRIG_LAG=4,1)
 $(call add_test,gate_lag9,kp_gate,$(GATE_TB),TRIG_LAG=9,2)
@@ -125,7 +126,8 @@ gate_checker.rtl := $(GATE_RTL)
 SIM_TESTS += gate_lag9
 
 $(call add_test,channel_random,kp_channel,dv/unit/trig/channel_tb.cpp,,1)
-CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
+CHANNEL_RTL := rtl/kp_mul32x16.v rtl/kp_fe.v rtl/kp_trig.v rtl/kp_ram_1r1w.v rtl/kp_gate_peak.v \
+    rtl/kp_gate_stuck_shape.v rtl/kp_gate_stuck.v rtl/kp_gate.v \
     rtl/kp_pu_edge.v rtl/kp_pu_slot.v rtl/kp_pu_cut.v rtl/kp_pu.v rtl/kp_recover.v rtl/kp_ram_sp.v rtl/kp_fit_mac.v rtl/kp_fit.v \
     rtl/kp_gain.v rtl/kp_channel.v
 channel_random.rtl := $(CHANNEL_RTL)

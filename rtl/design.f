@@ -9,6 +9,7 @@ rtl/kp_mul32x16.v
 rtl/kp_fe.v
 rtl/kp_trig.v
 rtl/kp_gate_peak.v
+rtl/kp_gate_stuck_shape.v
 rtl/kp_gate_stuck.v
 rtl/kp_gate.v
 rtl/kp_pu_edge.v

@@ -301,6 +301,7 @@ module kp_gate #(
   wire s0_in_span;
   wire s0_span_valid;
   wire s0_lead_in;
+  wire s0_lead_last;
   wire s0_search;
   wire s0_search_first;
   wire s0_tot_hit;
@@ -362,6 +363,7 @@ module kp_gate #(
   assign s0_span_valid = s0_judged && !s0_gap;
   // Before the event's pulse, up to t - 5
   assign s0_lead_in = rel <= $signed(REL_LEAD_LAST);
+  assign s0_lead_last = rel == $signed(REL_LEAD_LAST);
   assign s0_search = s0_in_window[PEAK_WINDOW] && (rel >= search_start);
   assign s0_search_first = s0_in_window[PEAK_WINDOW] && (rel == search_start);
   assign s0_tot_hit = s0_in_window[0] && (y_wide >= tot_level);
@@ -500,6 +502,7 @@ module kp_gate #(
       .s0_in_span   (s0_in_span),
       .s0_span_valid(s0_span_valid),
       .s0_lead_in   (s0_lead_in),
+      .s0_lead_last (s0_lead_last),
       .s1_valid     (s1_valid_reg),
       .s1_first     (s1_first_reg),
       .s1_last      (s1_last_reg),

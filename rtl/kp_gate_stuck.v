@@ -10,6 +10,7 @@
 // flat top and the rules that look at flats: runs of flat fours with the falls
 // and spikes between them, the level and spread of the samples before the
 // pulse, runs on a shelf, and the bends after the first largest sample.
+// kp_gate_stuck_shape adds the rules that read the shape more closely.
 `include "kp_defs.vh"
 
 module kp_gate_stuck #(
@@ -30,8 +31,9 @@ module kp_gate_stuck #(
     input  wire                        s0_ovr,
     input  wire                        s0_in_span,
     input  wire                        s0_span_valid,
-    // Indices up to t - 5
+    // Indices up to t - 5, and t - 5 itself
     input  wire                        s0_lead_in,
+    input  wire                        s0_lead_last,
     // Stage 1 of the walk, shared with the integrators
     input  wire                        s1_valid,
     input  wire                        s1_first,
@@ -201,6 +203,7 @@ module kp_gate_stuck #(
   reg s1_shelf_high_reg;
   reg s1_under_half_reg;
   reg s1_lifted_reg;
+  reg s1_lead_last_reg;
   reg [HOLD_BITS-1:0] s1_hold_reg;
   reg [SAMPLE_W-1:0] s1_x_reg;
   reg [Y_W-1:0] s1_y_reg;
@@ -218,6 +221,7 @@ module kp_gate_stuck #(
       s1_shelf_high_reg <= 1'b0;
       s1_under_half_reg <= 1'b0;
       s1_lifted_reg     <= 1'b0;
+      s1_lead_last_reg  <= 1'b0;
       s1_hold_reg       <= {HOLD_BITS{1'b0}};
     end else begin
       s1_span_valid_reg <= s0_span_valid;
@@ -229,6 +233,7 @@ module kp_gate_stuck #(
       s1_shelf_high_reg <= s0_shelf_high;
       s1_under_half_reg <= s0_under_half;
       s1_lifted_reg     <= s0_lifted;
+      s1_lead_last_reg  <= s0_lead_last;
       s1_hold_reg       <= s0_hold;
     end
   end
@@ -972,6 +977,48 @@ module kp_gate_stuck #(
     end
   end
 
+  // Rules on the shape of the span
+  wire shape_next;
+  wire [FLAT_PAST*SAMPLE_W-1:0] recent_x_bus;
+  wire [FLAT_PAST*RANGE_W-1:0] flat_diff_bus;
+
+  generate
+    for (bit_index = 0; bit_index < FLAT_PAST; bit_index = bit_index + 1) begin : g_line_bus
+      assign recent_x_bus[bit_index*SAMPLE_W+:SAMPLE_W] = recent_x_reg[bit_index];
+      assign flat_diff_bus[bit_index*RANGE_W+:RANGE_W]  = flat_diff_reg[bit_index];
+    end
+  endgenerate
+
+  kp_gate_stuck_shape u_shape (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pu_thr           (pu_thr),
+      .thr_five         (spike_level_reg),
+      .s0_x             (s0_x),
+      .s1_valid         (s1_valid),
+      .s1_judged        (s1_judged_reg),
+      .s1_under_half    (s1_under_half_reg),
+      .s1_lead_last     (s1_lead_last_reg),
+      .s1_y             (s1_y_reg),
+      .s1_prev_y        (prev_y_reg),
+      .recent_x         (recent_x_bus),
+      .recent_diff      (flat_diff_bus),
+      .step_valid       (step_valid_reg),
+      .step_last        (step_last_reg),
+      .big_rise         (big_rise),
+      .big_fall         (big_fall),
+      .three_flat       (three_flat),
+      .four_flat        (four_flat),
+      .eight_flat       (eight_flat),
+      .four_flat_before (four_line_reg[0]),
+      .eight_flat_before(eight_line_reg[0]),
+      .judged_line      (judged_line_reg),
+      .higher           (higher),
+      .lower            (lower),
+      .peak_age         (step_peak_age_reg),
+      .stuck_next       (shape_next)
+  );
+
   // The group before the pulse and the shelf are flat when twice their range
   // stays under the threshold. Their trackers hold still past the last
   // sample, as the per-bit extremes do.
@@ -986,7 +1033,8 @@ module kp_gate_stuck #(
   wire lead_hit = lead_seen_reg && lead_spread[FLAT_W-1] && (lead_low_over || lead_high_under);
   wire shelf_hit = shelf_full && shelf_spread[FLAT_W-1];
   wire shelf_next = shelf_reg || shelf_hit;
-  wire flats_next = fall_flats_next || spike_flats_next || concave_next || lead_hit || shelf_next;
+  wire flats_next = fall_flats_next || spike_flats_next || concave_next || lead_hit || shelf_next ||
+      shape_next;
 
   always @(posedge clk) begin
     if (!rst_n || step_last_reg) begin
