@@ -439,8 +439,8 @@ the lane by 4,096 LSB in one sample, and that step triggers an event of its
 own. A bit 5 or 7 stuck at 1 on a lane whose noise now and then reaches codes
 with the bit clear turns each such sample into a spike of ``2^i``. A bit stuck
 over a falling tail folds it into a sawtooth: wherever the true signal crosses
-into a block of the other value, the lane jumps back by about ``2^i``. Ten
-rules of the span look for what such a bit leaves behind, all off with
+into a block of the other value, the lane jumps back by about ``2^i``.
+Sixteen rules of the span look for what such a bit leaves behind, all off with
 ``PU_THR`` at 0 and all reading only valid samples without over-range:
 
 * Stuck to the end. A clean pulse's slow tail falls through every block of
@@ -488,15 +488,44 @@ rules of the span look for what such a bit leaves behind, all off with
   before the fall is eight samples long because the rounded top of a pulse
   of about 120 LSB can hold within 20 LSB for four samples and then fall
   by 27.
-* Spike between flats. One or two samples that stand more than 3/8 of
+* Spike between flats. One to eight samples that stand more than 3/8 of
   ``PU_THR`` above or below every sample of the flat groups of four on both
   sides. A bit stuck at the edge of its block lifts or sinks single noise
-  samples by nearly its weight, while a pulse that peaks 15 LSB above a flat
-  stretch falls by more than 20 LSB over its next four samples.
+  samples by nearly its weight, and one that sticks for a few samples on a
+  tail lifts or sinks a short stretch. A pulse that peaks 15 LSB above a flat
+  stretch falls by more than 20 LSB over its next four samples, and a small
+  pulse of three or more samples leaves the four after it higher than the
+  four before, which a lift of three or more must not.
 * Concave fall. From the third to the eighteenth sample after the span's
   largest one, a second difference below ``-PU_THR``. After its first few
   samples a pulse's fall only slows down, and a sample that a stuck bit
   lifts or sinks by its weight in the first fall breaks that.
+* Kink in the fall. Over the same samples, a fourth difference beyond four
+  times ``PU_THR``. A clean fall keeps it within a few tens of LSB, and one
+  sample that a stuck bit lifts or sinks among unchanged neighbours moves it
+  by six times the bit's weight.
+* Below the baseline. A sample more than 5/8 of ``PU_THR`` below the
+  baseline, which a scintillator pulse never gives.
+* Fall to the baseline. A fall of more than 5/8 of ``PU_THR`` onto less than
+  half of ``PU_THR`` above the baseline. A pulse loses at most about 30% of
+  its height in a sample, so it never falls that far that low, while a
+  lifted stretch that ends on the quiet lane does.
+* Rise between flats. A rise of more than 5/8 of ``PU_THR`` from a flat
+  eight onto a flat sixteen. A pulse large enough to rise that far falls by
+  more than half the threshold within sixteen samples.
+* Odd fall. A step that falls more than 5/8 of ``PU_THR`` below the mean of
+  the eight steps around it, where those lie within half the threshold of
+  each other. On a sloping tail, the step into a sunk stretch or out of a
+  lifted one stands one weight off the tail's own slope.
+* Offset before the pulse. The samples at ``t - 7`` to ``t - 5`` are flat and
+  their mean stands more than a quarter of ``PU_THR`` off the baseline, which
+  catches a lifted or sunk level there even when the span's first sample is
+  clean.
+
+No rule sees a bit that differs from the true one only on samples of the
+pulse's rise and top, or of a fall that bends more than the bit's weight,
+because a clean pulse of slightly other height, start or decay gives the
+same samples within the noise.
 
 A group of samples is flat when all of them are judged and their range is
 under half of ``PU_THR``, which four or eight samples of 3 LSB rms noise
@@ -552,42 +581,64 @@ event's first sample if it comes in that same cycle. All five join the
 verdict in its third stage as one flag, so the class still waits for the
 same verdicts, for about 290 flops more per channel.
 
+The six rules added after the concave fall, and spikes of three to eight
+samples, live in ``kp_gate_stuck_shape`` beside the other trackers. It
+carries the sample line back to fifteen samples before the newest and the
+judged flags to sixteen, and it keeps its own copies of the stage-1 sample
+and of ``PU_THR`` and three times it, so that it adds no load to the
+registers of ``kp_gate_stuck``. Each compare that involves the newest sample
+is at most a four-term sum tested for its sign, made at stage 1 or at the
+step stage, and what older samples found travels in chains of flags. The
+kink and the odd fall build their sums over the cycles before. The rise
+between flats keeps one running range over the sixteen samples after a rise
+and restarts it at each new rise, which is exact because a second rise
+inside the sixteen breaks the older run anyway. The spikes keep a run flag
+for each start in each direction and a short chain over the four samples
+after. The gate passes one more flag, the index ``t - 5`` itself, because an
+event whose span ends there can be followed at once by the next event's
+walk. The result joins the stage-3 flag, so the verdict still comes three
+stages after the last sample, for 441 flops more per channel.
+
 ``make test-trig_stuck_inside`` sticks each bit from 5 to 12 at 0 and at 1,
 sticking and coming free across the span under pulses of both use-case
 shapes from 60 to 3,000 LSB, and checks every event against the reference.
 Two more runs lift the tails for good with bit 9 at a ``PU_THR`` of 96 LSB,
 where its 512 LSB shelf stays under the flat top's level, and two more put
-bit 5 on lanes in the middle of its block. It starts with 60 directed spans,
+bit 5 on lanes in the middle of its block. It starts with directed spans,
 each on one side of a threshold of one rule, that must give exactly that rule
-or nothing. At its seed 1,191 of 1,307 harmed events are STUCK, and each of
-the ten rules decides at least 8 events on its own (stuck to the end 30,
-sawtooth 13, sudden fall 11, spike 13, flat top 8, offset start 20, shelf 21,
-fall between flats 10, spike between flats 12, concave fall 14). Over seeds 1
-to 30 its clean lanes give no STUCK among 10,047 events.
+or nothing. At its seed 1,236 of 1,307 harmed events are STUCK, and every
+rule but the spike decides some event on its own (stuck to the end 13,
+sawtooth 4, sudden fall 1, flat top 8, offset start 4, shelf 27, fall between
+flats 6, spike between flats 17, concave fall 4, kink in the fall 10, below
+the baseline 8, fall to the baseline 6, rise between flats 17, odd fall 3,
+offset before the pulse 5). A spike near the baseline always falls onto it
+as well, so the fall to the baseline meets every such event. The clean lane
+gives no STUCK among its 336 events.
 
 At the top level, ``make test-top_fault_stuck_inside_span_1`` to ``_10`` stick
 one bit of 5 to 12 at every pulse, for 20 to 400 samples from 60 samples
 before the pulse to 150 after it. Of 2,582 harmed events on the ten seeds,
-4 carry no reason, the same on both builds, and every record equals the
-model's. One of the four is NEUTRON, a true neutron, and three are GAMMA.
-Each is a bit that sticks before the pulse at the value that the lane's
-level already has and comes free on the leading edge or in the first
-samples of the fall. It moves one to five samples of the steep part by its
-weight and nothing else, which a clean pulse of slightly other shape also
-gives. ``make
-test-top_fault_stuck_span_a`` to ``_d`` hold one case for four of the
-rules: a bit 9 shelf whose release hides under a later
-gamma (the shelf), a bit 5 that comes free on the leading edge and leaves
-the samples before the pulse 32 LSB off the baseline (the offset start), a
-bit 5 stuck at 0 whose sawtooth rises before it falls, and a single noise
-sample lifted by bit 5 to 23 LSB above its neighbours (the spike between
-flats).
+2 carry no reason, the same on both builds, and every record equals the
+model's. Both are GAMMA. In each the bit differs from the true one only on
+samples of the pulse's rise and top, which a clean pulse of slightly other
+height or start also gives. ``make test-top_fault_stuck_span_a`` to ``_h``
+hold one case each: a bit 9 shelf whose release hides under a later gamma
+(the shelf), a bit 5 that comes free on the leading edge and leaves the
+samples before the pulse 32 LSB off the baseline (the offset start), a bit
+5 stuck at 0 whose sawtooth rises before it falls, a single noise sample
+lifted by bit 5 to 23 LSB above its neighbours (the spike between flats), a
+level sunk by bit 7 or bit 5 just before a gamma or a neutron (below the
+baseline), four samples of a neutron's tail lifted by bit 5 (the spike
+between flats of four), a bit 5 that lifts the first fall of a gamma but
+for one sample (the kink in the fall), and two neutrons whose rise and top
+alone a bit lifts. The last one fails its harm check, because no rule can
+tell those two from clean pulses.
 
 Pile-up meets the rules now and then. A second pulse that starts in the last
 samples of a span can meet the rule of a bit stuck to the end, one that rises
 on a steep tail the sawtooth or the sudden fall, one on the first fall the
-concave fall, and the tail of an earlier pulse or a small pulse just before
-the trigger the offset start. Such an event nearly always has PU_IN or
+concave fall or the kink, and the tail of an earlier pulse or a small pulse
+just before the trigger the offset start or the offset before the pulse. Such an event nearly always has PU_IN or
 PU_PRE as well, or a second pulse in its span, and the stuck sweeps accept
 STUCK there. The undershoot fault of the use-case runs starts with a step of
 40 to 200 LSB, which the fall between flats can also take as STUCK.

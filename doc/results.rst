@@ -177,6 +177,26 @@ pulses, and the remaining rows check that clean pulses stay clean.
      - every affected event flagged and counted, none NEUTRON
      - ``make test-top_fault_stuck_inside_span_case`` (also ``_min``)
      - 839a21e
+   * - Use case 2, one bit of 5 to 12 stuck at 0 or 1 for 20 to 400 samples
+       at every pulse, from 60 samples before it to 150 after, ten seeds,
+       band forest, fit off
+     - 2 of 2,582 harmed events carry no reason, both GAMMA, and no harmed
+       event is NEUTRON. Every record equals the model's, the same on both
+       builds (see Known issues, Intermittent stuck bit)
+     - every affected event flagged and counted, none NEUTRON (missed)
+     - ``make test-top_fault_stuck_inside_span_1`` to ``_10`` (also
+       ``_min``)
+     - af21d28
+   * - Use case 2, directed stuck-bit cases: a shelf, a release on the
+       leading edge, a sawtooth that rises first, a lifted noise sample, a
+       level sunk before the pulse, four lifted tail samples, a lifted first
+       fall, and two neutrons whose rise and top alone a bit lifts
+     - every harmed event of ``_a`` to ``_g`` REJECT with STUCK; the two
+       neutrons of ``_h`` NEUTRON with no reason, on both builds
+     - every affected event flagged and counted, none NEUTRON (missed by
+       ``_h``)
+     - ``make test-top_fault_stuck_span_a`` to ``_h`` (also ``_min``)
+     - af21d28
 
 Use case 3
 ----------
@@ -1678,25 +1698,34 @@ reported so that its line can be removed.
        (``make test-top_fault_stuck_sweep``).
    * - Intermittent stuck bit
      - The span rules see nearly every bit of 5 to 12 that sticks or comes
-       free inside a span, but not one that sticks before the pulse at the
-       value that the lane's level already has and comes free on the leading
-       edge or in the first samples of the fall. It moves one to five samples
-       of the steep part by its weight and leaves the samples before the
-       pulse and the tail as they are, which a clean pulse of slightly other
-       shape also gives (specification, section Input faults). In the random
-       runs that stick one bit of 5 to 12 at every pulse (``make
-       test-top_fault_stuck_inside_span_1`` to ``_10``, also ``_min``), 4 of
-       2,582 harmed events carry no reason, one of them NEUTRON (a true
-       neutron) and three GAMMA, and no gamma pulse is NEUTRON (ddac4ff).
-       Seeds 1, 3, 6 and 8 fail their harm check with one event each and are
-       listed in ``dv/known_issues.txt``, and the other six pass. A rule that
-       flagged these events would have to call a bit stuck that keeps one
-       value over a few samples of a steep fall, which the steep part of a
-       clean pulse often does for bits 5 to 7, because its steps are larger
-       than their blocks. The
-       hold window sees a bit inside the noise, and it is only sound for such
-       bits, so ``NOISE_BITS`` must follow the lane's noise (``make
-       test-trig_stuck_loose``).
+       free inside a span, but not one whose stuck value differs from the
+       true one only on samples of the pulse's rise and top, or of a fall
+       that bends more than the bit's weight. A clean pulse of slightly other
+       height, start or decay gives the same samples within the noise
+       (specification, section Input faults), so no rule over one span can
+       flag such an event without flagging clean pulses. In the random runs
+       that stick one bit of 5 to 12 at every pulse (``make
+       test-top_fault_stuck_inside_span_1`` to ``_10``, also ``_min``), 2 of
+       2,582 harmed events carry no reason, both GAMMA, and no harmed event
+       is NEUTRON (af21d28). Seeds 1 and 6 fail their harm check with one
+       event each and are listed in ``dv/known_issues.txt``, and the other
+       eight pass. ``make test-top_fault_stuck_span_h`` (also ``_min``) holds
+       two true neutrons whose rise and top a bit 5 or a bit 6 lifts, and
+       both are NEUTRON with no reason, so it fails its harm check and is
+       listed too. The hold window sees a bit inside the noise, and it is
+       only sound for such bits, so ``NOISE_BITS`` must follow the lane's
+       noise (``make test-trig_stuck_loose``).
+   * - Pile-up threshold of the next event at a span's end
+     - Found by reasoning and shown on the unit alone, not by a top-level
+       test. When the walk of an event starts in the cycle after the last
+       sample of the event before, and a commit between their triggers
+       changed ``PU_THR``, the older rules of ``kp_gate_stuck`` judge that
+       last sample with the new event's ``PU_THR`` at stage 1 and at the
+       step stage (the step rules, the per-bit limits, the sudden fall and
+       the flat levels). The earlier event can then be STUCK when its own
+       ``PU_THR`` is 0, or lose the span rules on its last sample. Carrying
+       the threshold with the sample to those stages (about 30 flops) would
+       mend it.
    * - Sawtooth on noise
      - The sawtooth rule takes a fall and a later rise of more than half a
        bit's weight while the bit keeps its value. For bit 5 that is 16 LSB,

@@ -1120,10 +1120,10 @@ The build column gives the shipped builds a test runs on.
        as a baseline that the bit moved. Every harmed event must be REJECT
        with a reason and never NEUTRON, and at least 200 events are harmed.
      - Input faults; use case 2
-     - 6 pass, 4 known failures: of 251, 265, 255, 258, 269, 252, 255, 254,
-       250 and 273 harmed events, seeds 1, 3, 6 and 8 leave one each without
-       a reason (one NEUTRON, a true neutron), a bit that sticks at the
-       level's own value and comes free in the pulse's first fall
+     - 8 pass, 2 known failures: of 251, 265, 255, 258, 269, 252, 255, 254,
+       250 and 273 harmed events, seeds 1 and 6 leave one each without a
+       reason, both GAMMA, a bit that differs from the true one only on
+       samples of the pulse's rise and top
    * - ``fault_stuck_span_a`` to ``_d``
      - both
      - Use-case settings with the band forest, one directed case of each
@@ -1143,6 +1143,24 @@ The build column gives the shipped builds a test runs on.
      - passing: all six events REJECT with STUCK (by the shelf, the offset
        start, the fall between flats and the sawtooth, and the spike between
        flats)
+   * - ``fault_stuck_span_e`` to ``_h``
+     - both
+     - As ``_a`` to ``_d``, for the kinds that the six later span rules take.
+       ``_e``: bit 7 stuck at 0 on a lane at 142 LSB and bit 5 on one at
+       187 LSB come free at ``t - 5``, so the span's first samples sink
+       below the baseline before a gamma and a neutron. ``_f``: bit 5 stuck
+       at 1 from ``t + 87`` lifts four samples of a neutron's tail on a lane
+       at 151 LSB between two flat fours. ``_g``: bit 5 stuck at 1 from
+       ``t - 13`` to ``t + 6`` on a lane at 120 LSB lifts a gamma's first
+       fall but for ``t + 4``. ``_h``: bit 5 stuck at 1 on a lane at 117 LSB
+       and bit 6 on one at 102 LSB lift only the rise and top of two
+       neutrons and come free before the fall. Every event a stuck bit harms
+       must be REJECT with a reason.
+     - Input faults; use case 2
+     - ``_e`` to ``_g`` passing, every event REJECT with STUCK (below the
+       baseline, the spike between flats of four, the kink in the fall);
+       ``_h`` known failure, both neutrons NEUTRON with no reason, which the
+       specification names as the limit of the span's rules
    * - ``fault_pileup_tail``
      - both
      - Use-case settings. A second pulse of 300 to 1,560 LSB swept from 13 to

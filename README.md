@@ -149,7 +149,7 @@ commit 42f3e41 is the release RTL.
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,111 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | ddac4ff |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
-| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 4 of 2,582 harmed events of ten seeds carry no reason and 1 of them is NEUTRON (a true neutron), both builds; every harmed event of the four directed cases `top_fault_stuck_span_a` to `_d` is REJECT with STUCK (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_d` (also `_min`) | ddac4ff |
+| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 2 of 2,582 harmed events of ten seeds carry no reason, both GAMMA, and none is NEUTRON, both builds; every harmed event of the directed cases `top_fault_stuck_span_a` to `_g` is REJECT with STUCK, and the two true neutrons of `_h`, whose rise and top alone a bit lifts, are NEUTRON with no reason (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_h` (also `_min`) | af21d28 |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | ddac4ff |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0042% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | ddac4ff |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
@@ -229,7 +229,8 @@ missing result) fails the run.
 - [Unit references share an author with the RTL](doc/results.rst#known-issues). Nine unit testbenches were written by the units' designers, and the top-level model checks the same units.
 - [Stuck bit folding a large pulse](doc/results.rst#known-issues). Bits 11 and 12 folding pulses of 4,000 LSB and more give no STUCK, and PU_IN rejects those events.
 - [Stuck bit outside the span](doc/results.rst#known-issues). A pulse late in the gate can fold after the span ends and leave no step inside it.
-- [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 that sticks before a pulse at the value the lane's level already has and comes free on its leading edge or first fall only shifts a few samples of the steep part, and its event can be left without a reason and NEUTRON: 4 of 2,582 harmed events in the random runs, 1 of them NEUTRON, so seeds 1, 3, 6 and 8 fail.
+- [Intermittent stuck bit](doc/results.rst#known-issues). A bit 5 to 12 whose stuck value differs from the true one only on samples of a pulse's rise and top, or of a fall that bends more than its weight, leaves samples that a clean pulse also gives, and its event keeps no reason: 2 of 2,582 harmed events in the random runs (both GAMMA), so seeds 1 and 6 fail, and the two neutrons of `top_fault_stuck_span_h` are NEUTRON.
+- [Pile-up threshold of the next event at a span's end](doc/results.rst#known-issues). When the next event's walk follows at once and a commit changed `PU_THR` between the triggers, the older span rules judge the last sample of the earlier event with the new threshold (found by reasoning, shown on the unit alone).
 - [Sawtooth on noise](doc/results.rst#known-issues). A single noise sample about 18 LSB below both neighbours meets the sawtooth rule of bit 5, so a clean event can now and then be rejected as STUCK.
 - [STUCK on pile-up](doc/results.rst#known-issues). A second pulse in the span or the tail of an earlier one can set STUCK on a clean lane, almost always beside PU_IN or PU_PRE, so a REJECT is counted under the wrong reason.
 - [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, the flat-top rule and the shelf that a pulse never holds its level for eight samples, and the offset start that the restorer keeps earlier tails out of the baseline; pulses with a single slow decay and a short `HOLDOFF` break the last two.
