@@ -501,7 +501,8 @@ Sixteen rules of the span look for what such a bit leaves behind, all off with
   samples a pulse's fall only slows down, and a sample that a stuck bit
   lifts or sinks by its weight in the first fall breaks that.
 * Kink in the fall. Over the same samples, a fourth difference beyond four
-  times ``PU_THR``. A clean fall keeps it within a few tens of LSB, and one
+  times ``PU_THR`` and an eighth of the height two samples before. A clean
+  fall keeps it within a few tens of LSB and under 7% of its height, and one
   sample that a stuck bit lifts or sinks among unchanged neighbours moves it
   by six times the bit's weight.
 * Below the baseline. A sample more than 5/8 of ``PU_THR`` below the
@@ -518,9 +519,10 @@ Sixteen rules of the span look for what such a bit leaves behind, all off with
   each other. On a sloping tail, the step into a sunk stretch or out of a
   lifted one stands one weight off the tail's own slope.
 * Offset before the pulse. The samples at ``t - 7`` to ``t - 5`` are flat and
-  their mean stands more than a quarter of ``PU_THR`` off the baseline, which
+  their mean stands more than 3/8 of ``PU_THR`` off the baseline, which
   catches a lifted or sunk level there even when the span's first sample is
-  clean.
+  clean. A baseline that has taken in a little of a tail can stand 8 LSB
+  above the lane, so a quarter of ``PU_THR`` would be too close.
 
 No rule sees a bit that differs from the true one only on samples of the
 pulse's rise and top, or of a fall that bends more than the bit's weight,

@@ -606,9 +606,10 @@ off.
     ``x[j-1] + x[j+1] - 2*x[j] < -PU_THR``.
   * Kink in the fall. With ``p`` as in the concave fall, for some ``j``
     from ``p + 3`` to ``p + 18`` the indices ``j-2`` to ``j+2`` are judged
-    and the fourth difference
+    and the magnitude ``k`` of the fourth difference
     ``x[j-2] - 4*x[j-1] + 6*x[j] - 4*x[j+1] + x[j+2]`` is more than
-    ``4*PU_THR`` or less than ``-4*PU_THR``.
+    ``4*PU_THR`` and ``512*k > y[j-2]`` (more than an eighth of the height
+    at ``j-2``).
   * Below the baseline. A judged index ``j`` has ``y[j] < -40*PU_THR``,
     more than 5/8 of the threshold below the baseline.
   * Fall to the baseline. Two consecutive judged indices ``j-1`` and ``j``
@@ -625,9 +626,9 @@ off.
     ``8*d[j]`` is less than their sum minus ``5*PU_THR``. The step at ``j``
     falls more than 5/8 of the threshold below the mean slope around it.
   * Offset before the pulse. The indices ``t - 7``, ``t - 6`` and ``t - 5``
-    are flat, and the sum of their ``y`` is more than ``48*PU_THR`` or less
-    than ``-48*PU_THR`` (their mean lies more than a quarter of the
-    threshold off the baseline).
+    are flat, and the sum of their ``y`` is more than ``72*PU_THR`` or less
+    than ``-72*PU_THR`` (their mean lies more than 3/8 of the threshold off
+    the baseline).
 
   Each of them gives reason STUCK at close like the rules above and sets no
   bit of ``CH_LANE_STATUS``. A recovered event judges them over the indices
@@ -702,13 +703,16 @@ off.
   stands one weight off that slope. Three to eight lifted samples between
   flat fours are told from a small pulse by the four after, which a pulse
   leaves above the four before. From the third sample after its peak the
-  fourth difference of a clean pulse stays small (under 40 LSB at 3,000 LSB
-  in the use cases, and 25 LSB rms from 3 LSB rms noise), while one sample
-  that a stuck bit lifts or sinks among unchanged neighbours on the fall
-  moves it by six times the bit's weight. The three samples just before the
-  pulse read the lane as it stood when the pulse began, so a level that a
-  bit lifted or sank there stands one weight off the baseline even when the
-  first samples of the span are clean.
+  fourth difference of a clean pulse stays small against its height (under
+  40 LSB at 3,000 LSB, and under 7% of the height even for pulses of 12,000
+  LSB with a 3-sample decay), and noise of 3 LSB rms gives it 25 LSB rms,
+  while one sample that a stuck bit lifts or sinks among unchanged
+  neighbours on the fall moves it by six times the bit's weight. The three
+  samples just before the pulse read the lane as it stood when the pulse
+  began, so a level that a bit lifted or sank there stands one weight off
+  the baseline even when the first samples of the span are clean. Their
+  mean must stand 3/8 of the threshold off, because a baseline that has
+  taken in a little of a tail can already stand 8 LSB above the lane.
 
   What the rules cannot see is a bit whose stuck value differs from the
   true one only on samples of the pulse's rise and top (from its first
@@ -793,8 +797,9 @@ off.
   gamma pulse whose largest sample is at ``t - 1``. The samples from
   ``t + 2`` to ``t + 6`` read 701, 616, 510, 486 and 436, where only 510 is
   true. The fourth difference at ``t + 4`` is
-  ``701 - 4*616 + 6*510 - 4*486 + 436 = -211``, beyond -160, so the kink
-  makes the event STUCK.
+  ``701 - 4*616 + 6*510 - 4*486 + 436 = -211``. Its magnitude exceeds 160
+  and an eighth of the 581 LSB that ``t + 2`` stands above the baseline, so
+  the kink makes the event STUCK.
 
   For the bits that the lane noise moves at random there is one more test
   over the event, the hold window. ``NOISE_BITS``
