@@ -834,7 +834,7 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
         int low, high;
         if (flat(t - 7, t - 5, low, high)) {
             const int64_t sum = int64_t(at(t - 7).y) + at(t - 6).y + at(t - 5).y;
-            if (sum > 48 * threshold || sum < -48 * threshold) return true;
+            if (sum > 72 * threshold || sum < -72 * threshold) return true;
         }
     }
 
@@ -858,7 +858,8 @@ bool ChannelModel::stuck_inside_span(const ChannelConfig& config, int64_t t, int
                 return true;
             if (!judged(j - 2) || !judged(j - 1) || !judged(j) || !judged(j + 1) || !judged(j + 2)) continue;
             const int kink = at(j - 2).x - 4 * at(j - 1).x + 6 * at(j).x - 4 * at(j + 1).x + at(j + 2).x;
-            if (kink > 4 * threshold || kink < -4 * threshold) return true;
+            const int64_t size = std::abs(kink);
+            if (size > 4 * threshold && 512 * size > at(j - 2).y) return true;
         }
     }
 

@@ -545,11 +545,12 @@ void odd_fall() {
     judge_inside("odd_fall_range_wide", false, 403, lane150, 400, glide(-35, -24));
 }
 
-// The lane at 150 LSB reads 163, 159 and 159 at 396 to 398 (t - 7 to t - 5) before a pulse at 400 (t = 403), 31 LSB
-// over the baseline in all, which fires. 163, 159 and 158 (30 LSB) do not, 137, 141 and 141 (-31 LSB) fire from below
-// and 137, 141 and 142 do not. 395 stays on the lane, so the four samples of the offset start stand at most 32 LSB
-// off the baseline in all and it stays out. With 130 at 395 (t - 8) the four are no longer flat, but the three still fire. A
-// gate from -6 leaves t - 7 outside the span, so the rule does not fire.
+// The lane at 150 LSB reads 166, 165 and 165 at 396 to 398 (t - 7 to t - 5) before a pulse at 400 (t = 403), 46 LSB
+// over the baseline in all, which fires. 166, 165 and 164 (45 LSB) do not, 134, 135 and 135 (-46 LSB) fire from below
+// and 134, 135 and 136 do not. 395 (t - 8) stands 21 LSB from the far side of the three, so the four samples of the
+// offset start are not flat and it stays out. With 130 at 395 the three still fire. 176, 160 and 160 fire as well, but a
+// gate from -6 leaves t - 7 outside the span, so the rule does not fire, and the two left, 10 LSB over the baseline
+// each, keep the offset start out.
 void offset_before_pulse() {
     auto shifted = [](std::vector<int> three, int before = 149) {
         std::vector<int> x = {150, 152, 149, before};
@@ -559,12 +560,13 @@ void offset_before_pulse() {
         x.insert(x.end(), pulse.begin(), pulse.end());
         return x;
     };
-    judge_inside("offset_before_pulse", true, 403, lane150, 392, shifted({163, 159, 159}));
-    judge_inside("offset_before_pulse_small", false, 403, lane150, 392, shifted({163, 159, 158}));
-    judge_inside("offset_before_pulse_low", true, 403, lane150, 392, shifted({137, 141, 141}));
-    judge_inside("offset_before_pulse_low_small", false, 403, lane150, 392, shifted({137, 141, 142}));
-    judge_inside("offset_before_pulse_three", true, 403, lane150, 392, shifted({163, 159, 159}, 130));
-    judge_inside("offset_before_pulse_span", false, 403, lane150, 392, shifted({163, 159, 159}), -6);
+    judge_inside("offset_before_pulse", true, 403, lane150, 392, shifted({166, 165, 165}, 145));
+    judge_inside("offset_before_pulse_small", false, 403, lane150, 392, shifted({166, 165, 164}, 145));
+    judge_inside("offset_before_pulse_low", true, 403, lane150, 392, shifted({134, 135, 135}, 155));
+    judge_inside("offset_before_pulse_low_small", false, 403, lane150, 392, shifted({134, 135, 136}, 155));
+    judge_inside("offset_before_pulse_three", true, 403, lane150, 392, shifted({166, 165, 165}, 130));
+    judge_inside("offset_before_pulse_sloped", true, 403, lane150, 392, shifted({176, 160, 160}, 145));
+    judge_inside("offset_before_pulse_span", false, 403, lane150, 392, shifted({176, 160, 160}, 145), -6);
 }
 
 // A pulse at 400 (t = 403) on the lane at 150 LSB falls 9 LSB a sample from 330 at 406. Bit 5 stuck at 1 lifts the
