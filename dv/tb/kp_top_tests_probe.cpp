@@ -279,7 +279,8 @@ uint32_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
     for (int64_t j = peak + 3; j <= peak + 18 && peak <= last; j++) {
         if (!extent(j - 2, j + 2).judged) continue;
         const int fourth = x(j - 2) - 4 * x(j - 1) + 6 * x(j) - 4 * x(j + 1) + x(j + 2);
-        if (fourth > 4 * thr || fourth < -4 * thr) mark(kKinkInFall);
+        const int64_t size = std::abs(fourth);
+        if (size > 4 * thr && 512 * size > int64_t(y(j - 2))) mark(kKinkInFall);
     }
 
     // Below the baseline and a fall onto it
@@ -312,7 +313,7 @@ uint32_t stuck_inside_span(const PortLog& log, int c, const ChannelConfig& confi
     // Offset before the pulse, the three samples from t - 7 to t - 5
     if (flat(extent(t - 7, t - 5))) {
         const int64_t sum = int64_t(y(t - 7)) + y(t - 6) + y(t - 5);
-        if (sum > 48 * thr || sum < -48 * thr) mark(kOffsetBeforePulse);
+        if (sum > 72 * thr || sum < -72 * thr) mark(kOffsetBeforePulse);
     }
     return rules;
 }

@@ -207,7 +207,8 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
     for (int64_t k = j - 2; k <= j + 2 && all; ++k) all = judged(k);
     if (!all) continue;
     const int64_t fourth = x(j - 2) - 4 * x(j - 1) + 6 * x(j) - 4 * x(j + 1) + x(j + 2);
-    verdict.by_kink = fourth > 4 * threshold || fourth < -4 * threshold;
+    const int64_t size = fourth < 0 ? -fourth : fourth;
+    verdict.by_kink = size > 4 * threshold && 512 * size > y(j - 2);
   }
 
   // Below the baseline, and a fall onto it
@@ -244,7 +245,7 @@ inline SpanVerdict inside_stuck(const std::vector<Sample>& samples, const std::f
   // Offset of the three samples from t - 7 to t - 5
   if (flat(t - 7, t - 5)) {
     const int64_t sum = y(t - 7) + y(t - 6) + y(t - 5);
-    verdict.by_offset_before = sum > 48 * threshold || sum < -48 * threshold;
+    verdict.by_offset_before = sum > 72 * threshold || sum < -72 * threshold;
   }
 
   verdict.stuck = verdict.inside();

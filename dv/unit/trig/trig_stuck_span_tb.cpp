@@ -1182,16 +1182,16 @@ std::vector<DirectedCase> threshold_cases() {
          odd_fall(26)(lane);
          lane.clip(54);
        }},
-      {"offset of 31 over the three before the pulse", &V::by_offset_before, true, before_pulse(0, 10, 10, 11)},
-      {"offset of 30 over the three before the pulse", &V::by_offset_before, false, before_pulse(0, 10, 10, 10)},
-      {"offset of -31 over the three before the pulse", &V::by_offset_before, true, before_pulse(0, -10, -10, -11)},
-      {"offset of -30 over the three before the pulse", &V::by_offset_before, false, before_pulse(0, -10, -10, -10)},
-      {"three before the pulse of range 19", &V::by_offset_before, true, before_pulse(0, 2, 15, 21)},
-      {"three before the pulse of range 20", &V::by_offset_before, false, before_pulse(0, 1, 15, 21)},
+      {"offset of 46 over the three before the pulse", &V::by_offset_before, true, before_pulse(-5, 15, 15, 16)},
+      {"offset of 45 over the three before the pulse", &V::by_offset_before, false, before_pulse(-5, 15, 15, 15)},
+      {"offset of -46 over the three before the pulse", &V::by_offset_before, true, before_pulse(5, -15, -15, -16)},
+      {"offset of -45 over the three before the pulse", &V::by_offset_before, false, before_pulse(5, -15, -15, -15)},
+      {"three before the pulse of range 19", &V::by_offset_before, true, before_pulse(0, 6, 20, 25)},
+      {"three before the pulse of range 20", &V::by_offset_before, false, before_pulse(0, 5, 20, 25)},
       {"three before the pulse, t - 5 invalid",
        &V::by_offset_before, false,
        [=](DirectedLane& lane) {
-         before_pulse(0, 10, 10, 11)(lane);
+         before_pulse(-5, 15, 15, 16)(lane);
          lane.drop(-5);
        }},
   };
