@@ -117,7 +117,7 @@ module kp_gate_stuck_shape (
   end
 
   // Stage 1: levels in 1/64 LSB. y < -40*T is y + 32*T + 8*T < 0, and the sum
-  // of three y lies more than 48*T off the baseline.
+  // of three y lies more than 72*T off the baseline.
   localparam LEVEL_W = Y_W + 3;
 
   reg [Y_W:0] pair_y_reg;
@@ -126,9 +126,10 @@ module kp_gate_stuck_shape (
   wire [LEVEL_W-1:0] thr_y32 = {{(LEVEL_W - PU_THR_W - 5) {1'b0}}, thr_one_reg, 5'd0};
   wire [LEVEL_W-1:0] thr_y16 = {{(LEVEL_W - PU_THR_W - 4) {1'b0}}, thr_one_reg, 4'd0};
   wire [LEVEL_W-1:0] thr_y8 = {{(LEVEL_W - PU_THR_W - 3) {1'b0}}, thr_one_reg, 3'd0};
+  wire [LEVEL_W-1:0] thr_y64 = {{(LEVEL_W - PU_THR_W - 6) {1'b0}}, thr_one_reg, 6'd0};
   wire [LEVEL_W-1:0] deep = y_now + thr_y32 + thr_y8;
-  wire [LEVEL_W-1:0] lead_above = thr_y32 + thr_y16 - y_now - pair_y;
-  wire [LEVEL_W-1:0] lead_below = y_now + pair_y + thr_y32 + thr_y16;
+  wire [LEVEL_W-1:0] lead_above = thr_y64 + thr_y8 - y_now - pair_y;
+  wire [LEVEL_W-1:0] lead_below = y_now + pair_y + thr_y64 + thr_y8;
 
   always @(posedge clk) begin
     pair_y_reg <= {s1_y[Y_W-1], s1_y} + {s1_prev_y[Y_W-1], s1_prev_y};
@@ -220,7 +221,9 @@ module kp_gate_stuck_shape (
 
   // Stage 1: second differences b for the kink. The fourth difference at s - 2
   // is b[s-3] - 2*b[s-2] + b[s-1], and the two older terms are summed with
-  // the limits of 4*T here.
+  // its limit here, the larger of 4*T and y[s-4]/512. The limit is taken a
+  // stage early from y of the sample before, so that its compare stays off
+  // the sums.
   localparam KINK_W = SAMPLE_W + 5;
   localparam BEND_W = SAMPLE_W + 3;
 
@@ -233,7 +236,14 @@ module kp_gate_stuck_shape (
     {(BEND_W - SAMPLE_W - 1) {near_x[0][SAMPLE_W-1]}}, near_x[0], 1'b0
   };
   wire [BEND_W-1:0] kink_back2 = {{(BEND_W - SAMPLE_W) {near_x[1][SAMPLE_W-1]}}, near_x[1]};
-  wire [KINK_W-1:0] kink_thr = {{(KINK_W - PU_THR_W - 2) {1'b0}}, thr_one_reg, 2'd0};
+  localparam HEIGHT_W = Y_W - 9;
+
+  reg [HEIGHT_W-1:0] height_line_reg[0:2];
+  reg [KINK_W-1:0] kink_limit_reg;
+  wire [KINK_W-1:0] kink_four = {{(KINK_W - PU_THR_W - 2) {1'b0}}, thr_one_reg, 2'd0};
+  wire [KINK_W-1:0] kink_height = {
+    {(KINK_W - HEIGHT_W) {height_line_reg[2][HEIGHT_W-1]}}, height_line_reg[2]
+  };
   localparam [KINK_W-1:0] KINK_ONE = 1;
   wire [KINK_W-1:0] bend = {{(KINK_W - BEND_W) {bend_reg[BEND_W-1]}}, bend_reg};
   wire [KINK_W-1:0] bend_prev = {{(KINK_W - BEND_W) {bend_prev_reg[BEND_W-1]}}, bend_prev_reg};
@@ -242,8 +252,12 @@ module kp_gate_stuck_shape (
   always @(posedge clk) begin
     bend_reg           <= kink_now - kink_back + kink_back2;
     bend_prev_reg      <= bend_reg;
-    kink_high_base_reg <= bend_prev - bend_twice - kink_thr - KINK_ONE;
-    kink_low_base_reg  <= bend_prev - bend_twice + kink_thr;
+    kink_high_base_reg <= bend_prev - bend_twice - kink_limit_reg - KINK_ONE;
+    kink_low_base_reg  <= bend_prev - bend_twice + kink_limit_reg;
+    height_line_reg[0] <= s1_y[Y_W-1:9];
+    height_line_reg[1] <= height_line_reg[0];
+    height_line_reg[2] <= height_line_reg[1];
+    kink_limit_reg     <= ($signed(kink_height) > $signed(kink_four)) ? kink_height : kink_four;
   end
 
   // Rise between flats. A rise of 5/8 of the threshold at j after a flat eight
@@ -317,8 +331,8 @@ module kp_gate_stuck_shape (
   end
 
   // Step stage: kink in the fall. The fourth difference at j = s - 2 lies
-  // beyond 4*T for j from three to eighteen past the peak, and a new peak
-  // forgets what the old one found.
+  // beyond its limit for j from three to eighteen past the peak, and a new
+  // peak forgets what the old one found.
   localparam [4:0] KINK_FIRST = 5;
   localparam [4:0] KINK_LAST = 20;
 
