@@ -610,10 +610,10 @@ bit 5 on lanes in the middle of its block. It starts with directed spans,
 each on one side of a threshold of one rule, that must give exactly that rule
 or nothing. At its seed 1,236 of 1,307 harmed events are STUCK, and every
 rule but the spike decides some event on its own (stuck to the end 13,
-sawtooth 4, sudden fall 1, flat top 8, offset start 4, shelf 27, fall between
+sawtooth 4, sudden fall 1, flat top 8, offset start 10, shelf 27, fall between
 flats 6, spike between flats 17, concave fall 4, kink in the fall 10, below
 the baseline 8, fall to the baseline 6, rise between flats 17, odd fall 3,
-offset before the pulse 5). A spike near the baseline always falls onto it
+offset before the pulse 4). A spike near the baseline always falls onto it
 as well, so the fall to the baseline meets every such event. The clean lane
 gives no STUCK among its 336 events.
 

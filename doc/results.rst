@@ -186,7 +186,7 @@ pulses, and the remaining rows check that clean pulses stay clean.
      - every affected event flagged and counted, none NEUTRON (missed)
      - ``make test-top_fault_stuck_inside_span_1`` to ``_10`` (also
        ``_min``)
-     - af21d28
+     - 46f36bd
    * - Use case 2, directed stuck-bit cases: a shelf, a release on the
        leading edge, a sawtooth that rises first, a lifted noise sample, a
        level sunk before the pulse, four lifted tail samples, a lifted first
@@ -196,7 +196,7 @@ pulses, and the remaining rows check that clean pulses stay clean.
      - every affected event flagged and counted, none NEUTRON (missed by
        ``_h``)
      - ``make test-top_fault_stuck_span_a`` to ``_h`` (also ``_min``)
-     - af21d28
+     - 46f36bd
 
 Use case 3
 ----------
@@ -662,28 +662,28 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - Commit
      - Measured by
    * - ``kp_channel``, full
-     - 57,094 / 89,153
-     - 12,238
-     - 9.6 / 0
-     - 0.6 / 0
-     - 107.3 / 29.8
-     - 179.9
-     - 2.9 min
+     - 60,291 / 93,412
+     - 12,723
+     - 2.8 / 0
+     - 6.8 / 0
+     - 105.0 / 39.2
+     - 183.6
+     - 4.2 min
      - pass
      - pass
-     - 16d0dfe
+     - 46f36bd
      - ``make pnr-full TOP=kp_channel``
    * - ``kp_channel``, minimal
-     - 47,576 / 76,628
-     - 9,363
-     - 9.8 / 0
-     - 4.5 / 0
-     - 104.5 / 36.1
-     - 153.2
-     - 2.5 min
+     - 50,517 / 80,375
+     - 9,791
+     - 28.3 / 0
+     - 6.8 / 0
+     - 110.7 / 46.7
+     - 157.5
+     - 4.1 min
      - pass
      - pass
-     - ddac4ff
+     - 46f36bd
      - ``make pnr-minimal TOP=kp_channel``
    * - ``kp_tree``, full
      - 104,826 / 174,051
@@ -839,10 +839,11 @@ with the fit (4). The RTL of every unit is the same at the commit of its row
 as at the release of these figures but for comments in ``kp_csr`` and
 ``kp_tree_table``, and so are the constraints but for a comment. The
 ``kp_channel`` rows were laid out anew, with no ECO or metal change, after
-the span's stuck rules that look at flats, about 290 flops more a channel,
-and its minimal row has less
-hold slack than before (4.5 ps against 6.7 ps at 7ff99c4) and more setup
-slack (9.8 ps against 2.1 ps).
+the six later span rules (``kp_gate_stuck_shape``, 441 flops more a channel).
+The full row has less setup slack than before (2.8 ps against 9.6 ps at
+16d0dfe) and more hold slack (6.8 ps against 0.6 ps), and the minimal row
+more of both (28.3 ps and 6.8 ps against 9.8 ps and 4.5 ps at ddac4ff). No
+ECO or metal patch exists for either build.
 
 Some units need a setting of the flow on the command line. The hold repair
 works on the global routes, and the detailed routes then take up to about 14
@@ -861,8 +862,9 @@ register. A denser placement shortens the clock tree and narrows that gap.
 At the flow's density the path from ``host_valid`` missed hold by 4.6 ps,
 with a smaller die (``CORE_UTILIZATION`` 40 and 50) by 5.4 and 6.0 ps, and
 one more hold buffer, which adds about 16 ps at BC and 36 ps at WC, breaks
-setup. At 0.70 it meets hold by 0.67 ps, a thin margin that a change of the
-unit can take away again. The minimal ``kp_hist`` misses setup at WC by 113.1
+setup. At 0.70 it met hold by 0.67 ps at 16d0dfe, and the whole unit meets
+hold at BC by 6.8 ps at 46f36bd, a margin that a change of the unit can
+take away again. The minimal ``kp_hist`` misses setup at WC by 113.1
 ps with either seed (section Known issues, Layout of the minimal
 ``kp_hist``). Its routed netlist is still equivalent and known after reset.
 
@@ -1707,7 +1709,7 @@ reported so that its line can be removed.
        that stick one bit of 5 to 12 at every pulse (``make
        test-top_fault_stuck_inside_span_1`` to ``_10``, also ``_min``), 2 of
        2,582 harmed events carry no reason, both GAMMA, and no harmed event
-       is NEUTRON (af21d28). Seeds 1 and 6 fail their harm check with one
+       is NEUTRON (46f36bd). Seeds 1 and 6 fail their harm check with one
        event each and are listed in ``dv/known_issues.txt``, and the other
        eight pass. ``make test-top_fault_stuck_span_h`` (also ``_min``) holds
        two true neutrons whose rise and top a bit 5 or a bit 6 lifts, and
@@ -1736,7 +1738,8 @@ reported so that its line can be removed.
        touched is flagged this way (channel 7, trigger at 93,808, the lane at
        149 LSB reading 159, 140 and 158), which brought the flagged good
        events of that run to 289 of 1,696 at 7ff99c4 from 288 at 839a21e, and
-       the rules that look at flats bring them to 290 at ddac4ff. The suite does
+       the rules that look at flats bring them to 290 at ddac4ff and the six
+       later span rules to 295 at 46f36bd. The suite does
        not measure the rate of such flags on clean noise, and
        ``make test-top_clean_use_case`` flags none of its 662 clean events.
    * - STUCK on pile-up
@@ -1746,8 +1749,9 @@ reported so that its line can be removed.
        one value while a higher bit changes, and an event on a clean lane gets
        STUCK. The rule of a bit stuck to the end reaches further back, one
        that rises on a steep tail can meet the sawtooth or the sudden fall, a
-       pulse on the first fall the concave fall, and the tail of an earlier
-       pulse or a small pulse just before the trigger the offset start. Such
+       pulse on the first fall the concave fall or the kink, and the tail of an
+       earlier pulse or a small pulse just before the trigger the offset start
+       or the offset before the pulse. Such
        an event almost always has PU_IN or PU_PRE as well, or a second pulse
        in its span, so it is REJECT either way, but it is counted under the
        wrong reason. The top-level stuck sweeps therefore accept STUCK beside
@@ -1755,8 +1759,9 @@ reported so that its line can be removed.
        lane or before the fault. The undershoot fault of the use-case runs
        starts with a step of 40 to 200 LSB, which can meet the fall between
        flats, so an undershoot event can be STUCK beside NEG_TAIL. In
-       ``make test-top_use_case_faults`` 131 of 1,904 good events carry a
-       reason, as before the rules that look at flats (ddac4ff, 68eff8f).
+       ``make test-top_use_case_faults`` 136 of 1,904 good events carry a
+       reason (46f36bd), against 131 before the six later span rules
+       (ddac4ff).
    * - Step rules and pulse shape
      - The fall rule and the sudden-fall rule of the span verdict assume that
        a pulse falls by less than half its height between two samples, and

@@ -1214,6 +1214,19 @@ The build column gives the shipped builds a test runs on.
        run of section Use case 3 reference (``make top-psd``, not in CI).
      - Use case 3
      - passing; full run 0.306 % against 0.298 %
+   * - ``use_case_psd_guarded_short``
+     - minimal
+     - The pulses and forest of use case 3 on the use-case-2 channel set
+       with use case 3's ``CH_CTRL`` and tail3 put back, so that every
+       detector is on and the span's stuck rules judge clean pulses (``PU_THR``
+       40 LSB), on 1,920 pulses: every record and the reason counters against
+       the model, the clean events that each reason rejects printed, and the
+       files for the reference written. ``use_case_psd_guarded`` is the full
+       run (``make top-psd-guarded``, not in CI), which also runs the NumPy
+       comparison of use case 3.
+     - Input faults; use case 3
+     - passing, no STUCK among the 1,920; full run in section Use case 3
+       reference
    * - ``use_case_psd_recover``
      - minimal
      - Use case 3 with recovery on and a second pulse on half the pulses,

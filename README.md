@@ -149,7 +149,7 @@ commit 42f3e41 is the release RTL.
 | Forest rate | 16 Mcps sustained | 17.7 Mcps on eight five-test trees | `make test-tree_rate` | 42f3e41 |
 | Use case 2, fault mix | every harmed event flagged and counted, none NEUTRON | all 2,111 harmed events REJECT and counted, none NEUTRON | `make test-top_use_case_faults` | ddac4ff |
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
-| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 2 of 2,582 harmed events of ten seeds carry no reason, both GAMMA, and none is NEUTRON, both builds; every harmed event of the directed cases `top_fault_stuck_span_a` to `_g` is REJECT with STUCK, and the two true neutrons of `_h`, whose rise and top alone a bit lifts, are NEUTRON with no reason (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_h` (also `_min`) | af21d28 |
+| Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 2 of 2,582 harmed events of ten seeds carry no reason, both GAMMA, and none is NEUTRON, both builds; every harmed event of the directed cases `top_fault_stuck_span_a` to `_g` is REJECT with STUCK, and the two true neutrons of `_h`, whose rise and top alone a bit lifts, are NEUTRON with no reason (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_h` (also `_min`) | 46f36bd |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | ddac4ff |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0042% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | ddac4ff |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
@@ -161,7 +161,7 @@ commit 42f3e41 is the release RTL.
 | CI from a clean clone | about 30 minutes | about 42 minutes (2,544 s) beside other runs on the same 8 cores; 398 tests passed and the 14 known failures failed | `bash .ci/run` | ce34bff |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ce34bff |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 49 ps (full) and 40 ps (minimal) with the unit port budgets, the latest path in the period count of `kp_led` in both (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | ddac4ff |
-| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 9.6 ps and least hold slack 0.6 ps (full `kp_channel`, placed at a density of 0.70); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, ddac4ff, 16d0dfe |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 2.5 ps (`kp_led`); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, 46f36bd |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
 | Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
