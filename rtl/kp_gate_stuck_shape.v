@@ -124,7 +124,6 @@ module kp_gate_stuck_shape (
   wire [LEVEL_W-1:0] y_now = {{3{s1_y[Y_W-1]}}, s1_y};
   wire [LEVEL_W-1:0] pair_y = {{2{pair_y_reg[Y_W]}}, pair_y_reg};
   wire [LEVEL_W-1:0] thr_y32 = {{(LEVEL_W - PU_THR_W - 5) {1'b0}}, thr_one_reg, 5'd0};
-  wire [LEVEL_W-1:0] thr_y16 = {{(LEVEL_W - PU_THR_W - 4) {1'b0}}, thr_one_reg, 4'd0};
   wire [LEVEL_W-1:0] thr_y8 = {{(LEVEL_W - PU_THR_W - 3) {1'b0}}, thr_one_reg, 3'd0};
   wire [LEVEL_W-1:0] thr_y64 = {{(LEVEL_W - PU_THR_W - 6) {1'b0}}, thr_one_reg, 6'd0};
   wire [LEVEL_W-1:0] deep = y_now + thr_y32 + thr_y8;
