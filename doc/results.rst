@@ -222,10 +222,23 @@ issues). With ``STEP_ARM`` set every run meets it.
        trees
      - 0.306 % against 0.298 % over 103,999 recorded pulses, the same at
        42f3e41 and after the span's stuck rules that look at flats, which
-       ``PU_THR`` at its top keeps off in this set
+       ``PU_THR`` at its top keeps off in this set. It was not run again
+       after the six later span rules, which that setting keeps off too
      - at most 0.1 point above the reference
      - ``make top-psd``
      - ddac4ff
+   * - Use case 3's pulses, forest and ``CH_CTRL`` with use case 2's channel
+       set, so that every detector is on and the span's stuck rules judge the
+       clean pulses (``PU_THR`` 40 LSB)
+     - 50 of 103,999 clean events STUCK (0.048 %), against 49 on the same
+       pulses with the RTL before the six later span rules (a28c8d3); 40 of
+       the 50 are pulses of 100 to 160 LSB. Gammas classed
+       NEUTRON 0.309 % against 0.298 % for the reference, and 2,782 events
+       rejected with NEG_TAIL by tail3 on small pulses
+     - clean events that the span rules reject measured; at most 0.1 point
+       above the reference
+     - ``make top-psd-guarded``
+     - 46f36bd
    * - Use case 3: live time at 2 Mcps per channel on 16 channels (Poisson, 300
        to 3,000 LSB, 3 LSB noise, whole-LSB lane offsets, ``BL_LOG2`` 8,
        ``TAIL_GUARD`` 128, ``FREEZE_TIMEOUT`` 1024), level re-arm alone

@@ -151,6 +151,7 @@ commit 42f3e41 is the release RTL.
 | Use case 2, ramps after the trigger with the fit off | every harmed event flagged and counted, none NEUTRON | all 448 ramp events of four seeds REJECT with SHIFT and the 27 other events a ramp harms REJECT, none NEUTRON, both builds | `make test-top_fault_ramp_after_trigger_1` to `_4` (also `_min`) | 839a21e |
 | Use case 2, a bit of 5 to 12 that sticks or comes free inside the span | every harmed event flagged and counted, none NEUTRON | missed: 2 of 2,582 harmed events of ten seeds carry no reason, both GAMMA, and none is NEUTRON, both builds; every harmed event of the directed cases `top_fault_stuck_span_a` to `_g` is REJECT with STUCK, and the two true neutrons of `_h`, whose rise and top alone a bit lifts, are NEUTRON with no reason (see Known issues) | `make test-top_fault_stuck_inside_span_1` to `_10`, `make test-top_fault_stuck_span_a` to `_h` (also `_min`) | 46f36bd |
 | Use case 3, gammas classed NEUTRON | at most 0.1 point above the NumPy classifier | 0.306% against 0.298% | `make top-psd` | ddac4ff |
+| Use case 3's pulses under use case 2's channel set, every detector on | clean events rejected by the span's stuck rules measured, use case 3's target still met | 50 of 103,999 clean events STUCK (0.048%, against 49 before the six later span rules); gammas classed NEUTRON 0.309% against 0.298% | `make top-psd-guarded` | 46f36bd |
 | Use case 3, live time at 2 Mcps per channel | 0.1% on every channel and interval | worst 0.0042% with `STEP_ARM` set, missed with the level re-arm alone (see Known issues) | `make test-top_live_time_step` | ddac4ff |
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
