@@ -447,6 +447,16 @@ layout (section Known issues, Timing margins before layout).
      - 0 ps or better
      - ``make synth-full``, ``make synth-minimal``
      - ddac4ff
+   * - Both builds with the six later span rules
+     - full met with 88 ps to spare (1,274,225 cells), minimal with 63 ps
+       (1,021,339 cells). At af21d28, with the kink's limit at 4*T alone,
+       the same runs missed by 73 and 162 ps on the period count of
+       ``kp_led``, whose RTL did not change, the swing described in section
+       Known issues, Synthesis effort and aim. ec32f48 drops only an unused
+       wire
+     - 0 ps or better
+     - ``make synth-full``, ``make synth-minimal``
+     - 46f36bd
    * - Timing margin of ``kp_channel`` at 2,000 ps, slow corner, built for
        speed
      - worst slack 702 ps, no endpoint under 200 ps
@@ -1540,7 +1550,9 @@ reported so that its line can be removed.
        and 63 ps, and the period count of ``kp_led`` was the worst path of
        one of them, so the next change of the RTL can still move a build out
        of the clock. The margin of each unit built for speed (``make margin
-       TOP=unit``) is the steadier figure.
+       TOP=unit``) is the steadier figure. The six later span rules moved the
+       builds out of the clock by 73 and 162 ps at af21d28 and back in by 88
+       and 63 ps at 46f36bd, on the same path of ``kp_led`` each time.
    * - Residual of clean pulses
      - A fit window that opens before the trigger sample holds the pulse's
        rise, where the templates, placed by the CFD crossing and the phase,

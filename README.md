@@ -161,7 +161,7 @@ commit 42f3e41 is the release RTL.
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
 | CI from a clean clone | about 30 minutes | about 42 minutes (2,544 s) beside other runs on the same 8 cores; 398 tests passed and the 14 known failures failed | `bash .ci/run` | ce34bff |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ce34bff |
-| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 49 ps (full) and 40 ps (minimal) with the unit port budgets, the latest path in the period count of `kp_led` in both (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | ddac4ff |
+| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full) and 63 ps (minimal) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | 46f36bd |
 | Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 2.5 ps (`kp_led`); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, 46f36bd |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
 | Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
@@ -210,7 +210,7 @@ failing check is the one named and that check's error count equals the run's.
 Any other outcome (another check, a time-out, a model that did not build or a
 missing result) fails the run.
 
-- [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 100 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
+- [Synthesis effort and aim](doc/results.rst#known-issues). The full build with the fit misses 2,000 ps by 44 ps at effort 2, and the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL; both builds meet at the aim of 0.9 after the rate and DMA counters were shortened.
 - [Gain scaling with the fit's residual tests](doc/results.rst#known-issues). With scaling on, an event whose fit window ends last can take 53 cycles with two residual tests.
 - [Drift run on the full build](doc/results.rst#known-issues). The drift run ran on the minimal build only; the fit's record select is checked at fixed gains.
 - [LED page in a wider build](doc/results.rst#known-issues). The LED page holds one bit a channel in 16-bit fields.
