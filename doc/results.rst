@@ -1515,6 +1515,22 @@ The LED unit costs 18,479 cells in synthesis (4,438 flops, one multiplier),
 and the gain scaler about 4,600 cells a channel (``kp_channel`` grows from
 47,214 to 51,846 cells).
 
+Runs repeated after the six later span rules
+--------------------------------------------
+
+At 46f36bd, with the six later span rules and the kink scaled by the height,
+these runs gave the same figures as at ddac4ff: use case 1 (``make top-long``,
+0 drops, 19 cycles on both builds, 35 and 34 with the LED), use case 1 with
+recovery (``make top-long-recover``, 19 cycles, 18.77% and 18.72% recovered,
+the 18.8% and 18.7% above), the recovered pairs (``make recover-pairs``,
+0.187% against 0.290% and 96.56% against 96.64%), use case 3 with a second
+pulse (``make top-psd-recover``, 0.275% against 0.328%), and the use-case-2
+fault mix and its run with recovery in CI. ``make top-psd``, ``make
+top-psd-fit``, ``make top-long-fit``, ``make top-led-drift`` and the long
+live-time runs were not run again: ``make top-psd`` keeps ``PU_THR`` at its
+top, where no span rule can fire, and the others were left for lack of time,
+so their rows keep their earlier commits.
+
 Known issues
 ------------
 
