@@ -1531,6 +1531,16 @@ live-time runs were not run again: ``make top-psd`` keeps ``PU_THR`` at its
 top, where no span rule can fire, and the others were left for lack of time,
 so their rows keep their earlier commits.
 
+``bash .ci/run`` on a clean clone at ec32f48 passed lint and elaboration and
+ran every test: 406 passed and the 12 known failures failed as listed. It ran
+beside the long runs above on the same 8 cores, and three tests
+(``top_reconfigure``, ``top_hist_poisson`` and ``top_hist_poisson_min``) hit
+their wall-clock limit of 300 s; each passed when run again alone in that
+clone. ``make coverage-report`` on that run then gave 99.9% of lines, 99.8%
+of branches and 40 of 40 cover points, ``make mutants-ci`` 51 killed, 2
+waived, 7 equivalent and none left, and ``make formal`` and ``make
+formal-sva`` passed.
+
 Known issues
 ------------
 

@@ -156,11 +156,11 @@ commit 42f3e41 is the release RTL.
 | Use case 4, reconfiguration while counting | every event classified by one complete table, no gap in the counters | every record equal to the model's and no gap in SEQUENCE or TRIGGERS, both builds | `make test-top_reconfigure` | 0011072 |
 | Use case 5, trace capture | every sample matches | 436 traces equal to the port samples bit for bit | `make test-top_capture_poisson` | 42f3e41 |
 | Use case 5, trace ring disabled and enabled at random | every sample matches | 158 traces equal to the port samples bit for bit over 62 disables, and the 81 traces not read counted in DROP_DISABLED | `make test-top_trace_ring_toggle` | 839a21e |
-| Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | ce34bff |
-| Coverage | 90% of lines and branches, every cover point | 99.9% of lines, 99.8% of branches, 40 of 40 points | `make coverage` | ce34bff |
-| Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | f24f776; M053 proved on 91e3d48, M061 on f2390f4 |
-| CI from a clean clone | about 30 minutes | about 42 minutes (2,544 s) beside other runs on the same 8 cores; 398 tests passed and the 14 known failures failed | `bash .ci/run` | ce34bff |
-| Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ce34bff |
+| Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | ec32f48 |
+| Coverage | 90% of lines and branches, every cover point | 99.9% of lines, 99.8% of branches, 40 of 40 points | `make coverage` | ec32f48 |
+| Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | ec32f48; M053 proved on 91e3d48, M061 on f2390f4 |
+| CI from a clean clone | about 30 minutes | about 57 minutes for lint, elaboration and the tests beside long runs on the same 8 cores; 406 passed and the 12 known failures failed, and 3 tests (`top_reconfigure`, `top_hist_poisson` and its minimal twin) hit their wall-clock limit under that load and passed when run again alone; the coverage report, mutant rows, proofs and SVA twins were then run in the same clone and passed | `bash .ci/run` | ec32f48 |
+| Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ec32f48 |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full) and 63 ps (minimal) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | 46f36bd |
 | Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 2.5 ps (`kp_led`); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, 46f36bd |
 | Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
