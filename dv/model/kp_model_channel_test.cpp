@@ -552,7 +552,7 @@ void odd_fall() {
 // gate from -6 leaves t - 7 outside the span, so the rule does not fire, and the two left, 10 LSB over the baseline
 // each, keep the offset start out.
 void offset_before_pulse() {
-    auto shifted = [](std::vector<int> three, int before = 149) {
+    auto shifted = [](std::vector<int> three, int before) {
         std::vector<int> x = {150, 152, 149, before};
         x.insert(x.end(), three.begin(), three.end());
         x.push_back(149);
