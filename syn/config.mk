@@ -53,6 +53,33 @@ ifeq ($(KP_TOP),kp_channel)
 export HOLD_SLACK_MARGIN = 10
 endif
 
+# The histogram unit is nearly all memory macros, and at 30% the minimal
+# build's 96 of them spread over a 1 mm die. The read mux of a bank and the
+# register port then crossed so much wire that they missed setup at WC by 113
+# ps, so its die is sized for a utilization of 55%.
+ifeq ($(KP_TOP),kp_hist)
+export CORE_UTILIZATION = 55
+endif
+
+# The detailed routes take up to about 14 ps of hold from a few short paths
+# into macro pins and between neighbouring registers, which the repair on the
+# global routes cannot see, so these units repair to a margin. The full forest
+# needs 25 ps, since at 10 ps two write-data pins of its table macros still
+# missed hold at BC by 4.4 ps.
+ifneq ($(filter kp_csr kp_rob,$(KP_TOP)),)
+export HOLD_SLACK_MARGIN = 10
+endif
+ifeq ($(KP_TOP)_$(KP_BUILD),kp_tree_full)
+export HOLD_SLACK_MARGIN = 25
+endif
+
+# The forest and the trace unit are laid out with the router's seed at 2.
+# With the default seed the forest once left 12 violations at the pin edge of
+# one table macro.
+ifneq ($(filter kp_tree kp_wave,$(KP_TOP)),)
+export OR_SEED = 2
+endif
+
 # The full channel is placed denser, so that its clock tree is shorter and the
 # early and late clock at the reference register lie closer together. At 0.60
 # that gap left the path from host_valid to host_ready 4.6 ps short of hold at

@@ -81,6 +81,11 @@ foreach bterm [$block getBTerms] {
 }
 puts $out "ports_without_min_max [llength $unconstrained] [lrange $unconstrained 0 9]"
 
+# Clock periods, in ps
+foreach clock [all_clocks] {
+  puts $out [format "clock_period_ps_%s %.1f" [get_name $clock] [expr {[$clock period] * 1e12}]]
+}
+
 # Setup at the slow corner, hold at the fast one, in ps
 proc scene_slack {out scene min_max label} {
   set handle [sta::find_scene $scene]

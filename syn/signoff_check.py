@@ -3,7 +3,11 @@
 
 import sys
 
+# The block's one clock runs at 500 MHz
+CLOCK_PERIOD_PS = 2000.0
+
 RULES = [
+    ("clock_period_ps_clk", lambda value: value == CLOCK_PERIOD_PS, "period of clk, in ps"),
     ("route_drc", lambda value: value == 0, "router DRC violations"),
     ("unrouted_nets", lambda value: value == 0, "unrouted signal nets"),
     ("ports_without_min_max", lambda value: value == 0, "ports without a minimum and a maximum delay"),
@@ -41,6 +45,10 @@ def main():
         value = float(figures[name])
         if not passes(value):
             failures.append(f"{text}: {figures[name]}")
+    for name, value in figures.items():
+        clock = name[len("clock_period_ps_"):]
+        if name.startswith("clock_period_ps_") and clock != "clk" and float(value) != CLOCK_PERIOD_PS:
+            failures.append(f"period of {clock}, in ps: {value}")
 
     columns = ["cells", "cell_area_um2", "setup_WC_wns_ps", "setup_WC_tns_ps", "hold_BC_wns_ps",
                "hold_BC_tns_ps", "setup_BC_wns_ps", "hold_WC_wns_ps", "route_drc", "unrouted_nets"]
