@@ -129,23 +129,23 @@ $(addprefix port-paths-,$(BUILDS)): port-paths-%: synth-%
 	$(call PORT_PATHS,$*)
 
 # Place and route under the stock OpenROAD flow with laypnr in place of
-# openroad, from the synthesized netlist, outside CI. TOP and the build pick
-# what is laid out; the flow's settings are in syn/config.mk. Each run starts
-# from a clean folder for its top, and syn/signoff_check.py judges the figures
-# that the flow's final report hook wrote.
-PNR_DIR = $(BUILD_DIR)/pnr/$(1)$(UNIT_SUFFIX)
+# openroad, from the synthesized netlist, outside CI. The flow's settings are
+# in syn/config.mk. Each layout starts from a clean folder for its build and
+# top, and syn/signoff_check.py judges the figures that the flow's final
+# report hook wrote. pnr-BUILD with TOP=unit lays that unit out and then
+# proves its routed netlist equal to the RTL and resets it from X.
+PNR_DIR = $(BUILD_DIR)/pnr/$(1)/$(TOP)$(UNIT_SUFFIX)
 PNR_CORES ?= $(shell nproc)
 PNR_FLOW_DIR = $(call PNR_DIR,$(1))/$(2)/asap7/$(TOP)_$(1)/base
 
-.PHONY: pnr $(addprefix pnr-,$(BUILDS))
+.PHONY: pnr $(addprefix pnr-,$(BUILDS)) $(addprefix layout-,$(BUILDS)) $(addprefix pnr-block-,$(BUILDS))
 
 pnr: $(addprefix pnr-,$(BUILDS))
 
-$(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
+$(addprefix layout-,$(BUILDS)): layout-%: synth-%
 	@command -v $(ROUTER_TOOL) > /dev/null || { echo "$(ROUTER_TOOL) is not installed"; exit 1; }
 	$(call PORT_PATHS,$*)
-	@rm -rf $(foreach folder,results logs reports objects,$(call PNR_FLOW_DIR,$*,$(folder)))
-	@mkdir -p $(call PNR_DIR,$*)
+	@rm -rf $(call PNR_DIR,$*) && mkdir -p $(call PNR_DIR,$*)
 	@start=$$(date +%s); \
 	$(MAKE) -C $(call PNR_DIR,$*) -f $(FLOW_HOME)/Makefile \
 	    DESIGN_CONFIG=$(abspath syn/config.mk) KP_BUILD=$* KP_TOP=$(TOP) UNIT_PARAMS='$(UNIT_PARAMS)' \
@@ -154,6 +154,49 @@ $(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
 	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v) \
 	    > $(call PNR_DIR,$*)/$(TOP).log 2>&1 || { tail -30 $(call PNR_DIR,$*)/$(TOP).log; exit 1; }; \
 	python3 syn/signoff_check.py $(TOP) $(call PNR_FLOW_DIR,$*,reports)/signoff.txt $$(( $$(date +%s) - start ))
+
+# The block (TOP=kp_top, the default) is laid out unit by unit, every unit of
+# LAYOUT_UNITS.BUILD (syn/units.mk) in turn, each with its own log and exit
+# code in build/pnr/BUILD/status. Then the whole block's synthesized netlist
+# runs one top-level test and is reset from X. A failing step does not stop
+# the others, and the target fails if any step failed or left no exit code.
+# make -j2 pnr runs two steps at once.
+PNR_STATUS_DIR = $(BUILD_DIR)/pnr/$(1)/status
+PNR_STEPS = $(LAYOUT_UNITS.$(1)) block
+
+define PNR_STEP
+.PHONY: pnr-step-$(1)-$(2)
+pnr-step-$(1)-$(2):
+	@echo "pnr-$(1): $(2) started at $$$$(date +%T)"
+	@$(MAKE) --no-print-directory $(if $(filter block,$(2)),pnr-block-$(1),pnr-$(1) TOP=$(2)) \
+	    > $(call PNR_STATUS_DIR,$(1))/$(2).log 2>&1; echo $$$$? > $(call PNR_STATUS_DIR,$(1))/$(2).code
+	@grep -E '^\| $(2) \||: layout fails: |^(PASS|FAIL|KNOWN) ' $(call PNR_STATUS_DIR,$(1))/$(2).log || true
+	@echo "pnr-$(1): $(2) ended at $$$$(date +%T) with exit code $$$$(cat $(call PNR_STATUS_DIR,$(1))/$(2).code)"
+
+endef
+
+$(foreach build,$(BUILDS),$(foreach step,$(call PNR_STEPS,$(build)),$(eval $(call PNR_STEP,$(build),$(step)))))
+
+ifeq ($(TOP),kp_top)
+$(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
+	@rm -rf $(call PNR_STATUS_DIR,$*) && mkdir -p $(call PNR_STATUS_DIR,$*)
+	@$(MAKE) --no-print-directory -o synth-$* $(addprefix pnr-step-$*-,$(call PNR_STEPS,$*))
+	@failed=0; for step in $(call PNR_STEPS,$*); do \
+	  code=$$(cat $(call PNR_STATUS_DIR,$*)/$$step.code 2> /dev/null || echo missing); \
+	  if [ "$$code" = 0 ]; then echo "PASS   pnr-$*: $$step"; \
+	  else echo "FAIL   pnr-$*: $$step (exit code $$code), log in $(call PNR_STATUS_DIR,$*)/$$step.log"; \
+	    failed=$$((failed + 1)); fi; \
+	done; \
+	echo "pnr-$*: $$failed of $(words $(call PNR_STEPS,$*)) steps failed"; test $$failed -eq 0
+else
+$(addprefix pnr-,$(BUILDS)): pnr-%: layout-%
+	@$(MAKE) --no-print-directory equiv-$* reset-x-$* NETLIST=routed
+endif
+
+# The whole block's synthesized netlist, once synth-BUILD has written it
+$(addprefix pnr-block-,$(BUILDS)): pnr-block-%:
+	$(MAKE) --no-print-directory -o synth-$* reset-x-$* TOP=kp_top NETLIST=synth
+	$(MAKE) --no-print-directory -o synth-$* gate-test-$* TOP=kp_top GATE_NETLIST=synth TEST=
 
 # Equivalence of a build or unit with its RTL, outside CI. NETLIST=routed
 # (the default) takes the netlist of the last layout of TOP, and NETLIST=synth
@@ -182,7 +225,7 @@ equiv: $(addprefix equiv-,$(BUILDS))
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 	$(call REFUSE_UNIT,$*)
 	@command -v $(EQUIV_TOOL) > /dev/null || { echo "$(EQUIV_TOOL) is not installed"; exit 1; }
-	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make pnr-$* TOP=$(TOP) first"; exit 1; }
+	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make $(if $(filter synth,$(NETLIST)),synth,layout)-$* TOP=$(TOP) first"; exit 1; }
 	@test -d $(call SYNTH_DIR,$*)/stages || { echo "no synthesis stages in $(call SYNTH_DIR,$*)"; exit 1; }
 	@rm -rf $(call EQUIV_DIR,$*) && mkdir -p $(call EQUIV_DIR,$*)/in
 	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -208,7 +251,7 @@ $(addprefix reset-x-,$(BUILDS)): reset-x-%: $(NETLIST_PREREQ)
 	$(call REFUSE_UNIT,$*)
 	@command -v $(SIM_TOOL) > /dev/null || { echo "$(SIM_TOOL) is not installed"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make pnr-$* TOP=$(TOP) first"; exit 1; }
+	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make $(if $(filter synth,$(NETLIST)),synth,layout)-$* TOP=$(TOP) first"; exit 1; }
 	@rm -rf $(call RESET_X_DIR,$*) && mkdir -p $(call RESET_X_DIR,$*)
 	python3 dv/gate/reset_bench.py $(call NETLIST_FILE,$*) $(TOP) dv/gate/data_outputs.txt \
 	    $(call RESET_X_DIR,$*)/kp_reset_x_tb.sv
