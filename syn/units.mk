@@ -28,10 +28,11 @@ UNITS_LEFT_OUT.full :=
 UNITS_LEFT_OUT.minimal := kp_coinc kp_wave
 
 # Units that make pnr lays out for each build, the longest first. The minimal
-# build lays out only the four units whose parameters differ from the full
-# build's, since the others are the same design in both.
+# build lays out only the units whose parameters differ from the full build's,
+# since the others are the same design in both.
 LAYOUT_UNITS.full := kp_tree kp_hist kp_channel kp_csr kp_rob kp_dma kp_rate kp_led kp_wave kp_coinc
-LAYOUT_UNITS.minimal := kp_tree kp_hist kp_channel kp_csr
+LAYOUT_UNITS.minimal := $(foreach unit,$(filter-out $(UNITS_LEFT_OUT.minimal),$(LAYOUT_UNITS.full)), \
+    $(if $(filter-out $(SHIPPED_PARAMS.full.$(unit)),$(SHIPPED_PARAMS.minimal.$(unit)))$(filter-out $(SHIPPED_PARAMS.minimal.$(unit)),$(SHIPPED_PARAMS.full.$(unit))),$(unit)))
 
 # Parameters of TOP in a build: the build's own on kp_top, the shipped ones on
 # a unit, each replaced by a parameter of the same name in UNIT_PARAMS
