@@ -140,8 +140,10 @@ PNR_FLOW_DIR = $(call PNR_DIR,$(1))/$(2)/asap7/$(TOP)_$(1)/base
 
 .PHONY: pnr $(addprefix pnr-,$(BUILDS)) $(addprefix layout-,$(BUILDS)) $(addprefix pnr-block-,$(BUILDS))
 
-pnr: $(addprefix pnr-,$(BUILDS))
-
+ifeq ($(TOP),kp_top)
+$(addprefix layout-,$(BUILDS)): layout-%:
+	@echo "the block is laid out unit by unit: run make pnr-$*, or make layout-$* TOP=unit"; exit 1
+else
 $(addprefix layout-,$(BUILDS)): layout-%: synth-%
 	@command -v $(ROUTER_TOOL) > /dev/null || { echo "$(ROUTER_TOOL) is not installed"; exit 1; }
 	$(call PORT_PATHS,$*)
@@ -154,33 +156,47 @@ $(addprefix layout-,$(BUILDS)): layout-%: synth-%
 	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v) \
 	    > $(call PNR_DIR,$*)/$(TOP).log 2>&1 || { tail -30 $(call PNR_DIR,$*)/$(TOP).log; exit 1; }; \
 	python3 syn/signoff_check.py $(TOP) $(call PNR_FLOW_DIR,$*,reports)/signoff.txt $$(( $$(date +%s) - start ))
+endif
 
-# The block (TOP=kp_top, the default) is laid out unit by unit, every unit of
-# LAYOUT_UNITS.BUILD (syn/units.mk) in turn, each with its own log and exit
-# code in build/pnr/BUILD/status. Then the whole block's synthesized netlist
-# runs one top-level test and is reset from X. A failing step does not stop
-# the others, and the target fails if any step failed or left no exit code.
-# make -j2 pnr runs two steps at once.
+# The block (TOP=kp_top, the default) is laid out unit by unit. Each step is
+# a make of its own, whose log and exit code go to build/pnr/BUILD/status:
+# synthesis of the whole block, then every unit of LAYOUT_UNITS.BUILD
+# (syn/units.mk) at its shipped parameters, then one top-level test and a
+# reset from X on the whole block's synthesized netlist. A failing step stops
+# no other, and the target fails at the end if any step failed or left no
+# exit code. make -j2 runs two steps at once.
 PNR_STATUS_DIR = $(BUILD_DIR)/pnr/$(1)/status
-PNR_STEPS = $(LAYOUT_UNITS.$(1)) block
+PNR_STEPS = synth $(LAYOUT_UNITS.$(1)) block
+pnr_step_goal = $(if $(filter synth,$(2)),synth-$(1) TOP=kp_top,$(if $(filter block,$(2)),pnr-block-$(1),pnr-$(1) TOP=$(2)))
 
 define PNR_STEP
 .PHONY: pnr-step-$(1)-$(2)
-pnr-step-$(1)-$(2):
+pnr-step-$(1)-$(2): $(if $(filter block,$(2)),pnr-step-$(1)-synth)
 	@echo "pnr-$(1): $(2) started at $$$$(date +%T)"
-	@$(MAKE) --no-print-directory $(if $(filter block,$(2)),pnr-block-$(1),pnr-$(1) TOP=$(2)) \
+	@$$(MAKE) --no-print-directory $(call pnr_step_goal,$(1),$(2)) UNIT_PARAMS= \
 	    > $(call PNR_STATUS_DIR,$(1))/$(2).log 2>&1; echo $$$$? > $(call PNR_STATUS_DIR,$(1))/$(2).code
-	@grep -E '^\| $(2) \||: layout fails: |^(PASS|FAIL|KNOWN) ' $(call PNR_STATUS_DIR,$(1))/$(2).log || true
+	@grep -E '^\| $(2) \||: layout fails: |^(PASS|FAIL|KNOWN) |^synth: [0-9]+ cells' \
+	    $(call PNR_STATUS_DIR,$(1))/$(2).log || true
 	@echo "pnr-$(1): $(2) ended at $$$$(date +%T) with exit code $$$$(cat $(call PNR_STATUS_DIR,$(1))/$(2).code)"
 
 endef
 
 $(foreach build,$(BUILDS),$(foreach step,$(call PNR_STEPS,$(build)),$(eval $(call PNR_STEP,$(build),$(step)))))
 
+# Units that kp_top instantiates
+TOP_UNITS = $(shell sed -n 's/^ *\(kp_[a-z_]*\) \(\#\|u_\).*/\1/p' rtl/kp_top.v | sort -u)
+
+# Both builds run, whatever the first gives
+pnr:
+	@failed=; for build in $(BUILDS); do $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; done; \
+	test -z "$$failed" || { echo "pnr: failed in$$failed"; exit 1; }
+
 ifeq ($(TOP),kp_top)
-$(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
+$(addprefix pnr-,$(BUILDS)): pnr-%: check-lists
+	$(if $(UNIT_PARAMS),@echo "make pnr lays out every unit at its shipped parameters: UNIT_PARAMS takes TOP=unit"; exit 1)
+	$(if $(filter-out $(LAYOUT_UNITS.full),$(TOP_UNITS)),@echo "kp_top instantiates units that LAYOUT_UNITS.full leaves out: $(filter-out $(LAYOUT_UNITS.full),$(TOP_UNITS))"; exit 1)
 	@rm -rf $(call PNR_STATUS_DIR,$*) && mkdir -p $(call PNR_STATUS_DIR,$*)
-	@$(MAKE) --no-print-directory -o synth-$* $(addprefix pnr-step-$*-,$(call PNR_STEPS,$*))
+	@$(MAKE) --no-print-directory $(addprefix pnr-step-$*-,$(call PNR_STEPS,$*))
 	@failed=0; for step in $(call PNR_STEPS,$*); do \
 	  code=$$(cat $(call PNR_STATUS_DIR,$*)/$$step.code 2> /dev/null || echo missing); \
 	  if [ "$$code" = 0 ]; then echo "PASS   pnr-$*: $$step"; \
@@ -190,13 +206,18 @@ $(addprefix pnr-,$(BUILDS)): pnr-%: synth-%
 	echo "pnr-$*: $$failed of $(words $(call PNR_STEPS,$*)) steps failed"; test $$failed -eq 0
 else
 $(addprefix pnr-,$(BUILDS)): pnr-%: layout-%
-	@$(MAKE) --no-print-directory equiv-$* reset-x-$* NETLIST=routed
+	@code=0; \
+	$(MAKE) --no-print-directory equiv-$* NETLIST=routed || code=1; \
+	$(MAKE) --no-print-directory reset-x-$* NETLIST=routed || code=1; \
+	exit $$code
 endif
 
 # The whole block's synthesized netlist, once synth-BUILD has written it
 $(addprefix pnr-block-,$(BUILDS)): pnr-block-%:
-	$(MAKE) --no-print-directory -o synth-$* reset-x-$* TOP=kp_top NETLIST=synth
-	$(MAKE) --no-print-directory -o synth-$* gate-test-$* TOP=kp_top GATE_NETLIST=synth TEST=
+	@code=0; \
+	$(MAKE) --no-print-directory -o synth-$* reset-x-$* TOP=kp_top NETLIST=synth || code=1; \
+	$(MAKE) --no-print-directory -o synth-$* gate-test-$* TOP=kp_top GATE_NETLIST=synth TEST= || code=1; \
+	exit $$code
 
 # Equivalence of a build or unit with its RTL, outside CI. NETLIST=routed
 # (the default) takes the netlist of the last layout of TOP, and NETLIST=synth
@@ -211,6 +232,7 @@ NETLIST_FILE.routed = $(call PNR_FLOW_DIR,$(1),results)/6_final.v
 NETLIST_FILE.synth = $(call SYNTH_DIR,$(1))/$(TOP).v
 NETLIST_FILE = $(or $(NETLIST_FILE.$(NETLIST)),$(error NETLIST must be routed or synth))
 NETLIST_PREREQ = $(if $(filter synth,$(NETLIST)),synth-%,check-lists)
+NETLIST_HINT = $(if $(filter synth,$(NETLIST)),run make synth-$(1) TOP=$(TOP) first,$(if $(filter kp_top,$(TOP)),the block is laid out unit by unit and has no routed netlist of its own,run make layout-$(1) TOP=$(TOP) first))
 EQUIV_DIR = $(BUILD_DIR)/equiv/$(1)_$(TOP)_$(NETLIST)$(UNIT_SUFFIX)
 EQUIV_WALL ?= 3600
 EQUIV_THREADS ?= 2
@@ -225,7 +247,7 @@ equiv: $(addprefix equiv-,$(BUILDS))
 $(addprefix equiv-,$(BUILDS)): equiv-%: $(NETLIST_PREREQ)
 	$(call REFUSE_UNIT,$*)
 	@command -v $(EQUIV_TOOL) > /dev/null || { echo "$(EQUIV_TOOL) is not installed"; exit 1; }
-	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make $(if $(filter synth,$(NETLIST)),synth,layout)-$* TOP=$(TOP) first"; exit 1; }
+	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): $(call NETLIST_HINT,$*)"; exit 1; }
 	@test -d $(call SYNTH_DIR,$*)/stages || { echo "no synthesis stages in $(call SYNTH_DIR,$*)"; exit 1; }
 	@rm -rf $(call EQUIV_DIR,$*) && mkdir -p $(call EQUIV_DIR,$*)/in
 	$(SYNTH_TOOL) ref --top $(TOP) $(addprefix --lib ,$(SYNTH_LIBS)) \
@@ -251,7 +273,7 @@ $(addprefix reset-x-,$(BUILDS)): reset-x-%: $(NETLIST_PREREQ)
 	$(call REFUSE_UNIT,$*)
 	@command -v $(SIM_TOOL) > /dev/null || { echo "$(SIM_TOOL) is not installed"; exit 1; }
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): run make $(if $(filter synth,$(NETLIST)),synth,layout)-$* TOP=$(TOP) first"; exit 1; }
+	@test -f $(call NETLIST_FILE,$*) || { echo "no $(NETLIST) netlist $(call NETLIST_FILE,$*): $(call NETLIST_HINT,$*)"; exit 1; }
 	@rm -rf $(call RESET_X_DIR,$*) && mkdir -p $(call RESET_X_DIR,$*)
 	python3 dv/gate/reset_bench.py $(call NETLIST_FILE,$*) $(TOP) dv/gate/data_outputs.txt \
 	    $(call RESET_X_DIR,$*)/kp_reset_x_tb.sv
