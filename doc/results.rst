@@ -453,10 +453,11 @@ layout (section Known issues, Timing margins before layout).
        the same runs missed by 73 and 162 ps on the period count of
        ``kp_led``, whose RTL did not change, the swing described in section
        Known issues, Synthesis effort and aim. ec32f48 drops only an unused
-       wire
+       wire. Plain ``make synth`` at 22db7e4, from a clean clone, gave the
+       same figures for both builds in 305 s
      - 0 ps or better
-     - ``make synth-full``, ``make synth-minimal``
-     - 46f36bd
+     - ``make synth-full``, ``make synth-minimal``, ``make synth``
+     - 46f36bd, 22db7e4
    * - Timing margin of ``kp_channel`` at 2,000 ps, slow corner, built for
        speed
      - worst slack 702 ps, no endpoint under 200 ps
@@ -550,6 +551,16 @@ Netlist tests
      - one top-level test passes
      - ``make gate-test-full TEST=all``
      - 42f3e41
+   * - The first top-level test of each build on its synthesized netlist
+       (1,274,225 and 1,021,339 cells), and reset from X on both, as steps
+       of ``make pnr``
+     - ``top_single_pulse`` passes (model built in 45 s with 6.9 GB, run
+       7.0 s) and ``top_single_pulse_min`` passes (35 s with 5.6 GB, run
+       4.7 s); both netlists leave reset with all 18 control outputs known,
+       and the AXI write data and WLAST held by their qualifier
+     - one top-level test passes, every control output known after reset
+     - ``make pnr`` (its ``block`` steps)
+     - 22db7e4
 
 The second simulator reads the synthesized netlist with the kit's cell models
 and our macro models, and the C++ testbench is built against it unchanged,
@@ -569,22 +580,43 @@ low.
 Layout
 ------
 
-At about 750,000 cells the whole block is far past what one layout run takes,
-so it is laid out unit by unit, every unit from the same flow settings
-(``syn/config.mk``) and constraints (``syn/constraints.sdc``). Each unit is
-synthesized alone with the parameters that the shipped build gives it in
-``kp_top`` (table in ``syn/units.mk``), placed and routed on ASAP7 at 2,000 ps,
-and timed on extracted wires at the slow (WC) and fast (BC) corners. The
-minimal build sets other parameters on ``kp_csr``, ``kp_channel``, ``kp_tree``
-and ``kp_hist``, so these four are laid out in both builds. ``kp_rob``,
-``kp_dma``, ``kp_rate`` and ``kp_led`` take the same parameters in both, and
+Synthesized whole, the block has 1,274,225 cells in the full build and
+1,021,339 in the minimal one, far past what one layout run takes, so it is
+laid out unit by unit, every unit from the same flow settings
+(``syn/config.mk``) and constraints (``syn/constraints.sdc``). Plain ``make
+pnr`` runs the whole of it for both builds, each whatever the other gives.
+For a build it synthesizes the block whole, then takes every unit of
+``LAYOUT_UNITS.BUILD`` (``syn/units.mk``): the unit is synthesized alone with
+the parameters that the build gives it in ``kp_top``, placed and routed on
+ASAP7 at 2,000 ps and timed on extracted wires at the slow (WC) and fast (BC)
+corners; its routed netlist is proved equal to the RTL (``make equiv-BUILD
+TOP=unit``) and started from unknown state in the simulator (``make
+reset-x-BUILD TOP=unit``), which holds reset for 16 cycles and checks for 16
+cycles after it that every control output is known. Last, the build's first
+top-level test runs on the whole block's synthesized netlist (``make
+gate-test-BUILD``), and that netlist is started from X too (``make
+reset-x-BUILD NETLIST=synth``). The minimal build sets other parameters on
+``kp_csr``, ``kp_channel``, ``kp_tree`` and ``kp_hist``, so these four are
+laid out in both builds. ``kp_rob``, ``kp_dma``, ``kp_rate`` and ``kp_led``
+take the same parameters in both and are laid out in the full build, and
 ``kp_coinc`` and ``kp_wave`` are only in the full build. A layout passes when
 every net is routed, the router leaves no DRC violation, no setup or hold
-slack is negative at either corner, and every port has both delays.
-``make equiv-BUILD TOP=unit`` then proves the routed netlist equal to the RTL,
-and ``make reset-x-BUILD TOP=unit`` starts it from unknown state in the
-simulator, holds reset for 16 cycles and checks for 16 cycles after it that
-every control output is known.
+slack is negative at either corner, the clock is 2,000 ps and every port has
+both delays. ``make pnr`` fails if any layout, proof, reset or test of either
+build fails or leaves no exit code.
+
+The logic of ``kp_top`` itself, a few gates between the units (the ORs of
+the trigger, busy and lane-fault bits, the pack of the late fields and the
+live-time AND), lies in no unit layout. It sits in the 150 ps that every
+chain between units allows for wire and top-level glue (Port budgets, below),
+and it is in the whole-block netlist that the test and the reset run on. The
+block has no routed netlist of its own.
+
+At 002fdf0 ``make pnr`` laid the whole full build out flat instead. After 27
+minutes that run stopped at the extraction of the finished layout, which
+found four nets touching metal of another net and kept no parasitics, so it
+gave no timing. ``make pnr`` no longer lays the block out flat, and ``make
+layout-BUILD`` refuses ``TOP=kp_top``.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -661,16 +693,19 @@ is built the clock is ideal.
 Results
 ~~~~~~~
 
-A unit grows by half or more in layout, nearly all of it hold buffers. The
-50 ps clock uncertainty counts against hold, and so does the 25 ps that each
-input may change after the edge, so at the fast corner a register fed from a
-port or from another register through little logic needs one or two
-buffers. The times are wall-clock times of the layout alone on a shared
-8-core machine with 3 cores for the layout (``PNR_CORES=3``).
+Every row below comes from one run of plain ``make synth`` and then plain
+``make pnr`` in a clean clone of 22db7e4, on an 8-core machine with nothing
+else running, each layout in turn on all 8 cores (``PNR_CORES`` defaults to
+the core count). The layout time is the wall-clock time of the layout alone,
+and the equivalence time that of the checker. A unit grows by half or more in
+layout, nearly all of it hold buffers. The 50 ps clock uncertainty counts
+against hold, and so does the 25 ps that each input may change after the
+edge, so at the fast corner a register fed from a port or from another
+register through little logic needs one or two buffers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 9 7 7 7 7 6 5 6 6 7 23
+   :widths: 12 11 8 9 9 9 7 7 9 8 11
 
    * - Unit, build
      - Cells, synthesis / layout
@@ -682,8 +717,7 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - Layout time
      - Equivalence, routed
      - Reset from X, routed
-     - Commit
-     - Measured by
+     - Step of ``make pnr``
    * - ``kp_channel``, full
      - 60,291 / 93,412
      - 12,723
@@ -691,11 +725,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 6.8 / 0
      - 105.0 / 39.2
      - 183.6
-     - 4.2 min
+     - 2.2 min
+     - pass, 35 s
      - pass
      - pass
-     - 46f36bd
-     - ``make pnr-full TOP=kp_channel``
    * - ``kp_channel``, minimal
      - 50,517 / 80,375
      - 9,791
@@ -703,11 +736,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 6.8 / 0
      - 110.7 / 46.7
      - 157.5
-     - 4.1 min
+     - 2.1 min
+     - pass, 26 s
      - pass
      - pass
-     - 46f36bd
-     - ``make pnr-minimal TOP=kp_channel``
    * - ``kp_tree``, full
      - 104,826 / 174,051
      - 19,714
@@ -715,11 +747,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 6.7 / 0
      - 311.6 / 49.8
      - 217.2
-     - 4.1 min
-     - pass, 50 s
+     - 3.9 min
+     - pass, 80 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_tree OR_SEED=2 HOLD_SLACK_MARGIN=25``
+     - pass
    * - ``kp_tree``, minimal
      - 101,790 / 150,801
      - 17,426
@@ -727,11 +758,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 6.2 / 0
      - 351.0 / 37.2
      - 214.3
-     - 3.5 min
-     - pass, 61 s
+     - 3.4 min
+     - pass, 60 s
      - pass
-     - 5477078
-     - ``make pnr-minimal TOP=kp_tree OR_SEED=2``
+     - pass
    * - ``kp_rob``
      - 21,964 / 45,360
      - 5,597
@@ -739,11 +769,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 3.5 / 0
      - 232.8 / 57.3
      - 113.5
-     - 2.0 min
+     - 2.2 min
      - pass, 12 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_rob HOLD_SLACK_MARGIN=10``
+     - pass
    * - ``kp_dma``
      - 28,155 / 48,001
      - 5,916
@@ -752,10 +781,9 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 320.2 / 42.1
      - 122.6
      - 1.8 min
-     - pass, 12 s
+     - pass, 11 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_dma``
+     - pass
    * - ``kp_csr``, full
      - 42,186 / 89,891
      - 9,013
@@ -763,11 +791,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 8.4 / 0
      - 201.9 / 24.1
      - 132.6
-     - 3.3 min
-     - pass, 16 s
+     - 3.8 min
+     - pass, 20 s
      - pass
-     - c95efc6
-     - ``make pnr-full TOP=kp_csr HOLD_SLACK_MARGIN=10``
+     - pass
    * - ``kp_csr``, minimal
      - 42,408 / 94,193
      - 9,329
@@ -775,11 +802,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 8.3 / 0
      - 204.6 / 23.1
      - 132.5
-     - 8.2 min
-     - pass, 20 s
+     - 4.3 min
+     - pass, 21 s
      - pass
-     - c95efc6
-     - ``make pnr-minimal TOP=kp_csr HOLD_SLACK_MARGIN=10``
+     - pass
    * - ``kp_rate``
      - 41,015 / 62,334
      - 7,568
@@ -787,35 +813,32 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 7.2 / 0
      - 391.7 / 61.4
      - 141.1
-     - 1.7 min
+     - 1.8 min
+     - pass, 14 s
+     - pass
+     - pass
+   * - ``kp_hist``, full
+     - 39,225 / 66,929
+     - 441,524
+     - 313.8 / 0
+     - 1.7 / 0
+     - 586.8 / 46.2
+     - 895.4
+     - 4.6 min
      - pass, 16 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_rate``
-   * - ``kp_hist``, full
-     - 39,225 / 66,988
-     - 441,487
-     - 236.4 / 0
-     - 5.1 / 0
-     - 522.0 / 58.0
-     - 1,211.7
-     - 5.9 min
-     - pass, 20 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_hist``
    * - ``kp_hist``, minimal
-     - 4,359 / 15,786
-     - 326,746
-     - **-113.1 / -799.5**
-     - 6.2 / 0
-     - 399.0 / 69.1
-     - 1,043.8
-     - 3.6 min
-     - pass, 6 s
+     - 4,359 / 14,096
+     - 326,484
+     - 306.9 / 0
+     - 4.3 / 0
+     - 597.6 / 64.5
+     - 771.4
+     - 3.2 min
+     - pass, 2 s
      - pass
-     - 5477078
-     - ``make pnr-minimal TOP=kp_hist OR_SEED=2``
+     - pass
    * - ``kp_coinc``
      - 5,885 / 9,295
      - 1,031
@@ -823,11 +846,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 5.9 / 0
      - 380.3 / 43.8
      - 52.3
-     - 1.1 min
-     - pass, 6 s
+     - 1.3 min
+     - pass, 3 s
      - pass
-     - c95efc6
-     - ``make pnr-full TOP=kp_coinc``
+     - pass
    * - ``kp_wave``
      - 13,028 / 21,728
      - 4,908
@@ -835,11 +857,10 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 4.5 / 0
      - 364.5 / 20.5
      - 120.6
-     - 1.7 min
-     - pass, 7 s
+     - 1.8 min
+     - pass, 4 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_wave OR_SEED=2``
+     - pass
    * - ``kp_led``
      - 18,952 / 28,257
      - 3,294
@@ -848,36 +869,34 @@ buffers. The times are wall-clock times of the layout alone on a shared
      - 208.5 / 46.6
      - 93.9
      - 1.6 min
-     - pass, 10 s
+     - pass, 8 s
      - pass
-     - 5477078
-     - ``make pnr-full TOP=kp_led``
+     - pass
 
-Each row was followed by ``make equiv-BUILD TOP=unit`` and ``make
-reset-x-BUILD TOP=unit`` with the same build and unit. Every row but the
-minimal ``kp_hist`` is clean. The cell counts and areas after layout include
-the memory macros of ``kp_rob`` (4), ``kp_tree`` (4), ``kp_wave`` (8),
-``kp_hist`` (128 in the full build, 96 in the minimal one) and ``kp_channel``
-with the fit (4). The RTL of every unit is the same at the commit of its row
-as at the release of these figures but for comments in ``kp_csr`` and
-``kp_tree_table``, and so are the constraints but for a comment. The
-``kp_channel`` rows were laid out anew, with no ECO or metal change, after
-the six later span rules (``kp_gate_stuck_shape``, 441 flops more a channel).
-The full row has less setup slack than before (2.8 ps against 9.6 ps at
-16d0dfe) and more hold slack (6.8 ps against 0.6 ps), and the minimal row
-more of both (28.3 ps and 6.8 ps against 9.8 ps and 4.5 ps at ddac4ff). No
-ECO or metal patch exists for either build.
+Every row is clean. Each routed netlist is equivalent to its RTL and leaves
+reset with every control output known, and the whole-block netlists pass
+their steps too (section Netlist tests). The cell counts and areas after
+layout include the memory macros of ``kp_rob`` (4), ``kp_tree`` (4),
+``kp_wave`` (8), ``kp_hist`` (128 in the full build, 96 in the minimal one)
+and ``kp_channel`` with the fit (4). ``make pnr`` took 61 minutes for
+both builds, after ``make synth`` in 305 s. But for ``kp_hist``, every row
+gives the same figures, to the tenth of a picosecond, as the layouts of the
+same units at c95efc6, 5477078 and 46f36bd, which were run one at a time with
+their settings on the command line: the RTL of these units has not changed
+since but for comments in ``kp_csr`` and ``kp_tree_table`` and one unused
+wire of ``kp_channel`` (ec32f48), and ``syn/config.mk`` now sets for each
+unit what those command lines gave.
 
-Some units need a setting of the flow on the command line. The hold repair
-works on the global routes, and the detailed routes then take up to about 14
-ps from a few short paths into macro pins and between neighbouring
-registers, so ``kp_csr`` and ``kp_rob`` repair hold to a margin of 10 ps
-(``HOLD_SLACK_MARGIN=10``) and the full ``kp_tree`` to 25 ps. With 10 ps the
-full ``kp_tree`` missed hold at BC by 4.4 ps on two table macro write-data
-pins, and with the flow's default by 6.7 ps. ``kp_tree`` and ``kp_wave``
-route clean with the detailed router's seed set to 2 (``OR_SEED=2``). The
-full ``kp_channel`` is placed at a density of 0.70 (``PLACE_DENSITY``, set for
-it in ``syn/config.mk``). Its paths from ``host_valid``, ``host_write`` and
+Some units need settings of the flow of their own, all in ``syn/config.mk``.
+The hold repair works on the global routes, and the detailed routes then take
+up to about 14 ps from a few short paths into macro pins and between
+neighbouring registers, so ``kp_csr``, ``kp_rob`` and ``kp_channel`` repair
+hold to a margin of 10 ps (``HOLD_SLACK_MARGIN``) and the full ``kp_tree`` to
+25 ps. With 10 ps the full ``kp_tree`` missed hold at BC by 4.4 ps on two
+table macro write-data pins, and with the flow's default by 6.7 ps.
+``kp_tree`` and ``kp_wave`` are routed with the detailed router's seed set to
+2 (``OR_SEED``). The full ``kp_channel`` is placed at a density of 0.70
+(``PLACE_DENSITY``). Its paths from ``host_valid``, ``host_write`` and
 ``host_clear`` to ``host_ready`` pass through the unit from port to port, and
 their budget leaves a window of a few picoseconds between hold at BC and
 setup at WC, less the gap between the early and late clock at the reference
@@ -886,20 +905,32 @@ At the flow's density the path from ``host_valid`` missed hold by 4.6 ps,
 with a smaller die (``CORE_UTILIZATION`` 40 and 50) by 5.4 and 6.0 ps, and
 one more hold buffer, which adds about 16 ps at BC and 36 ps at WC, breaks
 setup. At 0.70 it met hold by 0.67 ps at 16d0dfe, and the whole unit meets
-hold at BC by 6.8 ps at 46f36bd, a margin that a change of the unit can
-take away again. The minimal ``kp_hist`` misses setup at WC by 113.1
-ps with either seed (section Known issues, Layout of the minimal
-``kp_hist``). Its routed netlist is still equivalent and known after reset.
+hold at BC by 6.8 ps, a margin that a change of the unit can take away again.
 
-Reset from X was run on the routed netlists only. The runs on the
-synthesized netlists (``NETLIST=synth``) and the equivalence of the
-synthesized netlists were not repeated under these constraints. The layouts
-of earlier sections (pile-up recovery, the fit and the LED unit) were made
-under the earlier budgets of 400 ps and 50 ps on every port, which did not
-add up between units, and the table above replaces them.
+``kp_hist`` is nearly all memory macros, and its die is sized for a
+utilization of 55% (``CORE_UTILIZATION``) rather than the flow's 30%. At 30%
+the minimal build's 96 macros spread over a 1,043.8 um die, and the paths
+from a bank's select register through the 48-to-1 read mux to
+``side_rdata_reg`` and ``stored_reg`` of the read-modify-write stage crossed
+so much wire that they missed setup at WC by 113.1 ps (TNS -799.5 ps at
+5477078 with either router seed, -799.9 ps at 002fdf0), and the register
+port's ``s_reg_rdata[18]`` settled 13.9 ps after its budget of 1,050 ps. With
+the die sized for 45% the minimal unit met setup at WC by 224.0 ps and hold
+at BC by 5.2 ps, and the full one by 184.1 and 4.7 ps. At 55% the minimal
+die is 771.4 um and the full one 895.4 um, against 1,043.8 and 1,211.7 um
+at 30%, and both meet by the figures of the table. The runs at 45% and the
+second run at 30% were made at 002fdf0 with ``make pnr-BUILD TOP=kp_hist``
+and the setting on the command line; the RTL of ``kp_hist`` is the same there
+as at 22db7e4.
 
-``kp_top`` was not laid out as one, for its size. The unit layouts stand in
-for it, with the paths between units budgeted as above.
+Not run again after this change: the layouts of earlier sections (pile-up
+recovery, the fit and the LED unit), which were made under the earlier
+budgets of 400 ps and 50 ps on every port that did not add up between units
+and which the table above replaces; every top-level test but the first of
+each build on the synthesized netlists (``make gate-test-BUILD TEST=all``,
+last run at 42f3e41, section Netlist tests). Equivalence was run on the
+routed netlists of the units alone, not on any synthesized netlist under
+these constraints, nor on the whole block, which has no routed netlist.
 
 Unit sizes
 ----------
@@ -1845,25 +1876,12 @@ reported so that its line can be removed.
        block, which has no layout.
    * - Layout of ``kp_tree``
      - The full ``kp_tree`` routes clean only with the detailed router's seed
-       set to 2 and the hold repair's margin at 25 ps (``make pnr-full
-       TOP=kp_tree OR_SEED=2 HOLD_SLACK_MARGIN=25``). With a margin of 10 ps
-       the detailed routes left two table macro write-data pins 4.4 ps short
-       of hold at BC, and with the flow's default twelve pins 6.7 ps short.
-       The default seed once left 12 violations at the pin edge of one table
-       macro. No other seed has been tried.
-   * - Layout of the minimal ``kp_hist``
-     - The minimal ``kp_hist`` misses setup at WC by 113.1 ps (TNS -799.5 ps,
-       22 endpoints) with either router seed (``make pnr-minimal
-       TOP=kp_hist``, also ``OR_SEED=2``, at 5477078), so the minimal build's
-       histogram unit is not signed off at 2,000 ps. The worst paths run from
-       a bank's select register through the 48-to-1 read mux over the macros of
-       a 1 mm die to ``side_rdata_reg`` and ``stored_reg`` of the
-       read-modify-write stage, and one port path, ``s_reg_rdata[18]`` from
-       ``access_window_reg``, settles 13.9 ps after its budget of 1,050 ps.
-       The full build's ``kp_hist``, with the same mux over more macros,
-       meets by 236.4 ps. The next steps would be the placement settings of
-       the macros or a register in front of the read mux, which were not
-       tried. Its routed netlist is equivalent and known after reset.
+       set to 2 and the hold repair's margin at 25 ps, both set for it in
+       ``syn/config.mk`` (``make pnr``, or ``make pnr-full TOP=kp_tree``).
+       With a margin of 10 ps the detailed routes left two table macro
+       write-data pins 4.4 ps short of hold at BC, and with the flow's default
+       twelve pins 6.7 ps short. The default seed once left 12 violations at
+       the pin edge of one table macro. No other seed has been tried.
    * - Timing margins before layout
      - Both builds meet 2,000 ps in the synthesis estimate, the full build by
        109 ps and the minimal build by 118 ps, with each unit built for 1,800

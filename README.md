@@ -78,14 +78,38 @@ make top-long-fit          # use cases 1 and 2 with the template fit and its res
 make top-led-drift         # detector gains drifting under the LED's tracking, against the same run without drift
 make live-time-long        # the live-time part of use case 3 over four 1,000,000-cycle intervals
 make live-time-step-long   # the same with STEP_ARM set
-make synth-full            # synthesis of a build at the slow corner (also synth-minimal)
+make synth                 # synthesis of both builds whole at the slow corner (also synth-full, synth-minimal)
+make pnr                   # every unit of both builds laid out and checked, and the whole netlists tested (see Layout)
 make margin TOP=unit       # one unit built for speed, endpoints under 200 ps listed
-make pnr-full TOP=unit     # one unit synthesized, placed and routed, judged at both corners
+make layout-full TOP=unit  # one unit synthesized, placed and routed, judged at both corners
+make pnr-full TOP=unit     # that layout, then equivalence and reset from X on its routed netlist
 make equiv-full TOP=unit   # the routed netlist of that unit proved equal to its RTL
 make reset-x-full TOP=unit # that netlist reset from unknown state (NETLIST=synth: the synthesized one)
 make mutant-proofs         # surviving mutant rows proved equivalent to the design
 make gate-test-minimal     # top-level tests on the synthesized netlist of a build (TEST=all: every one)
 ```
+
+## Layout
+
+The block is laid out unit by unit, as the requirements allow past 40,000
+cells: synthesized whole it has 1,274,225 cells (full build) and 1,021,339
+(minimal). Plain `make pnr` takes both builds, one after the other. For each
+it synthesizes the build whole, then lays out every unit that the build holds
+(`LAYOUT_UNITS` in `syn/units.mk`), each synthesized alone with the
+parameters that the build gives it in `kp_top`, from one flow configuration
+(`syn/config.mk`) and one set of constraints (`syn/constraints.sdc`). Each
+layout is judged at the slow and fast corners at 2,000 ps (every net routed,
+no router DRC violation, no negative setup or hold slack, both delays on
+every port), and its routed netlist is proved equal to the RTL and started
+from X. Last, the whole build's synthesized netlist runs one top-level test
+and is started from X. The minimal build lays out only the four units whose
+parameters differ from the full build's (`kp_tree`, `kp_hist`, `kp_channel`,
+`kp_csr`); the others are the same design in both. The paths between units
+are timed in two halves against port budgets that add up to the period, and
+the few gates of `kp_top` between units lie in the 150 ps allowed for wire
+(`doc/results.rst`, section Layout). `make pnr` fails if any step of either
+build fails, and prints a line for each step; the logs are in
+`build/pnr/BUILD/status`.
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
 simulator (the tests listed in `SIM_TESTS` passed there when they were
@@ -161,11 +185,11 @@ commit 42f3e41 is the release RTL.
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | ec32f48; M053 proved on 91e3d48, M061 on f2390f4 |
 | CI from a clean clone | about 30 minutes | about 57 minutes for lint, elaboration and the tests beside long runs on the same 8 cores; 406 passed and the 12 known failures failed, and 3 tests (`top_reconfigure`, `top_hist_poisson` and its minimal twin) hit their wall-clock limit under that load and passed when run again alone; the coverage report, mutant rows, proofs and SVA twins were then run in the same clone and passed | `bash .ci/run` | ec32f48 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ec32f48 |
-| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full) and 63 ps (minimal) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth-full`, `make synth-minimal` | 46f36bd |
-| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | 13 of 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 2.5 ps (`kp_led`); the minimal `kp_hist` misses setup by 113.1 ps (see Known issues) | `make pnr-full TOP=unit`, `make pnr-minimal TOP=unit` | c95efc6, 5477078, 46f36bd |
-| Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make equiv-full TOP=unit` (also `equiv-minimal`) | those of the layouts |
-| Reset from unknown state | every control output known after reset | known on every unit's routed netlist in both builds; the synthesized netlists were not run again under the new budgets | `make reset-x-full TOP=unit` (also `reset-x-minimal`) | those of the layouts |
-| Synthesized netlist of each build | one top-level test passes | 72 of 74 pass, the 2 known failures fail as on the RTL | `make gate-test-full TEST=all` (also minimal) | 42f3e41 |
+| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full, 1,274,225 cells) and 63 ps (minimal, 1,021,339 cells) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth` | 46f36bd, 22db7e4 |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | all 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 1.7 ps (full `kp_hist`); `make pnr` passes from a clean clone in 61 minutes | `make pnr` | 22db7e4 |
+| Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make pnr` (`make equiv-full TOP=unit`, also `equiv-minimal`) | 22db7e4 |
+| Reset from unknown state | every control output known after reset | known on every unit's routed netlist and on the synthesized netlist of the whole block, in both builds | `make pnr` (`make reset-x-full TOP=unit`, `make reset-x-full NETLIST=synth`, also minimal) | 22db7e4 |
+| Synthesized netlist of each build | one top-level test passes | `top_single_pulse` and `top_single_pulse_min` pass at 22db7e4; at 42f3e41 72 of 74 passed on each build and the 2 known failures failed as on the RTL (`TEST=all`, not run again since) | `make pnr`, `make gate-test-full TEST=all` (also minimal) | 22db7e4, 42f3e41 |
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
 | Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% | `make recover-pairs` | 46f36bd |
 | Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | 46f36bd |
@@ -236,8 +260,7 @@ missing result) fails the run.
 - [STUCK on pile-up](doc/results.rst#known-issues). A second pulse in the span or the tail of an earlier one can set STUCK on a clean lane, almost always beside PU_IN or PU_PRE, so a REJECT is counted under the wrong reason.
 - [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, the flat-top rule and the shelf that a pulse never holds its level for eight samples, and the offset start that the restorer keeps earlier tails out of the baseline; pulses with a single slow decay and a short `HOLDOFF` break the last two.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
-- [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps.
-- [Layout of the minimal `kp_hist`](doc/results.rst#known-issues). The minimal build's `kp_hist` misses setup at WC by 113.1 ps on its read mux over 96 macros, so that unit of the minimal build is not signed off at 2,000 ps.
+- [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps, both set for it in `syn/config.mk`.
 - [Timing margins before layout](doc/results.rst#known-issues). The whole block's synthesis slack is not a margin, so the unit margins stand in for it.
 
 The tools and which step each runs are listed in `tools/README.rst`.
