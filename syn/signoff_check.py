@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Judges one finished layout from its sign-off figures and prints them as a table row."""
 
+import math
 import sys
 
 # The block's one clock runs at 500 MHz
@@ -15,17 +16,51 @@ RULES = [
     ("setup_BC_wns_ps", lambda value: value >= 0, "setup slack at BC"),
     ("hold_WC_wns_ps", lambda value: value >= 0, "hold slack at WC"),
     ("hold_BC_wns_ps", lambda value: value >= 0, "hold slack at BC"),
+    ("setup_WC_tns_ps", lambda value: value >= 0, "total negative setup slack at WC"),
+    ("setup_BC_tns_ps", lambda value: value >= 0, "total negative setup slack at BC"),
+    ("hold_WC_tns_ps", lambda value: value >= 0, "total negative hold slack at WC"),
+    ("hold_BC_tns_ps", lambda value: value >= 0, "total negative hold slack at BC"),
 ]
+
+# Figures that the hook writes besides those judged, one number each but the
+# die, which is its width x height
+REPORTED = ["cells", "macros", "cell_area_um2", "signal_nets"]
+CLOCK_PREFIX = "clock_period_ps_"
+
+
+def number(text):
+    """A finite number, or None"""
+    try:
+        value = float(text)
+    except ValueError:
+        return None
+    return value if math.isfinite(value) else None
 
 
 def read_figures(path):
-    figures = {}
+    """The figures of the file by name, and the lines that are not a known figure"""
+    figures, unknown = {}, []
+    known = {name for name, _, _ in RULES} | set(REPORTED)
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split()
-            if len(words) >= 2:
-                figures[words[0]] = words[1]
-    return figures
+            if not words:
+                continue
+            name, values = words[0], words[1:]
+            if name == "ports_without_min_max":
+                # the count, then the first ten such ports
+                good = len(values) >= 1 and number(values[0]) is not None
+                values = values[:1]
+            elif name == "die_um":
+                good = len(values) == 3 and values[1] == "x" and None not in (number(values[0]), number(values[2]))
+            else:
+                good = (name in known or name.startswith(CLOCK_PREFIX)) and len(values) == 1 \
+                    and number(values[0]) is not None
+            if not good or name in figures:
+                unknown.append(line.rstrip("\n"))
+            else:
+                figures[name] = " ".join(values)
+    return figures, unknown
 
 
 def main():
@@ -33,11 +68,14 @@ def main():
         sys.exit("usage: signoff_check.py TOP SIGNOFF_FILE ELAPSED_S")
     top, path, elapsed = sys.argv[1:]
     try:
-        figures = read_figures(path)
-    except OSError as error:
+        figures, unknown = read_figures(path)
+    except (OSError, UnicodeDecodeError) as error:
         sys.exit(f"{top}: no sign-off figures ({error})")
 
-    failures = []
+    failures = [f"line not understood in {path}: {line!r}" for line in unknown]
+    for name in REPORTED + ["die_um"]:
+        if name not in figures:
+            failures.append(f"{name} missing from {path}")
     for name, passes, text in RULES:
         if name not in figures:
             failures.append(f"{name} missing from {path}")
@@ -46,8 +84,8 @@ def main():
         if not passes(value):
             failures.append(f"{text}: {figures[name]}")
     for name, value in figures.items():
-        clock = name[len("clock_period_ps_"):]
-        if name.startswith("clock_period_ps_") and clock != "clk" and float(value) != CLOCK_PERIOD_PS:
+        clock = name[len(CLOCK_PREFIX):]
+        if name.startswith(CLOCK_PREFIX) and clock != "clk" and float(value) != CLOCK_PERIOD_PS:
             failures.append(f"period of {clock}, in ps: {value}")
 
     columns = ["cells", "cell_area_um2", "setup_WC_wns_ps", "setup_WC_tns_ps", "hold_BC_wns_ps",
