@@ -879,7 +879,11 @@ their steps too (section Netlist tests). The cell counts and areas after
 layout include the memory macros of ``kp_rob`` (4), ``kp_tree`` (4),
 ``kp_wave`` (8), ``kp_hist`` (128 in the full build, 96 in the minimal one)
 and ``kp_channel`` with the fit (4). ``make pnr`` took 61 minutes for
-both builds, after ``make synth`` in 305 s. But for ``kp_hist``, every row
+both builds, after ``make synth`` in 305 s. After that run the judge of a
+layout (``syn/signoff_check.py``) was made to fail on a line of the figures
+that it does not understand, a figure that is not a finite number, a missing
+figure of any kind and negative total slack. The layouts were not run again
+for it; the new judge passes each of the 14 figure files of that run. But for ``kp_hist``, every row
 gives the same figures, to the tenth of a picosecond, as the layouts of the
 same units at c95efc6, 5477078 and 46f36bd, which were run one at a time with
 their settings on the command line: the RTL of these units has not changed
