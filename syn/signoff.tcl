@@ -26,7 +26,21 @@ puts $out "macros $macros"
 puts $out [format "cell_area_um2 %.1f" $area]
 puts $out [format "die_um %.1f x %.1f" [expr {double([$die dx]) / $micron}] [expr {double([$die dy]) / $micron}]]
 
-# Violations left by the detailed router
+# Violations left by the detailed router, and those of a fresh check of the
+# finished layout with its fill. A clean report is empty, so every line that
+# is not blank counts, and a report that changes its form still fails.
+proc report_lines {path} {
+  set count 0
+  set handle [open $path r]
+  while {[gets $handle line] >= 0} {
+    if {[string trim $line] ne ""} {
+      incr count
+    }
+  }
+  close $handle
+  return $count
+}
+
 set drc_report [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
 set drc_count 0
 set drc [open $drc_report r]
@@ -37,6 +51,12 @@ while {[gets $drc line] >= 0} {
 }
 close $drc
 puts $out "route_drc $drc_count"
+puts $out "route_drc_report_lines [report_lines $drc_report]"
+
+set final_drc_report [file join $::env(REPORTS_DIR) 6_final_drc.rpt]
+file delete $final_drc_report
+drt::check_drc -output_file $final_drc_report
+puts $out "final_drc_report_lines [report_lines $final_drc_report]"
 
 # Signal nets with two or more pins and no wire
 set nets 0

@@ -10,6 +10,9 @@ CLOCK_PERIOD_PS = 2000.0
 RULES = [
     ("clock_period_ps_clk", lambda value: value == CLOCK_PERIOD_PS, "period of clk, in ps"),
     ("route_drc", lambda value: value == 0, "router DRC violations"),
+    ("route_drc_report_lines", lambda value: value == 0, "lines in the router's DRC report"),
+    ("final_drc_report_lines", lambda value: value == 0, "lines in the DRC report of the finished layout"),
+    ("wiring_faults", lambda value: value == 0, "opens, dead ends, rings and joints in the wiring"),
     ("unrouted_nets", lambda value: value == 0, "unrouted signal nets"),
     ("ports_without_min_max", lambda value: value == 0, "ports without a minimum and a maximum delay"),
     ("setup_WC_wns_ps", lambda value: value >= 0, "setup slack at WC"),
@@ -64,15 +67,19 @@ def read_figures(path):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: signoff_check.py TOP SIGNOFF_FILE ELAPSED_S")
-    top, path, elapsed = sys.argv[1:]
-    try:
-        figures, unknown = read_figures(path)
-    except (OSError, UnicodeDecodeError) as error:
-        sys.exit(f"{top}: no sign-off figures ({error})")
-
-    failures = [f"line not understood in {path}: {line!r}" for line in unknown]
+    if len(sys.argv) < 4:
+        sys.exit("usage: signoff_check.py TOP ELAPSED_S FIGURE_FILE...")
+    top, elapsed, paths = sys.argv[1], sys.argv[2], sys.argv[3:]
+    figures, failures = {}, []
+    for path in paths:
+        try:
+            file_figures, unknown = read_figures(path)
+        except (OSError, UnicodeDecodeError) as error:
+            sys.exit(f"{top}: no sign-off figures ({error})")
+        failures += [f"line not understood in {path}: {line!r}" for line in unknown]
+        failures += [f"{name} given twice, the second time in {path}" for name in file_figures if name in figures]
+        figures.update(file_figures)
+    path = " ".join(paths)
     for name in REPORTED + ["die_um"]:
         if name not in figures:
             failures.append(f"{name} missing from {path}")
@@ -89,7 +96,8 @@ def main():
             failures.append(f"period of {clock}, in ps: {value}")
 
     columns = ["cells", "cell_area_um2", "setup_WC_wns_ps", "setup_WC_tns_ps", "hold_BC_wns_ps",
-               "hold_BC_tns_ps", "setup_BC_wns_ps", "hold_WC_wns_ps", "route_drc", "unrouted_nets"]
+               "hold_BC_tns_ps", "setup_BC_wns_ps", "hold_WC_wns_ps", "route_drc", "final_drc_report_lines", "unrouted_nets",
+               "wiring_faults"]
     print("| unit | " + " | ".join(columns) + " | run time, s |")
     print(f"| {top} | " + " | ".join(figures.get(name, "?") for name in columns) + f" | {elapsed} |")
     for failure in failures:
