@@ -24,6 +24,8 @@ def read_ports(netlist, top):
                 break
             match = PORT_RE.match(line)
             if not match:
+                if re.match(r"^\s*(input|output|inout)\b", line):
+                    sys.exit(f"{netlist}: port declaration not understood: {line.strip()}")
                 continue
             direction, msb, lsb, names = match.groups()
             width = abs(int(msb) - int(lsb)) + 1 if msb is not None else 1
