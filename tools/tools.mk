@@ -155,7 +155,12 @@ $(addprefix layout-,$(BUILDS)): layout-%: synth-%
 	    OPENROAD_EXE=$$(command -v $(ROUTER_TOOL)) \
 	    SYNTH_NETLIST_FILES=$(abspath $(call SYNTH_DIR,$*)/$(TOP).v) \
 	    > $(call PNR_DIR,$*)/$(TOP).log 2>&1 || { tail -30 $(call PNR_DIR,$*)/$(TOP).log; exit 1; }; \
-	python3 syn/signoff_check.py $(TOP) $(call PNR_FLOW_DIR,$*,reports)/signoff.txt $$(( $$(date +%s) - start ))
+	elapsed=$$(( $$(date +%s) - start )); \
+	KP_ODB=$(call PNR_FLOW_DIR,$*,results)/6_final.odb KP_OUT=$(call PNR_FLOW_DIR,$*,reports)/wiring.txt \
+	    $(ROUTER_TOOL) -no_init -exit tools/wiring.tcl > $(call PNR_DIR,$*)/wiring.log 2>&1 \
+	    || { tail -5 $(call PNR_DIR,$*)/wiring.log; exit 1; }; \
+	python3 syn/signoff_check.py $(TOP) $$elapsed $(call PNR_FLOW_DIR,$*,reports)/signoff.txt \
+	    $(call PNR_FLOW_DIR,$*,reports)/wiring.txt
 endif
 
 # The block (TOP=kp_top, the default) is laid out unit by unit. Each step is
@@ -184,7 +189,13 @@ endef
 $(foreach build,$(BUILDS),$(foreach step,$(call PNR_STEPS,$(build)),$(eval $(call PNR_STEP,$(build),$(step)))))
 
 # Units that kp_top instantiates
-TOP_UNITS = $(shell sed -n 's/^ *\(kp_[a-z_]*\) \(\#\|u_\).*/\1/p' rtl/kp_top.v | sort -u)
+OPEN_PAREN := (
+TOP_UNITS = $(shell sed -n 's/^ *\(kp_[a-z0-9_]*\) *\(\#\|[a-z_][a-z0-9_]* *[$(OPEN_PAREN)]\).*/\1/p' rtl/kp_top.v | sort -u)
+
+# Settings of the flow that syn/config.mk gives, which make pnr takes from
+# there alone
+FLOW_SETTINGS = $(shell sed -n 's/^ *export \([A-Z_0-9]*\) .*/\1/p' syn/config.mk | sort -u)
+FLOW_OVERRIDES = $(strip $(foreach name,$(FLOW_SETTINGS) KP_BUILD KP_TOP,$(if $(filter command line,$(origin $(name))),$(name))))
 
 # Both builds run, whatever the first gives
 pnr:
@@ -194,6 +205,7 @@ pnr:
 ifeq ($(TOP),kp_top)
 $(addprefix pnr-,$(BUILDS)): pnr-%: check-lists
 	$(if $(UNIT_PARAMS),@echo "make pnr lays out every unit at its shipped parameters: UNIT_PARAMS takes TOP=unit"; exit 1)
+	$(if $(FLOW_OVERRIDES),@echo "make pnr takes the flow settings from syn/config.mk alone and refuses them on the command line: $(FLOW_OVERRIDES)"; exit 1)
 	$(if $(filter-out $(LAYOUT_UNITS.full),$(TOP_UNITS)),@echo "kp_top instantiates units that LAYOUT_UNITS.full leaves out: $(filter-out $(LAYOUT_UNITS.full),$(TOP_UNITS))"; exit 1)
 	@rm -rf $(call PNR_STATUS_DIR,$*) && mkdir -p $(call PNR_STATUS_DIR,$*)
 	@$(MAKE) --no-print-directory $(addprefix pnr-step-$*-,$(call PNR_STEPS,$*))
@@ -217,6 +229,8 @@ $(addprefix pnr-block-,$(BUILDS)): pnr-block-%:
 	@code=0; \
 	$(MAKE) --no-print-directory -o synth-$* reset-x-$* TOP=kp_top NETLIST=synth || code=1; \
 	$(MAKE) --no-print-directory -o synth-$* gate-test-$* TOP=kp_top GATE_NETLIST=synth TEST= || code=1; \
+	status=$$(cat $(BUILD_DIR)/gate/$*_kp_top_synth/$(GATE_DEFAULT.$*)/status 2> /dev/null); \
+	test "$$status" = pass || { echo "pnr-block-$*: $(GATE_DEFAULT.$*) ended with '$$status', not pass"; code=1; }; \
 	exit $$code
 
 # Equivalence of a build or unit with its RTL, outside CI. NETLIST=routed
