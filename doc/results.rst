@@ -600,17 +600,24 @@ reset-x-BUILD NETLIST=synth``). The minimal build sets other parameters on
 laid out in both builds. ``kp_rob``, ``kp_dma``, ``kp_rate`` and ``kp_led``
 take the same parameters in both and are laid out in the full build, and
 ``kp_coinc`` and ``kp_wave`` are only in the full build. A layout passes when
-every net is routed, the router leaves no DRC violation, no setup or hold
-slack is negative at either corner, the clock is 2,000 ps and every port has
-both delays. ``make pnr`` fails if any layout, proof, reset or test of either
+every net is routed, a check of the wiring finds no open, dead end or ring,
+the router's DRC report and a fresh DRC check of the finished layout with
+its fill are both empty, no setup or hold slack is negative at either
+corner, the clock is 2,000 ps and every port has both delays. ``make pnr`` fails if any layout, proof, reset or test of either
 build fails or leaves no exit code.
 
-The logic of ``kp_top`` itself, a few gates between the units (the ORs of
-the trigger, busy and lane-fault bits, the pack of the late fields and the
-live-time AND), lies in no unit layout. It sits in the 150 ps that every
-chain between units allows for wire and top-level glue (Port budgets, below),
-and it is in the whole-block netlist that the test and the reset run on. The
-block has no routed netlist of its own.
+Laying the block out unit by unit leaves three things outside every layout.
+The logic of ``kp_top`` itself, a few gates between the units (the ORs of the
+trigger, busy and lane-fault bits, the pack of the late fields and the
+live-time AND), is budgeted in the 150 ps that every chain between units
+allows for wire and top-level glue (Port budgets, below), but it has not been
+placed or timed with wires. The wires between units and the block's clock
+tree have not been built either, so "every net routed" and "no negative
+slack" hold inside each unit, and a path between units rests on its two
+budgets. The glue is in the whole-block netlist that the test and the reset
+run on, but no equivalence check covers it, since the block has no routed
+netlist of its own and the whole synthesized netlist was not given to the
+checker.
 
 At 002fdf0 ``make pnr`` laid the whole full build out flat instead. After 27
 minutes that run stopped at the extraction of the finished layout, which
@@ -680,10 +687,10 @@ synthesized unit and fails if a port on one is not in a class for such paths,
 so a new path through a unit cannot go without a budget.
 
 Every port delay counts from the clock edge at a register of the unit, not
-from the edge at its clock port. In the block every unit hangs off one
-balanced clock tree, so the register in the next unit that drives an input
-port, or takes an output, sees the clock edge when the registers of this unit
-do. A unit laid out alone builds its own tree, and on a large die that tree is
+from the edge at its clock port. The budgets assume that in the block every
+unit hangs off one balanced clock tree, so that the register in the next unit
+that drives an input port, or takes an output, sees the clock edge when the
+registers of this unit do. No clock tree of the whole block has been built. A unit laid out alone builds its own tree, and on a large die that tree is
 slow: the 128 macros of ``kp_hist`` spread its registers over a 1.2 mm die,
 and the clock reaches them about 900 ps after the clock port at WC. Timed
 from the clock port, its inputs needed chains of about 30 hold buffers. Each
@@ -1874,7 +1881,7 @@ reported so that its line can be removed.
        tests themselves, and a planted fault on an AXI data bit was caught.
        Verilator, which would give an independent model, was not run on the
        whole block: on ``kp_rob`` alone (20,600 cells) it took 32 s and 690 MB
-       to verilate and 51 s to compile, and the builds are 34 and 37 times
+       to verilate and 51 s to compile, and the builds are 62 and 50 times
        larger. The bound checkers do not run on a netlist, since it has none of
        the signals they watch. No test has run on a routed netlist of the whole
        block, which has no layout.
@@ -1886,10 +1893,19 @@ reported so that its line can be removed.
        write-data pins 4.4 ps short of hold at BC, and with the flow's default
        twelve pins 6.7 ps short. The default seed once left 12 violations at
        the pin edge of one table macro. No other seed has been tried.
+   * - Parameters of the unit layouts
+     - ``SHIPPED_PARAMS`` in ``syn/units.mk``, the parameters that each build
+       gives a unit in ``kp_top``, is kept by hand. ``make pnr`` refuses a
+       ``kp_top`` that instantiates a unit outside its list, but nothing
+       compares the parameters with ``rtl/kp_top.v``, so a parameter added
+       there and not to the table would lay that unit out at its default,
+       and the minimal build would not lay out a unit whose parameters came
+       to differ between the builds (found by reasoning).
    * - Timing margins before layout
      - Both builds meet 2,000 ps in the synthesis estimate, the full build by
-       109 ps and the minimal build by 118 ps, with each unit built for 1,800
-       ps. Built for 2,000 ps, the balanced synthesis trades spare time for
+       88 ps and the minimal build by 63 ps (``make synth``, 22db7e4). When
+       each unit was built for 1,800 ps they met by 109 and 118 ps. Built for
+       2,000 ps, the balanced synthesis trades spare time for
        area until each unit's slack is near zero, and the whole block's slack
        then moved between -271 ps and +8 ps from one small change of the RTL or
        of the synthesis settings to the next, so that figure is not a margin

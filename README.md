@@ -94,20 +94,22 @@ make gate-test-minimal     # top-level tests on the synthesized netlist of a bui
 The block is laid out unit by unit, as the requirements allow past 40,000
 cells: synthesized whole it has 1,274,225 cells (full build) and 1,021,339
 (minimal). Plain `make pnr` takes both builds, one after the other. For each
-it synthesizes the build whole, then lays out every unit that the build holds
+it synthesizes the build whole, then lays out the units of its list
 (`LAYOUT_UNITS` in `syn/units.mk`), each synthesized alone with the
 parameters that the build gives it in `kp_top`, from one flow configuration
 (`syn/config.mk`) and one set of constraints (`syn/constraints.sdc`). Each
-layout is judged at the slow and fast corners at 2,000 ps (every net routed,
-no router DRC violation, no negative setup or hold slack, both delays on
-every port), and its routed netlist is proved equal to the RTL and started
+layout is judged at the slow and fast corners at 2,000 ps (every net routed
+with no open, no DRC violation, no negative setup or hold slack, both delays
+on every port), and its routed netlist is proved equal to the RTL and started
 from X. Last, the whole build's synthesized netlist runs one top-level test
 and is started from X. The minimal build lays out only the four units whose
 parameters differ from the full build's (`kp_tree`, `kp_hist`, `kp_channel`,
 `kp_csr`); the others are the same design in both. The paths between units
-are timed in two halves against port budgets that add up to the period, and
-the few gates of `kp_top` between units lie in the 150 ps allowed for wire
-(`doc/results.rst`, section Layout). `make pnr` fails if any step of either
+are timed in two halves against port budgets that add up to the period. The
+few gates of `kp_top` between units, the wires between units and the block's
+clock tree are in no layout: the budgets allow 150 ps for that wire and glue,
+and the glue is in the whole netlists that are tested but is not proved
+equal to the RTL (`doc/results.rst`, section Layout). `make pnr` fails if any step of either
 build fails, and prints a line for each step; the logs are in
 `build/pnr/BUILD/status`.
 
@@ -261,6 +263,7 @@ missing result) fails the run.
 - [Step rules and pulse shape](doc/results.rst#known-issues). The fall and sudden-fall rules assume that a pulse falls by less than half its height between two samples, the spike rule that no pulse returns to the baseline one sample after it rises, the flat-top rule and the shelf that a pulse never holds its level for eight samples, and the offset start that the restorer keeps earlier tails out of the baseline; pulses with a single slow decay and a short `HOLDOFF` break the last two.
 - [Gate-level model of the whole block](doc/results.rst#known-issues). The whole-block netlists are checked by the tests alone, and there is no routed netlist of the whole block.
 - [Layout of `kp_tree`](doc/results.rst#known-issues). At full size `kp_tree` routes clean only with the detailed router's seed set to 2 and a hold margin of 25 ps, both set for it in `syn/config.mk`.
+- [Parameters of the unit layouts](doc/results.rst#known-issues). The parameters that each build gives a unit, which its layout takes, are kept by hand in `syn/units.mk`, and nothing compares them with `rtl/kp_top.v`.
 - [Timing margins before layout](doc/results.rst#known-issues). The whole block's synthesis slack is not a margin, so the unit margins stand in for it.
 
 The tools and which step each runs are listed in `tools/README.rst`.
