@@ -453,11 +453,11 @@ layout (section Known issues, Timing margins before layout).
        the same runs missed by 73 and 162 ps on the period count of
        ``kp_led``, whose RTL did not change, the swing described in section
        Known issues, Synthesis effort and aim. ec32f48 drops only an unused
-       wire. Plain ``make synth`` at 22db7e4, from a clean clone, gave the
-       same figures for both builds in 305 s
+       wire. Plain ``make synth`` from a clean clone gave the same figures
+       for both builds at 22db7e4 (305 s) and d8df2f5 (345 s)
      - 0 ps or better
      - ``make synth-full``, ``make synth-minimal``, ``make synth``
-     - 46f36bd, 22db7e4
+     - 46f36bd, 22db7e4, d8df2f5
    * - Timing margin of ``kp_channel`` at 2,000 ps, slow corner, built for
        speed
      - worst slack 702 ps, no endpoint under 200 ps
@@ -554,13 +554,13 @@ Netlist tests
    * - The first top-level test of each build on its synthesized netlist
        (1,274,225 and 1,021,339 cells), and reset from X on both, as steps
        of ``make pnr``
-     - ``top_single_pulse`` passes (model built in 45 s with 6.9 GB, run
-       7.0 s) and ``top_single_pulse_min`` passes (35 s with 5.6 GB, run
-       4.7 s); both netlists leave reset with all 18 control outputs known,
+     - ``top_single_pulse`` passes (model built in 52 s with 6.9 GB, run
+       7.3 s) and ``top_single_pulse_min`` passes (37 s with 5.6 GB, run
+       5.0 s); both netlists leave reset with all 18 control outputs known,
        and the AXI write data and WLAST held by their qualifier
      - one top-level test passes, every control output known after reset
      - ``make pnr`` (its ``block`` steps)
-     - 22db7e4
+     - d8df2f5
 
 The second simulator reads the synthesized netlist with the kit's cell models
 and our macro models, and the C++ testbench is built against it unchanged,
@@ -701,7 +701,7 @@ Results
 ~~~~~~~
 
 Every row below comes from one run of plain ``make synth`` and then plain
-``make pnr`` in a clean clone of 22db7e4, on an 8-core machine with nothing
+``make pnr`` in a clean clone of d8df2f5, on an 8-core machine with nothing
 else running, each layout in turn on all 8 cores (``PNR_CORES`` defaults to
 the core count). The layout time is the wall-clock time of the layout alone,
 and the equivalence time that of the checker. A unit grows by half or more in
@@ -732,8 +732,8 @@ register through little logic needs one or two buffers.
      - 6.8 / 0
      - 105.0 / 39.2
      - 183.6
-     - 2.2 min
-     - pass, 35 s
+     - 2.5 min
+     - pass, 41 s
      - pass
      - pass
    * - ``kp_channel``, minimal
@@ -743,7 +743,7 @@ register through little logic needs one or two buffers.
      - 6.8 / 0
      - 110.7 / 46.7
      - 157.5
-     - 2.1 min
+     - 2.2 min
      - pass, 26 s
      - pass
      - pass
@@ -754,8 +754,8 @@ register through little logic needs one or two buffers.
      - 6.7 / 0
      - 311.6 / 49.8
      - 217.2
-     - 3.9 min
-     - pass, 80 s
+     - 5.2 min
+     - pass, 90 s
      - pass
      - pass
    * - ``kp_tree``, minimal
@@ -765,8 +765,8 @@ register through little logic needs one or two buffers.
      - 6.2 / 0
      - 351.0 / 37.2
      - 214.3
-     - 3.4 min
-     - pass, 60 s
+     - 3.5 min
+     - pass, 62 s
      - pass
      - pass
    * - ``kp_rob``
@@ -776,7 +776,7 @@ register through little logic needs one or two buffers.
      - 3.5 / 0
      - 232.8 / 57.3
      - 113.5
-     - 2.2 min
+     - 2.4 min
      - pass, 12 s
      - pass
      - pass
@@ -787,7 +787,7 @@ register through little logic needs one or two buffers.
      - 7.2 / 0
      - 320.2 / 42.1
      - 122.6
-     - 1.8 min
+     - 1.7 min
      - pass, 11 s
      - pass
      - pass
@@ -798,7 +798,7 @@ register through little logic needs one or two buffers.
      - 8.4 / 0
      - 201.9 / 24.1
      - 132.6
-     - 3.8 min
+     - 3.9 min
      - pass, 20 s
      - pass
      - pass
@@ -809,8 +809,8 @@ register through little logic needs one or two buffers.
      - 8.3 / 0
      - 204.6 / 23.1
      - 132.5
-     - 4.3 min
-     - pass, 21 s
+     - 4.5 min
+     - pass, 19 s
      - pass
      - pass
    * - ``kp_rate``
@@ -820,8 +820,8 @@ register through little logic needs one or two buffers.
      - 7.2 / 0
      - 391.7 / 61.4
      - 141.1
-     - 1.8 min
-     - pass, 14 s
+     - 1.9 min
+     - pass, 15 s
      - pass
      - pass
    * - ``kp_hist``, full
@@ -831,8 +831,8 @@ register through little logic needs one or two buffers.
      - 1.7 / 0
      - 586.8 / 46.2
      - 895.4
-     - 4.6 min
-     - pass, 16 s
+     - 5.3 min
+     - pass, 20 s
      - pass
      - pass
    * - ``kp_hist``, minimal
@@ -842,8 +842,8 @@ register through little logic needs one or two buffers.
      - 4.3 / 0
      - 597.6 / 64.5
      - 771.4
-     - 3.2 min
-     - pass, 2 s
+     - 3.7 min
+     - pass, 3 s
      - pass
      - pass
    * - ``kp_coinc``
@@ -853,8 +853,8 @@ register through little logic needs one or two buffers.
      - 5.9 / 0
      - 380.3 / 43.8
      - 52.3
-     - 1.3 min
-     - pass, 3 s
+     - 1.6 min
+     - pass, 4 s
      - pass
      - pass
    * - ``kp_wave``
@@ -864,8 +864,8 @@ register through little logic needs one or two buffers.
      - 4.5 / 0
      - 364.5 / 20.5
      - 120.6
-     - 1.8 min
-     - pass, 4 s
+     - 2.3 min
+     - pass, 7 s
      - pass
      - pass
    * - ``kp_led``
@@ -876,7 +876,7 @@ register through little logic needs one or two buffers.
      - 208.5 / 46.6
      - 93.9
      - 1.6 min
-     - pass, 8 s
+     - pass, 10 s
      - pass
      - pass
 
@@ -885,12 +885,10 @@ reset with every control output known, and the whole-block netlists pass
 their steps too (section Netlist tests). The cell counts and areas after
 layout include the memory macros of ``kp_rob`` (4), ``kp_tree`` (4),
 ``kp_wave`` (8), ``kp_hist`` (128 in the full build, 96 in the minimal one)
-and ``kp_channel`` with the fit (4). ``make pnr`` took 61 minutes for
-both builds, after ``make synth`` in 305 s. After that run the judge of a
-layout (``syn/signoff_check.py``) was made to fail on a line of the figures
-that it does not understand, a figure that is not a finite number, a missing
-figure of any kind and negative total slack. The layouts were not run again
-for it; the new judge passes each of the 14 figure files of that run. But for ``kp_hist``, every row
+and ``kp_channel`` with the fit (4). ``make pnr`` took 67 minutes for
+both builds, after ``make synth`` in 345 s. A run at 22db7e4, before the
+fresh DRC check and the wiring check were added to the judge, gave the same
+figures but for the times. But for ``kp_hist``, every row
 gives the same figures, to the tenth of a picosecond, as the layouts of the
 same units at c95efc6, 5477078 and 46f36bd, which were run one at a time with
 their settings on the command line: the RTL of these units has not changed
@@ -932,7 +930,7 @@ die is 771.4 um and the full one 895.4 um, against 1,043.8 and 1,211.7 um
 at 30%, and both meet by the figures of the table. The runs at 45% and the
 second run at 30% were made at 002fdf0 with ``make pnr-BUILD TOP=kp_hist``
 and the setting on the command line; the RTL of ``kp_hist`` is the same there
-as at 22db7e4.
+as at d8df2f5.
 
 Not run again after this change: the layouts of earlier sections (pile-up
 recovery, the fit and the LED unit), which were made under the earlier
@@ -1903,7 +1901,7 @@ reported so that its line can be removed.
        to differ between the builds (found by reasoning).
    * - Timing margins before layout
      - Both builds meet 2,000 ps in the synthesis estimate, the full build by
-       88 ps and the minimal build by 63 ps (``make synth``, 22db7e4). When
+       88 ps and the minimal build by 63 ps (``make synth``, d8df2f5). When
        each unit was built for 1,800 ps they met by 109 and 118 ps. Built for
        2,000 ps, the balanced synthesis trades spare time for
        area until each unit's slack is near zero, and the whole block's slack

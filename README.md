@@ -187,11 +187,11 @@ commit 42f3e41 is the release RTL.
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | ec32f48; M053 proved on 91e3d48, M061 on f2390f4 |
 | CI from a clean clone | about 30 minutes | 40 minutes (2,414 s) alone on 8 cores; 409 passed and the 12 known failures failed, lines 99.9% and branches 99.8%, every mutant row killed, proved or waived as before, every proof and SVA twin passed. At ec32f48, beside long runs on the same cores, it took about 57 minutes and 3 tests hit their wall-clock limit | `bash .ci/run` | 22db7e4 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ec32f48 |
-| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full, 1,274,225 cells) and 63 ps (minimal, 1,021,339 cells) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth` | 46f36bd, 22db7e4 |
-| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | all 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 1.7 ps (full `kp_hist`); `make pnr` passes from a clean clone in 61 minutes | `make pnr` | 22db7e4 |
-| Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make pnr` (`make equiv-full TOP=unit`, also `equiv-minimal`) | 22db7e4 |
-| Reset from unknown state | every control output known after reset | known on every unit's routed netlist and on the synthesized netlist of the whole block, in both builds | `make pnr` (`make reset-x-full TOP=unit`, `make reset-x-full NETLIST=synth`, also minimal) | 22db7e4 |
-| Synthesized netlist of each build | one top-level test passes | `top_single_pulse` and `top_single_pulse_min` pass at 22db7e4; at 42f3e41 72 of 74 passed on each build and the 2 known failures failed as on the RTL (`TEST=all`, not run again since) | `make pnr`, `make gate-test-full TEST=all` (also minimal) | 22db7e4, 42f3e41 |
+| Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full, 1,274,225 cells) and 63 ps (minimal, 1,021,339 cells) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth` | 46f36bd, d8df2f5 |
+| Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | all 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 1.7 ps (full `kp_hist`); `make pnr` passes from a clean clone in 67 minutes | `make pnr` | d8df2f5 |
+| Routed netlists against their RTL | equivalent | every laid-out unit equivalent, in both builds | `make pnr` (`make equiv-full TOP=unit`, also `equiv-minimal`) | d8df2f5 |
+| Reset from unknown state | every control output known after reset | known on every unit's routed netlist and on the synthesized netlist of the whole block, in both builds | `make pnr` (`make reset-x-full TOP=unit`, `make reset-x-full NETLIST=synth`, also minimal) | d8df2f5 |
+| Synthesized netlist of each build | one top-level test passes | `top_single_pulse` and `top_single_pulse_min` pass at d8df2f5; at 42f3e41 72 of 74 passed on each build and the 2 known failures failed as on the RTL (`TEST=all`, not run again since) | `make pnr`, `make gate-test-full TEST=all` (also minimal) | d8df2f5, 42f3e41 |
 | Recovery, every recovered event | records equal to the model's on both builds | 16 directed runs and the random run pass, 388 of 1,560 random events recovered | `make test-top_recover_random` and the other `top_recover_*` tests | d824bc9 |
 | Recovery, pairs of use-case-3 pulses | recovered gammas as NEUTRON at most 0.5 point above, recovered neutrons at most 5 points below, 20,000 of each | gammas 0.187% against 0.290%, neutrons 96.56% against 96.64% | `make recover-pairs` | 46f36bd |
 | Recovery, use case 3 with a second pulse on half the pulses | at most 0.1 point above the NumPy classifier | 0.275% against 0.328% | `make top-psd-recover` | 46f36bd |
