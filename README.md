@@ -109,9 +109,10 @@ are timed in two halves against port budgets that add up to the period. The
 few gates of `kp_top` between units, the wires between units and the block's
 clock tree are in no layout: the budgets allow 150 ps for that wire and glue,
 and the glue is in the whole netlists that are tested but is not proved
-equal to the RTL (`doc/results.rst`, section Layout). `make pnr` fails if any step of either
-build fails, and prints a line for each step; the logs are in
-`build/pnr/BUILD/status`.
+equal to the RTL (`doc/results.rst`, section Layout). `make pnr` prints a
+line for each step and fails if any step of either build fails. The logs are
+in `build/pnr/BUILD/status`, and a unit alone is laid out with `make
+pnr-full TOP=unit` (`tools/README.rst`).
 
 `make test-NAME` runs one test, and `make sim-NAME` runs it under the second
 simulator (the tests listed in `SIM_TESTS` passed there when they were
