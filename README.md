@@ -186,7 +186,7 @@ commit 42f3e41 is the release RTL.
 | Formal proofs at small sizes and their SVA twins | every proof passes | all pass, the forest bounded at 16 cycles and the reorder buffer at 20 | `make formal`, `make formal-sva` | ec32f48 |
 | Coverage | 90% of lines and branches, every cover point | 99.9% of lines, 99.8% of branches, 40 of 40 points | `make coverage` | ec32f48 |
 | Mutant rows | every row killed or proved, at most 2 waived | 60 rows, 51 killed, 7 proved equivalent, 2 waived | `make mutants-ci`, `make mutant-proofs` | ec32f48; M053 proved on 91e3d48, M061 on f2390f4 |
-| CI from a clean clone | about 30 minutes | 40 minutes (2,414 s) alone on 8 cores; 409 passed and the 12 known failures failed, lines 99.9% and branches 99.8%, every mutant row killed, proved or waived as before, every proof and SVA twin passed. At ec32f48, beside long runs on the same cores, it took about 57 minutes and 3 tests hit their wall-clock limit | `bash .ci/run` | 22db7e4 |
+| CI from a clean clone | about 30 minutes | 38 minutes (2,275 s) alone on 8 cores; 409 passed and the 12 known failures failed, lines 99.9% and branches 99.8%, 51 mutant rows killed, 7 proved and 2 waived as before, every proof and SVA twin passed. At ec32f48, beside long runs on the same cores, it took about 57 minutes and 3 tests hit their wall-clock limit | `bash .ci/run` | 2487623 |
 | Lint and elaboration of both builds | clean, no latch, loop, undriven or multiply driven net | clean | `make lint`, `make elab` | ec32f48 |
 | Synthesis of both builds, 2,000 ps at the slow corner | 0 ps or better | met by 88 ps (full, 1,274,225 cells) and 63 ps (minimal, 1,021,339 cells) with the unit port budgets; the estimate of the whole block swings by 50 to 200 ps between small changes of the RTL (see Known issues, Synthesis effort and aim) | `make synth` | 46f36bd, d8df2f5 |
 | Layout unit by unit at both corners, port budgets that add up to the period | every net routed, no router DRC, no negative setup or hold slack | all 14 unit layouts of both builds clean, least setup slack 2.8 ps (full `kp_channel`, placed at a density of 0.70) and least hold slack 1.7 ps (full `kp_hist`); `make pnr` passes from a clean clone in 67 minutes | `make pnr` | d8df2f5 |
