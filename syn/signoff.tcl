@@ -29,34 +29,31 @@ puts $out [format "die_um %.1f x %.1f" [expr {double([$die dx]) / $micron}] [exp
 # Violations left by the detailed router, and those of a fresh check of the
 # finished layout with its fill. A clean report is empty, so every line that
 # is not blank counts, and a report that changes its form still fails.
-proc report_lines {path} {
-  set count 0
+proc report_counts {path} {
+  set lines 0
+  set violations 0
   set handle [open $path r]
   while {[gets $handle line] >= 0} {
-    if {[string trim $line] ne ""} {
-      incr count
+    set line [string trim $line]
+    if {$line ne ""} {
+      incr lines
+    }
+    if {[string match "violation type:*" $line]} {
+      incr violations
     }
   }
   close $handle
-  return $count
+  return [list $lines $violations]
 }
 
-set drc_report [file join $::env(REPORTS_DIR) 5_route_drc.rpt]
-set drc_count 0
-set drc [open $drc_report r]
-while {[gets $drc line] >= 0} {
-  if {[string match "violation type:*" [string trim $line]]} {
-    incr drc_count
-  }
-}
-close $drc
+lassign [report_counts [file join $::env(REPORTS_DIR) 5_route_drc.rpt]] drc_lines drc_count
 puts $out "route_drc $drc_count"
-puts $out "route_drc_report_lines [report_lines $drc_report]"
+puts $out "route_drc_report_lines $drc_lines"
 
 set final_drc_report [file join $::env(REPORTS_DIR) 6_final_drc.rpt]
 file delete $final_drc_report
 drt::check_drc -output_file $final_drc_report
-puts $out "final_drc_report_lines [report_lines $final_drc_report]"
+puts $out "final_drc_report_lines [lindex [report_counts $final_drc_report] 0]"
 
 # Signal nets with two or more pins and no wire
 set nets 0
