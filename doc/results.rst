@@ -888,7 +888,11 @@ layout include the memory macros of ``kp_rob`` (4), ``kp_tree`` (4),
 and ``kp_channel`` with the fit (4). ``make pnr`` took 67 minutes for
 both builds, after ``make synth`` in 345 s. A run at 22db7e4, before the
 fresh DRC check and the wiring check were added to the judge, gave the same
-figures but for the times. But for ``kp_hist``, every row
+figures but for the times. After the run at d8df2f5 the hook that writes the figures
+(``syn/signoff.tcl``) was changed to read the router's DRC report in one
+pass rather than two, with the same figures written. Only the full
+``kp_coinc`` was laid out again after that, with the same figures; the other
+13 layouts were not run again. But for ``kp_hist``, every row
 gives the same figures, to the tenth of a picosecond, as the layouts of the
 same units at c95efc6, 5477078 and 46f36bd, which were run one at a time with
 their settings on the command line: the RTL of these units has not changed
