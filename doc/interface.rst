@@ -2491,8 +2491,8 @@ Every register is 32 bits and word aligned. APB writes must have all four
 strobes set. A write with any strobe low is refused with PSLVERR without wait
 states, on every page, and reaches no unit. The wait states that a page gives
 are those of its other accesses. Unless a row says otherwise, an address inside
-a page that names no register reads 0 and ignores writes, and bits that no field names read 0 and
-ignore writes. Channel pages end at ``0x017FF``, the DMA page at ``0x020FF``,
+a page that names no register reads 0 and ignores writes, and bits that no
+field names read 0 and ignore writes. Channel pages end at ``0x017FF``, the DMA page at ``0x020FF``,
 the counter pages at ``0x043FF``, the tree tables at ``0x12FFF`` and the fit
 tables at ``0x32FFF``; the rest of
 each region answers PSLVERR. Access types: RW read-write, RO read-only,
